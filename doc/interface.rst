@@ -1,0 +1,301 @@
+Interface
+=========
+
+Lalitpur-MIMO is one clock domain, ``i_clk`` at 360 MHz, with one
+synchronous active-low reset, ``i_rst_n``. Software programs it over APB4,
+places 64-byte job descriptors in a ring in memory and rings a doorbell.
+The block fetches each descriptor, channel estimates and writes results
+over one 256-bit AXI4 master, takes antenna samples or layer symbols on an
+AXI4-Stream input and returns layer symbols or antenna samples on an
+AXI4-Stream output. Completions are written to a second ring and signalled
+on ``o_irq``.
+
+Ports
+-----
+
+==================  ====  =======  ==============================================
+Port                Dir   Width    Use
+==================  ====  =======  ==============================================
+i_clk               in    1        clock
+i_rst_n             in    1        synchronous reset, active low
+i_psel              in    1        APB4 select
+i_penable           in    1        APB4 enable
+i_pwrite            in    1        APB4 write
+i_paddr             in    12       APB4 byte address
+i_pwdata            in    32       APB4 write data
+i_pstrb             in    4        APB4 write strobes
+i_pprot             in    3        APB4 protection (ignored)
+o_prdata            out   32       APB4 read data
+o_pready            out   1        APB4 ready
+o_pslverr           out   1        APB4 error
+o_axi_aw*           out            AXI4 write address: id 4, addr 40, len 8,
+                                   size 3, burst 2, lock 1, cache 4, prot 3,
+                                   qos 4, valid; ``i_axi_awready``
+o_axi_w*            out            write data: data 256, strb 32, last,
+                                   valid; ``i_axi_wready``
+i_axi_b*            in             write response: id 4, resp 2, valid;
+                                   ``o_axi_bready``
+o_axi_ar*           out            read address, same fields as aw;
+                                   ``i_axi_arready``
+i_axi_r*            in             read data: id 4, data 256, resp 2, last,
+                                   valid; ``o_axi_rready``
+i_sant_t*           in             antenna samples in: tdata 1024, tlast,
+                                   tuser 16, tvalid; ``o_sant_tready``
+i_slyr_t*           in             layer symbols in: tdata 512, tlast,
+                                   tuser 16, tvalid; ``o_slyr_tready``
+o_mant_t*           out            antenna samples out: tdata 1024, tlast,
+                                   tuser 16, tvalid; ``i_mant_tready``
+o_mlyr_t*           out            layer symbols out: tdata 512, tlast,
+                                   tuser 16, tvalid; ``i_mlyr_tready``
+o_irq               out   1        interrupt, level, active high
+==================  ====  =======  ==============================================
+
+Streams
+-------
+
+Each lane of a stream is one complex int16 sample, I in bits [15:0] and Q
+in bits [31:16] of the lane. An antenna beat carries 32 lanes, antenna
+``32b + n`` in lane ``n`` of beat ``b``, so an RE takes ``ceil(M/32)``
+beats. A layer beat carries layer ``k`` in lane ``k``. ``tlast`` is set on
+the last beat of the last RE of every OFDM symbol.
+
+An uplink job reads antenna beats on ``sant`` and writes layer beats on
+``mlyr``. A downlink job reads layer beats on ``slyr`` and writes antenna
+beats on ``mant``. Input lanes at or beyond M (antenna) or K (layer) are
+ignored. Output lanes at or beyond K or M are 0.
+
+``tuser`` on the inputs:
+
+=========  ========================================================
+Bits       Meaning
+=========  ========================================================
+0          start of job, on the first beat of a job's first symbol
+15:8       job number of that job, low 8 bits of its ring index
+=========  ========================================================
+
+``tuser`` on the outputs, valid on every beat of an RE:
+
+=========  ========================================================
+Bits       Meaning
+=========  ========================================================
+0          start of job, on the first beat of a job's first RE
+1          excess RE (after the nsc-th RE of its symbol), lanes 0
+2          zeroed block (failed or poisoned weights), lanes 0
+3          aborted job, lanes 0
+4          at least one input sample of this RE was clipped
+15:8       job number
+=========  ========================================================
+
+A start of job on an output ends any symbol that the previous job left
+open, so a consumer must treat it as a symbol boundary.
+
+Jobs on the stream
+------------------
+
+Jobs consume their streams in ring order. Ingress keeps the oldest job
+that has not yet taken its stream, and compares the job number of every
+start of job with it, modulo 256:
+
+* equal: the job's stream starts;
+* older (difference 128 to 255): the beats belong to a job that has
+  already ended and are dropped up to the next start of job;
+* newer (difference 1 to 127): the jobs in between get no stream and end
+  short, then the stream starts for the named job once it is in the queue.
+
+A job takes exactly ``nsym`` symbols, counted by ``tlast``. A start of job
+before that ends the job short. REs after the ``nsc``-th and before
+``tlast`` are excess. Beats that arrive while no job is waiting for a
+stream, or before the first start of job, are dropped and counted. A job
+whose descriptor is malformed or could not be read takes no stream.
+
+Registers
+---------
+
+All registers are 32 bits wide and word aligned. An access to an address
+outside this map completes with ``o_pslverr`` set and reads 0. A write to a
+read-only register is ignored without error. ``o_pready`` is high in every
+cycle out of reset, so every access takes two cycles.
+
+=======  ================  ======  ===========  ===================================
+Offset   Name              Access  Reset        Fields
+=======  ================  ======  ===========  ===================================
+0x000    ID                RO      0x4C4D0100   block and version
+0x004    CONFIG            RO      0xCF201040   [7:0] M_MAX, [15:8] K_MAX,
+                                                [23:16] queue depth, [31:24] max
+                                                frequency blocks
+0x008    CTRL              RW      0            [0] ENABLE descriptor fetch
+0x00C    STATUS            RO      0x100        [5:0] jobs in the queue,
+                                                [8] idle
+0x010    DESC_BASE_LO      RW      0            ring base [31:6], [5:0] read 0
+0x014    DESC_BASE_HI      RW      0            ring base [39:32] in [7:0]
+0x018    DESC_SIZE         RW      0            [3:0] log2 of entries
+0x01C    DESC_HEAD         RO      0            [15:0] descriptors taken
+0x020    DESC_TAIL         RW      0            [15:0] doorbell
+0x030    CPL_BASE_LO       RW      0            ring base [31:5], [4:0] read 0
+0x034    CPL_BASE_HI       RW      0            ring base [39:32] in [7:0]
+0x038    CPL_SIZE          RW      0            [3:0] log2 of entries
+0x03C    CPL_HEAD          RO      0            [15:0] completions written
+0x040    CPL_TAIL          RW      0            [15:0] completions consumed
+0x050    IRQ_STATUS        W1C     0            [0] COMPLETE, [1] ERROR,
+                                                [2] TB_READY
+0x054    IRQ_ENABLE        RW      0            same bits
+0x058    IRQ_COAL_COUNT    RW      1            [7:0] completions per interrupt
+0x05C    IRQ_COAL_TIMER    RW      0            [23:0] cycles, 0 is off
+0x060    ABORT             WO      0            [7:0] job number, [31] go
+0x064    WDOG_LIMIT        RW      0            cycles without progress, 0 is off
+0x070    PROGRESS          RO      0            [7:0] oldest job number,
+                                                [8] oldest job valid,
+                                                [9] its first time block ready,
+                                                [19:16] its time blocks ready
+0x080    SAT_COUNT0..15    RO      0            uplink saturations of layer k,
+                                                at 0x080 + 4k
+0x0C0    CLIP_COUNT        RO      0            clipped input REs
+0x0C4    DROP_COUNT        RO      0            dropped input beats
+0x0C8    RETRY_COUNT       RO      0            decomposition retries
+0x0CC    FAIL_COUNT        RO      0            failed blocks
+0x0D0    DL_SAT_COUNT      RO      0            downlink antenna saturations
+0x0FC    COUNTER_CLEAR     WO      0            any write clears 0x080-0x0D0
+=======  ================  ======  ===========  ===================================
+
+The counters saturate at 2^32 - 1. The ring pointers are free-running
+16-bit counts and the entry used is the count modulo the ring size, so a
+ring is full when the two counts differ by its size.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, little endian, at ``DESC_BASE + 64 * (index mod
+size)``.
+
+=======  =========  =================================================
+Word     Bits       Field
+=======  =========  =================================================
+0        0          direction, 0 uplink, 1 downlink
+0        2:1        algorithm, 0 MMSE, 1 ZF, 2 RZF
+0        14:8       M, antennas
+0        20:16      K, layers
+0        28:24      nb, subcarriers per frequency block
+1        11:0       nsc, subcarriers
+1        19:16      nsym, symbols
+1        27:24      nt, symbols per time block
+2        31:0       noise variance, unsigned, Gram units
+3        31:0       regularization term, unsigned, Gram units
+4        7:0        output shift, signed
+6        31:0       H base address [31:0]
+7        7:0        H base address [39:32]
+8        23:0       H block stride, bytes
+10       31:0       record base address [31:0]
+11       7:0        record base address [39:32]
+12       31:0       cookie, copied into the completion
+=======  =========  =================================================
+
+Other words and bits are ignored. A descriptor is malformed, and its job
+runs nothing and takes no stream, when any of these holds: algorithm 3;
+M not a multiple of 8 in 8 to 64; K outside 1 to 16 or above M; nb outside
+1 to 16; nt outside 1 to 14; nsym outside 1 to 14; nsc zero; more than 207
+frequency blocks (``ceil(nsc/nb) > 207``); H base not a multiple of 32; H
+stride not a multiple of 32 or below ``4 K M`` bytes; record base not a
+multiple of 128.
+
+H for block ``(t, f)`` is at ``H_base + (t nfb + f) stride``, layer-major,
+layer ``j`` occupying ``M/8`` beats of 32 bytes with antenna ``8b + n`` in
+lane ``n`` of beat ``b``.
+
+Completion record
+-----------------
+
+A completion is 32 bytes at ``CPL_BASE + 32 * (CPL_HEAD mod size)``.
+Completions are written in ring order. When the ring is full the block
+waits, and a job that waits for room does not time out.
+
+=======  ==========  ================================================
+Word     Bits        Field
+=======  ==========  ================================================
+0        7:0         job number
+0        11:8        status code
+0        31:16       status flags
+1        15:0        ring index of the descriptor
+2        31:0        cookie
+3-7                  0
+=======  ==========  ================================================
+
+=====  ==========  ====================================================
+Code   Name        Meaning
+=====  ==========  ====================================================
+0      OK          the job ran, see the flags
+1      MALFORMED   the descriptor broke a rule above, nothing ran
+2      DESC_ERR    the descriptor read returned an error response
+3      ABORTED     the job was aborted by software
+4      TIMEOUT     the watchdog ended the job
+=====  ==========  ====================================================
+
+=====  ==============  ===============================================
+Flag   Name            Set when
+=====  ==============  ===============================================
+0      DEAD            a layer of some block was dead
+1      WEAK            a layer of some block was excluded as weak
+2      RETRIED         some block needed a retry
+3      PIVOT_FAIL      some block failed after two retries
+4      H_ERR           an H read returned an error response
+5      REC_ERR         a record write returned an error response
+6      DROPPED         beats were dropped before this job's start
+7      SHORT           a symbol or the whole stream ended early
+8      EXCESS          some symbol had excess REs
+9      CLIPPED         some input sample was clipped
+10     OUT_SAT         some output saturated
+11     MISSING         the stream never arrived for this job
+=====  ==============  ===============================================
+
+Block record
+------------
+
+Each coherence block of a job that runs gets a 128-byte record at
+``record_base + 128 (t nfb + f)``, written when its weights are written.
+
+=======  ==========================================================
+Bytes    Field
+=======  ==========================================================
+0-63     16 FP32 values, layer k at 4k: uplink SINR, downlink
+         column power (0 for excluded layers)
+64-65    dead layer mask
+66-67    weak layer mask
+68       retries
+69       [0] failed, [1] DMA error, [2] downlink
+70       normalization exponent s
+71       job number
+72-73    time block t
+74-75    frequency block f
+76-127   0
+=======  ==========================================================
+
+A poisoned block's record has only the DMA error flag and the identifying
+fields set.
+
+AXI4 master
+-----------
+
+Every read uses ARID 0 and every write AWID 0, so responses return in
+order. Bursts are INCR of 32-byte beats (size 5), at most 16 beats, and
+never cross a 4 KiB boundary. AxCACHE is 0b0011, AxPROT 0b000, AxLOCK 0
+and AxQOS 0. All write strobes are set. At most 32 read bursts are
+outstanding.
+
+=====================  ==========================================
+Response error on      Effect
+=====================  ==========================================
+descriptor read        the job completes with DESC_ERR
+H read beat            the block is poisoned, flag H_ERR
+block record write     flag REC_ERR, the job completes
+completion write       IRQ_STATUS.ERROR is set
+=====================  ==========================================
+
+Reset
+-----
+
+While ``i_rst_n`` is low, ``o_pready``, every ``tready``,
+``o_axi_arvalid``, ``o_axi_awvalid`` and ``o_axi_wvalid`` are low, so no
+port accepts or starts a transfer. After reset the queue is empty, both
+weight banks are free, every register holds its reset value and ingress
+drops beats until a start of job. An APB access that starts in the first
+cycle after reset completes normally. The memory behind the AXI master is
+in the same reset domain.

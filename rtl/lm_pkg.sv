@@ -1,0 +1,252 @@
+// Shared sizes, formats and inter-unit types of Lalitpur-MIMO
+package lm_pkg;
+
+  // Grid and matrix sizes
+  localparam int M_MAX = 64;
+  localparam int K_MAX = 16;
+  localparam int NB_MAX = 16;
+  localparam int NT_MAX = 14;
+  localparam int NSYM_MAX = 14;
+  localparam int NFB_MAX = 207;
+  localparam int NSC_MAX = 4095;
+  localparam int TRI = 136;
+  localparam int LANES = 32;
+  localparam int HALVES = 2;
+  localparam int WORDS_PER_BLOCK = 32;
+  localparam int SIDEBAND_WORD = 32;
+
+  localparam int M_W = 7;
+  localparam int K_W = 5;
+  localparam int KIDX_W = 4;
+  localparam int NB_W = 5;
+  localparam int NT_W = 4;
+  localparam int NSYM_W = 4;
+  localparam int NSC_W = 12;
+  localparam int FB_W = 8;
+  localparam int TB_W = 4;
+  localparam int TRI_W = 8;
+  localparam int WORD_W = 5;
+  localparam int WADDR_W = 6;
+
+  // Queue, slots and contexts
+  localparam int JOBS = 32;
+  localparam int JOB_W = 5;
+  localparam int JOBNUM_W = 8;
+  localparam int HSLOTS = 16;
+  localparam int HSLOT_W = 4;
+  localparam int CONTEXTS = 4;
+  localparam int BANKS = 2;
+
+  // Number formats
+  localparam int SAMPLE_W = 16;
+  localparam int CPLX_W = 2 * SAMPLE_W;
+  localparam int GRAM_W = 40;
+  localparam int ACC_W = 40;
+  localparam int EXP_W = 8;
+  localparam int SHIFT_W = 5;
+  localparam int NORM_W = 6;
+  localparam int FP_W = 32;
+  localparam logic [FP_W-1:0] FP_ONE = 32'h3f80_0000;
+  localparam logic [FP_W-1:0] FP_NEG_ZERO = 32'h8000_0000;
+  localparam logic [FP_W-1:0] FP_QNAN = 32'h7fc0_0000;
+
+  // Pivot check and retry loadings (FP32, normalized scale)
+  localparam int PIVOT_REL_EXP = -20;
+  localparam logic [FP_W-1:0] RETRY1_LOADING = 32'h3280_0000;  // 2^-26
+  localparam logic [FP_W-1:0] RETRY2_LOADING = 32'h3400_0000;  // 2^-23
+  localparam int MAX_RETRIES = 2;
+
+  // Weak-layer threshold, relative exponent
+  localparam int WEAK_REL_EXP = -12;
+
+  // Fixed latencies that several units rely on
+  localparam int FMA_LAT = 5;
+  localparam int SFU_LAT = 32;
+  localparam int HRD_LAT = 2;
+  localparam int ARRAY_FILT_LAT = 8;
+  localparam int ARRAY_BLD_LAT = 4;
+  localparam int ARRAY_DRAIN_LAT = 2;
+  localparam int EGRESS_ROOM = 16;
+
+  // Buses
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+  localparam int AXI_ADDR_W = 40;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_LEN_W = 8;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int ANT_DATA_W = LANES * CPLX_W;
+  localparam int LYR_DATA_W = K_MAX * CPLX_W;
+  localparam int USER_W = 16;
+  localparam int BEATS_PER_DESC = 2;
+  localparam int BEATS_PER_RECORD = 4;
+  localparam int HBEATS_MAX = 128;
+  localparam int HBEAT_W = 7;
+  localparam int BURST_MAX = 16;
+  localparam int OUTSTANDING_MAX = 32;
+
+  // Stream tuser bits
+  localparam int TUSER_SOJ = 0;
+  localparam int TUSER_EXCESS = 1;
+  localparam int TUSER_ZERO_BLOCK = 2;
+  localparam int TUSER_ABORTED = 3;
+  localparam int TUSER_CLIP = 4;
+  localparam int TUSER_JOBNUM_LSB = 8;
+
+  typedef enum logic {
+    DIR_UL = 1'b0,
+    DIR_DL = 1'b1
+  } dir_e;
+
+  typedef enum logic [1:0] {
+    ALG_MMSE = 2'd0,
+    ALG_ZF   = 2'd1,
+    ALG_RZF  = 2'd2
+  } alg_e;
+
+  typedef enum logic {
+    SFU_RECIP = 1'b0,
+    SFU_RSQRT = 1'b1
+  } sfu_op_e;
+
+  typedef enum logic [3:0] {
+    ST_OK        = 4'd0,
+    ST_MALFORMED = 4'd1,
+    ST_DESC_ERR  = 4'd2,
+    ST_ABORTED   = 4'd3,
+    ST_TIMEOUT   = 4'd4
+  } status_code_e;
+
+  typedef enum logic [1:0] {
+    JOB_EMPTY = 2'd0,
+    JOB_FETCH = 2'd1,
+    JOB_READY = 2'd2,
+    JOB_SKIP  = 2'd3
+  } job_state_e;
+
+  typedef enum logic [1:0] {
+    BANK_FREE    = 2'd0,
+    BANK_FILLING = 2'd1,
+    BANK_FULL    = 2'd2,
+    BANK_READING = 2'd3
+  } bank_state_e;
+
+  // Per-job status flags, ORed into the job status by lm_regs_jobq
+  typedef struct packed {
+    logic [4:0] reserved;
+    logic missing;
+    logic out_sat;
+    logic clipped;
+    logic excess;
+    logic short_stream;
+    logic dropped;
+    logic rec_err;
+    logic h_err;
+    logic pivot_fail;
+    logic retried;
+    logic weak_layer;
+    logic dead_layer;
+  } stat_flags_t;
+
+  // Decoded job shape, one per queue entry
+  typedef struct packed {
+    dir_e                dir;
+    alg_e                alg;
+    logic [M_W-1:0]      m;
+    logic [K_W-1:0]      k;
+    logic [NB_W-1:0]     nb;
+    logic [NT_W-1:0]     nt;
+    logic [NSC_W-1:0]    nsc;
+    logic [NSYM_W-1:0]   nsym;
+    logic [FB_W-1:0]     nfb;
+    logic [TB_W-1:0]     ntb;
+    logic signed [7:0]   out_shift;
+    logic [JOBNUM_W-1:0] jobnum;
+  } job_cfg_t;
+
+  // Loading terms, Gram units
+  typedef struct packed {
+    logic [31:0] noise_var;
+    logic [31:0] reg_term;
+  } job_load_t;
+
+  // Memory addresses of a job
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] h_base;
+    logic [23:0]           h_stride;
+    logic [AXI_ADDR_W-1:0] rec_base;
+  } job_addr_t;
+
+  // Weight-path block token, filled in as the block moves on
+  typedef struct packed {
+    logic [JOB_W-1:0]   job;
+    logic [TB_W-1:0]    t;
+    logic [FB_W-1:0]    f;
+    logic [HSLOT_W-1:0] slot;
+    logic               last_in_tb;
+    logic               last_in_job;
+    logic               flush;
+    logic               poison;
+    logic [NORM_W-1:0]  s;
+    logic [K_MAX-1:0]   dead_mask;
+    logic [1:0]         retries;
+    logic               failed;
+  } blk_info_t;
+
+  // Stream-path RE tag
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    logic [TB_W-1:0]  t;
+    logic [FB_W-1:0]  f;
+    logic             marker;
+    logic             job_first;
+    logic             sym_last;
+    logic             tb_last;
+    logic             excess;
+    logic             clip;
+    logic             zero;
+    logic             zero_block;
+  } re_tag_t;
+
+  // Weight store sideband word
+  typedef struct packed {
+    logic [21:0]                    reserved;
+    logic [NORM_W-1:0]              s;
+    logic                           poison;
+    logic                           failed;
+    logic [1:0]                     retries;
+    logic [K_MAX-1:0]               weak_mask;
+    logic [K_MAX-1:0]               dead_mask;
+    logic [M_MAX-1:0][SHIFT_W-1:0]  shift;
+    logic [K_MAX-1:0][EXP_W-1:0]    base_exp;
+    logic [K_MAX-1:0][FP_W-1:0]     value;
+  } sideband_t;
+
+  // Complex sample, Q in the upper half
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] im;
+    logic signed [SAMPLE_W-1:0] re;
+  } cplx16_t;
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] im;
+    logic signed [ACC_W-1:0] re;
+  } cplx_acc_t;
+
+  typedef struct packed {
+    logic [FP_W-1:0] im;
+    logic [FP_W-1:0] re;
+  } cplx_fp_t;
+
+  // Upper-triangle position of (row, column), row <= column, in row order
+  function automatic logic [TRI_W-1:0] tri_index(input logic [KIDX_W-1:0] row,
+                                                  input logic [KIDX_W-1:0] col);
+    int r;
+    int c;
+    r = int'(row);
+    c = int'(col);
+    return TRI_W'(r * K_MAX - ((r * (r - 1)) >> 1) + (c - r));
+  endfunction
+
+endpackage
