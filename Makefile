@@ -1,0 +1,115 @@
+# Lalitpur-MIMO build
+#
+#   make lint            Verilator -Wall and slang on every module top and on lm_top
+#   make test            every registered test, then a summary; SIM=verilator runs sv tests in Verilator
+#   make test-<name>     one test
+#   make elab            synthesis reads the design and refuses latches, loops, undriven and multiply driven nets
+#   make synth           synthesis of $(SYNTH_TOP) (not run in CI)
+#
+# Tests register in dv/tests/<unit>.mk; dv/tests/common.mk describes the variables. Every test runs from
+# the repository root, writes into build/test/<name>/ and leaves build/test/<name>/result holding PASS or
+# FAIL. A test passes only if it exits 0 and its log holds the line "TEST PASSED <name>".
+
+SHELL := bash
+.DEFAULT_GOAL := all
+
+BUILD := build
+JOBS ?= $(shell nproc)
+SIM ?= simulator
+PYTHON ?= $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,python3)
+
+include tools/tools.mk
+include dv/tests/common.mk
+include $(sort $(filter-out dv/tests/common.mk,$(wildcard dv/tests/*.mk)))
+
+# Sources
+PKG_FILES := $(wildcard rtl/lm_pkg.sv) $(sort $(filter-out rtl/lm_pkg.sv,$(wildcard rtl/*_pkg.sv)))
+MODULE_FILES := $(sort $(filter-out $(PKG_FILES),$(wildcard rtl/lm_*.sv)))
+MODULE_TOPS := $(basename $(notdir $(MODULE_FILES)))
+MACRO_MODELS := dv/tb/lm_macro_models.sv
+HAVE_TOP := $(and $(wildcard rtl/lm_top.sv),$(wildcard rtl/lm_top.f))
+
+.PHONY: all lint test elab synth clean
+all: lint test elab
+
+# Lint
+# Each module is linted as its own top in the simulation build and in the macro build, whose macro
+# models are read as a library. lm_top is linted from its file list once it exists.
+VERILATOR ?= verilator
+SLANG ?= slang
+LINT_DIR := $(BUILD)/lint
+LINT_BUILDS := sim macro
+LINT_DEFINES_sim :=
+LINT_DEFINES_macro := -DLM_MACROS
+LINT_LIBS_sim :=
+LINT_LIBS_macro := -v $(MACRO_MODELS)
+LINT_SOURCES = $(PKG_FILES) rtl/$(1).sv -y rtl
+LINT_TOP_SOURCES := -f rtl/lm_top.f
+LINT_TOPS := $(if $(HAVE_TOP),$(filter-out lm_top,$(MODULE_TOPS)),$(MODULE_TOPS))
+LINT_TARGETS := $(foreach b,$(LINT_BUILDS),$(foreach m,$(LINT_TOPS),lint-$(b)-$(m)))
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --timing rtl/lint.vlt
+SLANG_LINT := $(SLANG) --quiet --error-limit 20 -Werror
+
+lint: $(LINT_TARGETS) $(if $(HAVE_TOP),$(foreach b,$(LINT_BUILDS),lint-$(b)-top-list))
+	@echo "lint passed: $(words $^) runs"
+
+define lint_rule
+.PHONY: lint-$(1)-$(2)
+lint-$(1)-$(2):
+	@mkdir -p $(LINT_DIR)/$(1)
+	@echo "lint $(1) $(2)"
+	@$(VERILATOR_LINT) $(LINT_DEFINES_$(1)) --top-module $(3) $(4) $(LINT_LIBS_$(1)) \
+	  > $(LINT_DIR)/$(1)/$(2).verilator.log 2>&1 \
+	  || { cat $(LINT_DIR)/$(1)/$(2).verilator.log; echo "lint FAILED (Verilator): $(1) $(2)"; exit 1; }
+	@$(SLANG_LINT) $(LINT_DEFINES_$(1)) --top $(3) $(4) $(LINT_LIBS_$(1)) \
+	  > $(LINT_DIR)/$(1)/$(2).slang.log 2>&1 \
+	  || { cat $(LINT_DIR)/$(1)/$(2).slang.log; echo "lint FAILED (slang): $(1) $(2)"; exit 1; }
+endef
+$(foreach b,$(LINT_BUILDS),$(foreach m,$(LINT_TOPS),$(eval $(call lint_rule,$(b),$(m),$(m),$(call LINT_SOURCES,$(m))))))
+$(foreach b,$(LINT_BUILDS),$(eval $(call lint_rule,$(b),top-list,lm_top,$(LINT_TOP_SOURCES))))
+
+# Tests
+TEST_DIR := $(BUILD)/test
+TEST_TARGETS := $(addprefix test-,$(TESTS))
+
+test:
+	@rm -f $(foreach t,$(TESTS),$(TEST_DIR)/$(t)/result)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_TARGETS)
+	@$(PYTHON) dv/scripts/test_summary.py --dir $(TEST_DIR) --known dv/tests/known_issues.txt $(TESTS)
+
+$(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
+
+# Elaboration by synthesis
+# Every module top and lm_top are read in the macro build. The macro models are read as trusted
+# library cells, so their bodies are not judged.
+ELAB_DIR := $(BUILD)/elab
+ELAB_TOPS := $(MODULE_TOPS)
+ELAB_TARGETS := $(addprefix elab-,$(ELAB_TOPS))
+
+elab: $(ELAB_TARGETS)
+	@echo "elab passed: $(words $^) tops"
+
+define elab_rule
+.PHONY: elab-$(1)
+elab-$(1):
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab $(1)"
+	@$(SYN_LINT) --top $(1) -DLM_MACROS --ours $(MACRO_MODELS) \
+	  $(if $(filter lm_top,$(1)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(1).sv -y rtl) \
+	  > $(ELAB_DIR)/$(1).log 2>&1 \
+	  || { cat $(ELAB_DIR)/$(1).log; echo "elab FAILED: $(1)"; exit 1; }
+endef
+$(foreach m,$(ELAB_TOPS),$(eval $(call elab_rule,$(m))))
+
+# Synthesis
+SYNTH_TOP ?= lm_top
+SYNTH_DIR := $(BUILD)/synth/$(SYNTH_TOP)
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	$(SYN_RUN) $(SYNTH_TOP) $(SYNTH_DIR) \
+	  $(if $(filter lm_top,$(SYNTH_TOP)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(SYNTH_TOP).sv -y rtl)
+
+clean:
+	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(BUILD)/synth

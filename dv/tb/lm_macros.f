@@ -1,0 +1,2 @@
++define+LM_MACROS
+dv/tb/lm_macro_models.sv
