@@ -95,6 +95,14 @@ bits, nearest even, from binary64 evaluations::
 The table in the RTL is generated from these formulas and committed with
 its generator.
 
+The recipe is within 1 ulp of the exact result for ``2^-126 <= |x| <
+2^126``, with two exceptions that the block never meets, because its
+pivots, powers and gains stay far inside that range. For ``|x|`` just
+below 2^126 a Newton step of ``recip`` falls under 2^-126 and is flushed,
+so the result is 0, and for ``x >= 2^126`` the square of the seed in
+``rsqrt`` is flushed, so the result is off by up to a factor of about 2.
+Both are part of the definition and the model repeats them.
+
 Gram, loading and normalization
 -------------------------------
 
