@@ -3,13 +3,18 @@
 # A unit's fragment dv/tests/<unit>.mk registers each test like this:
 #
 #   TESTS += fifo_basic
-#   fifo_basic_KIND := sv          sv (testbench in the simulator), cxx (Verilator C++ harness) or py
+#   fifo_basic_KIND := sv          sv (testbench in the simulator), cxx (Verilator C++ harness), py, or
+#                                  cxxrun (a harness binary that several tests share, see below)
 #   fifo_basic_TOP := tb_lm_fifo   top module, or the script for py
 #   fifo_basic_FILES := rtl/lm_pkg.sv rtl/lm_fifo.sv dv/tb/tb_lm_fifo.sv
 #   fifo_basic_CSRC :=             DPI-C sources (sv) or the harness (cxx)
 #   fifo_basic_ARGS := +seed=1     plusargs or command line
 #   fifo_basic_CFLAGS :=           extra C++ flags, such as -Idv/model
 #   fifo_basic_TIMEOUT := 600      optional wall-clock limit in seconds
+#
+# A cxxrun test names its binary in <name>_HARNESS and runs it with ARGS. The fragment that registers the
+# test provides the rule that builds the binary and makes test-<name> depend on it, so make builds it once
+# for all the tests that share it.
 #
 # FILES are in compile order and an entry ending in .f is read as a file list (-f, paths from the
 # repository root). Every test runs from the repository root with LM_TEST_DIR naming its own folder
@@ -48,11 +53,16 @@ test_cmd_cxx = \
   || { cat $(TEST_DIR)/$(1)/build.log; false; } ; \
   timeout $(call test_timeout,$(1)) $(TEST_DIR)/$(1)/obj/harness $($(1)_ARGS)
 
+test_cmd_cxxrun = \
+  test -x $($(1)_HARNESS) || { echo "harness $($(1)_HARNESS) was not built"; false; } ; \
+  timeout $(call test_timeout,$(1)) $($(1)_HARNESS) $($(1)_ARGS)
+
 test_cmd_py = timeout $(call test_timeout,$(1)) $(PYTHON) $($(1)_TOP) $($(1)_ARGS)
 
 test_cmd = $(strip $(if $(filter sv,$($(1)_KIND)),$(if $(filter verilator,$(SIM)),$(call test_cmd_sv_verilator,$(1)),$(call test_cmd_sv_simulator,$(1))),\
   $(if $(filter cxx,$($(1)_KIND)),$(call test_cmd_cxx,$(1)),\
-  $(if $(filter py,$($(1)_KIND)),$(call test_cmd_py,$(1)),echo "unknown KIND '$($(1)_KIND)' of test $(1)" && false))))
+  $(if $(filter cxxrun,$($(1)_KIND)),$(call test_cmd_cxxrun,$(1)),\
+  $(if $(filter py,$($(1)_KIND)),$(call test_cmd_py,$(1)),echo "unknown KIND '$($(1)_KIND)' of test $(1)" && false)))))
 
 # One test: the result is PASS only with exit status 0 and the pass line in the log.
 define test_rule

@@ -1,0 +1,157 @@
+"""ctypes binding of the reference model's shared library."""
+
+import ctypes
+import os
+
+import numpy as np
+
+DEFAULT_LIB = "build/model/liblm_model.so"
+
+DIR_UL = 0
+DIR_DL = 1
+ALG_MMSE = 0
+ALG_ZF = 1
+ALG_RZF = 2
+
+
+def tri_index(row, col):
+    return row * 16 - ((row * (row - 1)) >> 1) + (col - row)
+
+
+def _array(dtype, shape):
+    return np.ctypeslib.ndpointer(dtype=dtype, shape=shape, flags="C_CONTIGUOUS")
+
+
+def bits_to_f64(bits):
+    """FP32 bit patterns to float64 values."""
+    return np.asarray(bits, dtype=np.uint32).view(np.float32).astype(np.float64)
+
+
+def tri_to_matrix(tri, k):
+    """Full Hermitian K x K matrix from 136 upper-triangle [re, im] bit patterns."""
+    values = bits_to_f64(tri)
+    out = np.zeros((k, k), dtype=complex)
+    for row in range(k):
+        for col in range(row, k):
+            v = complex(values[tri_index(row, col), 0], values[tri_index(row, col), 1])
+            out[row, col] = v
+            out[col, row] = v.conjugate()
+    return out
+
+
+class Model:
+    def __init__(self, path=None):
+        path = path or os.environ.get("LM_MODEL_LIB", DEFAULT_LIB)
+        if not os.path.isfile(path):
+            raise FileNotFoundError(f"model library {path} is missing")
+        lib = ctypes.CDLL(os.path.abspath(path))
+        u32, c_int = ctypes.c_uint32, ctypes.c_int
+        p_int = ctypes.POINTER(c_int)
+        p_u32 = ctypes.POINTER(u32)
+
+        lib.lm_fma.argtypes = [u32, u32, u32]
+        lib.lm_fma.restype = u32
+        for name in ("lm_recip", "lm_rsqrt"):
+            getattr(lib, name).argtypes = [u32]
+            getattr(lib, name).restype = u32
+
+        h_t = _array(np.int16, (64, 16, 2))
+        tri_t = _array(np.uint32, (136, 2))
+        op_t = _array(np.int16, (16, 16, 2))
+        lib.lm_model_gram.argtypes = [h_t, c_int, c_int, c_int, u32, u32, c_int, tri_t, p_int, p_u32]
+        lib.lm_model_gram.restype = None
+        lib.lm_model_chol.argtypes = [tri_t, c_int, u32, c_int, tri_t, p_int, p_int]
+        lib.lm_model_chol.restype = None
+        lib.lm_model_post.argtypes = [
+            tri_t, c_int, c_int, c_int, u32, u32, c_int, c_int, c_int, c_int, u32,
+            op_t, op_t, _array(np.int32, (16,)), _array(np.uint32, (16,)), p_u32,
+        ]
+        lib.lm_model_post.restype = None
+        lib.lm_model_build.argtypes = [
+            op_t, op_t, h_t, c_int, c_int, c_int, _array(np.int32, (16,)), c_int,
+            _array(np.int16, (32, 32, 2)), _array(np.uint8, (64,)), _array(np.int8, (16,)),
+        ]
+        lib.lm_model_build.restype = None
+        lib.lm_model_filter_ul.argtypes = [
+            _array(np.int16, (32, 32, 2)), _array(np.int32, (32,)), c_int, _array(np.int16, (64, 2)),
+            _array(np.int64, (16, 2)), _array(np.int32, (16,)),
+        ]
+        lib.lm_model_filter_ul.restype = None
+        lib.lm_model_egress.argtypes = [ctypes.c_int64, c_int, c_int, p_int]
+        lib.lm_model_egress.restype = ctypes.c_int16
+        self.lib = lib
+
+    # FP32 primitives
+    def fma(self, a, b, c):
+        return self.lib.lm_fma(a, b, c)
+
+    def recip(self, x):
+        return self.lib.lm_recip(x)
+
+    def rsqrt(self, x):
+        return self.lib.lm_rsqrt(x)
+
+    # Weight path
+    def gram(self, h, m, k, alg, noise_var, reg_term, poison=0):
+        a = np.zeros((136, 2), dtype=np.uint32)
+        s = ctypes.c_int()
+        dead = ctypes.c_uint32()
+        self.lib.lm_model_gram(np.ascontiguousarray(h, dtype=np.int16), m, k, alg, noise_var, reg_term,
+                               poison, a, ctypes.byref(s), ctypes.byref(dead))
+        return a, s.value, dead.value
+
+    def chol(self, a, k, dead_mask, poison=0):
+        ginv = np.zeros((136, 2), dtype=np.uint32)
+        retries = ctypes.c_int()
+        failed = ctypes.c_int()
+        self.lib.lm_model_chol(a, k, dead_mask, poison, ginv, ctypes.byref(retries), ctypes.byref(failed))
+        return ginv, retries.value, failed.value
+
+    def post(self, ginv, k, direction, alg, noise_var, reg_term, s, retries, failed, poison, dead_mask):
+        hi = np.zeros((16, 16, 2), dtype=np.int16)
+        lo = np.zeros((16, 16, 2), dtype=np.int16)
+        e = np.zeros(16, dtype=np.int32)
+        value = np.zeros(16, dtype=np.uint32)
+        weak = ctypes.c_uint32()
+        self.lib.lm_model_post(ginv, k, direction, alg, noise_var, reg_term, s, retries, failed, poison,
+                               dead_mask, hi, lo, e, value, ctypes.byref(weak))
+        return hi, lo, e, value, weak.value
+
+    def build(self, hi, lo, h, m, k, direction, e, s):
+        words = np.zeros((32, 32, 2), dtype=np.int16)
+        shift = np.zeros(64, dtype=np.uint8)
+        base_exp = np.zeros(16, dtype=np.int8)
+        self.lib.lm_model_build(hi, lo, np.ascontiguousarray(h, dtype=np.int16), m, k, direction,
+                                np.ascontiguousarray(e, dtype=np.int32), s, words, shift, base_exp)
+        return words, shift, base_exp
+
+    # Stream path
+    def filter_ul(self, words, f_exp, m, x):
+        y = np.zeros((16, 2), dtype=np.int64)
+        f_r = np.zeros(16, dtype=np.int32)
+        self.lib.lm_model_filter_ul(words, np.ascontiguousarray(f_exp, dtype=np.int32), m,
+                                    np.ascontiguousarray(x, dtype=np.int16), y, f_r)
+        return y, f_r
+
+    def egress(self, y, f_r, out_shift):
+        saturated = ctypes.c_int()
+        out = self.lib.lm_model_egress(int(y), int(f_r), int(out_shift), ctypes.byref(saturated))
+        return out, saturated.value
+
+
+def uplink_exponents(shift, base_exp):
+    """Word exponent F = base_exp[k] - shift[2k + h] of the 32 uplink words."""
+    return np.array([int(base_exp[w // 2]) - int(shift[w]) for w in range(32)], dtype=np.int32)
+
+
+def weights_ul(words, shift, base_exp, m, k):
+    """Uplink weights W[k][a] in true units, from the store words and their exponents."""
+    f_exp = uplink_exponents(shift, base_exp)
+    w = np.zeros((k, m), dtype=complex)
+    for layer in range(k):
+        for ant in range(m):
+            word = 2 * layer + ant // 32
+            lane = ant % 32
+            value = complex(int(words[word, lane, 0]), int(words[word, lane, 1]))
+            w[layer, ant] = value * 2.0 ** (-int(f_exp[word]))
+    return w
