@@ -1,0 +1,393 @@
+// One layer of lm_wbuild post-processing
+//
+// Lane k holds column k of G^-1 for three blocks and owns one FMA. The controller drives every
+// lane with the same operation each cycle, so the lanes run in lockstep and only their data
+// differ. Results of the scaling pass leave through a two-stage conversion to the hi and lo
+// components of the block floating-point operand.
+module lm_wbuild_lane
+  import lm_pkg::*;
+  import lm_wbuild_pkg::*;
+#(
+    parameter int LANE = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Column store
+    input logic                      i_col_wen,
+    input logic     [COL_ADDR_W-1:0] i_col_waddr,
+    input cplx_fp_t                  i_col_wdata,
+    input logic                      i_col_ren,
+    input logic     [COL_BANK_W-1:0] i_col_rbank,
+    input logic     [    KIDX_W-1:0] i_col_rindex,
+    input logic                      i_col_rdiag,
+
+    // Operation loaded this cycle
+    input lane_op_e i_op,
+    input logic     i_part,
+    input logic     i_chain_first,
+
+    // Block constants
+    input dir_e            i_dir,
+    input logic            i_live,
+    input logic            i_s_odd,
+    input logic [FP_W-1:0] i_lamb,
+    input logic [FP_W-1:0] i_sig,
+    input logic [FP_W-1:0] i_delta,
+    input logic [FP_W-1:0] i_lam,
+    input logic [FP_W-1:0] i_dn,
+
+    // Writeback, aligned with the FMA result
+    input lane_op_e i_wb_op,
+    input logic     i_wb_chain_last,
+    input logic     i_post_start,
+    input logic     i_weak_latch,
+
+    // Special function results
+    input logic                i_sfu_wen,
+    input sfu_dst_e            i_sfu_dst,
+    input logic     [FP_W-1:0] i_sfu_y,
+
+    output logic [    FP_W-1:0] o_mu,
+    output logic [    FP_W-1:0] o_pp,
+    output logic [    FP_W-1:0] o_den,
+    output logic [    FP_W-1:0] o_result,
+    output logic [    FP_W-1:0] o_value,
+    output logic                o_weak,
+    output logic                o_nonzero,
+    output logic [   EXP_W-1:0] o_exp_max,
+    output logic [SAMPLE_W-1:0] o_hi,
+    output logic [SAMPLE_W-1:0] o_lo
+);
+
+  localparam int FRAC_W = 23;
+  localparam int MAN_W = FRAC_W + 1;
+  localparam int V_W = 31;
+  localparam int EXT_W = 2 * V_W - 1;
+  localparam int RS_MAX = V_W;
+  localparam logic [FP_W-1:0] FP_TWO = 32'h4000_0000;
+  localparam logic [FP_W-1:0] FP_INF = 32'h7f80_0000;
+  localparam logic [EXP_W-1:0] EXP_MAX = '1;
+  localparam logic signed [V_W-1:0] V_LIMIT = V_W'((1 << 30) - 1);
+
+  function automatic logic [FP_W-1:0] negate(input logic [FP_W-1:0] value);
+    return {!value[FP_W-1], value[FP_W-2:0]};
+  endfunction
+
+  // Exact test x >= y * 2^WEAK_REL_EXP, false on NaN; zero exponents count as zero
+  function automatic logic ge_scaled(input logic [FP_W-1:0] x, input logic [FP_W-1:0] y);
+    logic x_zero, y_zero, x_inf, y_inf, x_nan, y_nan, x_neg, y_neg;
+    logic [EXP_W+1:0] x_exp, y_exp;
+    logic [EXP_W+FRAC_W+1:0] x_key, y_key;
+    x_zero = x[FP_W-2-:EXP_W] == '0;
+    y_zero = y[FP_W-2-:EXP_W] == '0;
+    x_inf  = x[FP_W-2-:EXP_W] == EXP_MAX && x[FRAC_W-1:0] == '0;
+    y_inf  = y[FP_W-2-:EXP_W] == EXP_MAX && y[FRAC_W-1:0] == '0;
+    x_nan  = x[FP_W-2-:EXP_W] == EXP_MAX && x[FRAC_W-1:0] != '0;
+    y_nan  = y[FP_W-2-:EXP_W] == EXP_MAX && y[FRAC_W-1:0] != '0;
+    x_neg  = x[FP_W-1] && !x_zero;
+    y_neg  = y[FP_W-1] && !y_zero;
+    x_exp  = (EXP_W + 2)'(x[FP_W-2-:EXP_W]) + (EXP_W + 2)'(-WEAK_REL_EXP);
+    y_exp  = (EXP_W + 2)'(y[FP_W-2-:EXP_W]);
+    x_key  = x_zero ? '0 : x_inf ? '1 : {x_exp, x[FRAC_W-1:0]};
+    y_key  = y_zero ? '0 : y_inf ? '1 : {y_exp, y[FRAC_W-1:0]};
+    if (x_nan || y_nan) return 1'b0;
+    if (!x_neg && (y_neg || y_zero)) return 1'b1;
+    if (!x_neg) return x_key >= y_key;
+    if (!y_neg) return 1'b0;
+    return x_key <= y_key;
+  endfunction
+
+  // Column store
+  logic [COL_ADDR_W-1:0] col_raddr;
+  logic [2*FP_W-1:0] col_rdata_raw;
+  cplx_fp_t col_rdata;
+
+  assign col_raddr = {i_col_rbank, i_col_rdiag ? KIDX_W'(LANE) : i_col_rindex};
+  assign col_rdata = col_rdata_raw;
+
+  lm_ram_1r1w #(
+      .DEPTH(COL_DEPTH),
+      .WIDTH(2 * FP_W)
+  ) u_col (
+      .i_clk  (i_clk),
+      .i_wen  (i_col_wen),
+      .i_waddr(i_col_waddr),
+      .i_wdata(i_col_wdata),
+      .i_ren  (i_col_ren),
+      .i_raddr(col_raddr),
+      .o_rdata(col_rdata_raw)
+  );
+
+  // Lane registers
+  logic [FP_W-1:0] g_r, q_r, mu_r, p_r, m2_r, mm_r, den_r, pp_r, scale_r, rden_r, value_r;
+  logic weak_r;
+  logic nonzero_r;
+  logic [EXP_W-1:0] exp_max_r;
+  logic active;
+  logic fma_valid;
+  logic [FP_W-1:0] fma_result;
+
+  assign active = i_live && !weak_r;
+
+  // Operand select
+  logic [FP_W-1:0] element;
+  logic [FP_W-1:0] element_signed;
+  logic op_valid;
+  logic [FP_W-1:0] a_nxt, b_nxt, c_nxt;
+
+  assign element = i_part ? col_rdata.im : col_rdata.re;
+  assign element_signed = i_part && i_dir == DIR_UL ? negate(col_rdata.im) : element;
+
+  always_comb begin
+    op_valid = 1'b1;
+    a_nxt = '0;
+    b_nxt = '0;
+    c_nxt = FP_NEG_ZERO;
+    unique case (i_op)
+      OP_CHAIN: begin
+        a_nxt = element;
+        b_nxt = element;
+        c_nxt = i_chain_first ? '0 : fma_result;
+      end
+      OP_LAM: begin
+        a_nxt = i_lamb;
+        b_nxt = FP_ONE;
+        c_nxt = i_delta;
+      end
+      OP_MU: begin
+        a_nxt = negate(i_lam);
+        b_nxt = col_rdata.re;
+        c_nxt = FP_ONE;
+      end
+      OP_P: begin
+        a_nxt = negate(i_lam);
+        b_nxt = q_r;
+        c_nxt = g_r;
+      end
+      OP_DN: begin
+        a_nxt = i_sig;
+        b_nxt = FP_ONE;
+        c_nxt = negate(i_lam);
+      end
+      OP_M2: begin
+        a_nxt = mu_r;
+        b_nxt = mu_r;
+      end
+      OP_MM: begin
+        a_nxt = negate(mu_r);
+        b_nxt = mu_r;
+        c_nxt = mu_r;
+      end
+      OP_DEN: begin
+        a_nxt = i_dn;
+        b_nxt = p_r;
+        c_nxt = mm_r;
+      end
+      OP_PP: begin
+        a_nxt = p_r;
+        b_nxt = i_s_odd ? FP_TWO : FP_ONE;
+      end
+      OP_SINR: begin
+        a_nxt = m2_r;
+        b_nxt = rden_r;
+      end
+      OP_SCAN, OP_SCALE: begin
+        a_nxt = scale_r;
+        b_nxt = element_signed;
+      end
+      default: op_valid = 1'b0;
+    endcase
+  end
+
+  // FMA
+  logic [FP_W-1:0] a_r, b_r, c_r;
+  logic valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= op_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_valid) begin
+      a_r <= a_nxt;
+      b_r <= b_nxt;
+      c_r <= c_nxt;
+    end
+  end
+
+  lm_fp32_fma u_fma (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (valid_r),
+      .i_a     (a_r),
+      .i_b     (b_r),
+      .i_c     (c_r),
+      .o_valid (fma_valid),
+      .o_result(fma_result)
+  );
+
+  // Writeback
+  logic den_positive;
+
+  assign den_positive = !den_r[FP_W-1] && den_r[FP_W-2-:EXP_W] != '0
+      && !(den_r[FP_W-2-:EXP_W] == EXP_MAX && den_r[FRAC_W-1:0] != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (i_op == OP_MU) begin
+      g_r <= col_rdata.re;
+    end
+    if (i_wb_op == OP_CHAIN && i_wb_chain_last) begin
+      q_r <= fma_result;
+    end
+    if (i_wb_op == OP_MU) begin
+      mu_r <= fma_result;
+    end
+    if (i_wb_op == OP_P) begin
+      p_r <= fma_result;
+    end
+    if (i_wb_op == OP_M2) begin
+      m2_r <= fma_result;
+    end
+    if (i_wb_op == OP_MM) begin
+      mm_r <= fma_result;
+    end
+    if (i_wb_op == OP_DEN) begin
+      den_r <= fma_result;
+    end
+    if (i_wb_op == OP_PP) begin
+      pp_r <= fma_result;
+    end
+    if (i_sfu_wen && i_sfu_dst == SFU_DST_SCALE) begin
+      scale_r <= i_sfu_y;
+    end
+    if (i_sfu_wen && i_sfu_dst == SFU_DST_RDEN) begin
+      rden_r <= i_sfu_y;
+    end
+  end
+
+  // Exclusion and record value
+  logic weak_nxt;
+
+  assign weak_nxt = i_live && (i_dir == DIR_UL ? !ge_scaled(mu_r, FP_ONE) : !ge_scaled(p_r, g_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weak_r <= 1'b0;
+    end else if (i_post_start) begin
+      weak_r <= 1'b0;
+    end else if (i_weak_latch) begin
+      weak_r <= weak_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_post_start) begin
+      value_r <= '0;
+    end else if (i_weak_latch && i_dir == DIR_DL) begin
+      value_r <= i_live && !weak_nxt ? p_r : '0;
+    end else if (i_wb_op == OP_SINR) begin
+      value_r <= !active ? '0 : den_positive ? fma_result : FP_INF;
+    end
+  end
+
+  // Largest exponent of the scaled row or column
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nonzero_r <= 1'b0;
+      exp_max_r <= '0;
+    end else if (i_post_start) begin
+      nonzero_r <= 1'b0;
+      exp_max_r <= '0;
+    end else if (i_wb_op == OP_SCAN && active && fma_result[FP_W-2-:EXP_W] != '0) begin
+      nonzero_r <= 1'b1;
+      if (fma_result[FP_W-2-:EXP_W] > exp_max_r) begin
+        exp_max_r <= fma_result[FP_W-2-:EXP_W];
+      end
+    end
+  end
+
+  // Conversion stage 1: align to 2^(29 - E)
+  logic convert;
+  logic [EXP_W:0] right_shift_full;
+  logic [$clog2(RS_MAX+1)-1:0] right_shift;
+  logic [EXT_W-1:0] aligned;
+  logic conv_sign_r, conv_zero_r, conv_limit_r, conv_guard_r, conv_sticky_r;
+  logic [V_W-2:0] conv_kept_r;
+
+  assign convert = i_wb_op == OP_SCALE;
+  assign right_shift_full = {1'b0, exp_max_r} - {1'b0, fma_result[FP_W-2-:EXP_W]};
+  assign right_shift = right_shift_full[EXP_W] ? '0
+      : right_shift_full > (EXP_W + 1)'(RS_MAX) ? ($clog2(
+      RS_MAX + 1
+  ))'(RS_MAX) : right_shift_full[$clog2(
+      RS_MAX+1
+  )-1:0];
+  assign aligned = {1'b1, fma_result[FRAC_W-1:0], {(EXT_W - MAN_W) {1'b0}}} >> right_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (convert) begin
+      conv_sign_r   <= fma_result[FP_W-1];
+      conv_zero_r   <= !active || fma_result[FP_W-2-:EXP_W] == '0;
+      conv_limit_r  <= fma_result[FP_W-2-:EXP_W] == EXP_MAX || right_shift_full[EXP_W];
+      conv_kept_r   <= aligned[EXT_W-1-:V_W-1];
+      conv_guard_r  <= aligned[EXT_W-V_W];
+      conv_sticky_r <= aligned[EXT_W-V_W-1:0] != '0;
+    end
+  end
+
+  // Conversion stage 2: round to nearest even, sign, split
+  logic [V_W-1:0] magnitude;
+  logic signed [V_W-1:0] scaled;
+  logic [SAMPLE_W-1:0] hi_r, lo_r;
+  logic convert_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      convert_r <= 1'b0;
+    end else begin
+      convert_r <= convert;
+    end
+  end
+
+  assign magnitude = {1'b0, conv_kept_r} + V_W'(conv_guard_r && (conv_sticky_r || conv_kept_r[0]));
+
+  always_comb begin
+    if (conv_zero_r) begin
+      scaled = '0;
+    end else if (conv_limit_r) begin
+      scaled = conv_sign_r ? -V_LIMIT : V_LIMIT;
+    end else begin
+      scaled = conv_sign_r ? -$signed(magnitude) : $signed(magnitude);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (convert_r) begin
+      hi_r <= scaled[V_W-1-:SAMPLE_W];
+      lo_r <= {1'b0, scaled[SAMPLE_W-2:0]};
+    end
+  end
+
+  // Outputs
+  assign o_mu = mu_r;
+  assign o_pp = pp_r;
+  assign o_den = den_r;
+  assign o_result = fma_result;
+  assign o_value = value_r;
+  assign o_weak = weak_r;
+  assign o_nonzero = nonzero_r;
+  assign o_exp_max = exp_max_r;
+  assign o_hi = hi_r;
+  assign o_lo = lo_r;
+
+  // Assertions
+  a_result_with_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_op != OP_NONE |-> fma_valid)
+  else $error("lm_wbuild_lane %0d: writeback without an FMA result", LANE);
+
+endmodule
