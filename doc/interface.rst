@@ -269,7 +269,7 @@ Bytes    Field
 =======  ==========================================================
 
 A poisoned block's record has only the DMA error flag and the identifying
-fields set.
+fields set, so its values, masks, retries, downlink bit and ``s`` are 0.
 
 AXI4 master
 -----------

@@ -76,9 +76,10 @@ the high pass of ``K`` cycles. ``lm_wbuild`` raises ``bld_req`` with the
 length ``2K`` once the bank for the block's time block accepts writes and
 its operands are ready. ``lm_seq`` answers with a one-cycle ``bld_grant``
 and treats the array as busy for the next ``2K`` cycles, in which
-``lm_wbuild`` drives ``bld_valid`` every cycle. The accumulators settle
-``ARRAY_BLD_LAT`` cycles after the last step and are then drained, one
-word per cycle, ``ARRAY_DRAIN_LAT`` cycles after each drain request. A
+``lm_wbuild`` drives ``bld_valid`` every cycle. A drain request issued
+more than ``ARRAY_BLD_LAT`` cycles after the last step sees the final
+accumulators. Words are drained one per cycle, each returned
+``ARRAY_DRAIN_LAT`` cycles after its request. A
 drain can overlap filter work but not another build.
 
 Stream path
