@@ -35,10 +35,10 @@ every H slot, matrix context and bank is released exactly once. A unit
 that takes in a block of a cancelled job passes it on without computing.
 ``lm_wbuild`` writes nothing for it and releases its slot. ``lm_seq``
 stops fetching for the job. If the job's last block was not fetched yet,
-``lm_seq`` sends one more token with ``flush`` and ``last_in_job`` set and
-no H fetch: ``lm_gram`` does not wait for beats for it, and every unit
-passes it on like a block of a cancelled job, so the job's weight path
-always ends with a ``last_in_job`` block. Once that block has left
+``lm_seq`` sends one more token with ``flush`` and ``last_in_job`` set,
+with an H slot and a read of the job's first block like any other, so
+every unit passes it on like a block of a cancelled job and the job's
+weight path always ends with a ``last_in_job`` block. Once that block has left
 ``lm_wbuild``, ``lm_seq`` frees the job's filling or full bank. Its reading bank is
 freed when its last RE has been issued, as always. On the stream, an
 aborted job's REs still pass and come out as zeros with the aborted flag.
