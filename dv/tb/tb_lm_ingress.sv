@@ -1,0 +1,996 @@
+// Random job and stream test of lm_ingress against framing rules worked out in the testbench
+module tb_lm_ingress;
+  import lm_pkg::*;
+
+  localparam int CLK_HALF = 5;
+  localparam int RESET_CYCLES = 5;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int MAX_JOBS = 256;
+  localparam int REUSE_DELAY = 40;
+  localparam int LINE_RATE_SKIP = 8;
+
+  typedef enum int {
+    K_NORMAL,
+    K_JUNK,
+    K_OLD,
+    K_MISSING,
+    K_SHORT,
+    K_DROP_RUN,
+    K_DROP_SEEK
+  } kind_e;
+
+  typedef struct {
+    logic [ANT_DATA_W-1:0] data;
+    logic                  last;
+    logic [USER_W-1:0]     user;
+    int                    gate;
+  } beat_t;
+
+  typedef struct {
+    logic [ANT_DATA_W-1:0] data;
+    logic                  half;
+    logic                  first;
+    logic                  last;
+    re_tag_t               tag;
+    bit                    pad;
+    int                    job;
+  } entry_t;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  job_state_e job_state[JOBS];
+  job_cfg_t job_cfg[JOBS];
+  logic [JOBS-1:0] job_cancel;
+  logic [JOBS-1:0] job_drop;
+  logic sant_tvalid;
+  logic sant_tready;
+  logic [ANT_DATA_W-1:0] sant_tdata;
+  logic sant_tlast;
+  logic [USER_W-1:0] sant_tuser;
+  logic slyr_tvalid;
+  logic slyr_tready;
+  logic [LYR_DATA_W-1:0] slyr_tdata;
+  logic slyr_tlast;
+  logic [USER_W-1:0] slyr_tuser;
+  logic beat_valid;
+  logic beat_ready;
+  logic [ANT_DATA_W-1:0] beat_data;
+  logic beat_half;
+  logic beat_first;
+  logic beat_last;
+  re_tag_t beat_tag;
+  logic [7:0] fifo_level;
+  logic stream_short_valid;
+  logic [JOB_W-1:0] stream_short_job;
+  logic stat_valid;
+  logic [JOB_W-1:0] stat_job;
+  stat_flags_t stat_flags;
+  logic cnt_clip;
+  logic cnt_drop;
+  logic activity_valid;
+  logic [JOB_W-1:0] activity_job;
+
+  lm_ingress u_dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_job_state         (job_state),
+      .i_job_cfg           (job_cfg),
+      .i_job_cancel        (job_cancel),
+      .i_job_drop          (job_drop),
+      .i_sant_tvalid       (sant_tvalid),
+      .o_sant_tready       (sant_tready),
+      .i_sant_tdata        (sant_tdata),
+      .i_sant_tlast        (sant_tlast),
+      .i_sant_tuser        (sant_tuser),
+      .i_slyr_tvalid       (slyr_tvalid),
+      .o_slyr_tready       (slyr_tready),
+      .i_slyr_tdata        (slyr_tdata),
+      .i_slyr_tlast        (slyr_tlast),
+      .i_slyr_tuser        (slyr_tuser),
+      .o_beat_valid        (beat_valid),
+      .i_beat_ready        (beat_ready),
+      .o_beat_data         (beat_data),
+      .o_beat_half         (beat_half),
+      .o_beat_first        (beat_first),
+      .o_beat_last         (beat_last),
+      .o_beat_tag          (beat_tag),
+      .o_fifo_level        (fifo_level),
+      .o_stream_short_valid(stream_short_valid),
+      .o_stream_short_job  (stream_short_job),
+      .o_stat_valid        (stat_valid),
+      .o_stat_job          (stat_job),
+      .o_stat_flags        (stat_flags),
+      .o_cnt_clip          (cnt_clip),
+      .o_cnt_drop          (cnt_drop),
+      .o_activity_valid    (activity_valid),
+      .o_activity_job      (activity_job)
+  );
+
+  initial clk = 1'b0;
+  always #CLK_HALF clk = ~clk;
+
+  // Random source
+  logic [31:0] state = 32'h2545_f491;
+
+  function automatic int draw(input int range);
+    state = state ^ (state << 13);
+    state = state ^ (state >> 17);
+    state = state ^ (state << 5);
+    return int'(state % 32'(range));
+  endfunction
+
+  // Jobs, streams and expected FIFO entries
+  int njobs;
+  bit skip[MAX_JOBS];
+  bit abort[MAX_JOBS];
+  kind_e kind[MAX_JOBS];
+  job_cfg_t cfg[MAX_JOBS];
+  int drop_after[MAX_JOBS];
+  beat_t ant_q[$];
+  beat_t lyr_q[$];
+  entry_t exp_q[$];
+  int exp_count[MAX_JOBS];
+  int exp_pad_count[MAX_JOBS];
+  stat_flags_t exp_flags[MAX_JOBS];
+  int exp_drop_flag[MAX_JOBS];
+  bit exp_short[MAX_JOBS];
+  int seek_drops[MAX_JOBS];
+  int line_job;
+
+  // Observed
+  bit marker_seen[MAX_JOBS];
+  int seen_count[MAX_JOBS];
+  stat_flags_t seen_flags[MAX_JOBS];
+  bit seen_short[MAX_JOBS];
+  int slot_job[JOBS];
+  int real_entries;
+  int clip_entries;
+  int clip_count;
+  int drop_count;
+  int activity_count;
+  int ant_sent;
+  int lyr_sent;
+  bit drop_pad_seen[MAX_JOBS];
+  bit drop_mid[MAX_JOBS];
+  int line_stalls;
+  bit line_phase;
+  int line_beats;
+
+  // About one beat in eight holds a sample at an int16 limit, in any lane
+  function automatic logic [ANT_DATA_W-1:0] draw_beat_data();
+    logic [ANT_DATA_W-1:0] value;
+    for (int n = 0; n < 2 * LANES; n++) begin
+      value[n*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(draw(65536));
+    end
+    if (draw(8) == 0) begin
+      value[draw(2*LANES)*SAMPLE_W+:SAMPLE_W] = draw(2) == 0 ? 16'h8000 : 16'h7fff;
+    end
+    return value;
+  endfunction
+
+  function automatic beat_t make_beat(input bit soj, input int jobnum, input bit last);
+    beat_t b;
+    b.data = draw_beat_data();
+    b.last = last;
+    b.user = USER_W'(draw(65536));
+    b.user[TUSER_SOJ] = soj;
+    if (soj) begin
+      b.user[TUSER_JOBNUM_LSB+:JOBNUM_W] = JOBNUM_W'(jobnum);
+    end
+    b.gate = -1;
+    return b;
+  endfunction
+
+  // Stream of one job, cut after keep beats when keep >= 0
+  function automatic void gen_stream(input int i, input int keep, ref beat_t q[$]);
+    job_cfg_t c;
+    int beats;
+    int nre;
+    int emitted;
+    bit cut_half;
+    c = cfg[i];
+    beats = c.dir == DIR_UL && c.m > M_W'(LANES) ? 2 : 1;
+    emitted = 0;
+    for (int sym = 0; sym < int'(c.nsym); sym++) begin
+      nre = int'(c.nsc);
+      // Short and long symbols, and a last RE cut after its first beat, except at line rate
+      case (draw(
+          8
+      ))
+        0: nre = 1 + draw(int'(c.nsc));
+        1: nre = int'(c.nsc) + 1 + draw(3);
+        default: ;
+      endcase
+      cut_half = beats == 2 && draw(10) == 0;
+      if (i == line_job) begin
+        nre = int'(c.nsc);
+        cut_half = 1'b0;
+      end
+      for (int re = 0; re < nre; re++) begin
+        for (int h = 0; h < beats; h++) begin
+          bit last;
+          if (cut_half && re == nre - 1 && h == 1) begin
+            break;
+          end
+          if (keep >= 0 && emitted == keep) begin
+            return;
+          end
+          last = re == nre - 1 && (h == beats - 1 || (cut_half && h == 0));
+          q.push_back(make_beat(emitted == 0, i % 256, last));
+          emitted++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int stream_len(input int i);
+    job_cfg_t c;
+    c = cfg[i];
+    return int'(c.nsym) * (int'(c.nsc) + 3) * (c.dir == DIR_UL && c.m > M_W'(LANES) ? 2 : 1);
+  endfunction
+
+  // Generation
+  task automatic generate_jobs();
+    bit pending[2];
+    njobs = 60;
+    line_job = njobs - 1;
+    pending[0] = 1'b0;
+    pending[1] = 1'b0;
+    for (int i = 0; i < njobs; i++) begin
+      job_cfg_t c;
+      int r;
+      int s;
+      c = '0;
+      c.dir = dir_e'(draw(2));
+      c.alg = ALG_MMSE;
+      c.m = M_W'(8 * (1 + draw(8)));
+      c.k = K_W'(1 + draw(int'(c.m) < K_MAX ? int'(c.m) : K_MAX));
+      c.nb = NB_W'(draw(4) == 0 ? 1 + draw(16) : 1 + draw(5));
+      c.nt = NT_W'(1 + draw(3));
+      c.nsc = NSC_W'(1 + draw(20));
+      c.nsym = NSYM_W'(1 + draw(4));
+      c.out_shift = 8'(draw(256));
+      c.jobnum = JOBNUM_W'(i % 256);
+      skip[i] = draw(12) == 0;
+      abort[i] = draw(10) == 0;
+      drop_after[i] = -1;
+      r = draw(100);
+      kind[i] = r < 55 ? K_NORMAL : r < 64 ? K_JUNK : r < 72 ? K_OLD : r < 78 ? K_MISSING
+          : r < 86 ? K_SHORT : r < 93 ? K_DROP_RUN : K_DROP_SEEK;
+
+      // The last two jobs end whatever is still open, and the last one runs at line rate
+      if (i >= njobs - 2) begin
+        skip[i] = 1'b0;
+        abort[i] = 1'b0;
+        kind[i] = K_NORMAL;
+        c.dir = i == line_job ? DIR_UL : DIR_DL;
+      end
+      if (i == line_job) begin
+        c.m = 7'd64;
+        c.k = 5'd16;
+        c.nb = 5'd12;
+        c.nsc = 12'd96;
+        c.nsym = 4'd3;
+        c.nt = 4'd2;
+      end
+      s = int'(c.dir);
+      if (kind[i] == K_DROP_SEEK && (pending[0] || pending[1])) begin
+        kind[i] = K_NORMAL;
+      end
+      if (kind[i] == K_DROP_RUN) begin
+        c.m = 7'd64;
+        c.nsc = NSC_W'(24 + draw(24));
+        c.nsym = 4'd4;
+        abort[i] = 1'b0;
+      end
+      if (kind[i] == K_DROP_SEEK) begin
+        abort[i] = 1'b0;
+      end
+      c.nfb  = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
+      c.ntb  = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
+      cfg[i] = c;
+      if (skip[i]) begin
+        continue;
+      end
+
+      // Own stream
+      if (kind[i] == K_JUNK) begin
+        for (int n = 1 + draw(3); n > 0; n--) begin
+          if (s == 0) ant_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
+          else lyr_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
+        end
+      end
+      if (kind[i] == K_OLD) begin
+        if (s == 0) ant_q.push_back(make_beat(1'b1, (i + 256 - 40 - draw(60)) % 256, 1'b0));
+        else lyr_q.push_back(make_beat(1'b1, (i + 256 - 40 - draw(60)) % 256, 1'b0));
+        for (int n = draw(3); n > 0; n--) begin
+          if (s == 0) ant_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
+          else lyr_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
+        end
+      end
+      case (kind[i])
+        K_MISSING: pending[s] = 1'b1;
+        K_DROP_SEEK: begin
+          // Beats after this job wait for its end marker, so the next start of job cannot end it
+          // as missing before the timeout does.
+          if (s == 0) ant_q.push_back(make_beat(1'b0, 0, 1'b0));
+          else lyr_q.push_back(make_beat(1'b0, 0, 1'b0));
+          if (s == 0) ant_q[$].gate = i;
+          else lyr_q[$].gate = i;
+          drop_after[i] = 0;
+        end
+        K_SHORT: begin
+          if (s == 0) gen_stream(i, 1 + draw(stream_len(i) / 2), ant_q);
+          else gen_stream(i, 1 + draw(stream_len(i) / 2), lyr_q);
+          pending[s] = 1'b1;
+        end
+        default: begin
+          if (s == 0) gen_stream(i, -1, ant_q);
+          else gen_stream(i, -1, lyr_q);
+          pending[s] = 1'b0;
+          if (kind[i] == K_DROP_RUN) begin
+            drop_after[i] = draw(3) == 0 ? 0 : 1 + draw(stream_len(i) / 3);
+          end
+        end
+      endcase
+
+      // Stray beats on either stream, none behind the line-rate job
+      if (i != line_job && draw(8) == 0) begin
+        for (int n = 1 + draw(2); n > 0; n--) begin
+          if (draw(2) == 0) ant_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
+          else lyr_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
+        end
+      end
+    end
+  endtask
+
+  // Expected FIFO entries
+  function automatic entry_t make_entry(input int i, input beat_t b, input bit half,
+                                        input bit first, input bit last, input re_tag_t tag);
+    entry_t   e;
+    job_cfg_t c;
+    c = cfg[i];
+    e.data = '0;
+    for (int n = 0; n < LANES; n++) begin
+      bit live;
+      if (c.dir == DIR_UL) begin
+        live = (half ? n + LANES : n) < int'(c.m);
+      end else begin
+        live = n < int'(c.k);
+      end
+      if (live) begin
+        e.data[n*CPLX_W+:CPLX_W] = b.data[n*CPLX_W+:CPLX_W];
+      end
+    end
+    e.half  = half;
+    e.first = first;
+    e.last  = last;
+    e.tag   = tag;
+    e.pad   = 1'b0;
+    e.job   = i;
+    return e;
+  endfunction
+
+  function automatic bit beat_clip(input int i, input beat_t b, input bit half);
+    job_cfg_t c;
+    bit clip;
+    c = cfg[i];
+    clip = 1'b0;
+    for (int n = 0; n < LANES; n++) begin
+      bit live;
+      live = c.dir == DIR_UL ? (half ? n + LANES : n) < int'(c.m) : n < int'(c.k);
+      for (int q = 0; q < 2; q++) begin
+        logic [SAMPLE_W-1:0] v;
+        v = b.data[n*CPLX_W+q*SAMPLE_W+:SAMPLE_W];
+        if (live && (v == 16'h8000 || v == 16'h7fff)) begin
+          clip = 1'b1;
+        end
+      end
+    end
+    return clip;
+  endfunction
+
+  function automatic void push_marker(input int i);
+    entry_t e;
+    e.data = '0;
+    e.half = 1'b0;
+    e.first = 1'b1;
+    e.last = 1'b1;
+    e.tag = '0;
+    e.tag.job = JOB_W'(i % JOBS);
+    e.tag.marker = 1'b1;
+    e.pad = 1'b0;
+    e.job = i;
+    exp_q.push_back(e);
+    exp_count[i]++;
+  endfunction
+
+  function automatic void model_job(input int i, ref beat_t q[$], ref int p);
+    job_cfg_t c;
+    bit two;
+    int sc;
+    int sym;
+    bit half;
+    bit job_first;
+    bit clip_acc;
+    bit pad_tlast;
+    bit started;
+    bit done;
+    beat_t b;
+    c = cfg[i];
+    two = c.dir == DIR_UL && c.m > M_W'(LANES);
+    exp_flags[i] = '0;
+
+    if (kind[i] == K_DROP_SEEK) begin
+      push_marker(i);
+      return;
+    end
+
+    // Seek
+    forever begin
+      int distance;
+      if (p >= q.size()) begin
+        $fatal(1, "tb_lm_ingress: generator left job %0d without a stream", i);
+      end
+      b = q[p];
+      if (b.user[TUSER_SOJ]) begin
+        distance = (int'(b.user[TUSER_JOBNUM_LSB+:JOBNUM_W]) - i % 256 + 256) % 256;
+        if (distance == 0) begin
+          break;
+        end
+        if (distance < 128) begin
+          exp_flags[i].missing = 1'b1;
+          exp_short[i] = 1'b1;
+          push_marker(i);
+          return;
+        end
+      end
+      seek_drops[i]++;
+      p++;
+    end
+
+    // Run
+    sc = 0;
+    sym = 0;
+    half = 1'b0;
+    job_first = 1'b1;
+    clip_acc = 1'b0;
+    pad_tlast = 1'b0;
+    started = 1'b0;
+    done = 1'b0;
+    while (!done) begin
+      re_tag_t tag;
+      bit pad;
+      bit last;
+      bit sym_end;
+      bit clip;
+      pad = 1'b0;
+      if (half && pad_tlast) begin
+        pad = 1'b1;
+        sym_end = 1'b1;
+      end else begin
+        if (p >= q.size()) begin
+          $fatal(1, "tb_lm_ingress: generator left job %0d open", i);
+        end
+        b = q[p];
+        if (b.user[TUSER_SOJ] && started) begin
+          if (half) begin
+            pad = 1'b1;
+            sym_end = 1'b0;
+          end else begin
+            exp_flags[i].short_stream = 1'b1;
+            exp_short[i] = 1'b1;
+            push_marker(i);
+            return;
+          end
+        end
+      end
+
+      tag = '0;
+      tag.job = JOB_W'(i % JOBS);
+      tag.t = TB_W'(sym / int'(c.nt));
+      tag.f = FB_W'((sc < int'(c.nsc) ? sc : int'(c.nsc) - 1) / int'(c.nb));
+      tag.job_first = job_first;
+      tag.excess = sc >= int'(c.nsc);
+      tag.zero = abort[i];
+      if (pad) begin
+        entry_t e;
+        tag.sym_last = sym_end;
+        tag.tb_last = sym_end && (sym % int'(c.nt) == int'(c.nt) - 1 || sym == int'(c.nsym) - 1);
+        tag.clip = clip_acc;
+        e.data = '0;
+        e.half = 1'b1;
+        e.first = 1'b0;
+        e.last = 1'b1;
+        e.tag = tag;
+        e.pad = 1'b1;
+        e.job = i;
+        exp_pad_count[i]++;
+        exp_q.push_back(e);
+        exp_count[i]++;
+        last = 1'b1;
+        clip = clip_acc;
+      end else begin
+        started = 1'b1;
+        p++;
+        last = !two || half;
+        sym_end = b.last && last;
+        clip = clip_acc || beat_clip(i, b, half);
+        tag.sym_last = sym_end;
+        tag.tb_last = sym_end && (sym % int'(c.nt) == int'(c.nt) - 1 || sym == int'(c.nsym) - 1);
+        tag.clip = clip;
+        exp_q.push_back(make_entry(i, b, two && half, !half, last, tag));
+        exp_count[i]++;
+        if (two && !half) begin
+          half = 1'b1;
+          clip_acc = clip;
+          pad_tlast = b.last;
+        end
+      end
+
+      // End of an RE
+      if (last) begin
+        if (clip) exp_flags[i].clipped = 1'b1;
+        if (sc >= int'(c.nsc)) exp_flags[i].excess = 1'b1;
+        half = 1'b0;
+        clip_acc = 1'b0;
+        pad_tlast = 1'b0;
+        job_first = 1'b0;
+        if (sym_end) begin
+          if (sc + 1 < int'(c.nsc)) exp_flags[i].short_stream = 1'b1;
+          if (sym == int'(c.nsym) - 1) begin
+            done = 1'b1;
+          end
+          sc = 0;
+          sym++;
+        end else begin
+          sc++;
+        end
+      end
+    end
+    push_marker(i);
+  endfunction
+
+  task automatic build_expected();
+    int pa;
+    int pl;
+    int prev;
+    bit open_drop[2];
+    pa = 0;
+    pl = 0;
+    prev = -1;
+    open_drop[0] = 1'b0;
+    open_drop[1] = 1'b0;
+    for (int i = 0; i < njobs; i++) begin
+      exp_count[i] = 0;
+      exp_pad_count[i] = 0;
+      seek_drops[i] = 0;
+      exp_short[i] = 1'b0;
+    end
+    for (int i = 0; i < njobs; i++) begin
+      int s;
+      if (skip[i]) begin
+        continue;
+      end
+      s = int'(cfg[i].dir);
+      if (s == 0) model_job(i, ant_q, pa);
+      else model_job(i, lyr_q, pl);
+
+      // The dropped flag is exact only when nothing else can drop the beats in front of the
+      // job's start of job: the previous job read the same stream and no timed-out job left
+      // beats behind.
+      if (i >= JOBS || open_drop[0] || open_drop[1]) begin
+        exp_drop_flag[i] = -1;
+      end else if (seek_drops[i] == 0) begin
+        exp_drop_flag[i] = 0;
+      end else if (prev < 0 || int'(cfg[prev].dir) == s) begin
+        exp_drop_flag[i] = 1;
+      end else begin
+        exp_drop_flag[i] = -1;
+      end
+      if (kind[i] == K_DROP_RUN) begin
+        open_drop[s] = 1'b1;
+      end else if (kind[i] != K_MISSING && kind[i] != K_DROP_SEEK) begin
+        open_drop[s] = 1'b0;
+      end
+      prev = i;
+    end
+  endtask
+
+  // Job table
+  // The testbench edits its own copy with blocking assignments, and the copy reaches the DUT at the
+  // next edge.
+  job_state_e tb_state[JOBS];
+  job_cfg_t tb_cfg[JOBS];
+  logic [JOBS-1:0] tb_cancel;
+  logic [JOBS-1:0] tb_drop;
+
+  always @(posedge clk) begin
+    job_state <= tb_state;
+    job_cfg <= tb_cfg;
+    job_cancel <= tb_cancel;
+    job_drop <= tb_drop;
+  end
+
+  // Entries of the first 32 jobs are filled at the start. An entry is reused once its job's end
+  // marker has left the FIFO (a skipped job's once a later marker has), after a delay in which it
+  // shows JOB_EMPTY and then JOB_FETCH.
+  int next_fill;
+  int reuse_timer[JOBS];
+
+  task automatic fill_entry(input int i);
+    int tag;
+    tag = i % JOBS;
+    slot_job[tag] = i;
+    tb_cfg[tag] = cfg[i];
+    tb_state[tag] = skip[i] ? JOB_SKIP : JOB_READY;
+    tb_cancel[tag] = abort[i] || drop_after[i] == 0;
+    tb_drop[tag] = drop_after[i] == 0;
+  endtask
+
+  function automatic bit job_passed(input int i);
+    if (!skip[i]) begin
+      return marker_seen[i];
+    end
+    for (int j = i + 1; j < njobs; j++) begin
+      if (!skip[j]) begin
+        return marker_seen[j];
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Stream drivers
+  int ant_index;
+  int lyr_index;
+  int ant_percent;
+  int lyr_percent;
+  int ready_percent;
+
+  function automatic bit gate_open(input beat_t b);
+    return b.gate < 0 || marker_seen[b.gate];
+  endfunction
+
+  // Checking of the FIFO head
+  function automatic bit is_pad_entry(input int i);
+    return !beat_tag.marker && beat_half && !beat_first && beat_last && beat_data == '0
+        && int'(beat_tag.job) == i % JOBS;
+  endfunction
+
+  task automatic check_head();
+    entry_t e;
+    int i;
+    if (exp_q.size() == 0) begin
+      $fatal(1, "tb_lm_ingress: entry with job %0d and no entry expected", beat_tag.job);
+    end
+    e = exp_q[0];
+    i = e.job;
+
+    // A timed-out job ends after a prefix of its REs, completed by a zero beat when cut mid-RE
+    if (kind[i] == K_DROP_RUN && !e.tag.marker && beat_tag.marker && int'(beat_tag.job) == i % JOBS)
+        begin
+      if (drop_mid[i] && !drop_pad_seen[i]) begin
+        $fatal(1, "tb_lm_ingress: job %0d ended mid-RE without a zero beat", i);
+      end
+      while (!exp_q[0].tag.marker) begin
+        void'(exp_q.pop_front());
+      end
+      e = exp_q[0];
+    end else if (kind[i] == K_DROP_RUN && drop_pad_seen[i]) begin
+      $fatal(1, "tb_lm_ingress: job %0d: entry after its zero beat", i);
+    end else if (kind[i] == K_DROP_RUN && e.half && !e.pad && is_pad_entry(
+            i
+        ) && beat_tag.t == e.tag.t && beat_tag.f == e.tag.f && !beat_tag.sym_last) begin
+      drop_pad_seen[i] = 1'b1;
+      seen_count[i]++;
+      if (beat_tag.clip) clip_entries++;
+      return;
+    end
+
+    if (beat_data !== e.data || beat_half !== e.half || beat_first !== e.first
+        || beat_last !== e.last || beat_tag !== e.tag) begin
+      $display("expected job %0d: half %0b first %0b last %0b pad %0b tag %p", i, e.half, e.first,
+               e.last, e.pad, e.tag);
+      $display("got: half %0b first %0b last %0b tag %p data %0s", beat_half, beat_first,
+               beat_last, beat_tag, beat_data === e.data ? "equal" : "different");
+      $fatal(1, "tb_lm_ingress: FIFO entry %0d of job %0d differs", seen_count[i], i);
+    end
+    void'(exp_q.pop_front());
+    seen_count[i]++;
+    drop_mid[i] = !e.tag.marker && !e.last;
+    if (e.tag.marker) begin
+      marker_seen[i] = 1'b1;
+    end else if (!e.pad) begin
+      real_entries++;
+    end
+    if (!e.tag.marker && e.last && e.tag.clip) begin
+      clip_entries++;
+    end
+  endtask
+
+  // Main
+  int cycle;
+  int stalled;
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      state = state ^ (32'(seed) * 32'h9e37_79b9);
+    end
+    generate_jobs();
+    build_expected();
+
+    rst_n = 1'b0;
+    sant_tvalid = 1'b0;
+    slyr_tvalid = 1'b0;
+    sant_tdata = '0;
+    slyr_tdata = '0;
+    sant_tlast = 1'b0;
+    slyr_tlast = 1'b0;
+    sant_tuser = '0;
+    slyr_tuser = '0;
+    beat_ready = 1'b0;
+    for (int t = 0; t < JOBS; t++) begin
+      tb_state[t] = JOB_EMPTY;
+      tb_cfg[t] = '0;
+      tb_cancel[t] = 1'b0;
+      tb_drop[t] = 1'b0;
+      slot_job[t] = -1;
+      reuse_timer[t] = -1;
+    end
+    for (int i = 0; i < njobs; i++) begin
+      marker_seen[i] = 1'b0;
+      seen_count[i] = 0;
+      seen_flags[i] = '0;
+      seen_short[i] = 1'b0;
+      drop_pad_seen[i] = 1'b0;
+      drop_mid[i] = 1'b0;
+    end
+    real_entries = 0;
+    clip_entries = 0;
+    clip_count = 0;
+    drop_count = 0;
+    activity_count = 0;
+    ant_sent = 0;
+    lyr_sent = 0;
+    ant_index = 0;
+    lyr_index = 0;
+    line_stalls = 0;
+    line_phase = 1'b0;
+    line_beats = 0;
+    next_fill = 0;
+    for (int i = 0; i < JOBS && i < njobs; i++) begin
+      fill_entry(i);
+      next_fill++;
+    end
+
+    // Reset with traffic offered
+    sant_tvalid <= 1'b1;
+    slyr_tvalid <= 1'b1;
+    for (int c = 0; c < RESET_CYCLES; c++) begin
+      @(posedge clk);
+      if (c > 0 && (sant_tready || slyr_tready)) begin
+        $fatal(1, "tb_lm_ingress: tready high in reset");
+      end
+    end
+    sant_tvalid <= 1'b0;
+    slyr_tvalid <= 1'b0;
+    rst_n <= 1'b1;
+
+    for (cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
+      // Traffic phases
+      case ((cycle / 700) % 4)
+        0: begin
+          ant_percent   = 100;
+          lyr_percent   = 100;
+          ready_percent = 100;
+        end
+        1: begin
+          ant_percent   = 70;
+          lyr_percent   = 50;
+          ready_percent = 20;
+        end
+        2: begin
+          ant_percent   = 40;
+          lyr_percent   = 90;
+          ready_percent = 80;
+        end
+        default: begin
+          ant_percent   = 90;
+          lyr_percent   = 90;
+          ready_percent = 50;
+        end
+      endcase
+      if (line_phase) begin
+        ant_percent   = 100;
+        ready_percent = 100;
+      end
+
+      @(posedge clk);
+
+      // Transfers at this edge
+      if (sant_tvalid && sant_tready) begin
+        ant_index++;
+        ant_sent++;
+        if (line_phase) begin
+          line_beats++;
+        end
+      end
+      if (slyr_tvalid && slyr_tready) begin
+        lyr_index++;
+        lyr_sent++;
+      end
+      if (line_phase && line_beats >= LINE_RATE_SKIP && sant_tvalid && !sant_tready) begin
+        $display("line-rate stall at beat %0d, FIFO level %0d, state %0d", line_beats, fifo_level,
+                 u_dut.state_r);
+        line_stalls++;
+      end
+      if (beat_valid && beat_ready) begin
+        check_head();
+      end
+
+      // Events
+      if (stream_short_valid) begin
+        seen_short[slot_job[stream_short_job]] = 1'b1;
+      end
+      if (stat_valid) begin
+        seen_flags[slot_job[stat_job]] |= stat_flags;
+      end
+      clip_count += int'(cnt_clip);
+      drop_count += int'(cnt_drop);
+      activity_count += int'(activity_valid);
+
+      // Timeouts while the stream runs
+      for (int i = 0; i < njobs; i++) begin
+        if (kind[i] == K_DROP_RUN && drop_after[i] > 0 && seen_count[i] >= drop_after[i]
+            && slot_job[i%JOBS] == i && !tb_drop[i%JOBS]) begin
+          tb_drop[i%JOBS]   = 1'b1;
+          tb_cancel[i%JOBS] = 1'b1;
+        end
+      end
+
+      // Entry reuse
+      for (int t = 0; t < JOBS; t++) begin
+        int i;
+        i = slot_job[t];
+        if (i >= 0 && next_fill >= njobs && tb_state[t] != JOB_EMPTY && job_passed(i)) begin
+          tb_state[t] = JOB_EMPTY;
+        end else if (i >= 0 && next_fill < njobs && next_fill % JOBS == t && reuse_timer[t] < 0
+            && job_passed(
+                i
+            )) begin
+          reuse_timer[t] = REUSE_DELAY + draw(REUSE_DELAY);
+          tb_state[t] = JOB_EMPTY;
+          tb_cancel[t] = 1'b0;
+          tb_drop[t] = 1'b0;
+        end else if (reuse_timer[t] > 0) begin
+          reuse_timer[t]--;
+          if (reuse_timer[t] == REUSE_DELAY / 2) begin
+            tb_state[t] = JOB_FETCH;
+          end
+        end else if (reuse_timer[t] == 0) begin
+          reuse_timer[t] = -1;
+          fill_entry(next_fill);
+          next_fill++;
+        end
+      end
+
+      // Drive the streams
+      line_phase = ant_index < ant_q.size() && ant_q[ant_index].user[TUSER_SOJ]
+          && int'(ant_q[ant_index].user[TUSER_JOBNUM_LSB+:JOBNUM_W]) == line_job % 256
+          || (line_phase && ant_index < ant_q.size());
+      if (ant_index < ant_q.size() && gate_open(
+              ant_q[ant_index]
+          ) && (draw(
+              100
+          ) < ant_percent || (sant_tvalid && !sant_tready))) begin
+        sant_tvalid <= 1'b1;
+        sant_tdata  <= ant_q[ant_index].data;
+        sant_tlast  <= ant_q[ant_index].last;
+        sant_tuser  <= ant_q[ant_index].user;
+      end else begin
+        sant_tvalid <= 1'b0;
+      end
+      if (lyr_index < lyr_q.size() && gate_open(
+              lyr_q[lyr_index]
+          ) && (draw(
+              100
+          ) < lyr_percent || (slyr_tvalid && !slyr_tready))) begin
+        slyr_tvalid <= 1'b1;
+        slyr_tdata  <= lyr_q[lyr_index].data[LYR_DATA_W-1:0];
+        slyr_tlast  <= lyr_q[lyr_index].last;
+        slyr_tuser  <= lyr_q[lyr_index].user;
+      end else begin
+        slyr_tvalid <= 1'b0;
+      end
+      beat_ready <= draw(100) < ready_percent;
+
+      if (exp_q.size() == 0 && ant_index == ant_q.size() && lyr_index == lyr_q.size()) begin
+        break;
+      end
+    end
+    if (cycle == WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_lm_ingress: watchdog, %0d entries left, ant %0d/%0d lyr %0d/%0d", exp_q.size(),
+             ant_index, ant_q.size(), lyr_index, lyr_q.size());
+    end
+
+    // Settle, then the counters and job events
+    sant_tvalid <= 1'b0;
+    slyr_tvalid <= 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      clip_count += int'(cnt_clip);
+      drop_count += int'(cnt_drop);
+      activity_count += int'(activity_valid);
+      if (stat_valid) seen_flags[slot_job[stat_job]] |= stat_flags;
+      if (stream_short_valid) seen_short[slot_job[stream_short_job]] = 1'b1;
+      if (beat_valid) begin
+        $fatal(1, "tb_lm_ingress: unexpected FIFO entry of job %0d", beat_tag.job);
+      end
+    end
+
+    for (int i = 0; i < njobs; i++) begin
+      stat_flags_t expected;
+      stat_flags_t got;
+      if (skip[i] || kind[i] == K_DROP_RUN) begin
+        continue;
+      end
+      expected = exp_flags[i];
+      got = seen_flags[i];
+      if (exp_drop_flag[i] < 0) begin
+        got.dropped = 1'b0;
+      end else begin
+        expected.dropped = exp_drop_flag[i] == 1;
+      end
+      if (got != expected) begin
+        $fatal(1, "tb_lm_ingress: job %0d kind %0d flags %b, expected %b", i, kind[i], got,
+               expected);
+      end
+      if (seen_short[i] != exp_short[i]) begin
+        $fatal(1, "tb_lm_ingress: job %0d stream short %0b, expected %0b", i, seen_short[i],
+               exp_short[i]);
+      end
+    end
+    if (clip_count != clip_entries) begin
+      $fatal(1, "tb_lm_ingress: %0d clipped REs counted, %0d in the FIFO", clip_count,
+             clip_entries);
+    end
+    if (drop_count != ant_sent + lyr_sent - real_entries) begin
+      $fatal(1, "tb_lm_ingress: %0d drops counted, %0d beats in and %0d kept", drop_count,
+             ant_sent + lyr_sent, real_entries);
+    end
+    if (activity_count != real_entries) begin
+      $fatal(1, "tb_lm_ingress: %0d activity events for %0d beats", activity_count, real_entries);
+    end
+    if (line_stalls != 0) begin
+      $fatal(1, "tb_lm_ingress: %0d stalled cycles at line rate", line_stalls);
+    end
+    begin
+      int kinds[7];
+      int pads;
+      int cut;
+      pads = 0;
+      cut  = 0;
+      for (int n = 0; n < 7; n++) kinds[n] = 0;
+      for (int i = 0; i < njobs; i++) begin
+        if (!skip[i]) kinds[int'(kind[i])]++;
+        if (drop_pad_seen[i]) cut++;
+      end
+      foreach (exp_pad_count[n]) pads += exp_pad_count[n];
+      $display("tb_lm_ingress: %0d jobs, %0d beats in, %0d kept, %0d dropped, %0d clipped REs",
+               njobs, ant_sent + lyr_sent, real_entries, drop_count, clip_count);
+      $display("tb_lm_ingress: kinds %p, %0d zero beats expected, %0d timeouts mid-RE", kinds,
+               pads, cut);
+    end
+    begin
+      string name;
+      if (!$value$plusargs("name=%s", name)) begin
+        name = "ingress";
+      end
+      $display("TEST PASSED %s", name);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,41 @@
+# Stream path: ingress framing and egress rounding
+
+INGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_skid.sv rtl/lm_ingress.sv \
+  dv/tb/tb_lm_ingress.sv
+
+TESTS += ingress_random
+ingress_random_KIND := sv
+ingress_random_TOP := tb_lm_ingress
+ingress_random_FILES := $(INGRESS_FILES)
+ingress_random_ARGS := +seed=1 +name=ingress_random
+
+TESTS += ingress_macros
+ingress_macros_KIND := sv
+ingress_macros_TOP := tb_lm_ingress
+ingress_macros_FILES := dv/tb/lm_macros.f $(INGRESS_FILES)
+ingress_macros_ARGS := +seed=2 +name=ingress_macros
+
+EGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_egress.sv dv/tb/tb_lm_egress.sv
+
+TESTS += egress_random
+egress_random_KIND := sv
+egress_random_TOP := tb_lm_egress
+egress_random_FILES := $(EGRESS_FILES)
+egress_random_CSRC := dv/model/lm_model.cpp
+egress_random_CFLAGS := -Idv/model
+egress_random_ARGS := +seed=1 +results=6000 +name=egress_random
+
+TESTS += egress_macros
+egress_macros_KIND := sv
+egress_macros_TOP := tb_lm_egress
+egress_macros_FILES := dv/tb/lm_macros.f $(EGRESS_FILES)
+egress_macros_CSRC := dv/model/lm_model.cpp
+egress_macros_CFLAGS := -Idv/model
+egress_macros_ARGS := +seed=2 +results=2000 +name=egress_macros
+
+# Sequencer with behavioural neighbours
+TESTS += seq_smoke
+seq_smoke_KIND := sv
+seq_smoke_TOP := tb_lm_seq
+seq_smoke_FILES := rtl/lm_pkg.sv rtl/lm_seq_fetch.sv rtl/lm_seq_filt.sv rtl/lm_seq.sv dv/tb/tb_lm_seq.sv
+seq_smoke_ARGS := +seed=1 +name=seq_smoke

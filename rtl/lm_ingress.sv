@@ -1,0 +1,612 @@
+// Stream ingress: job framing of the two input streams and the RE FIFO
+//
+// Ingress walks the jobs in ring order and reads the input stream of the current job's direction.
+// A start of job with the job's number opens its stream, older ones are dropped and a newer one
+// ends the job without a stream. Every accepted beat goes into a 128-entry FIFO with a tag that
+// names its job, time block and frequency block, and every ready job ends with exactly one end
+// marker in the FIFO. An RE cut off in the middle (tlast on its first beat, a start of job or a
+// timeout) is completed with a zero beat, so the array only ever sees whole REs.
+module lm_ingress
+  import lm_pkg::*;
+#(
+    parameter int FIFO_DEPTH = 128
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Job table
+    input job_state_e            i_job_state [JOBS],
+    input job_cfg_t              i_job_cfg   [JOBS],
+    input logic       [JOBS-1:0] i_job_cancel,
+    input logic       [JOBS-1:0] i_job_drop,
+
+    // Antenna samples in
+    input  logic                  i_sant_tvalid,
+    output logic                  o_sant_tready,
+    input  logic [ANT_DATA_W-1:0] i_sant_tdata,
+    input  logic                  i_sant_tlast,
+    input  logic [    USER_W-1:0] i_sant_tuser,
+
+    // Layer symbols in
+    input  logic                  i_slyr_tvalid,
+    output logic                  o_slyr_tready,
+    input  logic [LYR_DATA_W-1:0] i_slyr_tdata,
+    input  logic                  i_slyr_tlast,
+    input  logic [    USER_W-1:0] i_slyr_tuser,
+
+    // FIFO head
+    output logic                     o_beat_valid,
+    input  logic                     i_beat_ready,
+    output logic    [ANT_DATA_W-1:0] o_beat_data,
+    output logic                     o_beat_half,
+    output logic                     o_beat_first,
+    output logic                     o_beat_last,
+    output re_tag_t                  o_beat_tag,
+    output logic    [           7:0] o_fifo_level,
+
+    // Job events and counters
+    output logic                    o_stream_short_valid,
+    output logic        [JOB_W-1:0] o_stream_short_job,
+    output logic                    o_stat_valid,
+    output logic        [JOB_W-1:0] o_stat_job,
+    output stat_flags_t             o_stat_flags,
+    output logic                    o_cnt_clip,
+    output logic                    o_cnt_drop,
+    output logic                    o_activity_valid,
+    output logic        [JOB_W-1:0] o_activity_job
+);
+
+  localparam int ANT_SKID_W = ANT_DATA_W + 1 + USER_W;
+  localparam int LYR_SKID_W = LYR_DATA_W + 1 + USER_W;
+  localparam int TAG_W = $bits(re_tag_t);
+  localparam int ENTRY_W = ANT_DATA_W + TAG_W + 3;
+  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int LEVEL_W = 8;
+  localparam logic [SAMPLE_W-1:0] SAMPLE_MIN = 16'h8000;
+  localparam logic [SAMPLE_W-1:0] SAMPLE_MAX = 16'h7fff;
+
+  typedef enum logic [1:0] {
+    ST_WAIT = 2'd0,
+    ST_SEEK = 2'd1,
+    ST_RUN  = 2'd2,
+    ST_END  = 2'd3
+  } state_e;
+
+  typedef enum logic [1:0] {
+    PUSH_BEAT   = 2'd0,
+    PUSH_PAD    = 2'd1,
+    PUSH_MARKER = 2'd2
+  } push_e;
+
+  typedef struct packed {
+    logic [ANT_DATA_W-1:0] data;
+    logic                  half;
+    logic                  first;
+    logic                  last;
+    re_tag_t               tag;
+  } entry_t;
+
+  // Input slices
+  logic ant_valid;
+  logic ant_take;
+  logic [ANT_DATA_W-1:0] ant_data;
+  logic ant_tlast;
+  logic [USER_W-1:0] ant_user;
+  logic ant_ready;
+  logic lyr_valid;
+  logic lyr_take;
+  logic [LYR_DATA_W-1:0] lyr_data;
+  logic lyr_tlast;
+  logic [USER_W-1:0] lyr_user;
+  logic lyr_ready;
+
+  // Job walk
+  state_e state_r;
+  state_e state_nxt;
+  logic [JOB_W-1:0] job_r;
+  logic [JOBNUM_W-1:0] jobnum_r;
+  logic cancel_r;
+  logic drop_r;
+  job_state_e job_state;
+  job_cfg_t job_cfg;
+
+  // Current job's shape
+  dir_e dir_r;
+  logic two_beats_r;
+  logic [NSC_W-1:0] nsc_last_r;
+  logic [NB_W-1:0] nb_last_r;
+  logic [NT_W-1:0] nt_last_r;
+  logic [NSYM_W-1:0] nsym_last_r;
+  logic [LANES-1:0] live_low_r;
+  logic [LANES-1:0] live_high_r;
+
+  // Position in the grid
+  logic [NSC_W-1:0] sc_r;
+  logic [NB_W-1:0] sc_in_block_r;
+  logic [FB_W-1:0] f_r;
+  logic [NSYM_W-1:0] sym_r;
+  logic [NT_W-1:0] sym_in_tb_r;
+  logic [TB_W-1:0] t_r;
+  logic half_r;
+  logic job_first_r;
+  logic clip_r;
+  logic pad_tlast_r;
+  stat_flags_t flags_r;
+
+  // Decisions
+  logic own_valid;
+  logic [ANT_DATA_W-1:0] own_data;
+  logic own_tlast;
+  logic [USER_W-1:0] own_user;
+  logic own_soj;
+  logic [JOBNUM_W-1:0] own_distance;
+  logic own_equal;
+  logic own_newer;
+  logic own_take;
+  logic own_drop;
+  logic ant_other_take;
+  logic lyr_other_take;
+  logic ant_hold;
+  logic lyr_hold;
+  logic wait_drops;
+  logic [LANES-1:0] live;
+  logic [ANT_DATA_W-1:0] masked_data;
+  logic [LANES-1:0] lane_clip;
+  logic beat_clip;
+
+  logic data_beat;
+  logic own_accept;
+  logic push;
+  push_e push_kind;
+  logic push_last;
+  logic push_sym_last;
+  logic re_end;
+  logic finish;
+  logic load;
+  logic skip;
+  stat_flags_t flags_add;
+  logic short_event;
+  re_tag_t beat_tag;
+  entry_t push_entry;
+  entry_t head_entry;
+  logic fifo_ready;
+  logic fifo_valid;
+  logic [COUNT_W-1:0] fifo_count;
+  logic [LEVEL_W-1:0] level_r;
+  logic pop;
+
+  // Input slices
+  // Both treadys are held low in reset, whatever the slices hold.
+  lm_skid #(
+      .WIDTH(ANT_SKID_W)
+  ) u_ant_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_sant_tvalid && i_rst_n),
+      .o_ready(ant_ready),
+      .i_data ({i_sant_tdata, i_sant_tlast, i_sant_tuser}),
+      .o_valid(ant_valid),
+      .i_ready(ant_take),
+      .o_data ({ant_data, ant_tlast, ant_user})
+  );
+
+  lm_skid #(
+      .WIDTH(LYR_SKID_W)
+  ) u_lyr_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_slyr_tvalid && i_rst_n),
+      .o_ready(lyr_ready),
+      .i_data ({i_slyr_tdata, i_slyr_tlast, i_slyr_tuser}),
+      .o_valid(lyr_valid),
+      .i_ready(lyr_take),
+      .o_data ({lyr_data, lyr_tlast, lyr_user})
+  );
+
+  assign o_sant_tready = ant_ready && i_rst_n;
+  assign o_slyr_tready = lyr_ready && i_rst_n;
+
+  // Current job
+  assign job_state = i_job_state[job_r];
+  assign job_cfg = i_job_cfg[job_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel_r <= 1'b0;
+      drop_r   <= 1'b0;
+    end else begin
+      cancel_r <= i_job_cancel[job_r];
+      drop_r   <= i_job_drop[job_r];
+    end
+  end
+
+  // Own stream
+  always_comb begin
+    if (dir_r == DIR_UL) begin
+      own_valid = ant_valid;
+      own_data  = ant_data;
+      own_tlast = ant_tlast;
+      own_user  = ant_user;
+    end else begin
+      own_valid = lyr_valid;
+      own_data  = {(ANT_DATA_W - LYR_DATA_W)'(0), lyr_data};
+      own_tlast = lyr_tlast;
+      own_user  = lyr_user;
+    end
+  end
+
+  assign own_soj = own_user[TUSER_SOJ];
+  assign own_distance = own_user[TUSER_JOBNUM_LSB+:JOBNUM_W] - jobnum_r;
+  assign own_equal = own_distance == '0;
+  assign own_newer = own_distance != '0 && !own_distance[JOBNUM_W-1];
+
+  // Live lanes and clipping
+  assign live = dir_r == DIR_UL && half_r ? live_high_r : live_low_r;
+
+  always_comb begin
+    for (int n = 0; n < LANES; n++) begin
+      masked_data[n*CPLX_W+:CPLX_W] = live[n] ? own_data[n*CPLX_W+:CPLX_W] : '0;
+      lane_clip[n] = live[n] && (own_data[n*CPLX_W+:SAMPLE_W] == SAMPLE_MIN
+          || own_data[n*CPLX_W+:SAMPLE_W] == SAMPLE_MAX
+          || own_data[n*CPLX_W+SAMPLE_W+:SAMPLE_W] == SAMPLE_MIN
+          || own_data[n*CPLX_W+SAMPLE_W+:SAMPLE_W] == SAMPLE_MAX);
+    end
+  end
+
+  assign beat_clip = |lane_clip;
+
+  // Framing
+  // Only one beat is dropped per cycle, the own stream first, so the drop counter sees one event.
+  always_comb begin
+    state_nxt = state_r;
+    push = 1'b0;
+    push_kind = PUSH_BEAT;
+    push_last = 1'b1;
+    push_sym_last = 1'b0;
+    own_take = 1'b0;
+    own_drop = 1'b0;
+    data_beat = 1'b0;
+    re_end = 1'b0;
+    finish = 1'b0;
+    load = 1'b0;
+    skip = 1'b0;
+    flags_add = '0;
+    short_event = 1'b0;
+
+    case (state_r)
+      ST_WAIT: begin
+        if (job_state == JOB_READY) begin
+          load = 1'b1;
+          state_nxt = ST_SEEK;
+        end else if (job_state == JOB_SKIP) begin
+          skip = 1'b1;
+        end
+      end
+
+      ST_SEEK: begin
+        if (drop_r) begin
+          push = 1'b1;
+          push_kind = PUSH_MARKER;
+          finish = fifo_ready;
+        end else if (own_valid && own_soj && own_equal) begin
+          data_beat = 1'b1;
+          state_nxt = fifo_ready ? ST_RUN : ST_SEEK;
+        end else if (own_valid && own_soj && own_newer) begin
+          push = 1'b1;
+          push_kind = PUSH_MARKER;
+          finish = fifo_ready;
+          flags_add.missing = fifo_ready;
+          short_event = 1'b1;
+        end else if (own_valid) begin
+          own_take = 1'b1;
+          own_drop = 1'b1;
+          flags_add.dropped = 1'b1;
+        end
+      end
+
+      ST_RUN: begin
+        if (half_r && (pad_tlast_r || drop_r || (own_valid && own_soj))) begin
+          push = 1'b1;
+          push_kind = PUSH_PAD;
+          push_sym_last = pad_tlast_r;
+          re_end = fifo_ready;
+        end else if (drop_r) begin
+          push = 1'b1;
+          push_kind = PUSH_MARKER;
+          finish = fifo_ready;
+        end else if (own_valid && own_soj) begin
+          push = 1'b1;
+          push_kind = PUSH_MARKER;
+          finish = fifo_ready;
+          flags_add.short_stream = fifo_ready;
+          short_event = 1'b1;
+        end else if (own_valid) begin
+          data_beat = 1'b1;
+        end
+      end
+
+      default: begin
+        push = 1'b1;
+        push_kind = PUSH_MARKER;
+        finish = fifo_ready;
+      end
+    endcase
+
+    // Input beat into the FIFO
+    if (data_beat) begin
+      push = 1'b1;
+      own_take = fifo_ready;
+      push_last = !two_beats_r || half_r;
+      push_sym_last = own_tlast && push_last;
+      re_end = fifo_ready && push_last;
+    end
+
+    // End of an RE, a symbol or the job
+    if (re_end) begin
+      flags_add.clipped = clip_r || (push_kind == PUSH_BEAT && beat_clip);
+      flags_add.excess = sc_r > nsc_last_r;
+      flags_add.short_stream = push_sym_last && sc_r < nsc_last_r;
+      if (push_sym_last && sym_r == nsym_last_r) begin
+        state_nxt = ST_END;
+      end
+    end
+    if (finish || skip) begin
+      state_nxt = ST_WAIT;
+    end
+  end
+
+  // Other streams
+  // A start of job that is not the current job's and not older waits for its job. In ST_WAIT the
+  // direction is not known yet, so a start of job for the waiting job number waits on both streams.
+  // Beats are dropped in ST_WAIT only while the entry is not yet ready, and they count against the
+  // waiting job. The cycle in which a ready entry is loaded holds both streams, so the beats in
+  // front of a job's start of job are always dropped in its own ST_SEEK.
+  assign wait_drops = job_state == JOB_EMPTY || job_state == JOB_FETCH;
+
+  assign ant_hold = ant_user[TUSER_SOJ] && ((ant_user[TUSER_JOBNUM_LSB+:JOBNUM_W] - jobnum_r)
+      < JOBNUM_W'(128)) && (state_r == ST_WAIT
+      || ant_user[TUSER_JOBNUM_LSB+:JOBNUM_W] != jobnum_r);
+  assign lyr_hold = lyr_user[TUSER_SOJ] && ((lyr_user[TUSER_JOBNUM_LSB+:JOBNUM_W] - jobnum_r)
+      < JOBNUM_W'(128)) && (state_r == ST_WAIT
+      || lyr_user[TUSER_JOBNUM_LSB+:JOBNUM_W] != jobnum_r);
+
+  always_comb begin
+    ant_other_take = 1'b0;
+    lyr_other_take = 1'b0;
+    if (state_r == ST_WAIT) begin
+      ant_other_take = wait_drops && ant_valid && !ant_hold;
+      lyr_other_take = wait_drops && lyr_valid && !lyr_hold && !ant_other_take;
+    end else if (state_r != ST_END && !own_drop) begin
+      ant_other_take = dir_r == DIR_DL && ant_valid && !ant_hold;
+      lyr_other_take = dir_r == DIR_UL && lyr_valid && !lyr_hold;
+    end
+  end
+
+  assign own_accept = own_take && !own_drop;
+  assign ant_take   = (own_take && dir_r == DIR_UL) || ant_other_take;
+  assign lyr_take   = (own_take && dir_r == DIR_DL) || lyr_other_take;
+
+  // FIFO entry
+  always_comb begin
+    beat_tag = '0;
+    beat_tag.job = job_r;
+    if (push_kind == PUSH_MARKER) begin
+      beat_tag.marker = 1'b1;
+    end else begin
+      beat_tag.t = t_r;
+      beat_tag.f = f_r;
+      beat_tag.job_first = job_first_r;
+      beat_tag.sym_last = push_sym_last;
+      beat_tag.tb_last = push_sym_last && (sym_in_tb_r == nt_last_r || sym_r == nsym_last_r);
+      beat_tag.excess = sc_r > nsc_last_r;
+      beat_tag.clip = clip_r || (push_kind == PUSH_BEAT && beat_clip);
+      beat_tag.zero = cancel_r;
+    end
+
+    push_entry.tag = beat_tag;
+    push_entry.data = push_kind == PUSH_BEAT ? masked_data : '0;
+    push_entry.half = push_kind == PUSH_PAD || (push_kind == PUSH_BEAT && dir_r == DIR_UL && half_r);
+    push_entry.first = push_kind == PUSH_MARKER || !half_r;
+    push_entry.last = push_kind == PUSH_BEAT ? push_last : 1'b1;
+  end
+
+  lm_fifo #(
+      .WIDTH  (ENTRY_W),
+      .DEPTH  (FIFO_DEPTH),
+      .USE_RAM(1'b1)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push),
+      .o_ready(fifo_ready),
+      .i_data (push_entry),
+      .o_valid(fifo_valid),
+      .i_ready(i_beat_ready),
+      .o_data (head_entry),
+      .o_count(fifo_count)
+  );
+
+  assign o_beat_valid = fifo_valid;
+  assign o_beat_data = head_entry.data;
+  assign o_beat_half = head_entry.half;
+  assign o_beat_first = head_entry.first;
+  assign o_beat_last = head_entry.last;
+  assign o_beat_tag = head_entry.tag;
+  assign pop = fifo_valid && i_beat_ready;
+
+  // Whole REs held, counted at their last beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r <= '0;
+    end else begin
+      level_r <= level_r + LEVEL_W'(push && fifo_ready && push_entry.last)
+          - LEVEL_W'(pop && head_entry.last);
+    end
+  end
+
+  assign o_fifo_level = level_r;
+
+  // Walk and grid position
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_WAIT;
+      job_r <= '0;
+      jobnum_r <= '0;
+      flags_r <= '0;
+      half_r <= 1'b0;
+      pad_tlast_r <= 1'b0;
+      clip_r <= 1'b0;
+      job_first_r <= 1'b1;
+      sc_r <= '0;
+      sc_in_block_r <= '0;
+      f_r <= '0;
+      sym_r <= '0;
+      sym_in_tb_r <= '0;
+      t_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      flags_r <= flags_r | flags_add;
+      if (state_r == ST_WAIT && (ant_other_take || lyr_other_take)) begin
+        flags_r.dropped <= 1'b1;
+      end
+
+      // Shape of the next job
+      if (load) begin
+        jobnum_r <= job_cfg.jobnum;
+      end
+
+      // Beat within an RE
+      if (own_accept) begin
+        if (two_beats_r && !half_r) begin
+          half_r <= 1'b1;
+          clip_r <= clip_r || beat_clip;
+          pad_tlast_r <= own_tlast;
+        end
+      end
+
+      // End of an RE
+      if (re_end) begin
+        half_r <= 1'b0;
+        clip_r <= 1'b0;
+        pad_tlast_r <= 1'b0;
+        job_first_r <= 1'b0;
+        if (push_sym_last) begin
+          sc_r <= '0;
+          sc_in_block_r <= '0;
+          f_r <= '0;
+          sym_r <= sym_r + 1'b1;
+          if (sym_in_tb_r == nt_last_r) begin
+            sym_in_tb_r <= '0;
+            t_r <= t_r + 1'b1;
+          end else begin
+            sym_in_tb_r <= sym_in_tb_r + 1'b1;
+          end
+        end else begin
+          if (sc_r != '1) begin
+            sc_r <= sc_r + 1'b1;
+          end
+          if (sc_in_block_r == nb_last_r) begin
+            sc_in_block_r <= '0;
+            if (sc_r < nsc_last_r) begin
+              f_r <= f_r + 1'b1;
+            end
+          end else begin
+            sc_in_block_r <= sc_in_block_r + 1'b1;
+          end
+        end
+      end
+
+      // Next job
+      if (finish || skip) begin
+        job_r <= job_r + 1'b1;
+        jobnum_r <= jobnum_r + 1'b1;
+        flags_r <= '0;
+        half_r <= 1'b0;
+        pad_tlast_r <= 1'b0;
+        clip_r <= 1'b0;
+        job_first_r <= 1'b1;
+        sc_r <= '0;
+        sc_in_block_r <= '0;
+        f_r <= '0;
+        sym_r <= '0;
+        sym_in_tb_r <= '0;
+        t_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      dir_r <= job_cfg.dir;
+      two_beats_r <= job_cfg.dir == DIR_UL && job_cfg.m > M_W'(LANES);
+      nsc_last_r <= job_cfg.nsc - 1'b1;
+      nb_last_r <= job_cfg.nb - 1'b1;
+      nt_last_r <= job_cfg.nt - 1'b1;
+      nsym_last_r <= job_cfg.nsym - 1'b1;
+      for (int n = 0; n < LANES; n++) begin
+        if (job_cfg.dir == DIR_UL) begin
+          live_low_r[n]  <= M_W'(n) < job_cfg.m;
+          live_high_r[n] <= M_W'(n + LANES) < job_cfg.m;
+        end else begin
+          live_low_r[n]  <= K_W'(n) < job_cfg.k;
+          live_high_r[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stream_short_valid <= 1'b0;
+      o_stat_valid <= 1'b0;
+      o_cnt_clip <= 1'b0;
+      o_cnt_drop <= 1'b0;
+      o_activity_valid <= 1'b0;
+    end else begin
+      o_stream_short_valid <= short_event && finish;
+      o_stat_valid <= finish && (flags_r | flags_add) != '0;
+      o_cnt_clip <= re_end && beat_tag.clip;
+      o_cnt_drop <= own_drop || ant_other_take || lyr_other_take;
+      o_activity_valid <= own_accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_stream_short_job <= job_r;
+    o_stat_job <= job_r;
+    o_stat_flags <= flags_r | flags_add;
+    o_activity_job <= job_r;
+  end
+
+  // Unused fields of the job table
+  logic unused_cfg;
+  assign unused_cfg = ^{job_cfg.alg, job_cfg.nfb, job_cfg.ntb, job_cfg.out_shift, fifo_count};
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_tready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_sant_tready && !o_slyr_tready);
+
+  a_push_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      own_accept || re_end || finish |-> push && fifo_ready);
+
+  a_level_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(level_r) <= fifo_count);
+
+  a_one_drop_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(own_drop) + 32'(ant_other_take) + 32'(lyr_other_take) <= 1);
+
+  a_marker_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && fifo_ready && push_kind == PUSH_MARKER |-> !half_r);
+
+  a_head_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_valid |-> !$isunknown(
+      {o_beat_tag, o_beat_first, o_beat_last, o_beat_half}
+  ));
+`endif
+
+endmodule
