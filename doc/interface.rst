@@ -111,10 +111,13 @@ whose descriptor is malformed or could not be read takes no stream.
 Registers
 ---------
 
-All registers are 32 bits wide and word aligned. An access to an address
-outside this map completes with ``o_pslverr`` set and reads 0. A write to a
-read-only register is ignored without error. ``o_pready`` is high in every
-cycle out of reset, so every access takes two cycles.
+All registers are 32 bits wide and word aligned, and address bits [1:0]
+are ignored. An access to an address outside this map completes with
+``o_pslverr`` set and reads 0. A write to a read-only register is ignored
+without error, and a write-only register reads 0. ``o_pready`` is high in
+every cycle out of reset, so every access takes two cycles. Read data is
+sampled in the setup phase and a write takes effect at the end of the
+access phase.
 
 =======  ================  ======  ===========  ===================================
 Offset   Name              Access  Reset        Fields
@@ -157,9 +160,86 @@ Offset   Name              Access  Reset        Fields
 0x0FC    COUNTER_CLEAR     WO      0            any write clears 0x080-0x0D0
 =======  ================  ======  ===========  ===================================
 
-The counters saturate at 2^32 - 1. The ring pointers are free-running
-16-bit counts and the entry used is the count modulo the ring size, so a
-ring is full when the two counts differ by its size.
+A write to a read-write register changes only the bytes whose ``i_pstrb``
+bit is set. For IRQ_STATUS and ABORT a byte whose strobe is low is taken
+as 0, and any write to COUNTER_CLEAR clears the counters whatever its
+strobes. The counters saturate at 2^32 - 1, and DL_SAT_COUNT adds the
+number of saturated antennas that the egress reports in each cycle.
+
+The ring pointers are free-running 16-bit counts and the entry used is the
+count modulo the ring size, so a ring is full when the two counts differ by
+its size. While CTRL.ENABLE is set, the queue has a free entry and fewer
+descriptors have been fetched than DESC_TAIL names, the block reads the
+next descriptor. Several reads can be under way. DESC_HEAD counts the
+descriptors whose read has returned, so software may rewrite a slot once
+DESC_HEAD has passed it, and DESC_TAIL must never run more than the ring
+size ahead of DESC_HEAD. Clearing ENABLE stops new reads while the reads
+under way complete. The ring bases and sizes should only change while
+STATUS shows idle. STATUS counts every queue entry in use, from the start
+of its descriptor read until the write response of its completion, and
+idle is set when that count is 0.
+
+A job number is the low 8 bits of the descriptor's ring index, and its low
+5 bits name the queue entry. Writing ABORT with go set cancels the named
+job if it is in the queue and its weight path or stream is still running.
+Its blocks then drain without computing and it completes with status
+ABORTED. An abort of a job number that is not in the queue, of a job whose
+descriptor was malformed or unreadable, or of a job that has finished its
+work and only waits for its completion, is ignored. If the descriptor of an
+aborted job turns out malformed or unreadable, that status is reported
+instead.
+
+The watchdog watches the oldest job whose completion has not yet been
+started. While WDOG_LIMIT is not 0, that job is decoded, and its weight
+path or its stream is still running, the watchdog counts the cycles in
+which no unit reports progress for it and restarts at every report. At the
+limit the job is cancelled, its remaining input beats are dropped and it
+completes with status TIMEOUT (or ABORTED, if it was aborted first). A job
+that is merely queued behind the oldest one, or that has finished and
+waits for room in the completion ring, is never counted, so it never
+times out. The count restarts when the oldest job changes.
+
+A completion is counted for the interrupt when its write response returns.
+IRQ_STATUS.COMPLETE is set when IRQ_COAL_COUNT completions are pending (a
+count of 0 acts as 1), or IRQ_COAL_TIMER cycles after the first pending
+completion when the timer is not 0. Either event clears the pending count
+and the timer. ERROR is set at once for a completion whose code is not OK
+or whose flags include PIVOT_FAIL, H_ERR or REC_ERR, and for an error
+response on a completion write. TB_READY is set every time a weight bank
+turns full. ``o_irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE
+is set in both.
+
+PROGRESS describes the oldest job whose completion has not been started.
+Bit 9 is set once the first time block (t = 0) of that job is in a full
+bank, and bits [19:16] count its full time blocks, saturating at 15. The
+register reads 0 while no job is in the queue.
+
+When two requests meet in one cycle, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests
+     - Outcome
+   * - DESC_TAIL write while descriptor reads are under way
+     - The reads complete, and fetching goes on up to the new tail from the next cycle.
+   * - ABORT of a job in the cycle in which its last done event arrives
+     - The abort takes effect and the job completes ABORTED.
+   * - ABORT of a job whose completion record is issued in that cycle or earlier
+     - The abort is ignored and the record keeps the job's status.
+   * - ABORT and a watchdog timeout of the same job
+     - The job completes ABORTED, and its remaining input beats are still dropped.
+   * - ABORT of a job number that is not in the queue
+     - Ignored.
+   * - Counter read whose setup phase is the cycle of an increment
+     - The read returns the value before the increment.
+   * - W1C write to IRQ_STATUS in the cycle of a new event for the same bit
+     - The bit stays set.
+   * - COUNTER_CLEAR in the cycle of an increment
+     - The counter reads 0 and the increment is lost.
+   * - Status event for a job whose completion record is issued in that cycle or earlier
+     - The event is not reported.
 
 Descriptor
 ----------
@@ -204,9 +284,16 @@ lane ``n`` of beat ``b``.
 Completion record
 -----------------
 
-A completion is 32 bytes at ``CPL_BASE + 32 * (CPL_HEAD mod size)``.
-Completions are written in ring order. When the ring is full the block
-waits, and a job that waits for room does not time out.
+A completion is 32 bytes at ``CPL_BASE + 32 * (CPL_HEAD mod size)``,
+written as one beat. Completions are written in ring order, oldest queue
+entry first. A job whose descriptor was malformed or unreadable completes
+as soon as it is the oldest. Any other job completes once its weight path
+has finished (every block built and every record write acknowledged) and
+its stream has finished, in whichever order those two arrive. When the
+ring is full (CPL_HEAD - CPL_TAIL equals its size) the block waits, and a
+job that waits for room does not time out. CPL_HEAD advances and the queue
+entry is freed when the write response returns, also for an error
+response, which sets IRQ_STATUS.ERROR.
 
 =======  ==========  ================================================
 Word     Bits        Field
@@ -218,6 +305,9 @@ Word     Bits        Field
 2        31:0        cookie
 3-7                  0
 =======  ==========  ================================================
+
+The flags are the OR of every status event that the units reported for
+the job before its record was issued.
 
 =====  ==========  ====================================================
 Code   Name        Meaning
