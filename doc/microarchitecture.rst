@@ -30,6 +30,13 @@ last block and every record write acknowledged) and its stream is done
 job's last RE). Ingress emits exactly one end marker for every ready job,
 also for a job that is cancelled before its stream arrives.
 
+A stream that ends short, or never arrives, must not disturb the REs that
+did arrive. Ingress marks that job's end marker ``short_end``, and
+``lm_seq`` reports the short stream to ``lm_regs_jobq`` only when it
+issues that marker, after every RE of the job has been issued with its
+weights. ``lm_regs_jobq`` then cancels the job, so the rest of its weight
+path drains and its banks are freed.
+
 A cancelled job's blocks still flow through the weight path in order, so
 every H slot, matrix context and bank is released exactly once. A unit
 that takes in a block of a cancelled job passes it on without computing.
@@ -140,7 +147,7 @@ o_job_cancel, o_job_drop out  ``[JOBS]``
 i_stat_valid/job/flags   in   ``[NSTAT]`` events ORed into job status
 i_wpath_done_valid/job   in   from ``lm_wbuild``
 i_stream_done_valid/job  in   from ``lm_egress``
-i_stream_short_valid/job in   from ``lm_ingress``: cancel the rest
+i_stream_short_valid/job in   from ``lm_seq``: cancel the rest
 i_tb_full_valid/job/t    in   from ``lm_wstore``
 i_job_activity           in   ``[JOBS]`` progress for the watchdog
 i_cnt_*                  in   counter increments
@@ -254,7 +261,7 @@ o_wload_*                out  ``lm_wstore`` to ``lm_array``
 o_tb_full_valid/job/t    out  ``lm_wstore``: a bank turned full
 i_sant_*, i_slyr_*       in   ``lm_ingress`` stream inputs
 o_beat_*                 out  ``lm_ingress`` FIFO head, data and tag
-o_stream_short_*         out  ``lm_ingress``: job's stream ended short
+o_stream_short_*         out  ``lm_seq``: short job's end marker issued
 i_res_*                  in   ``lm_egress`` results
 o_mant_*, o_mlyr_*       out  ``lm_egress`` stream outputs
 o_room                   out  ``lm_egress`` room for ``EGRESS_ROOM``

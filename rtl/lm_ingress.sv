@@ -4,8 +4,9 @@
 // A start of job with the job's number opens its stream, older ones are dropped and a newer one
 // ends the job without a stream. Every accepted beat goes into a 128-entry FIFO with a tag that
 // names its job, time block and frequency block, and every ready job ends with exactly one end
-// marker in the FIFO. An RE cut off in the middle (tlast on its first beat, a start of job or a
-// timeout) is completed with a zero beat, so the array only ever sees whole REs.
+// marker, flagged short_end when the stream ended early or never started. An RE cut off in the
+// middle (tlast on its first beat, a start of job or a timeout) is completed with a zero beat, so
+// the array only ever sees whole REs.
 module lm_ingress
   import lm_pkg::*;
 #(
@@ -45,8 +46,6 @@ module lm_ingress
     output logic    [           7:0] o_fifo_level,
 
     // Job events and counters
-    output logic                    o_stream_short_valid,
-    output logic        [JOB_W-1:0] o_stream_short_job,
     output logic                    o_stat_valid,
     output logic        [JOB_W-1:0] o_stat_job,
     output stat_flags_t             o_stat_flags,
@@ -392,6 +391,7 @@ module lm_ingress
     beat_tag.job = job_r;
     if (push_kind == PUSH_MARKER) begin
       beat_tag.marker = 1'b1;
+      beat_tag.short_end = short_event;
     end else begin
       beat_tag.t = t_r;
       beat_tag.f = f_r;
@@ -558,13 +558,11 @@ module lm_ingress
   // Events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_stream_short_valid <= 1'b0;
       o_stat_valid <= 1'b0;
       o_cnt_clip <= 1'b0;
       o_cnt_drop <= 1'b0;
       o_activity_valid <= 1'b0;
     end else begin
-      o_stream_short_valid <= short_event && finish;
       o_stat_valid <= finish && (flags_r | flags_add) != '0;
       o_cnt_clip <= re_end && beat_tag.clip;
       o_cnt_drop <= own_drop || ant_other_take || lyr_other_take;
@@ -573,7 +571,6 @@ module lm_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    o_stream_short_job <= job_r;
     o_stat_job <= job_r;
     o_stat_flags <= flags_r | flags_add;
     o_activity_job <= job_r;
@@ -598,6 +595,10 @@ module lm_ingress
   a_one_drop_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(own_drop) + 32'(ant_other_take) + 32'(lyr_other_take) <= 1);
+
+  a_short_end_on_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_valid && o_beat_tag.short_end |-> o_beat_tag.marker);
 
   a_marker_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -200,6 +200,7 @@ package lm_pkg;
     logic [TB_W-1:0]  t;
     logic [FB_W-1:0]  f;
     logic             marker;
+    logic             short_end;
     logic             job_first;
     logic             sym_last;
     logic             tb_last;

@@ -2,7 +2,8 @@
 //
 // The fetch walk runs ahead of the stream as far as the H slots allow. The filter side issues REs
 // from the ingress head into the array, keeps the active and shadow weight sets loaded from the
-// reading bank, opens and closes banks, and grants build pass pairs between REs.
+// reading bank, opens and closes banks, and grants build pass pairs between REs. A job whose
+// stream ended short is reported when its end marker issues, after all of its REs.
 module lm_seq
   import lm_pkg::*;
 #(
@@ -76,7 +77,11 @@ module lm_seq
     output logic                     o_rd_close_valid,
     output logic        [BANK_W-1:0] o_rd_close_bank,
     output logic                     o_free_job_valid,
-    output logic        [ JOB_W-1:0] o_free_job
+    output logic        [ JOB_W-1:0] o_free_job,
+
+    // Short streams
+    output logic             o_stream_short_valid,
+    output logic [JOB_W-1:0] o_stream_short_job
 );
 
   // Fetch walk
@@ -108,43 +113,45 @@ module lm_seq
   lm_seq_filt #(
       .BUILD_LEVEL(BUILD_LEVEL)
   ) u_filt (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_job_cfg        (i_job_cfg),
-      .i_job_cancel     (i_job_cancel),
-      .i_bld_req        (i_bld_req),
-      .i_bld_len        (i_bld_len),
-      .o_bld_grant      (o_bld_grant),
-      .i_beat_valid     (i_beat_valid),
-      .o_beat_ready     (o_beat_ready),
-      .i_beat_half      (i_beat_half),
-      .i_beat_first     (i_beat_first),
-      .i_beat_last      (i_beat_last),
-      .i_beat_tag       (i_beat_tag),
-      .i_fifo_level     (i_fifo_level),
-      .o_filt_valid     (o_filt_valid),
-      .o_filt_dir       (o_filt_dir),
-      .o_filt_half      (o_filt_half),
-      .o_filt_first     (o_filt_first),
-      .o_filt_last      (o_filt_last),
-      .o_filt_swap      (o_filt_swap),
-      .o_filt_tag       (o_filt_tag),
-      .i_egress_room    (i_egress_room),
-      .i_bank_state     (i_bank_state),
-      .i_bank_job       (i_bank_job),
-      .i_bank_t         (i_bank_t),
-      .o_rd_open_valid  (o_rd_open_valid),
-      .o_rd_open_bank   (o_rd_open_bank),
-      .o_load_valid     (o_load_valid),
-      .i_load_ready     (i_load_ready),
-      .o_load_bank      (o_load_bank),
-      .o_load_f         (o_load_f),
-      .o_load_dir       (o_load_dir),
-      .i_load_zero_valid(i_load_zero_valid),
-      .i_load_zero      (i_load_zero),
-      .i_load_done      (i_load_done),
-      .o_rd_close_valid (o_rd_close_valid),
-      .o_rd_close_bank  (o_rd_close_bank)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_job_cfg           (i_job_cfg),
+      .i_job_cancel        (i_job_cancel),
+      .i_bld_req           (i_bld_req),
+      .i_bld_len           (i_bld_len),
+      .o_bld_grant         (o_bld_grant),
+      .i_beat_valid        (i_beat_valid),
+      .o_beat_ready        (o_beat_ready),
+      .i_beat_half         (i_beat_half),
+      .i_beat_first        (i_beat_first),
+      .i_beat_last         (i_beat_last),
+      .i_beat_tag          (i_beat_tag),
+      .i_fifo_level        (i_fifo_level),
+      .o_filt_valid        (o_filt_valid),
+      .o_filt_dir          (o_filt_dir),
+      .o_filt_half         (o_filt_half),
+      .o_filt_first        (o_filt_first),
+      .o_filt_last         (o_filt_last),
+      .o_filt_swap         (o_filt_swap),
+      .o_filt_tag          (o_filt_tag),
+      .i_egress_room       (i_egress_room),
+      .i_bank_state        (i_bank_state),
+      .i_bank_job          (i_bank_job),
+      .i_bank_t            (i_bank_t),
+      .o_rd_open_valid     (o_rd_open_valid),
+      .o_rd_open_bank      (o_rd_open_bank),
+      .o_load_valid        (o_load_valid),
+      .i_load_ready        (i_load_ready),
+      .o_load_bank         (o_load_bank),
+      .o_load_f            (o_load_f),
+      .o_load_dir          (o_load_dir),
+      .i_load_zero_valid   (i_load_zero_valid),
+      .i_load_zero         (i_load_zero),
+      .i_load_done         (i_load_done),
+      .o_rd_close_valid    (o_rd_close_valid),
+      .o_rd_close_bank     (o_rd_close_bank),
+      .o_stream_short_valid(o_stream_short_valid),
+      .o_stream_short_job  (o_stream_short_job)
   );
 
 endmodule

@@ -2,8 +2,9 @@
 //
 // The walk takes one free H slot per block and issues the H read and the block token together,
 // each on its own handshake. A job that is cancelled before its last block was issued gets one
-// flush token instead of the rest. Once a cancelled job's last block has left the weight path, its
-// filling or full bank is freed.
+// flush token instead of the rest, with a slot and a read of the job's first block like any other
+// block. Once a cancelled job's last block has left the weight path, its filling or full bank is
+// freed.
 module lm_seq_fetch
   import lm_pkg::*;
 (
@@ -110,7 +111,7 @@ module lm_seq_fetch
     end
   end
 
-  assign take_slot = state_r == F_SLOT && !cancel_r && any_free;
+  assign take_slot = state_r == F_SLOT && any_free;
 
   always_comb begin
     free_slots_nxt = free_slots_r;
@@ -158,10 +159,7 @@ module lm_seq_fetch
         end
 
         F_SLOT: begin
-          if (cancel_r) begin
-            blk_pending_r <= 1'b1;
-            state_r <= F_ISSUE;
-          end else if (any_free) begin
+          if (any_free) begin
             hreq_pending_r <= 1'b1;
             blk_pending_r <= 1'b1;
             state_r <= F_ISSUE;
@@ -193,9 +191,13 @@ module lm_seq_fetch
       stride_r <= job_addr.h_stride;
       beats_r <= BEATS_W'(job_cfg.k) * BEATS_W'(job_cfg.m[M_W-1-:ANT_GROUP_W]);
     end
+    // The flush token reads block (0, 0) because lm_gram takes the beats of every token.
     if (state_r == F_SLOT) begin
       flush_r <= cancel_r;
       slot_r  <= first_free;
+      if (cancel_r) begin
+        addr_r <= job_addr.h_base;
+      end
     end
     if (block_done && !flush_r && !last_block) begin
       addr_r <= addr_r + AXI_ADDR_W'(stride_r);
@@ -219,7 +221,7 @@ module lm_seq_fetch
     o_blk_info.job = job_r;
     o_blk_info.t = t_r;
     o_blk_info.f = f_r;
-    o_blk_info.slot = flush_r ? '0 : slot_r;
+    o_blk_info.slot = slot_r;
     o_blk_info.flush = flush_r;
     o_blk_info.last_in_tb = flush_r || f_r == f_last_r;
     o_blk_info.last_in_job = flush_r || last_block;
@@ -255,9 +257,12 @@ module lm_seq_fetch
       if (i_blk_done_valid && i_blk_done_info.last_in_job) begin
         path_done_r[i_blk_done_info.job] <= 1'b1;
       end
-      if (start_job) begin
-        path_done_r[job_r] <= 1'b0;
-        freed_r[job_r] <= 1'b0;
+      // An entry that is not ready holds none of our jobs, so a reused tag starts clean.
+      for (int j = 0; j < JOBS; j++) begin
+        if (i_job_state[j] != JOB_READY) begin
+          path_done_r[j] <= 1'b0;
+          freed_r[j] <= 1'b0;
+        end
       end
     end
   end
@@ -293,9 +298,13 @@ module lm_seq_fetch
       o_blk_info
   ));
 
-  a_flush_without_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_blk_valid && o_blk_info.flush
-      |-> !o_hreq_valid);
+  a_flush_reads_first_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hreq_valid && flush_r |-> o_hreq_addr == job_addr.h_base);
+
+  a_token_with_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == F_SLOT && any_free |=> o_hreq_valid && o_blk_valid);
 
   a_beats_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,10 +2,10 @@
 //
 // The RE at the ingress head issues when egress has room and its block is in the active set, or
 // fully loaded in the shadow set, in which case its first beat swaps the sets. Markers and REs
-// that come out as zeros (excess, aborted or cancelled) need no weights. One load at a time fills
-// the shadow set, with the block the head waits for or else the block after the active one, and
-// build pass pairs get the array whenever the filter cannot issue or the ingress FIFO holds fewer
-// than BUILD_LEVEL REs.
+// that come out as zeros (excess or cancelled) need no weights. One load at a time fills the
+// shadow set, with the block the head waits for or else the block after the active one, which at
+// the end of a time block is the first block in the next full bank. Build pass pairs get the array
+// whenever the filter cannot issue or the ingress FIFO holds fewer than BUILD_LEVEL REs.
 module lm_seq_filt
   import lm_pkg::*;
 #(
@@ -58,7 +58,11 @@ module lm_seq_filt
     input  logic                     i_load_zero,
     input  logic                     i_load_done,
     output logic                     o_rd_close_valid,
-    output logic        [BANK_W-1:0] o_rd_close_bank
+    output logic        [BANK_W-1:0] o_rd_close_bank,
+
+    // Short streams
+    output logic             o_stream_short_valid,
+    output logic [JOB_W-1:0] o_stream_short_job
 );
 
   localparam int BLOCK_W = JOB_W + TB_W + FB_W;
@@ -95,6 +99,7 @@ module lm_seq_filt
   logic [FB_W-1:0] active_next_f_r;
   dir_e active_dir_r;
   logic active_zero_r;
+  logic active_last_r;
   shadow_e shadow_r;
   logic [BLOCK_W-1:0] shadow_block_r;
   logic shadow_zero_r;
@@ -104,6 +109,8 @@ module lm_seq_filt
   logic read_valid_r;
   logic [BANK_W-1:0] read_bank_r;
   logic [JOB_W+TB_W-1:0] read_tb_r;
+  logic [NSYM_W-1:0] read_syms_r;
+  logic [NSYM_W-1:0] syms_done_r;
   logic close_pending_r;
   logic close;
   logic head_in_read;
@@ -112,6 +119,26 @@ module lm_seq_filt
   logic open;
   logic [BANK_W-1:0] open_bank;
   logic full_hit;
+  logic last_symbol;
+  logic wrap_in_last;
+
+  // Next bank, open while the current one still reads
+  logic next_valid_r;
+  logic [BANK_W-1:0] next_bank_r;
+  logic [JOB_W+TB_W-1:0] next_tb_r;
+  logic [NSYM_W-1:0] next_syms_r;
+  dir_e next_dir_r;
+  logic next_close_r;
+  logic head_in_next;
+  logic next_stall;
+  logic marker_next;
+  logic next_full;
+  logic [BANK_W-1:0] next_bank;
+  job_cfg_t next_cfg;
+  logic pre_open;
+  logic preload_next;
+  logic keep_shadow;
+  logic load_start;
   logic load_req_r;
   logic [BANK_W-1:0] load_bank_r;
   logic [FB_W-1:0] load_f_r;
@@ -132,7 +159,7 @@ module lm_seq_filt
   // Issue and grant
   // A build is granted only between REs, so the two beats of an uplink RE or the two passes of a
   // downlink RE are never split by a build.
-  assign can_issue = i_beat_valid && busy_r == '0 && (mid_r || i_egress_room)
+  assign can_issue = i_beat_valid && busy_r == '0 && (mid_r || i_egress_room) && !next_stall
       && (free_re || active_hit || use_swap);
   assign grant = i_bld_req && busy_r == '0 && !mid_r
       && (!can_issue || i_fifo_level < 8'(BUILD_LEVEL));
@@ -172,10 +199,16 @@ module lm_seq_filt
     end
   end
 
-  // Read bank
+  // Read banks
   // The reading bank is closed after the last RE of its time block or the job's end marker has
-  // issued, and only once no load from it is in flight.
+  // issued, and only once no load is in flight. Once the last load from it has been issued, the
+  // full bank of the next time block may open and preload its first block. Its REs wait until the
+  // current bank has closed and the next one has taken its place.
   assign head_in_read = read_valid_r && read_tb_r == {i_beat_tag.job, i_beat_tag.t};
+  assign head_in_next = next_valid_r && next_tb_r == {i_beat_tag.job, i_beat_tag.t};
+  assign next_stall = head_in_next && !head_in_read && !i_beat_tag.marker;
+  assign marker_next = issue && i_beat_tag.marker && next_valid_r
+      && next_tb_r[JOB_W+TB_W-1:TB_W] == i_beat_tag.job;
 
   always_comb begin
     full_hit  = 1'b0;
@@ -189,36 +222,84 @@ module lm_seq_filt
     end
   end
 
+  always_comb begin
+    next_full = 1'b0;
+    next_bank = '0;
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      if (i_bank_state[b] == BANK_FULL && BANK_W'(b) != read_bank_r) begin
+        next_full = 1'b1;
+        next_bank = BANK_W'(b);
+      end
+    end
+  end
+
+  assign next_cfg = i_job_cfg[i_bank_job[next_bank]];
   assign close = close_pending_r && shadow_r != SHADOW_LOADING;
+  assign keep_shadow = next_valid_r && !next_close_r && !marker_next
+      && shadow_block_r[BLOCK_W-1:FB_W] == next_tb_r;
 
   // Loads
-  // The head's own block wins over the preload of the block after the active one.
+  // The head's own block wins over the preload of the block after the active one. In the last
+  // symbol of a time block the block after the last one is block 0 of the next time block.
+  assign last_symbol = syms_done_r == read_syms_r - 1'b1;
+  assign wrap_in_last = active_valid_r && read_valid_r && last_symbol && active_next_f_r == '0
+      && (active_last_r || active_block_r[FB_W-1:0] == '0)
+      && read_tb_r == active_block_r[BLOCK_W-1:FB_W];
   assign need_load = i_beat_valid && !mid_r && !free_re && !active_hit && !shadow_match;
   assign preload_block = {active_block_r[BLOCK_W-1:FB_W], active_next_f_r};
   assign preload = !need_load && active_valid_r && shadow_r == SHADOW_EMPTY && read_valid_r
-      && read_tb_r == active_block_r[BLOCK_W-1:FB_W] && active_next_f_r != active_block_r[FB_W-1:0];
+      && read_tb_r == active_block_r[BLOCK_W-1:FB_W] && active_next_f_r != active_block_r[FB_W-1:0]
+      && !wrap_in_last;
+  // An end marker at the head would have to close the next bank too, so it goes first.
+  assign pre_open = wrap_in_last && !need_load && !next_valid_r && !close_pending_r && next_full
+      && !i_job_cancel[i_bank_job[next_bank]] && !(i_beat_valid && i_beat_tag.marker);
+  assign preload_next = wrap_in_last && !need_load && next_valid_r && shadow_r == SHADOW_EMPTY;
   assign open = need_load && !read_valid_r && full_hit && !close_pending_r;
+  assign load_start = !close_pending_r && shadow_r != SHADOW_LOADING
+      && ((need_load && head_in_read) || preload || preload_next);
+
+  // Symbols of a time block, the last one short when nt does not divide nsym
+  function automatic logic [NSYM_W-1:0] tb_symbols(
+      input logic [NT_W-1:0] nt, input logic [NSYM_W-1:0] nsym, input logic [TB_W-1:0] ntb,
+      input logic [TB_W-1:0] t);
+    logic [NSYM_W-1:0] earlier;
+    earlier = NSYM_W'(t * nt);
+    return t == ntb - 1'b1 ? nsym - earlier : NSYM_W'(nt);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
       close_pending_r <= 1'b0;
+      syms_done_r <= '0;
+      next_valid_r <= 1'b0;
+      next_close_r <= 1'b0;
       active_valid_r <= 1'b0;
       shadow_r <= SHADOW_EMPTY;
       load_req_r <= 1'b0;
       o_rd_open_valid <= 1'b0;
       o_rd_close_valid <= 1'b0;
     end else begin
-      o_rd_open_valid  <= open;
+      o_rd_open_valid  <= open || pre_open;
       o_rd_close_valid <= close;
 
       // Open and close
       if (open) begin
         read_valid_r <= 1'b1;
+        syms_done_r  <= '0;
+      end
+      if (pre_open) begin
+        next_valid_r <= 1'b1;
       end
       if (issue && read_valid_r && ((re_end && i_beat_tag.tb_last && head_in_read)
           || (i_beat_tag.marker && read_tb_r[JOB_W+TB_W-1:TB_W] == i_beat_tag.job))) begin
         close_pending_r <= 1'b1;
+      end
+      if (marker_next) begin
+        next_close_r <= 1'b1;
+      end
+      if (re_end && i_beat_tag.sym_last && head_in_read) begin
+        syms_done_r <= syms_done_r + 1'b1;
       end
 
       // Shadow loads
@@ -228,14 +309,9 @@ module lm_seq_filt
       if (i_load_done) begin
         shadow_r <= SHADOW_LOADED;
       end
-      if (!close_pending_r && shadow_r != SHADOW_LOADING) begin
-        if (need_load && head_in_read) begin
-          shadow_r   <= SHADOW_LOADING;
-          load_req_r <= 1'b1;
-        end else if (preload) begin
-          shadow_r   <= SHADOW_LOADING;
-          load_req_r <= 1'b1;
-        end
+      if (load_start) begin
+        shadow_r   <= SHADOW_LOADING;
+        load_req_r <= 1'b1;
       end
 
       // Swap
@@ -244,12 +320,18 @@ module lm_seq_filt
         shadow_r <= SHADOW_EMPTY;
       end
 
-      // The sets of a closed bank are stale, and the job tag may come back with a later job.
+      // The sets of a closed bank are stale, and the job tag may come back with a later job. A
+      // shadow preloaded from the next bank stays.
       if (close) begin
-        read_valid_r <= 1'b0;
-        close_pending_r <= 1'b0;
+        read_valid_r <= next_valid_r;
+        close_pending_r <= next_close_r || marker_next;
+        syms_done_r <= '0;
+        next_valid_r <= 1'b0;
+        next_close_r <= 1'b0;
         active_valid_r <= 1'b0;
-        shadow_r <= SHADOW_EMPTY;
+        if (!keep_shadow) begin
+          shadow_r <= SHADOW_EMPTY;
+        end
       end
     end
   end
@@ -258,19 +340,37 @@ module lm_seq_filt
     if (open) begin
       read_bank_r <= open_bank;
       read_tb_r   <= {i_beat_tag.job, i_beat_tag.t};
+      read_syms_r <= tb_symbols(head_cfg.nt, head_cfg.nsym, head_cfg.ntb, i_beat_tag.t);
     end
-    if (!close_pending_r && shadow_r != SHADOW_LOADING && need_load && head_in_read) begin
-      shadow_block_r <= head_block;
+    if (pre_open) begin
+      next_bank_r <= next_bank;
+      next_tb_r   <= {i_bank_job[next_bank], i_bank_t[next_bank]};
+      next_syms_r <= tb_symbols(next_cfg.nt, next_cfg.nsym, next_cfg.ntb, i_bank_t[next_bank]);
+      next_dir_r  <= next_cfg.dir;
+    end
+    if (close && next_valid_r) begin
+      read_bank_r <= next_bank_r;
+      read_tb_r   <= next_tb_r;
+      read_syms_r <= next_syms_r;
+    end
+    if (load_start) begin
       shadow_zero_r <= 1'b0;
-      load_bank_r <= read_bank_r;
-      load_f_r <= i_beat_tag.f;
-      load_dir_r <= head_cfg.dir;
-    end else if (!close_pending_r && shadow_r != SHADOW_LOADING && preload) begin
-      shadow_block_r <= preload_block;
-      shadow_zero_r <= 1'b0;
-      load_bank_r <= read_bank_r;
-      load_f_r <= active_next_f_r;
-      load_dir_r <= active_dir_r;
+      if (need_load && head_in_read) begin
+        shadow_block_r <= head_block;
+        load_bank_r <= read_bank_r;
+        load_f_r <= i_beat_tag.f;
+        load_dir_r <= head_cfg.dir;
+      end else if (preload) begin
+        shadow_block_r <= preload_block;
+        load_bank_r <= read_bank_r;
+        load_f_r <= active_next_f_r;
+        load_dir_r <= active_dir_r;
+      end else begin
+        shadow_block_r <= {next_tb_r, FB_W'(0)};
+        load_bank_r <= next_bank_r;
+        load_f_r <= '0;
+        load_dir_r <= next_dir_r;
+      end
     end
     if (i_load_zero_valid) begin
       shadow_zero_r <= i_load_zero;
@@ -278,11 +378,26 @@ module lm_seq_filt
     if (o_filt_swap) begin
       active_block_r <= shadow_block_r;
       active_zero_r <= shadow_zero_r;
+      active_last_r <= last_symbol;
       active_next_f_r <= head_next_f;
       active_dir_r <= head_cfg.dir;
     end
-    o_rd_open_bank  <= open_bank;
+    o_rd_open_bank  <= pre_open ? next_bank : open_bank;
     o_rd_close_bank <= read_bank_r;
+  end
+
+  // Short streams
+  // A short job is cancelled only from its end marker, so every RE ahead of it has had its weights.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stream_short_valid <= 1'b0;
+    end else begin
+      o_stream_short_valid <= issue && i_beat_tag.marker && i_beat_tag.short_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_stream_short_job <= i_beat_tag.job;
   end
 
   assign o_load_valid = load_req_r;
@@ -292,8 +407,9 @@ module lm_seq_filt
 
   // Unused
   logic unused_cfg;
-  assign unused_cfg = ^{head_cfg.alg, head_cfg.k, head_cfg.nb, head_cfg.nt, head_cfg.nsc,
-      head_cfg.nsym, head_cfg.ntb, head_cfg.out_shift, head_cfg.jobnum};
+  assign unused_cfg = ^{head_cfg.alg, head_cfg.k, head_cfg.nb, head_cfg.nsc, head_cfg.out_shift,
+      head_cfg.jobnum, next_cfg.alg, next_cfg.m, next_cfg.k, next_cfg.nb, next_cfg.nsc,
+      next_cfg.nfb, next_cfg.out_shift, next_cfg.jobnum};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -331,6 +447,13 @@ module lm_seq_filt
   a_done_while_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_load_done |-> shadow_r == SHADOW_LOADING && !load_req_r);
+
+  a_next_behind_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_valid_r |-> read_valid_r && next_bank_r != read_bank_r);
+
+  a_one_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(open && pre_open));
 
   a_weights_for_re :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

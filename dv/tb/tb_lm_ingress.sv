@@ -61,8 +61,6 @@ module tb_lm_ingress;
   logic beat_last;
   re_tag_t beat_tag;
   logic [7:0] fifo_level;
-  logic stream_short_valid;
-  logic [JOB_W-1:0] stream_short_job;
   logic stat_valid;
   logic [JOB_W-1:0] stat_job;
   stat_flags_t stat_flags;
@@ -72,39 +70,37 @@ module tb_lm_ingress;
   logic [JOB_W-1:0] activity_job;
 
   lm_ingress u_dut (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
-      .i_job_state         (job_state),
-      .i_job_cfg           (job_cfg),
-      .i_job_cancel        (job_cancel),
-      .i_job_drop          (job_drop),
-      .i_sant_tvalid       (sant_tvalid),
-      .o_sant_tready       (sant_tready),
-      .i_sant_tdata        (sant_tdata),
-      .i_sant_tlast        (sant_tlast),
-      .i_sant_tuser        (sant_tuser),
-      .i_slyr_tvalid       (slyr_tvalid),
-      .o_slyr_tready       (slyr_tready),
-      .i_slyr_tdata        (slyr_tdata),
-      .i_slyr_tlast        (slyr_tlast),
-      .i_slyr_tuser        (slyr_tuser),
-      .o_beat_valid        (beat_valid),
-      .i_beat_ready        (beat_ready),
-      .o_beat_data         (beat_data),
-      .o_beat_half         (beat_half),
-      .o_beat_first        (beat_first),
-      .o_beat_last         (beat_last),
-      .o_beat_tag          (beat_tag),
-      .o_fifo_level        (fifo_level),
-      .o_stream_short_valid(stream_short_valid),
-      .o_stream_short_job  (stream_short_job),
-      .o_stat_valid        (stat_valid),
-      .o_stat_job          (stat_job),
-      .o_stat_flags        (stat_flags),
-      .o_cnt_clip          (cnt_clip),
-      .o_cnt_drop          (cnt_drop),
-      .o_activity_valid    (activity_valid),
-      .o_activity_job      (activity_job)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_job_state     (job_state),
+      .i_job_cfg       (job_cfg),
+      .i_job_cancel    (job_cancel),
+      .i_job_drop      (job_drop),
+      .i_sant_tvalid   (sant_tvalid),
+      .o_sant_tready   (sant_tready),
+      .i_sant_tdata    (sant_tdata),
+      .i_sant_tlast    (sant_tlast),
+      .i_sant_tuser    (sant_tuser),
+      .i_slyr_tvalid   (slyr_tvalid),
+      .o_slyr_tready   (slyr_tready),
+      .i_slyr_tdata    (slyr_tdata),
+      .i_slyr_tlast    (slyr_tlast),
+      .i_slyr_tuser    (slyr_tuser),
+      .o_beat_valid    (beat_valid),
+      .i_beat_ready    (beat_ready),
+      .o_beat_data     (beat_data),
+      .o_beat_half     (beat_half),
+      .o_beat_first    (beat_first),
+      .o_beat_last     (beat_last),
+      .o_beat_tag      (beat_tag),
+      .o_fifo_level    (fifo_level),
+      .o_stat_valid    (stat_valid),
+      .o_stat_job      (stat_job),
+      .o_stat_flags    (stat_flags),
+      .o_cnt_clip      (cnt_clip),
+      .o_cnt_drop      (cnt_drop),
+      .o_activity_valid(activity_valid),
+      .o_activity_job  (activity_job)
   );
 
   initial clk = 1'b0;
@@ -391,7 +387,7 @@ module tb_lm_ingress;
     return clip;
   endfunction
 
-  function automatic void push_marker(input int i);
+  function automatic void push_marker(input int i, input bit short_end);
     entry_t e;
     e.data = '0;
     e.half = 1'b0;
@@ -400,6 +396,7 @@ module tb_lm_ingress;
     e.tag = '0;
     e.tag.job = JOB_W'(i % JOBS);
     e.tag.marker = 1'b1;
+    e.tag.short_end = short_end;
     e.pad = 1'b0;
     e.job = i;
     exp_q.push_back(e);
@@ -423,7 +420,7 @@ module tb_lm_ingress;
     exp_flags[i] = '0;
 
     if (kind[i] == K_DROP_SEEK) begin
-      push_marker(i);
+      push_marker(i, 1'b0);
       return;
     end
 
@@ -442,7 +439,7 @@ module tb_lm_ingress;
         if (distance < 128) begin
           exp_flags[i].missing = 1'b1;
           exp_short[i] = 1'b1;
-          push_marker(i);
+          push_marker(i, 1'b1);
           return;
         end
       end
@@ -481,7 +478,7 @@ module tb_lm_ingress;
           end else begin
             exp_flags[i].short_stream = 1'b1;
             exp_short[i] = 1'b1;
-            push_marker(i);
+            push_marker(i, 1'b1);
             return;
           end
         end
@@ -549,7 +546,7 @@ module tb_lm_ingress;
         end
       end
     end
-    push_marker(i);
+    push_marker(i, 1'b0);
   endfunction
 
   task automatic build_expected();
@@ -701,6 +698,7 @@ module tb_lm_ingress;
     drop_mid[i] = !e.tag.marker && !e.last;
     if (e.tag.marker) begin
       marker_seen[i] = 1'b1;
+      seen_short[i]  = beat_tag.short_end;
     end else if (!e.pad) begin
       real_entries++;
     end
@@ -831,9 +829,6 @@ module tb_lm_ingress;
       end
 
       // Events
-      if (stream_short_valid) begin
-        seen_short[slot_job[stream_short_job]] = 1'b1;
-      end
       if (stat_valid) begin
         seen_flags[slot_job[stat_job]] |= stat_flags;
       end
@@ -924,7 +919,6 @@ module tb_lm_ingress;
       drop_count += int'(cnt_drop);
       activity_count += int'(activity_valid);
       if (stat_valid) seen_flags[slot_job[stat_job]] |= stat_flags;
-      if (stream_short_valid) seen_short[slot_job[stream_short_job]] = 1'b1;
       if (beat_valid) begin
         $fatal(1, "tb_lm_ingress: unexpected FIFO entry of job %0d", beat_tag.job);
       end
@@ -948,7 +942,7 @@ module tb_lm_ingress;
                expected);
       end
       if (seen_short[i] != exp_short[i]) begin
-        $fatal(1, "tb_lm_ingress: job %0d stream short %0b, expected %0b", i, seen_short[i],
+        $fatal(1, "tb_lm_ingress: job %0d short_end %0b, expected %0b", i, seen_short[i],
                exp_short[i]);
       end
     end

@@ -1,15 +1,23 @@
-// Smoke test of lm_seq with behavioural models of the weight path, weight store, array and ingress
+// Random job test of lm_seq with behavioural models of the job queue, weight path, weight store,
+// array and ingress
 module tb_lm_seq;
   import lm_pkg::*;
 
   localparam int CLK_HALF = 5;
   localparam int RESET_CYCLES = 5;
-  localparam int WATCHDOG_CYCLES = 300_000;
-  localparam int TEST_JOBS = 7;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int MAX_JOBS = 256;
   localparam int LOAD_WORDS = WORDS_PER_BLOCK + 1;
   localparam int PATH_DELAY = 30;
-  localparam int CANCEL_JOB = 4;
-  localparam int CANCEL_AFTER = 10;
+  localparam int REUSE_DELAY = 20;
+  localparam int STREAM_DONE_LAT = ARRAY_FILT_LAT + 4;
+
+  typedef enum int {
+    K_NORMAL,
+    K_SHORT,
+    K_MISSING,
+    K_ABORT
+  } kind_e;
 
   typedef struct {
     logic    half;
@@ -18,6 +26,7 @@ module tb_lm_seq;
     re_tag_t tag;
   } head_t;
 
+  // Weight set, named by job number rather than tag so that a stale set of a reused tag shows
   typedef struct {
     bit valid;
     int job;
@@ -81,62 +90,66 @@ module tb_lm_seq;
   logic rd_close_bank;
   logic free_job_valid;
   logic [JOB_W-1:0] free_job;
+  logic stream_short_valid;
+  logic [JOB_W-1:0] stream_short_job;
 
   lm_seq u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_job_state      (job_state),
-      .i_job_cfg        (job_cfg),
-      .i_job_addr       (job_addr),
-      .i_job_cancel     (job_cancel),
-      .o_hreq_valid     (hreq_valid),
-      .i_hreq_ready     (hreq_ready),
-      .o_hreq_addr      (hreq_addr),
-      .o_hreq_beats     (hreq_beats),
-      .o_hreq_slot      (hreq_slot),
-      .o_hreq_job       (hreq_job),
-      .o_blk_valid      (blk_valid),
-      .i_blk_ready      (blk_ready),
-      .o_blk_info       (blk_info),
-      .i_slot_free_valid(slot_free_valid),
-      .i_slot_free      (slot_free),
-      .i_blk_done_valid (blk_done_valid),
-      .i_blk_done_info  (blk_done_info),
-      .i_bld_req        (bld_req),
-      .i_bld_len        (bld_len),
-      .o_bld_grant      (bld_grant),
-      .i_beat_valid     (beat_valid),
-      .o_beat_ready     (beat_ready),
-      .i_beat_half      (beat_half),
-      .i_beat_first     (beat_first),
-      .i_beat_last      (beat_last),
-      .i_beat_tag       (beat_tag),
-      .i_fifo_level     (fifo_level),
-      .o_filt_valid     (filt_valid),
-      .o_filt_dir       (filt_dir),
-      .o_filt_half      (filt_half),
-      .o_filt_first     (filt_first),
-      .o_filt_last      (filt_last),
-      .o_filt_swap      (filt_swap),
-      .o_filt_tag       (filt_tag),
-      .i_egress_room    (egress_room),
-      .i_bank_state     (bank_state),
-      .i_bank_job       (bank_job),
-      .i_bank_t         (bank_t),
-      .o_rd_open_valid  (rd_open_valid),
-      .o_rd_open_bank   (rd_open_bank),
-      .o_load_valid     (load_valid),
-      .i_load_ready     (load_ready),
-      .o_load_bank      (load_bank),
-      .o_load_f         (load_f),
-      .o_load_dir       (load_dir),
-      .i_load_zero_valid(load_zero_valid),
-      .i_load_zero      (load_zero),
-      .i_load_done      (load_done),
-      .o_rd_close_valid (rd_close_valid),
-      .o_rd_close_bank  (rd_close_bank),
-      .o_free_job_valid (free_job_valid),
-      .o_free_job       (free_job)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_job_state         (job_state),
+      .i_job_cfg           (job_cfg),
+      .i_job_addr          (job_addr),
+      .i_job_cancel        (job_cancel),
+      .o_hreq_valid        (hreq_valid),
+      .i_hreq_ready        (hreq_ready),
+      .o_hreq_addr         (hreq_addr),
+      .o_hreq_beats        (hreq_beats),
+      .o_hreq_slot         (hreq_slot),
+      .o_hreq_job          (hreq_job),
+      .o_blk_valid         (blk_valid),
+      .i_blk_ready         (blk_ready),
+      .o_blk_info          (blk_info),
+      .i_slot_free_valid   (slot_free_valid),
+      .i_slot_free         (slot_free),
+      .i_blk_done_valid    (blk_done_valid),
+      .i_blk_done_info     (blk_done_info),
+      .i_bld_req           (bld_req),
+      .i_bld_len           (bld_len),
+      .o_bld_grant         (bld_grant),
+      .i_beat_valid        (beat_valid),
+      .o_beat_ready        (beat_ready),
+      .i_beat_half         (beat_half),
+      .i_beat_first        (beat_first),
+      .i_beat_last         (beat_last),
+      .i_beat_tag          (beat_tag),
+      .i_fifo_level        (fifo_level),
+      .o_filt_valid        (filt_valid),
+      .o_filt_dir          (filt_dir),
+      .o_filt_half         (filt_half),
+      .o_filt_first        (filt_first),
+      .o_filt_last         (filt_last),
+      .o_filt_swap         (filt_swap),
+      .o_filt_tag          (filt_tag),
+      .i_egress_room       (egress_room),
+      .i_bank_state        (bank_state),
+      .i_bank_job          (bank_job),
+      .i_bank_t            (bank_t),
+      .o_rd_open_valid     (rd_open_valid),
+      .o_rd_open_bank      (rd_open_bank),
+      .o_load_valid        (load_valid),
+      .i_load_ready        (load_ready),
+      .o_load_bank         (load_bank),
+      .o_load_f            (load_f),
+      .o_load_dir          (load_dir),
+      .i_load_zero_valid   (load_zero_valid),
+      .i_load_zero         (load_zero),
+      .i_load_done         (load_done),
+      .o_rd_close_valid    (rd_close_valid),
+      .o_rd_close_bank     (rd_close_bank),
+      .o_free_job_valid    (free_job_valid),
+      .o_free_job          (free_job),
+      .o_stream_short_valid(stream_short_valid),
+      .o_stream_short_job  (stream_short_job)
   );
 
   initial clk = 1'b0;
@@ -152,83 +165,172 @@ module tb_lm_seq;
     return int'(state % 32'(range));
   endfunction
 
-  // Jobs
-  job_cfg_t cfg[JOBS];
-  job_addr_t addr[JOBS];
-  bit poison[JOBS][NT_MAX][NFB_MAX];
+  // Jobs, by job number; the tag is the number mod JOBS
+  int njobs;
+  kind_e kind[MAX_JOBS];
+  job_cfg_t cfg[MAX_JOBS];
+  job_addr_t addr[MAX_JOBS];
+  int poison_salt[MAX_JOBS];
+  int abort_after[MAX_JOBS];
+  int slot_job[JOBS];
 
-  function automatic job_cfg_t make_cfg(input dir_e dir, input int m, input int k, input int nb,
-                                        input int nsc, input int nsym, input int nt, input int j);
+  function automatic bit poisoned(input int j, input int t, input int f);
+    return ((poison_salt[j] + 37 * t + 11 * f) % 10) == 0;
+  endfunction
+
+  function automatic job_cfg_t make_cfg(input int j);
     job_cfg_t c;
+    int m;
     c = '0;
-    c.dir = dir;
+    m = 8 * (1 + draw(8));
+    c.dir = dir_e'(draw(2));
     c.m = M_W'(m);
-    c.k = K_W'(k);
-    c.nb = NB_W'(nb);
-    c.nsc = NSC_W'(nsc);
-    c.nsym = NSYM_W'(nsym);
-    c.nt = NT_W'(nt);
-    c.nfb = FB_W'((nsc + nb - 1) / nb);
-    c.ntb = TB_W'((nsym + nt - 1) / nt);
-    c.jobnum = JOBNUM_W'(j);
+    c.k = K_W'(1 + draw(m < K_MAX ? m : K_MAX));
+    c.nb = NB_W'(draw(5) == 0 ? 16 : 1 + draw(6));
+    c.nsc = NSC_W'(1 + draw(30));
+    c.nsym = NSYM_W'(1 + draw(6));
+    c.nt = NT_W'(1 + draw(3));
+    // Short and missing streams leave later time blocks unread
+    if (kind[j] == K_SHORT || kind[j] == K_MISSING) begin
+      c.nsym = NSYM_W'(4 + draw(3));
+      c.nt   = NT_W'(1 + draw(2));
+    end
+    c.nfb = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
+    c.ntb = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
+    c.jobnum = JOBNUM_W'(j % 256);
     return c;
   endfunction
 
+  task automatic generate_jobs();
+    for (int j = 0; j < njobs; j++) begin
+      int r;
+      r = draw(100);
+      kind[j] = r < 62 ? K_NORMAL : r < 76 ? K_SHORT : r < 86 ? K_MISSING : K_ABORT;
+      // Every kind before and after the tags wrap
+      case (j % JOBS)
+        3: kind[j] = K_SHORT;
+        5: kind[j] = K_MISSING;
+        7: kind[j] = K_ABORT;
+        default: ;
+      endcase
+      cfg[j] = make_cfg(j);
+      addr[j].h_base = AXI_ADDR_W'(64'h10_0000_0000 + 64'(j) * 64'h100_0000);
+      addr[j].h_stride = 24'(32 * (1 + draw(300)));
+      addr[j].rec_base = '0;
+      poison_salt[j] = draw(1000);
+      abort_after[j] = kind[j] != K_ABORT ? -1 : draw(3) == 0 ? 0 : 1 + draw(int'(cfg[j].nsc) * 2);
+    end
+  endtask
+
   // Ingress head
+  // Entries of a job appear once its entry is ready. A short stream is cut after a whole RE, since
+  // ingress completes a cut RE with a zero beat.
   head_t head_q[$];
   int head_percent;
+  int res_total[MAX_JOBS];
 
   task automatic make_stream(input int j);
     job_cfg_t c;
     int beats;
-    int nre;
+    int nre[NSYM_MAX];
+    int total;
+    int keep;
+    int emitted;
     bit first_re;
+    bit cut;
     c = cfg[j];
     beats = c.dir == DIR_UL && c.m > M_W'(LANES) ? 2 : 1;
-    first_re = 1'b1;
+    total = 0;
     for (int sym = 0; sym < int'(c.nsym); sym++) begin
-      nre = int'(c.nsc);
+      nre[sym] = int'(c.nsc);
       case (draw(
           6
       ))
-        0: nre = 1 + draw(int'(c.nsc));
-        1: nre = int'(c.nsc) + 1 + draw(2);
+        0: nre[sym] = 1 + draw(int'(c.nsc));
+        1: nre[sym] = int'(c.nsc) + 1 + draw(2);
         default: ;
       endcase
-      for (int sc = 0; sc < nre; sc++) begin
+      total += nre[sym];
+    end
+    // A short stream stops within its first two time blocks, before its last RE
+    keep = -1;
+    if (kind[j] == K_MISSING) begin
+      keep = 0;
+    end else if (kind[j] == K_SHORT) begin
+      keep = 1 + draw(nre[0] + nre[1] + nre[2]);
+      if (keep >= total) keep = total - 1;
+    end
+    first_re = 1'b1;
+    emitted = 0;
+    cut = keep == 0;
+    for (int sym = 0; sym < int'(c.nsym) && !cut; sym++) begin
+      for (int sc = 0; sc < nre[sym] && !cut; sc++) begin
         for (int h = 0; h < beats; h++) begin
           head_t e;
           e.half = h == 1;
           e.first = h == 0;
           e.last = h == beats - 1;
           e.tag = '0;
-          e.tag.job = JOB_W'(j);
+          e.tag.job = JOB_W'(j % JOBS);
           e.tag.t = TB_W'(sym / int'(c.nt));
           e.tag.f = FB_W'((sc < int'(c.nsc) ? sc : int'(c.nsc) - 1) / int'(c.nb));
           e.tag.job_first = first_re;
           e.tag.excess = sc >= int'(c.nsc);
-          e.tag.sym_last = e.last && sc == nre - 1;
+          e.tag.sym_last = e.last && sc == nre[sym] - 1;
           e.tag.tb_last = e.tag.sym_last
               && (sym % int'(c.nt) == int'(c.nt) - 1 || sym == int'(c.nsym) - 1);
           head_q.push_back(e);
         end
         first_re = 1'b0;
+        emitted++;
+        cut = keep >= 0 && emitted == keep;
       end
     end
+    res_total[j] = emitted;
     begin
       head_t e;
       e.half = 1'b0;
       e.first = 1'b1;
       e.last = 1'b1;
       e.tag = '0;
-      e.tag.job = JOB_W'(j);
+      e.tag.job = JOB_W'(j % JOBS);
       e.tag.marker = 1'b1;
+      e.tag.short_end = kind[j] == K_SHORT || kind[j] == K_MISSING;
       head_q.push_back(e);
     end
   endtask
 
+  // Job queue model
+  // Entries are retired in ring order once a job's stream and weight path are done and, for a
+  // cancelled job, its banks were freed. The entry then shows JOB_EMPTY, JOB_FETCH and the next
+  // job on that tag.
+  job_state_e tb_state[JOBS];
+  logic [JOBS-1:0] tb_cancel;
+  int next_fill;
+  int oldest;
+  int reuse_timer[JOBS];
+  bit marker_issued[MAX_JOBS];
+  int marker_cycle[MAX_JOBS];
+  int res_issued[MAX_JOBS];
+  int last_re_cycle[MAX_JOBS];
+  bit short_seen[MAX_JOBS];
+  bit path_done[MAX_JOBS];
+  bit freed[MAX_JOBS];
+
+  task automatic fill_entry(input int j);
+    int tag;
+    tag = j % JOBS;
+    slot_job[tag] = j;
+    job_cfg[tag]  <= cfg[j];
+    job_addr[tag] <= addr[j];
+    tb_state[tag]  = JOB_READY;
+    tb_cancel[tag] = abort_after[j] == 0;
+    make_stream(j);
+  endtask
+
   // Weight path: tokens in order, each built after a delay once a bank takes it
   blk_info_t token_q[$];
+  int token_job_q[$];
   int token_age;
   int grants_left;
   int busy_cycles;
@@ -236,18 +338,27 @@ module tb_lm_seq;
   bit [HSLOTS-1:0] slot_used;
   int blocks_built;
   int flush_tokens;
-  bit path_done[JOBS];
+  int flush_reads;
+  int next_t[MAX_JOBS];
+  int next_f[MAX_JOBS];
+  bit tokens_done[MAX_JOBS];
 
-  // Weight store
+  // Weight store, banks named by job number
   bank_state_e bank_st[BANKS];
   int bank_jb[BANKS];
   int bank_tb[BANKS];
   int load_timer;
   int load_b;
   int load_ff;
-  bit freed[JOBS];
+  int boundary_cycle;
+  int boundary_gaps;
+  int boundary_count;
+  int open_order[BANKS];
+  int opens;
+  int early_opens;
+  bit loads_ended[BANKS];
 
-  // Array sets
+  // Array sets and checks
   set_t active;
   set_t shadow;
   set_t loading;
@@ -256,15 +367,26 @@ module tb_lm_seq;
   int loads;
   int builds;
   int zero_blocks;
+  int zero_res;
+  int short_res;
+  int short_events;
+  int aborts;
   bit pass_pending;
   logic [AXI_ADDR_W-1:0] expected_addr[HSLOTS];
   logic [AXI_ADDR_W-1:0] read_addr[HSLOTS];
   bit have_expected[HSLOTS];
   bit have_read[HSLOTS];
-  int cancel_pops;
+  bit expected_flush[HSLOTS];
   bit re_open;
 
   int cycle;
+
+  function automatic bit bank_holds(input int j);
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_st[b] != BANK_FREE && bank_jb[b] == j) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   initial begin
     int seed;
@@ -275,38 +397,52 @@ module tb_lm_seq;
     if (!$value$plusargs("name=%s", name)) begin
       name = "seq";
     end
+    if (!$value$plusargs("jobs=%d", njobs)) begin
+      njobs = 44;
+    end
+    if (njobs <= JOBS || njobs > MAX_JOBS) begin
+      $fatal(1, "tb_lm_seq: %0d jobs do not reuse tags", njobs);
+    end
+    generate_jobs();
 
-    cfg[0] = make_cfg(DIR_UL, 64, 16, 4, 22, 4, 2, 0);
-    cfg[1] = make_cfg(DIR_DL, 40, 8, 3, 10, 3, 1, 1);
-    cfg[2] = make_cfg(DIR_UL, 16, 4, 16, 40, 2, 2, 2);
-    cfg[3] = make_cfg(DIR_DL, 64, 16, 5, 23, 5, 3, 3);
-    cfg[4] = make_cfg(DIR_UL, 64, 12, 1, 16, 4, 1, 4);
-    cfg[5] = make_cfg(DIR_UL, 24, 2, 1, 3, 1, 1, 5);
-    cfg[6] = make_cfg(DIR_DL, 64, 16, 16, 16, 2, 1, 6);
-    for (int j = 0; j < TEST_JOBS; j++) begin
-      addr[j].h_base   = AXI_ADDR_W'(64'h10_0000_0000 + 64'(j) * 64'h100_0000);
-      addr[j].h_stride = 24'(32 * (1 + draw(300)));
-      addr[j].rec_base = '0;
-      for (int t = 0; t < NT_MAX; t++) begin
-        for (int f = 0; f < NFB_MAX; f++) begin
-          poison[j][t][f] = draw(10) == 0;
-        end
-      end
+    for (int t = 0; t < JOBS; t++) begin
+      tb_state[t] = JOB_EMPTY;
+      tb_cancel[t] = 1'b0;
+      job_cfg[t] = '0;
+      job_addr[t] = '0;
+      slot_job[t] = -1;
+      reuse_timer[t] = -1;
+    end
+    for (int j = 0; j < njobs; j++) begin
+      marker_issued[j] = 1'b0;
+      marker_cycle[j] = -1;
+      res_issued[j] = 0;
+      last_re_cycle[j] = -1;
+      short_seen[j] = 1'b0;
       path_done[j] = 1'b0;
       freed[j] = 1'b0;
-      make_stream(j);
+      next_t[j] = 0;
+      next_f[j] = 0;
+      tokens_done[j] = 1'b0;
     end
-    for (int t = 0; t < JOBS; t++) begin
-      job_state[t] = t < TEST_JOBS ? JOB_READY : JOB_EMPTY;
-      job_cfg[t] = t < TEST_JOBS ? cfg[t] : '0;
-      job_addr[t] = t < TEST_JOBS ? addr[t] : '0;
-      job_cancel[t] = 1'b0;
+    next_fill = 0;
+    oldest = 0;
+    for (int j = 0; j < JOBS; j++) begin
+      fill_entry(j);
+      next_fill++;
     end
     for (int b = 0; b < BANKS; b++) begin
       bank_st[b] = BANK_FREE;
-      bank_jb[b] = 0;
+      bank_jb[b] = -1;
       bank_tb[b] = 0;
+      open_order[b] = 0;
+      loads_ended[b] = 1'b0;
     end
+    opens = 0;
+    early_opens = 0;
+    boundary_cycle = -1;
+    boundary_gaps = 0;
+    boundary_count = 0;
     active = '{valid: 1'b0, default: 0};
     shadow = '{valid: 1'b0, default: 0};
     loading = '{valid: 1'b0, default: 0};
@@ -317,21 +453,30 @@ module tb_lm_seq;
     slot_used = '0;
     blocks_built = 0;
     flush_tokens = 0;
+    flush_reads = 0;
     load_timer = -1;
     issued_beats = 0;
     swaps = 0;
     loads = 0;
     builds = 0;
     zero_blocks = 0;
+    zero_res = 0;
+    short_res = 0;
+    short_events = 0;
+    aborts = 0;
     pass_pending = 1'b0;
-    cancel_pops = 0;
     re_open = 1'b0;
     for (int n = 0; n < HSLOTS; n++) begin
       have_expected[n] = 1'b0;
       have_read[n] = 1'b0;
+      expected_flush[n] = 1'b0;
     end
 
     rst_n = 1'b0;
+    for (int tag = 0; tag < JOBS; tag++) begin
+      job_state[tag] <= tb_state[tag];
+    end
+    job_cancel <= tb_cancel;
     hreq_ready = 1'b0;
     blk_ready = 1'b0;
     slot_free_valid = 1'b0;
@@ -354,6 +499,7 @@ module tb_lm_seq;
       // Array: filter beats against the active set, never inside a build
       if (filt_valid) begin
         bit free_re;
+        int j;
         if (busy_cycles > 0) begin
           $fatal(1, "tb_lm_seq: filter beat during a build");
         end
@@ -361,9 +507,11 @@ module tb_lm_seq;
           $fatal(1, "tb_lm_seq: filter beat without a head");
         end
         if (filt_tag.job != head_q[0].tag.job || filt_tag.t != head_q[0].tag.t
-            || filt_tag.f != head_q[0].tag.f || filt_tag.marker != head_q[0].tag.marker) begin
+            || filt_tag.f != head_q[0].tag.f || filt_tag.marker != head_q[0].tag.marker
+            || filt_tag.short_end != head_q[0].tag.short_end) begin
           $fatal(1, "tb_lm_seq: filter tag differs from the head");
         end
+        j = slot_job[filt_tag.job];
         if (filt_swap) begin
           if (load_timer >= 0) begin
             $fatal(1, "tb_lm_seq: swap while a load is in flight");
@@ -376,25 +524,51 @@ module tb_lm_seq;
           end
           swaps++;
         end
+
+        // Zeros exactly for REs of a job cancelled at issue
+        if (filt_tag.zero != (!filt_tag.marker && job_cancel[filt_tag.job])) begin
+          $fatal(1, "tb_lm_seq: job %0d RE zero %0b with cancel %0b", j, filt_tag.zero,
+                 job_cancel[filt_tag.job]);
+        end
         free_re = filt_tag.marker || filt_tag.excess || filt_tag.zero;
         if (!free_re) begin
-          if (!active.valid || active.job != int'(filt_tag.job) || active.t != int'(filt_tag.t)
+          if (!active.valid || active.job != j || active.t != int'(filt_tag.t)
               || active.f != int'(filt_tag.f)) begin
-            $fatal(
-                1, "tb_lm_seq: RE of block (%0d, %0d, %0d) filtered with (%0d, %0d, %0d) valid %0b",
-                filt_tag.job, filt_tag.t, filt_tag.f, active.job, active.t, active.f, active.valid);
+            $fatal(1,
+                   "tb_lm_seq: RE of block (%0d, %0d, %0d) filtered with (%0d, %0d, %0d) valid %0b",
+                   j, filt_tag.t, filt_tag.f, active.job, active.t, active.f, active.valid);
           end
           if (filt_tag.zero_block != active.zero) begin
             $fatal(1, "tb_lm_seq: zero block flag %0b, expected %0b", filt_tag.zero_block,
                    active.zero);
           end
           zero_blocks += int'(filt_tag.zero_block);
+          if (kind[j] == K_SHORT && filt_last) short_res++;
         end
-        if (int'(filt_tag.job) == CANCEL_JOB && job_cancel[CANCEL_JOB] && !filt_tag.marker
-            && !filt_tag.zero) begin
-          $fatal(1, "tb_lm_seq: RE of the cancelled job without zero");
+        if (filt_tag.zero && filt_last) zero_res++;
+
+        // Cycles from the last RE of a time block to the first RE with weights of the next one
+        if (!free_re && filt_first && boundary_cycle >= 0) begin
+          boundary_gaps += cycle - boundary_cycle;
+          boundary_count++;
+          boundary_cycle = -1;
         end
-        if (filt_dir == DIR_DL && cfg[filt_tag.job].m > M_W'(LANES) && !filt_tag.marker) begin
+        if (!free_re && filt_last && filt_tag.tb_last) boundary_cycle = cycle;
+        if (filt_tag.marker) boundary_cycle = -1;
+        if (!filt_tag.marker && filt_last) begin
+          res_issued[j]++;
+          last_re_cycle[j] = cycle;
+        end
+        if (filt_tag.marker) begin
+          if (res_issued[j] != res_total[j]) begin
+            $fatal(1, "tb_lm_seq: marker of job %0d after %0d of its %0d REs", j, res_issued[j],
+                   res_total[j]);
+          end
+          marker_issued[j] = 1'b1;
+          marker_cycle[j]  = cycle;
+        end
+
+        if (filt_dir == DIR_DL && cfg[j].m > M_W'(LANES) && !filt_tag.marker) begin
           if (filt_half != pass_pending || filt_first == pass_pending
               || filt_last != pass_pending || beat_ready == !pass_pending) begin
             $fatal(1, "tb_lm_seq: downlink pass order");
@@ -411,17 +585,42 @@ module tb_lm_seq;
         $fatal(1, "tb_lm_seq: build granted inside an RE");
       end
       if (beat_valid && beat_ready) begin
-        if (int'(head_q[0].tag.job) == CANCEL_JOB) cancel_pops++;
         void'(head_q.pop_front());
       end
       if (busy_cycles > 0) begin
         busy_cycles--;
       end
 
+      // Short stream reports, each one cycle after its job's end marker issued
+      if (stream_short_valid) begin
+        int j;
+        j = slot_job[stream_short_job];
+        if (kind[j] != K_SHORT && kind[j] != K_MISSING) begin
+          $fatal(1, "tb_lm_seq: short stream reported for job %0d of kind %0d", j, kind[j]);
+        end
+        if (short_seen[j]) $fatal(1, "tb_lm_seq: short stream of job %0d reported twice", j);
+        if (!marker_issued[j] || marker_cycle[j] != cycle - 1) begin
+          $fatal(1, "tb_lm_seq: short stream of job %0d reported at %0d, marker at %0d", j, cycle,
+                 marker_cycle[j]);
+        end
+        if (last_re_cycle[j] >= cycle) begin
+          $fatal(1, "tb_lm_seq: short stream of job %0d reported before its last RE", j);
+        end
+        short_seen[j] = 1'b1;
+        short_events++;
+        tb_cancel[stream_short_job] = 1'b1;
+      end
+
       // Weight store commands
+      // Two banks may read only while the older one has no loads left
       if (rd_open_valid) begin
         if (bank_st[rd_open_bank] != BANK_FULL) $fatal(1, "tb_lm_seq: open of a bank not full");
         bank_st[rd_open_bank] = BANK_READING;
+        open_order[rd_open_bank] = opens++;
+        loads_ended[rd_open_bank] = 1'b0;
+        for (int b = 0; b < BANKS; b++) begin
+          if (b != int'(rd_open_bank) && bank_st[b] == BANK_READING) early_opens++;
+        end
       end
       if (rd_close_valid) begin
         if (bank_st[rd_close_bank] != BANK_READING)
@@ -429,33 +628,47 @@ module tb_lm_seq;
         bank_st[rd_close_bank] = BANK_FREE;
       end
       if (free_job_valid) begin
+        int j;
+        j = slot_job[free_job];
+        if (!job_cancel[free_job]) $fatal(1, "tb_lm_seq: banks of job %0d freed, not cancelled", j);
+        if (!path_done[j]) $fatal(1, "tb_lm_seq: banks of job %0d freed before its path ended", j);
         for (int b = 0; b < BANKS; b++) begin
-          if (bank_jb[b] == int'(free_job)
-              && (bank_st[b] == BANK_FILLING || bank_st[b] == BANK_FULL)) begin
+          if (bank_jb[b] == j && (bank_st[b] == BANK_FILLING || bank_st[b] == BANK_FULL)) begin
             bank_st[b] = BANK_FREE;
           end
         end
-        freed[free_job] = 1'b1;
+        freed[j] = 1'b1;
       end
       load_zero_valid <= 1'b0;
       load_done <= 1'b0;
       if (load_valid && load_ready) begin
+        int j;
         if (bank_st[load_bank] != BANK_READING)
           $fatal(1, "tb_lm_seq: load from a bank not reading");
         if (load_timer >= 0) $fatal(1, "tb_lm_seq: second load in flight");
-        if (int'(load_f) >= int'(cfg[bank_jb[load_bank]].nfb)) begin
-          $fatal(1, "tb_lm_seq: load of block %0d beyond the job's %0d", load_f,
-                 cfg[bank_jb[load_bank]].nfb);
+        j = bank_jb[load_bank];
+        if (loads_ended[load_bank]) begin
+          $fatal(1, "tb_lm_seq: load from bank %0d after a load from the next bank", load_bank);
         end
-        if (load_dir != cfg[bank_jb[load_bank]].dir) $fatal(1, "tb_lm_seq: load direction");
+        for (int b = 0; b < BANKS; b++) begin
+          if (b != int'(load_bank) && bank_st[b] == BANK_READING
+              && open_order[b] < open_order[load_bank]) begin
+            loads_ended[b] = 1'b1;
+            if (load_f != '0) $fatal(1, "tb_lm_seq: first load from the next bank is not block 0");
+          end
+        end
+        if (int'(load_f) >= int'(cfg[j].nfb)) begin
+          $fatal(1, "tb_lm_seq: load of block %0d beyond the job's %0d", load_f, cfg[j].nfb);
+        end
+        if (load_dir != cfg[j].dir) $fatal(1, "tb_lm_seq: load direction");
         load_timer = LOAD_WORDS;
         load_b = int'(load_bank);
         load_ff = int'(load_f);
         loading.valid = 1'b1;
-        loading.job = bank_jb[load_bank];
+        loading.job = j;
         loading.t = bank_tb[load_bank];
         loading.f = load_ff;
-        loading.zero = poison[loading.job][loading.t][loading.f];
+        loading.zero = poisoned(j, loading.t, loading.f);
         loads++;
       end else if (load_timer > 0) begin
         load_timer--;
@@ -471,10 +684,13 @@ module tb_lm_seq;
       end
       load_ready <= draw(4) != 0;
 
-      // H reads and tokens
+      // H reads and tokens, paired by slot
       if (hreq_valid && hreq_ready) begin
         int j;
-        j = int'(hreq_job);
+        j = slot_job[hreq_job];
+        if (tb_state[hreq_job] != JOB_READY || path_done[j]) begin
+          $fatal(1, "tb_lm_seq: H read for job %0d, which has no blocks left", j);
+        end
         if (slot_used[hreq_slot]) $fatal(1, "tb_lm_seq: slot %0d used twice", hreq_slot);
         slot_used[hreq_slot] = 1'b1;
         read_addr[hreq_slot] = hreq_addr;
@@ -484,21 +700,59 @@ module tb_lm_seq;
         end
       end
       if (blk_valid && blk_ready) begin
-        token_q.push_back(blk_info);
-        if (blk_info.flush) flush_tokens++;
-        if (!blk_info.flush) begin
-          longint offset;
-          offset = (longint'(blk_info.t) * longint'(cfg[blk_info.job].nfb) + longint'(blk_info.f))
-              * longint'(addr[blk_info.job].h_stride);
-          expected_addr[blk_info.slot] = addr[blk_info.job].h_base + offset[AXI_ADDR_W-1:0];
-          have_expected[blk_info.slot] = 1'b1;
+        int j;
+        bit last_f;
+        bit last_t;
+        j = slot_job[blk_info.job];
+        if (tb_state[blk_info.job] != JOB_READY || tokens_done[j]) begin
+          $fatal(1, "tb_lm_seq: token for job %0d, which has no blocks left", j);
         end
+        if (int'(blk_info.t) != next_t[j] || int'(blk_info.f) != next_f[j]) begin
+          $fatal(1, "tb_lm_seq: token (%0d, %0d) of job %0d, expected (%0d, %0d)", blk_info.t,
+                 blk_info.f, j, next_t[j], next_f[j]);
+        end
+        last_f = next_f[j] == int'(cfg[j].nfb) - 1;
+        last_t = next_t[j] == int'(cfg[j].ntb) - 1;
+        if (blk_info.flush) begin
+          if (!job_cancel[blk_info.job]) $fatal(1, "tb_lm_seq: flush token of job %0d", j);
+          if (!blk_info.last_in_tb || !blk_info.last_in_job) begin
+            $fatal(1, "tb_lm_seq: flush token of job %0d without its last flags", j);
+          end
+          flush_tokens++;
+        end else if (blk_info.last_in_tb != last_f || blk_info.last_in_job != (last_f && last_t))
+            begin
+          $fatal(1, "tb_lm_seq: token (%0d, %0d) of job %0d with last flags %0b %0b", blk_info.t,
+                 blk_info.f, j, blk_info.last_in_tb, blk_info.last_in_job);
+        end
+        tokens_done[j] = blk_info.last_in_job;
+        if (last_f) begin
+          next_f[j] = 0;
+          next_t[j]++;
+        end else begin
+          next_f[j]++;
+        end
+        token_q.push_back(blk_info);
+        token_job_q.push_back(j);
+        if (blk_info.flush) begin
+          expected_addr[blk_info.slot] = addr[j].h_base;
+        end else begin
+          longint offset;
+          offset = (longint'(blk_info.t) * longint'(cfg[j].nfb) + longint'(blk_info.f))
+              * longint'(addr[j].h_stride);
+          expected_addr[blk_info.slot] = addr[j].h_base + offset[AXI_ADDR_W-1:0];
+        end
+        if (have_expected[blk_info.slot]) begin
+          $fatal(1, "tb_lm_seq: second token on slot %0d before its read", blk_info.slot);
+        end
+        have_expected[blk_info.slot]  = 1'b1;
+        expected_flush[blk_info.slot] = blk_info.flush;
       end
       for (int n = 0; n < HSLOTS; n++) begin
         if (have_expected[n] && have_read[n]) begin
           if (read_addr[n] != expected_addr[n]) begin
             $fatal(1, "tb_lm_seq: H read at %h, expected %h", read_addr[n], expected_addr[n]);
           end
+          flush_reads += int'(expected_flush[n]);
           have_expected[n] = 1'b0;
           have_read[n] = 1'b0;
         end
@@ -506,7 +760,8 @@ module tb_lm_seq;
       hreq_ready <= draw(3) != 0;
       blk_ready <= draw(3) != 0;
 
-      // Weight path: the head token waits, asks for its bank, builds and is written
+      // Weight path: the head token waits, asks for its bank, builds and is written. Blocks of a
+      // cancelled job pass without a bank and release their slot, like every other block.
       slot_free_valid <= 1'b0;
       blk_done_valid <= 1'b0;
       bld_req <= 1'b0;
@@ -517,17 +772,19 @@ module tb_lm_seq;
       end
       if (token_q.size() != 0) begin
         blk_info_t tk;
+        int tj;
         bit skip_build;
         tk = token_q[0];
+        tj = token_job_q[0];
         skip_build = tk.flush || job_cancel[tk.job];
         token_age++;
-        if (token_age >= PATH_DELAY && !building) begin
+        if (token_age >= PATH_DELAY && !building && !have_expected[tk.slot]) begin
           if (skip_build) begin
             building = 1'b1;
             grants_left = 0;
           end else begin
             for (int b = 0; b < BANKS; b++) begin
-              if (!building && bank_st[b] == BANK_FILLING && bank_jb[b] == int'(tk.job)
+              if (!building && bank_st[b] == BANK_FILLING && bank_jb[b] == tj
                   && bank_tb[b] == int'(tk.t)) begin
                 building = 1'b1;
               end
@@ -535,55 +792,94 @@ module tb_lm_seq;
             for (int b = 0; b < BANKS; b++) begin
               if (!building && bank_st[b] == BANK_FREE) begin
                 bank_st[b] = BANK_FILLING;
-                bank_jb[b] = int'(tk.job);
+                bank_jb[b] = tj;
                 bank_tb[b] = int'(tk.t);
                 building   = 1'b1;
               end
             end
             if (building) begin
-              grants_left = cfg[tk.job].m > M_W'(LANES) ? 2 : 1;
+              grants_left = cfg[tj].m > M_W'(LANES) ? 2 : 1;
             end
           end
         end
         if (building && grants_left > 0 && busy_cycles == 0 && !bld_grant) begin
           bld_req <= 1'b1;
-          bld_len <= 6'(2 * int'(cfg[tk.job].k));
+          bld_len <= 6'(2 * int'(cfg[tj].k));
         end
         if (building && grants_left == 0 && busy_cycles == 0) begin
-          if (!tk.flush) begin
-            slot_free_valid <= 1'b1;
-            slot_free <= tk.slot;
-            slot_used[tk.slot] = 1'b0;
-          end
+          slot_free_valid <= 1'b1;
+          slot_free <= tk.slot;
+          slot_used[tk.slot] = 1'b0;
           if (!skip_build) begin
             blocks_built++;
             if (tk.last_in_tb) begin
               for (int b = 0; b < BANKS; b++) begin
-                if (bank_st[b] == BANK_FILLING && bank_jb[b] == int'(tk.job)
-                    && bank_tb[b] == int'(tk.t)) begin
+                if (bank_st[b] == BANK_FILLING && bank_jb[b] == tj && bank_tb[b] == int'(tk.t))
+                    begin
                   bank_st[b] = BANK_FULL;
                 end
               end
             end
           end
-          if (tk.last_in_job) path_done[tk.job] = 1'b1;
+          if (tk.last_in_job) path_done[tj] = 1'b1;
           blk_done_valid <= 1'b1;
           blk_done_info  <= tk;
           void'(token_q.pop_front());
+          void'(token_job_q.pop_front());
           building  = 1'b0;
           token_age = 0;
         end
       end
 
-      // Cancel one job once some of its REs have gone
-      if (!job_cancel[CANCEL_JOB] && cancel_pops == CANCEL_AFTER) begin
-        job_cancel[CANCEL_JOB] <= 1'b1;
+      // Aborts once some of a job's REs have issued
+      for (int tag = 0; tag < JOBS; tag++) begin
+        int j;
+        j = slot_job[tag];
+        if (j >= 0 && tb_state[tag] == JOB_READY && !tb_cancel[tag] && abort_after[j] > 0
+            && res_issued[j] >= abort_after[j] && !marker_issued[j]) begin
+          tb_cancel[tag] = 1'b1;
+          aborts++;
+        end
       end
+
+      // Retire in ring order, then refill the entry after a delay. The stream counts as done once
+      // the end marker could have left the array and egress.
+      if (oldest < next_fill && marker_issued[oldest]
+          && cycle > marker_cycle[oldest] + STREAM_DONE_LAT
+          && path_done[oldest] && (!tb_cancel[oldest%JOBS] || freed[oldest])
+          && !bank_holds(
+              oldest
+          )) begin
+        int tag;
+        tag = oldest % JOBS;
+        tb_state[tag] = JOB_EMPTY;
+        tb_cancel[tag] = 1'b0;
+        if (next_fill < njobs) begin
+          reuse_timer[tag] = REUSE_DELAY + draw(REUSE_DELAY);
+        end
+        oldest++;
+      end
+      for (int tag = 0; tag < JOBS; tag++) begin
+        if (reuse_timer[tag] > 0) begin
+          reuse_timer[tag]--;
+          if (reuse_timer[tag] == REUSE_DELAY / 2) begin
+            tb_state[tag] = JOB_FETCH;
+          end
+        end else if (reuse_timer[tag] == 0 && next_fill % JOBS == tag) begin
+          reuse_timer[tag] = -1;
+          fill_entry(next_fill);
+          next_fill++;
+        end
+      end
+      for (int tag = 0; tag < JOBS; tag++) begin
+        job_state[tag] <= tb_state[tag];
+      end
+      job_cancel <= tb_cancel;
 
       // Weight store state to the DUT
       for (int b = 0; b < BANKS; b++) begin
         bank_state[b] <= bank_st[b];
-        bank_job[b] <= JOB_W'(bank_jb[b]);
+        bank_job[b] <= JOB_W'(bank_jb[b] < 0 ? 0 : bank_jb[b] % JOBS);
         bank_t[b] <= TB_W'(bank_tb[b]);
       end
 
@@ -605,31 +901,23 @@ module tb_lm_seq;
       )) : 8'(head_q.size() > 255 ? 255 : head_q.size());
       egress_room <= draw(10) != 0;
 
-      if (head_q.size() == 0 && token_q.size() == 0 && !blk_valid && load_timer < 0) begin
-        bit all_done;
-        all_done = 1'b1;
-        for (int j = 0; j < TEST_JOBS; j++) begin
-          if (!path_done[j]) all_done = 1'b0;
-        end
-        if (all_done) break;
-      end
+      if (oldest == njobs) break;
     end
     if (cycle == WATCHDOG_CYCLES) begin
-      $fatal(1,
-             "tb_lm_seq: watchdog, %0d head entries and %0d tokens left, head job %0d t %0d f %0d",
-             head_q.size(), token_q.size(), head_q.size() != 0 ? int'(head_q[0].tag.job) : -1,
-             head_q.size() != 0 ? int'(head_q[0].tag.t) : -1,
-             head_q.size() != 0 ? int'(head_q[0].tag.f) : -1);
+      $fatal(
+          1,
+          "tb_lm_seq: watchdog, oldest job %0d, %0d head entries, %0d tokens, head %0d t %0d f %0d",
+          oldest, head_q.size(), token_q.size(), head_q.size() != 0 ? int'(head_q[0].tag.job) : -1,
+          head_q.size() != 0 ? int'(head_q[0].tag.t) : -1,
+          head_q.size() != 0 ? int'(head_q[0].tag.f) : -1);
     end
 
+    // Nothing may move once every job has retired
     repeat (10) begin
       @(posedge clk);
-      if (rd_close_valid) bank_st[rd_close_bank] = BANK_FREE;
-      if (free_job_valid) begin
-        for (int b = 0; b < BANKS; b++) begin
-          if (bank_jb[b] == int'(free_job)) bank_st[b] = BANK_FREE;
-        end
-        freed[free_job] = 1'b1;
+      if (rd_open_valid || rd_close_valid || free_job_valid || load_valid || hreq_valid
+          || blk_valid || filt_valid || stream_short_valid) begin
+        $fatal(1, "tb_lm_seq: activity after the last job");
       end
     end
     for (int b = 0; b < BANKS; b++) begin
@@ -638,13 +926,33 @@ module tb_lm_seq;
       end
     end
     if (slot_used != '0) $fatal(1, "tb_lm_seq: slots %b still used", slot_used);
-    for (int j = 0; j < TEST_JOBS; j++) begin
-      if (!path_done[j]) $fatal(1, "tb_lm_seq: weight path of job %0d not ended", j);
+    for (int n = 0; n < HSLOTS; n++) begin
+      if (have_expected[n] || have_read[n]) begin
+        $fatal(1, "tb_lm_seq: slot %0d has a token without a read or a read without a token", n);
+      end
     end
-    if (!freed[CANCEL_JOB]) $fatal(1, "tb_lm_seq: banks of the cancelled job not freed");
-    $display(
-        "tb_lm_seq: %0d cycles, %0d beats, %0d blocks built, %0d flush tokens, %0d loads, %0d swaps, %0d builds, %0d zero-block beats",
-        cycle, issued_beats, blocks_built, flush_tokens, loads, swaps, builds, zero_blocks);
+    for (int j = 0; j < njobs; j++) begin
+      if ((kind[j] == K_SHORT || kind[j] == K_MISSING) && !short_seen[j]) begin
+        $fatal(1, "tb_lm_seq: short stream of job %0d not reported", j);
+      end
+    end
+    if (flush_tokens == 0 || flush_reads != flush_tokens) begin
+      $fatal(1, "tb_lm_seq: %0d flush tokens, %0d with their read", flush_tokens, flush_reads);
+    end
+    if (early_opens == 0) $fatal(1, "tb_lm_seq: no bank opened while another one read");
+    if (short_res == 0 || zero_res == 0) begin
+      $fatal(1, "tb_lm_seq: %0d REs of short streams and %0d zeroed REs checked", short_res,
+             zero_res);
+    end
+    $display("tb_lm_seq: %0d jobs, %0d cycles, %0d beats, %0d blocks built, %0d flush tokens",
+             njobs, cycle, issued_beats, blocks_built, flush_tokens);
+    $display("tb_lm_seq: %0d loads, %0d swaps, %0d builds, %0d opens, %0d while another bank read",
+             loads, swaps, builds, opens, early_opens);
+    $display("tb_lm_seq: %0d short stream reports, %0d REs of short streams, %0d aborts",
+             short_events, short_res, aborts);
+    $display("tb_lm_seq: %0d zeroed REs, %0d zero-block beats", zero_res, zero_blocks);
+    $display("tb_lm_seq: %0d time-block boundaries, %0d cycles each on average", boundary_count,
+             boundary_count != 0 ? boundary_gaps / boundary_count : 0);
     $display("TEST PASSED %s", name);
     $finish;
   end

@@ -33,9 +33,17 @@ egress_macros_CSRC := dv/model/lm_model.cpp
 egress_macros_CFLAGS := -Idv/model
 egress_macros_ARGS := +seed=2 +results=2000 +name=egress_macros
 
-# Sequencer with behavioural neighbours
+# Sequencer with behavioural neighbours: reused tags, short and missing streams, aborts
+SEQ_FILES := rtl/lm_pkg.sv rtl/lm_seq_fetch.sv rtl/lm_seq_filt.sv rtl/lm_seq.sv dv/tb/tb_lm_seq.sv
+
 TESTS += seq_smoke
 seq_smoke_KIND := sv
 seq_smoke_TOP := tb_lm_seq
-seq_smoke_FILES := rtl/lm_pkg.sv rtl/lm_seq_fetch.sv rtl/lm_seq_filt.sv rtl/lm_seq.sv dv/tb/tb_lm_seq.sv
-seq_smoke_ARGS := +seed=1 +name=seq_smoke
+seq_smoke_FILES := $(SEQ_FILES)
+seq_smoke_ARGS := +seed=1 +jobs=44 +name=seq_smoke
+
+TESTS += seq_random
+seq_random_KIND := sv
+seq_random_TOP := tb_lm_seq
+seq_random_FILES := $(SEQ_FILES)
+seq_random_ARGS := +seed=2 +jobs=160 +name=seq_random
