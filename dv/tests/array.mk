@@ -1,0 +1,25 @@
+# MAC array and weight store
+
+ARRAY_RTL := rtl/lm_pkg.sv rtl/lm_array_cell.sv rtl/lm_array_row.sv rtl/lm_array.sv
+WSTORE_RTL := rtl/lm_pkg.sv rtl/lm_ram_sp.sv rtl/lm_wstore.sv
+
+TESTS += array_random
+array_random_KIND := sv
+array_random_TOP := tb_lm_array
+array_random_FILES := $(ARRAY_RTL) dv/tb/tb_lm_array.sv
+array_random_CSRC := dv/tb/tb_lm_array_dpi.cpp dv/model/lm_model.cpp
+array_random_CFLAGS := -Idv/model
+array_random_ARGS := +seed=1 +name=array_random
+array_random_TIMEOUT := 1200
+
+TESTS += wstore_normal
+wstore_normal_KIND := sv
+wstore_normal_TOP := tb_lm_wstore
+wstore_normal_FILES := $(WSTORE_RTL) dv/tb/tb_lm_wstore.sv
+wstore_normal_ARGS := +test=wstore_normal
+
+TESTS += wstore_rules
+wstore_rules_KIND := sv
+wstore_rules_TOP := tb_lm_wstore
+wstore_rules_FILES := $(WSTORE_RTL) dv/tb/tb_lm_wstore.sv
+wstore_rules_ARGS := +test=wstore_rules

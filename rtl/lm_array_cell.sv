@@ -1,0 +1,144 @@
+// One cell of the MAC array
+//
+// The cell multiplies a weight by an antenna or layer sample when filtering, and a G^-1 word by an
+// H word when building. Both modes share the operand register, the four real multipliers and the
+// complex combine, and only the build adds the product into the 40-bit accumulator. The weights
+// sit in two sets of two registers. Loads write the set that is not active.
+module lm_array_cell
+  import lm_pkg::*;
+#(
+    localparam int PROD_W = 2 * SAMPLE_W + 1
+) (
+    input logic i_clk,
+
+    // Weight load
+    input logic    i_load_en,
+    input logic    i_load_set,
+    input logic    i_load_reg,
+    input cplx16_t i_load_data,
+
+    // Operand stage
+    input logic    i_op_en,
+    input logic    i_op_build,
+    input logic    i_op_conj,
+    input logic    i_active,
+    input logic    i_half,
+    input cplx16_t i_x,
+    input cplx16_t i_row,
+    input cplx16_t i_col,
+
+    // Product and combine stages
+    input logic i_mul_en,
+    input logic i_sum_en,
+
+    // Accumulator stage
+    input logic i_acc_en,
+    input logic i_acc_load,
+    input logic i_acc_round,
+
+    output logic signed [PROD_W-1:0] o_sum_re,
+    output logic signed [PROD_W-1:0] o_sum_im,
+    output cplx_acc_t                o_acc
+);
+
+  localparam int NEG_W = SAMPLE_W + 1;
+  localparam int MUL_W = SAMPLE_W + NEG_W;
+  localparam int ROUND_SHIFT = 15;
+
+  cplx16_t weight_r[2][2];
+  cplx16_t weight;
+  cplx16_t a_r;
+  cplx16_t b;
+  logic signed [SAMPLE_W-1:0] b_re_r;
+  logic signed [NEG_W-1:0] b_im;
+  logic signed [NEG_W-1:0] b_im_neg;
+  logic signed [NEG_W-1:0] b_im_for_re_r;
+  logic signed [NEG_W-1:0] b_im_for_im_r;
+  logic signed [MUL_W-1:0] rr_r;
+  logic signed [MUL_W-1:0] ii_r;
+  logic signed [MUL_W-1:0] ir_r;
+  logic signed [MUL_W-1:0] ri_r;
+  logic signed [PROD_W-1:0] sum_re_r;
+  logic signed [PROD_W-1:0] sum_im_r;
+  logic signed [ACC_W-1:0] step_re;
+  logic signed [ACC_W-1:0] step_im;
+  logic signed [ACC_W-1:0] base_re;
+  logic signed [ACC_W-1:0] base_im;
+  cplx_acc_t acc_r;
+  logic carry_re_r;
+  logic carry_im_r;
+
+  // Weight sets
+  always_ff @(posedge i_clk) begin
+    if (i_load_en) begin
+      weight_r[i_load_set][i_load_reg] <= i_load_data;
+    end
+  end
+
+  assign weight = weight_r[i_active][i_half];
+
+  // Operands
+  // The imaginary part of the second operand is kept in 17 bits with the sign that each product
+  // needs, so the combine is two plain adds and -(-32768) still fits.
+  // re = a.re b.re + a.im (-b.im)  and  im = a.im b.re + a.re b.im  for a b
+  // re = a.re b.re + a.im b.im     and  im = a.im b.re + a.re (-b.im)  for a conj(b)
+  assign b = i_op_build ? i_col : i_x;
+  assign b_im = NEG_W'(b.im);
+  assign b_im_neg = -b_im;
+
+  always_ff @(posedge i_clk) begin
+    if (i_op_en) begin
+      a_r <= i_op_build ? i_row : weight;
+      b_re_r <= b.re;
+      b_im_for_re_r <= i_op_conj ? b_im : b_im_neg;
+      b_im_for_im_r <= i_op_conj ? b_im_neg : b_im;
+    end
+  end
+
+  // Real products
+  always_ff @(posedge i_clk) begin
+    if (i_mul_en) begin
+      rr_r <= a_r.re * b_re_r;
+      ii_r <= a_r.im * b_im_for_re_r;
+      ir_r <= a_r.im * b_re_r;
+      ri_r <= a_r.re * b_im_for_im_r;
+    end
+  end
+
+  // Complex combine
+  always_ff @(posedge i_clk) begin
+    if (i_sum_en) begin
+      sum_re_r <= PROD_W'(rr_r) + PROD_W'(ii_r);
+      sum_im_r <= PROD_W'(ir_r) + PROD_W'(ri_r);
+    end
+  end
+
+  assign o_sum_re = sum_re_r;
+  assign o_sum_im = sum_im_r;
+
+  // Accumulator
+  // RHU(acc, 15) is (acc >>> 15) plus bit 14. The shift is applied when the first high step is one
+  // stage away, to the sum of the step before it or to the idle accumulator, and bit 14 waits in
+  // the carry register for the first high step's add. This keeps the controls behind the adder.
+  assign step_re = i_acc_load ? ACC_W'(sum_re_r) : acc_r.re + ACC_W'(sum_re_r) + ACC_W'(carry_re_r);
+  assign step_im = i_acc_load ? ACC_W'(sum_im_r) : acc_r.im + ACC_W'(sum_im_r) + ACC_W'(carry_im_r);
+  assign base_re = i_acc_en ? step_re : acc_r.re;
+  assign base_im = i_acc_en ? step_im : acc_r.im;
+
+  always_ff @(posedge i_clk) begin
+    if (i_acc_en || i_acc_round) begin
+      if (i_acc_round) begin
+        acc_r.re <= base_re >>> ROUND_SHIFT;
+        acc_r.im <= base_im >>> ROUND_SHIFT;
+      end else begin
+        acc_r.re <= base_re;
+        acc_r.im <= base_im;
+      end
+      carry_re_r <= i_acc_round && base_re[ROUND_SHIFT-1];
+      carry_im_r <= i_acc_round && base_im[ROUND_SHIFT-1];
+    end
+  end
+
+  assign o_acc = acc_r;
+
+endmodule

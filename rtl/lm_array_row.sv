@@ -1,0 +1,305 @@
+// One row of the MAC array: 32 cells, the row adder tree and the uplink exponent alignment
+//
+// The tree reduces the 32 cell products in two 4:1 stages to one sum per column half. On the
+// downlink the two half sums leave as two antennas. On the uplink they are added, the first beat's
+// sum of a two-beat RE is held, and on the last beat the two are aligned to the smaller exponent
+// with round half up and added. The row's weight exponents, one per set, register and column
+// half, are read with the operands and travel with the beat.
+module lm_array_row
+  import lm_pkg::*;
+#(
+    localparam int STAGES = ARRAY_FILT_LAT
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Weight load
+    input logic                            i_load_en,
+    input logic                            i_load_set,
+    input logic                            i_load_reg,
+    input cplx16_t [ LANES-1:0]            i_load_data,
+    input logic    [HALVES-1:0][EXP_W-1:0] i_load_exp,
+
+    // Filter and build stage valids, stage 1 being the operand broadcast
+    input logic [STAGES:1] i_filt_stage,
+    input logic [ARRAY_BLD_LAT-1:1] i_bld_stage,
+
+    // Operands and controls
+    input logic                i_active,
+    input logic                i_half,
+    input cplx16_t [LANES-1:0] i_x,
+    input cplx16_t             i_row,
+    input cplx16_t [LANES-1:0] i_col,
+    input logic                i_conj,
+    input logic                i_round_next,
+    input logic                i_load_next,
+
+    // Uplink alignment controls at stages 6 and 7
+    input logic i_align_last,
+    input logic i_hold_first,
+    input logic i_ul6,
+    input logic i_ul7,
+
+    // Results at stage 8, and accumulators
+    output cplx_acc_t [HALVES-1:0]            o_res,
+    output logic      [HALVES-1:0][EXP_W-1:0] o_exp,
+    output cplx_acc_t [ LANES-1:0]            o_acc
+);
+
+  localparam int PROD_W = 2 * SAMPLE_W + 1;
+  localparam int GROUP = 4;
+  localparam int GROUPS = LANES / GROUP;
+  localparam int GROUP_W = PROD_W + 2;
+  localparam int HALF_W = GROUP_W + 2;
+  localparam int ROW_W = HALF_W + 1;
+  localparam int WIDE_W = ACC_W + 1;
+  localparam int DIFF_W = EXP_W + 1;
+  localparam int SHIFT_AMOUNT_W = $clog2(ACC_W + 1);
+
+  logic mul_en_r;
+  logic sum_en_r;
+  logic acc_en_r;
+  logic acc_load_r;
+  logic acc_round_r;
+  logic signed [PROD_W-1:0] sum_re[LANES];
+  logic signed [PROD_W-1:0] sum_im[LANES];
+  logic signed [GROUP_W-1:0] group_re_r[GROUPS];
+  logic signed [GROUP_W-1:0] group_im_r[GROUPS];
+  logic signed [HALF_W-1:0] half_re_r[HALVES];
+  logic signed [HALF_W-1:0] half_im_r[HALVES];
+  logic signed [ROW_W-1:0] lane0_re_r;
+  logic signed [ROW_W-1:0] lane0_im_r;
+  logic signed [HALF_W-1:0] lane1_re_r;
+  logic signed [HALF_W-1:0] lane1_im_r;
+  logic signed [ROW_W-1:0] held_re_r;
+  logic signed [ROW_W-1:0] held_im_r;
+  logic signed [EXP_W-1:0] held_exp_r;
+
+  logic signed [EXP_W-1:0] exp_r[2][2][HALVES];
+  logic [HALVES-1:0][EXP_W-1:0] exp_pipe_r[STAGES:2];
+
+  logic signed [EXP_W-1:0] first_exp;
+  logic signed [EXP_W-1:0] last_exp;
+  logic signed [DIFF_W-1:0] diff;
+  logic shift_any;
+  logic shift_first;
+  logic [SHIFT_AMOUNT_W-1:0] shift_less;
+  logic signed [EXP_W-1:0] res_exp;
+  logic use_held;
+  logic shift_any_r;
+  logic shift_first_r;
+  logic [SHIFT_AMOUNT_W-1:0] shift_less_r;
+  logic signed [EXP_W-1:0] res_exp_r;
+  logic use_held_r;
+
+  logic signed [WIDE_W-1:0] held_re;
+  logic signed [WIDE_W-1:0] held_im;
+  logic signed [WIDE_W-1:0] shift_in_re;
+  logic signed [WIDE_W-1:0] shift_in_im;
+  logic signed [WIDE_W-1:0] kept_re;
+  logic signed [WIDE_W-1:0] kept_im;
+  logic signed [WIDE_W-1:0] part_re;
+  logic signed [WIDE_W-1:0] part_im;
+  logic signed [WIDE_W-1:0] shifted_re;
+  logic signed [WIDE_W-1:0] shifted_im;
+  logic carry_re;
+  logic carry_im;
+  logic signed [ACC_W-1:0] aligned_re;
+  logic signed [ACC_W-1:0] aligned_im;
+  cplx_acc_t [HALVES-1:0] res_r;
+  logic [HALVES-1:0][EXP_W-1:0] exp_out_r;
+
+  // Row copies of the cell stage controls
+  // Each row registers its own controls one stage ahead, so none spans the whole array in the
+  // cycle that uses it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_en_r <= 1'b0;
+      sum_en_r <= 1'b0;
+      acc_en_r <= 1'b0;
+      acc_load_r <= 1'b0;
+      acc_round_r <= 1'b0;
+    end else begin
+      mul_en_r <= i_filt_stage[1] || i_bld_stage[1];
+      sum_en_r <= i_filt_stage[2] || i_bld_stage[2];
+      acc_en_r <= i_bld_stage[3];
+      acc_load_r <= i_load_next;
+      acc_round_r <= i_round_next;
+    end
+  end
+
+  // Cells
+  for (genvar c = 0; c < LANES; c++) begin : g_cell
+    lm_array_cell u_cell (
+        .i_clk      (i_clk),
+        .i_load_en  (i_load_en),
+        .i_load_set (i_load_set),
+        .i_load_reg (i_load_reg),
+        .i_load_data(i_load_data[c]),
+        .i_op_en    (i_filt_stage[1] || i_bld_stage[1]),
+        .i_op_build (i_bld_stage[1]),
+        .i_op_conj  (i_bld_stage[1] && i_conj),
+        .i_active   (i_active),
+        .i_half     (i_half),
+        .i_x        (i_x[c]),
+        .i_row      (i_row),
+        .i_col      (i_col[c]),
+        .i_mul_en   (mul_en_r),
+        .i_sum_en   (sum_en_r),
+        .i_acc_en   (acc_en_r),
+        .i_acc_load (acc_load_r),
+        .i_acc_round(acc_round_r),
+        .o_sum_re   (sum_re[c]),
+        .o_sum_im   (sum_im[c]),
+        .o_acc      (o_acc[c])
+    );
+  end
+
+  // Exponents
+  always_ff @(posedge i_clk) begin
+    if (i_load_en) begin
+      exp_r[i_load_set][i_load_reg][0] <= i_load_exp[0];
+      exp_r[i_load_set][i_load_reg][1] <= i_load_exp[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_filt_stage[1]) begin
+      exp_pipe_r[2][0] <= exp_r[i_active][i_half][0];
+      exp_pipe_r[2][1] <= exp_r[i_active][i_half][1];
+    end
+    for (int s = 3; s <= STAGES; s++) begin
+      if (i_filt_stage[s-1]) begin
+        exp_pipe_r[s] <= exp_pipe_r[s-1];
+      end
+    end
+  end
+
+  // Tree, groups of four columns
+  always_ff @(posedge i_clk) begin
+    if (i_filt_stage[4]) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_re_r[g] <= GROUP_W'(sum_re[GROUP*g]) + GROUP_W'(sum_re[GROUP*g+1])
+            + GROUP_W'(sum_re[GROUP*g+2]) + GROUP_W'(sum_re[GROUP*g+3]);
+        group_im_r[g] <= GROUP_W'(sum_im[GROUP*g]) + GROUP_W'(sum_im[GROUP*g+1])
+            + GROUP_W'(sum_im[GROUP*g+2]) + GROUP_W'(sum_im[GROUP*g+3]);
+      end
+    end
+  end
+
+  // Tree, column halves
+  always_ff @(posedge i_clk) begin
+    if (i_filt_stage[5]) begin
+      for (int h = 0; h < HALVES; h++) begin
+        half_re_r[h] <= HALF_W'(group_re_r[GROUP*h]) + HALF_W'(group_re_r[GROUP*h+1])
+            + HALF_W'(group_re_r[GROUP*h+2]) + HALF_W'(group_re_r[GROUP*h+3]);
+        half_im_r[h] <= HALF_W'(group_im_r[GROUP*h]) + HALF_W'(group_im_r[GROUP*h+1])
+            + HALF_W'(group_im_r[GROUP*h+2]) + HALF_W'(group_im_r[GROUP*h+3]);
+      end
+    end
+  end
+
+  // Row sum on the uplink, two antennas on the downlink
+  always_ff @(posedge i_clk) begin
+    if (i_filt_stage[6]) begin
+      if (i_ul6) begin
+        lane0_re_r <= ROW_W'(half_re_r[0]) + ROW_W'(half_re_r[1]);
+        lane0_im_r <= ROW_W'(half_im_r[0]) + ROW_W'(half_im_r[1]);
+      end else begin
+        lane0_re_r <= ROW_W'(half_re_r[0]);
+        lane0_im_r <= ROW_W'(half_im_r[0]);
+      end
+      lane1_re_r <= half_re_r[1];
+      lane1_im_r <= half_im_r[1];
+    end
+  end
+
+  // First beat of a two-beat RE
+  always_ff @(posedge i_clk) begin
+    if (i_hold_first) begin
+      held_re_r  <= lane0_re_r;
+      held_im_r  <= lane0_im_r;
+      held_exp_r <= exp_pipe_r[7][0];
+    end
+  end
+
+  // Alignment shifts, worked out one stage early
+  // The first beat's exponent is taken from stage 7 when that beat is still there, because the
+  // held register is written only at the end of this cycle.
+  assign first_exp = i_hold_first ? exp_pipe_r[7][0] : held_exp_r;
+  assign last_exp = exp_pipe_r[6][0];
+  assign diff = DIFF_W'(first_exp) - DIFF_W'(last_exp);
+
+  // Only the sum with the larger exponent is shifted, by at most ACC_W, which already gives 0 or
+  // -1 before rounding.
+  always_comb begin
+    shift_any = 1'b0;
+    shift_first = 1'b0;
+    shift_less = '0;
+    res_exp = last_exp;
+    use_held = 1'b0;
+    if (i_align_last) begin
+      use_held = 1'b1;
+      res_exp  = first_exp;
+      if (diff > 0) begin
+        shift_any = 1'b1;
+        shift_first = 1'b1;
+        shift_less = SHIFT_AMOUNT_W'((diff > DIFF_W'(ACC_W) ? DIFF_W'(ACC_W) : diff) - 1'b1);
+        res_exp = last_exp;
+      end else if (diff < 0) begin
+        shift_any  = 1'b1;
+        shift_less = SHIFT_AMOUNT_W'((-diff > DIFF_W'(ACC_W) ? DIFF_W'(ACC_W) : -diff) - 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_filt_stage[6]) begin
+      shift_any_r <= shift_any;
+      shift_first_r <= shift_first;
+      shift_less_r <= shift_less;
+      res_exp_r <= res_exp;
+      use_held_r <= use_held;
+    end
+  end
+
+  // Round half up and add
+  // RHU(x, d) is (x >>> (d - 1)) >>> 1 plus bit 0 of x >>> (d - 1). The rounding bit goes in as the
+  // carry of the final add.
+  assign held_re = use_held_r ? WIDE_W'(held_re_r) : '0;
+  assign held_im = use_held_r ? WIDE_W'(held_im_r) : '0;
+  assign shift_in_re = shift_first_r ? held_re : WIDE_W'(lane0_re_r);
+  assign shift_in_im = shift_first_r ? held_im : WIDE_W'(lane0_im_r);
+  assign kept_re = shift_first_r ? WIDE_W'(lane0_re_r) : held_re;
+  assign kept_im = shift_first_r ? WIDE_W'(lane0_im_r) : held_im;
+  assign part_re = shift_in_re >>> shift_less_r;
+  assign part_im = shift_in_im >>> shift_less_r;
+  assign shifted_re = shift_any_r ? part_re >>> 1 : shift_in_re;
+  assign shifted_im = shift_any_r ? part_im >>> 1 : shift_in_im;
+  assign carry_re = shift_any_r && part_re[0];
+  assign carry_im = shift_any_r && part_im[0];
+  assign aligned_re = ACC_W'(shifted_re + kept_re + WIDE_W'(carry_re));
+  assign aligned_im = ACC_W'(shifted_im + kept_im + WIDE_W'(carry_im));
+
+  // Results
+  always_ff @(posedge i_clk) begin
+    if (i_filt_stage[7]) begin
+      if (i_ul7) begin
+        res_r[0].re  <= aligned_re;
+        res_r[0].im  <= aligned_im;
+        exp_out_r[0] <= res_exp_r;
+      end else begin
+        res_r[0].re  <= ACC_W'(lane0_re_r);
+        res_r[0].im  <= ACC_W'(lane0_im_r);
+        exp_out_r[0] <= exp_pipe_r[7][0];
+      end
+      res_r[1].re  <= ACC_W'(lane1_re_r);
+      res_r[1].im  <= ACC_W'(lane1_im_r);
+      exp_out_r[1] <= exp_pipe_r[7][1];
+    end
+  end
+
+  assign o_res = res_r;
+  assign o_exp = exp_out_r;
+
+endmodule
