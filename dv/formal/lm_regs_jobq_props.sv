@@ -1,0 +1,259 @@
+// Queue order, ownership and progress of lm_regs_jobq as immediate assertions for the prover
+//
+// The module is bound into lm_regs_jobq and reads its internal nets by name. The proof script cuts
+// the descriptor decoder, so a decode result is free apart from the assumption that it names an
+// entry being fetched, in any order and at any time. Two-cycle properties keep the previous cycle
+// in registers because the prover takes no sequences.
+module lm_regs_jobq_props
+  import lm_pkg::*;
+  import lm_regs_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                  fetch,
+    input logic [     JOB_W-1:0] alloc_index,
+    input logic [       JOB_W:0] alloc_ptr_r,
+    input logic [       JOB_W:0] issue_ptr_r,
+    input logic [       JOB_W:0] free_ptr_r,
+    input logic [       JOB_W:0] queued,
+    input logic [RING_PTR_W-1:0] fetch_count_r,
+    input logic                  issue,
+    input logic                  issue_pending,
+    input logic [     JOB_W-1:0] issue_index,
+    input logic                  cpl_room,
+    input logic [RING_PTR_W-1:0] cpl_next_r,
+    input logic                  cwr_valid_r,
+    input logic                  retire,
+    input logic [     JOB_W-1:0] free_index,
+    input job_state_e            state_r      [JOBS],
+    input logic [  JOBNUM_W-1:0] jobnum_r     [JOBS],
+    input logic [      JOBS-1:0] wpath_done_r,
+    input logic [      JOBS-1:0] stream_done_r,
+    input logic [      JOBS-1:0] issued_r,
+    input logic [      JOBS-1:0] cancel_r,
+    input logic                  timeout,
+    input logic                  decoded_valid,
+    input logic [     JOB_W-1:0] decoded_job,
+
+    input logic                  i_wpath_done_valid,
+    input logic [     JOB_W-1:0] i_wpath_done_job,
+    input logic                  i_stream_done_valid,
+    input logic [     JOB_W-1:0] i_stream_done_job,
+    input logic                  o_cwr_valid,
+    input logic                  i_cwr_ready,
+    input logic [AXI_DATA_W-1:0] o_cwr_data,
+    input logic                  i_cwr_done_valid
+);
+
+  localparam int PTR_W = JOB_W + 1;
+
+  logic [JOBNUM_W-1:0] alloc_count;
+  logic [JOBNUM_W-1:0] issue_count;
+  logic [JOBNUM_W-1:0] free_count;
+  logic [RING_PTR_W-1:0] record_count;
+  logic [PTR_W-1:0] outstanding;
+  logic [JOBS-1:0] wpath_seen;
+  logic [JOBS-1:0] stream_seen;
+  logic [JOBS-1:0] pending;
+
+  lm_regs_jobq_shadow u_shadow (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .fetch              (fetch),
+      .alloc_index        (alloc_index),
+      .issue              (issue),
+      .issue_index        (issue_index),
+      .retire             (retire),
+      .free_index         (free_index),
+      .i_wpath_done_valid (i_wpath_done_valid),
+      .i_wpath_done_job   (i_wpath_done_job),
+      .i_stream_done_valid(i_stream_done_valid),
+      .i_stream_done_job  (i_stream_done_job),
+      .o_cwr_valid        (o_cwr_valid),
+      .i_cwr_ready        (i_cwr_ready),
+      .i_cwr_done_valid   (i_cwr_done_valid),
+      .o_alloc_count      (alloc_count),
+      .o_issue_count      (issue_count),
+      .o_free_count       (free_count),
+      .o_record_count     (record_count),
+      .o_outstanding      (outstanding),
+      .o_wpath_seen       (wpath_seen),
+      .o_stream_seen      (stream_seen),
+      .o_pending          (pending)
+  );
+
+  // Common terms
+  job_state_e head_state;
+  logic head_done;
+  logic head_completable;
+  logic record_taken;
+  logic [JOBNUM_W-1:0] record_jobnum;
+  logic [RING_PTR_W-1:0] record_index;
+
+  assign head_state = state_r[issue_index];
+  assign head_done = wpath_seen[issue_index] && stream_seen[issue_index];
+  assign head_completable = issue_pending &&
+      (head_state == JOB_SKIP || (head_state == JOB_READY && head_done));
+  assign record_taken = o_cwr_valid && i_cwr_ready;
+  assign record_jobnum = o_cwr_data[CPL_JOBNUM_LSB+:JOBNUM_W];
+  assign record_index = o_cwr_data[32*CPL_WORD_INDEX+:RING_PTR_W];
+
+  // Previous cycle, for the properties that span two cycles
+  logic started_r = 1'b0;
+  logic hold_r;
+  logic [AXI_DATA_W-1:0] held_data_r;
+  logic freed_r;
+  logic [JOB_W-1:0] freed_index_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    hold_r <= i_rst_n && o_cwr_valid && !i_cwr_ready;
+    held_data_r <= o_cwr_data;
+    freed_r <= i_rst_n && retire;
+    freed_index_r <= free_index;
+  end
+
+  // Environment
+  always_comb m_reset_first : assume (started_r || !i_rst_n);
+
+  always_comb
+    m_decode_of_fetching_entry : assume (!decoded_valid || state_r[decoded_job] == JOB_FETCH);
+
+  always_comb
+    m_wpath_done_once :
+    assume (!i_wpath_done_valid ||
+        (state_r[i_wpath_done_job] == JOB_READY && !wpath_seen[i_wpath_done_job]));
+
+  always_comb
+    m_stream_done_once :
+    assume (!i_stream_done_valid ||
+        (state_r[i_stream_done_job] == JOB_READY && !stream_seen[i_stream_done_job]));
+
+  always_comb m_response_after_write : assume (!i_cwr_done_valid || outstanding != '0);
+
+  // Ring order
+  always_comb
+    a_allocate_in_order :
+    assert (!i_rst_n || !fetch ||
+        (state_r[alloc_index] == JOB_EMPTY && alloc_index == alloc_count[JOB_W-1:0]));
+
+  always_comb
+    a_issue_oldest :
+    assert (!i_rst_n || !issue ||
+        (issue_index == issue_count[JOB_W-1:0] && jobnum_r[issue_index] == issue_count));
+
+  always_comb
+    a_record_in_order :
+    assert (!i_rst_n || !record_taken ||
+        (record_jobnum == record_count[JOBNUM_W-1:0] && record_index == record_count));
+
+  always_comb
+    a_record_stable :
+    assert (!i_rst_n || !hold_r || (o_cwr_valid && o_cwr_data == held_data_r));
+
+  // Exclusive ownership
+  always_comb a_issue_once : assert (!i_rst_n || !issue || !pending[issue_index]);
+
+  always_comb
+    a_free_once :
+    assert (!i_rst_n || !retire || (pending[free_index] && free_index == free_count[JOB_W-1:0]));
+
+  always_comb
+    a_freed_empty : assert (!i_rst_n || !freed_r || state_r[freed_index_r] == JOB_EMPTY);
+
+  always_comb
+    a_issue_decoded :
+    assert (!i_rst_n || !issue || head_state == JOB_READY || head_state == JOB_SKIP);
+
+  always_comb
+    a_ready_after_done : assert (!i_rst_n || !issue || head_state != JOB_READY || head_done);
+
+  // Progress: the oldest job issues in the first cycle that it is complete and the ring has room
+  always_comb
+    a_head_progress :
+    assert (!i_rst_n || !head_completable || !cpl_room || (cwr_valid_r && !i_cwr_ready) || issue);
+
+  // Nothing lost: the allocated and unfreed jobs are exactly those between the pointers
+  always_comb
+    a_count_queued :
+    assert (!i_rst_n ||
+        (JOBNUM_W'(alloc_count - free_count) == JOBNUM_W'(queued) && queued <= PTR_W'(JOBS)));
+
+  // Pointers and counts agree
+  always_comb
+    a_alloc_count :
+    assert (!i_rst_n ||
+        (alloc_count == fetch_count_r[JOBNUM_W-1:0] && alloc_ptr_r == alloc_count[PTR_W-1:0]));
+
+  always_comb
+    a_issue_count :
+    assert (!i_rst_n || (issue_ptr_r == issue_count[PTR_W-1:0] &&
+        JOBNUM_W'(alloc_count - issue_count) <= JOBNUM_W'(queued)));
+
+  always_comb a_free_count : assert (!i_rst_n || free_ptr_r == free_count[PTR_W-1:0]);
+
+  always_comb
+    a_record_count :
+    assert (!i_rst_n || (record_count == cpl_next_r - RING_PTR_W'(cwr_valid_r) &&
+        record_count[JOBNUM_W-1:0] == issue_count - JOBNUM_W'(cwr_valid_r)));
+
+  always_comb
+    a_record_held :
+    assert (!i_rst_n || !cwr_valid_r ||
+        (record_jobnum == record_count[JOBNUM_W-1:0] && record_index == record_count));
+
+  always_comb
+    a_outstanding :
+    assert (!i_rst_n || (PTR_W'(issue_ptr_r - free_ptr_r) >= PTR_W'(cwr_valid_r) &&
+        outstanding == PTR_W'(issue_ptr_r - free_ptr_r) - PTR_W'(cwr_valid_r)));
+
+  // Per entry
+  for (genvar e = 0; e < JOBS; e++) begin : g_entry
+    logic [JOB_W-1:0] offset;
+    logic [JOB_W-1:0] age;
+    logic in_queue;
+    logic completing;
+
+    assign offset = JOB_W'(e) - free_index;
+    assign age = alloc_index - JOB_W'(e) - 1'b1;
+    assign in_queue = {1'b0, offset} < queued;
+    assign completing = {1'b0, offset} < PTR_W'(issue_ptr_r - free_ptr_r);
+
+    always_comb
+      a_occupied : assert (!i_rst_n || in_queue == (state_r[e] != JOB_EMPTY));
+
+    always_comb
+      a_completing :
+      assert (!i_rst_n || (completing == issued_r[e] && pending[e] == issued_r[e]));
+
+    always_comb
+      a_completing_decoded :
+      assert (!i_rst_n || !issued_r[e] || state_r[e] == JOB_READY || state_r[e] == JOB_SKIP);
+
+    always_comb
+      a_done_flags :
+      assert (!i_rst_n ||
+          (wpath_seen[e] == wpath_done_r[e] && stream_seen[e] == stream_done_r[e]));
+
+    always_comb
+      a_job_number :
+      assert (!i_rst_n || !in_queue || jobnum_r[e] == alloc_count - JOBNUM_W'(age) - 1'b1);
+  end
+
+  // Reachability
+  always_comb c_second_record : cover (i_rst_n && record_taken && record_count == 1);
+
+  always_comb c_skip_issued : cover (i_rst_n && issue && head_state == JOB_SKIP);
+
+  always_comb
+    c_cancelled_issued :
+    cover (i_rst_n && issue && head_state == JOB_READY && cancel_r[issue_index]);
+
+  always_comb c_timeout : cover (i_rst_n && timeout);
+
+  always_comb c_second_free : cover (i_rst_n && freed_r && free_count == 2);
+
+endmodule
+
+bind lm_regs_jobq lm_regs_jobq_props u_props (.*);
