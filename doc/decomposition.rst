@@ -155,8 +155,9 @@ Event                 Cycle    Note
 
 A context therefore holds a matrix for 857 cycles, and four contexts
 retire a matrix every 214.25 cycles, with the lanes issuing in 75 % of the
-cycles. This meets the budget of 240 cycles per matrix. The testbench
-measures the same figure on the RTL.
+cycles. This meets the budget of 240 cycles per matrix. On the RTL the
+testbench measures 214.7 to 215.6 cycles per matrix over a run of 48
+matrices at K = 16, and it fails the throughput test above 240.
 
 Storage
 -------
@@ -186,9 +187,9 @@ last step and while an output buffer is free. A retrying matrix therefore
 holds back the ones behind it, and the inverses leave in entry order, 136
 beats each, in row order.
 
-A failed pivot check stops the attempt. The context waits 13 cycles until
-its groups in flight are written, then starts the next attempt from the
-kept input with the next loading. A failure in attempt 2 ends the matrix
+A failed pivot check stops the attempt. The context waits until its groups
+in flight are written, then starts the next attempt from the kept input
+with the next loading. A failure in attempt 2 ends the matrix
 with a zero inverse, ``retries = 2`` and ``failed = 1``. Each retry pulses
 ``o_retry_inc`` and each failed block ``o_fail_inc``, and a block that was
 retried or failed reports its flags on the status port when it leaves.
