@@ -1,0 +1,763 @@
+// Lalitpur-MIMO top level
+module lm_top
+  import lm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 registers
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+
+    // AXI4 master
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic                  o_axi_awlock,
+    output logic [           3:0] o_axi_awcache,
+    output logic [           2:0] o_axi_awprot,
+    output logic [           3:0] o_axi_awqos,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    output logic [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [           1:0] i_axi_bresp,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic                  o_axi_arlock,
+    output logic [           3:0] o_axi_arcache,
+    output logic [           2:0] o_axi_arprot,
+    output logic [           3:0] o_axi_arqos,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
+
+    // Antenna samples in (uplink)
+    input  logic                  i_sant_tvalid,
+    output logic                  o_sant_tready,
+    input  logic [ANT_DATA_W-1:0] i_sant_tdata,
+    input  logic                  i_sant_tlast,
+    input  logic [    USER_W-1:0] i_sant_tuser,
+
+    // Layer symbols in (downlink)
+    input  logic                  i_slyr_tvalid,
+    output logic                  o_slyr_tready,
+    input  logic [LYR_DATA_W-1:0] i_slyr_tdata,
+    input  logic                  i_slyr_tlast,
+    input  logic [    USER_W-1:0] i_slyr_tuser,
+
+    // Antenna samples out (downlink)
+    output logic                  o_mant_tvalid,
+    input  logic                  i_mant_tready,
+    output logic [ANT_DATA_W-1:0] o_mant_tdata,
+    output logic                  o_mant_tlast,
+    output logic [    USER_W-1:0] o_mant_tuser,
+
+    // Layer symbols out (uplink)
+    output logic                  o_mlyr_tvalid,
+    input  logic                  i_mlyr_tready,
+    output logic [LYR_DATA_W-1:0] o_mlyr_tdata,
+    output logic                  o_mlyr_tlast,
+    output logic [    USER_W-1:0] o_mlyr_tuser,
+
+    output logic o_irq
+);
+
+  localparam int NSTAT = 5;
+  localparam int STAT_GRAM = 0;
+  localparam int STAT_CHOL = 1;
+  localparam int STAT_WBUILD = 2;
+  localparam int STAT_INGRESS = 3;
+  localparam int STAT_EGRESS = 4;
+
+  // Job table
+  job_state_e             job_state  [JOBS];
+  job_cfg_t               job_cfg    [JOBS];
+  job_load_t              job_load   [JOBS];
+  job_addr_t              job_addr   [JOBS];
+  logic      [  JOBS-1:0] job_cancel;
+  logic      [  JOBS-1:0] job_drop;
+  logic      [  JOBS-1:0] job_activity;
+
+  // Packed copies of the job table for the weight-path units
+  job_cfg_t  [JOBS-1:0] job_cfg_packed;
+  job_load_t [JOBS-1:0] job_load_packed;
+
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      job_cfg_packed[job]  = job_cfg[job];
+      job_load_packed[job] = job_load[job];
+    end
+  end
+
+  // Status events
+  logic      [ NSTAT-1:0] stat_valid;
+  logic      [ NSTAT-1:0][JOB_W-1:0] stat_job;
+  stat_flags_t [NSTAT-1:0] stat_flags;
+
+  // Descriptor and completion traffic
+  logic                   dreq_valid;
+  logic                   dreq_ready;
+  logic [AXI_ADDR_W-1:0]  dreq_addr;
+  logic [     JOB_W-1:0]  dreq_job;
+  logic                   dbeat_valid;
+  logic [     JOB_W-1:0]  dbeat_job;
+  logic                   dbeat_index;
+  logic [AXI_DATA_W-1:0]  dbeat_data;
+  logic                   dbeat_err;
+  logic                   cwr_valid;
+  logic                   cwr_ready;
+  logic [AXI_ADDR_W-1:0]  cwr_addr;
+  logic [AXI_DATA_W-1:0]  cwr_data;
+  logic                   cwr_done_valid;
+  logic                   cwr_done_err;
+
+  // H fetch
+  logic                   hreq_valid;
+  logic                   hreq_ready;
+  logic [AXI_ADDR_W-1:0]  hreq_addr;
+  logic [           7:0]  hreq_beats;
+  logic [   HSLOT_W-1:0]  hreq_slot;
+  logic [     JOB_W-1:0]  hreq_job;
+  logic                   hbeat_valid;
+  logic                   hbeat_ready;
+  logic [   HSLOT_W-1:0]  hbeat_slot;
+  logic [   HBEAT_W-1:0]  hbeat_index;
+  logic [AXI_DATA_W-1:0]  hbeat_data;
+  logic                   hbeat_err;
+  logic                   hbeat_last;
+
+  // Block tokens and bookkeeping
+  logic                   blk_valid;
+  logic                   blk_ready;
+  blk_info_t              blk_info;
+  logic                   slot_free_valid;
+  logic [   HSLOT_W-1:0]  slot_free;
+  logic                   blk_done_valid;
+  blk_info_t              blk_done_info;
+  logic                   wpath_done_valid;
+  logic [     JOB_W-1:0]  wpath_done_job;
+
+  // Matrix and inverse streams
+  logic                   mat_valid;
+  logic                   mat_ready;
+  logic                   mat_first;
+  logic                   mat_last;
+  blk_info_t              mat_info;
+  cplx_fp_t               mat_data;
+  logic                   inv_valid;
+  logic                   inv_ready;
+  logic                   inv_first;
+  logic                   inv_last;
+  blk_info_t              inv_info;
+  cplx_fp_t               inv_data;
+  logic                   chol_retry_inc;
+  logic                   chol_fail_inc;
+
+  // H store read
+  logic                   hrd_valid;
+  logic [   HSLOT_W-1:0]  hrd_slot;
+  logic [    KIDX_W-1:0]  hrd_layer;
+  logic                   hrd_half;
+  logic [ANT_DATA_W-1:0]  hrd_data;
+
+  // Array build and drain
+  logic                   bld_req;
+  logic [           5:0]  bld_len;
+  logic                   bld_grant;
+  logic                   bld_valid;
+  logic                   bld_first;
+  logic                   bld_high;
+  logic                   bld_conj;
+  cplx16_t [ K_MAX-1:0]   bld_row;
+  cplx16_t [ LANES-1:0]   bld_col;
+  logic                   drain_req_valid;
+  logic                   drain_mode;
+  logic [    KIDX_W-1:0]  drain_index;
+  logic                   drain_valid;
+  cplx_acc_t [LANES-1:0]  drain_data;
+
+  // Weight store
+  logic                   wr_valid;
+  logic [     JOB_W-1:0]  wr_job;
+  logic [      TB_W-1:0]  wr_t;
+  logic [      FB_W-1:0]  wr_f;
+  logic [   WADDR_W-1:0]  wr_index;
+  logic [ANT_DATA_W-1:0]  wr_data;
+  logic                   wr_tb_last;
+  logic                   wr_ready;
+  bank_state_e            bank_state [BANKS];
+  logic [     JOB_W-1:0]  bank_job   [BANKS];
+  logic [      TB_W-1:0]  bank_t     [BANKS];
+  logic                   rd_open_valid;
+  logic                   rd_open_bank;
+  logic                   load_valid;
+  logic                   load_ready;
+  logic                   load_bank;
+  logic [      FB_W-1:0]  load_f;
+  dir_e                   load_dir;
+  logic                   load_zero_valid;
+  logic                   load_zero;
+  logic                   load_done;
+  logic                   rd_close_valid;
+  logic                   rd_close_bank;
+  logic                   free_job_valid;
+  logic [     JOB_W-1:0]  free_job;
+  logic                   wload_valid;
+  dir_e                   wload_dir;
+  logic [    WORD_W-1:0]  wload_index;
+  logic [ANT_DATA_W-1:0]  wload_data;
+  logic [1:0][EXP_W-1:0]  wload_exp;
+  logic                   tb_full_valid;
+  logic [     JOB_W-1:0]  tb_full_job;
+  logic [      TB_W-1:0]  tb_full_t;
+
+  // Record writes
+  logic                   rwr_valid;
+  logic                   rwr_ready;
+  logic [AXI_ADDR_W-1:0]  rwr_addr;
+  logic [     JOB_W-1:0]  rwr_job;
+  logic [          1023:0] rwr_data;
+  logic                   rwr_done_valid;
+  logic [     JOB_W-1:0]  rwr_done_job;
+  logic                   rwr_done_err;
+
+  // Stream path
+  logic                   beat_valid;
+  logic                   beat_ready;
+  logic [ANT_DATA_W-1:0]  beat_data;
+  logic                   beat_half;
+  logic                   beat_first;
+  logic                   beat_last;
+  re_tag_t                beat_tag;
+  logic [           7:0]  fifo_level;
+  logic                   stream_short_valid;
+  logic [     JOB_W-1:0]  stream_short_job;
+  logic                   ingress_clip_inc;
+  logic                   ingress_drop_inc;
+  logic                   ingress_activity_valid;
+  logic [     JOB_W-1:0]  ingress_activity_job;
+  logic                   filt_valid;
+  dir_e                   filt_dir;
+  logic                   filt_half;
+  logic                   filt_first;
+  logic                   filt_last;
+  logic                   filt_swap;
+  re_tag_t                filt_tag;
+  logic                   res_valid;
+  dir_e                   res_dir;
+  logic                   res_half;
+  logic                   res_last;
+  re_tag_t                res_tag;
+  cplx_acc_t [LANES-1:0]  res_data;
+  logic [LANES-1:0][EXP_W-1:0] res_exp;
+  logic                   egress_room;
+  logic                   stream_done_valid;
+  logic [     JOB_W-1:0]  stream_done_job;
+  logic [     K_MAX-1:0]  egress_sat_inc;
+  logic [           5:0]  egress_dl_sat_inc;
+  logic                   egress_activity_valid;
+  logic [     JOB_W-1:0]  egress_activity_job;
+
+  // Watchdog progress per job
+  always_comb begin
+    job_activity = '0;
+    if (ingress_activity_valid) job_activity[ingress_activity_job] = 1'b1;
+    if (egress_activity_valid) job_activity[egress_activity_job] = 1'b1;
+    if (blk_done_valid) job_activity[blk_done_info.job] = 1'b1;
+    if (mat_valid && mat_ready && mat_first) job_activity[mat_info.job] = 1'b1;
+  end
+
+  lm_regs_jobq #(
+      .NSTAT(NSTAT)
+  ) u_regs_jobq (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_psel              (i_psel),
+      .i_penable           (i_penable),
+      .i_pwrite            (i_pwrite),
+      .i_paddr             (i_paddr),
+      .i_pwdata            (i_pwdata),
+      .i_pstrb             (i_pstrb),
+      .i_pprot             (i_pprot),
+      .o_prdata            (o_prdata),
+      .o_pready            (o_pready),
+      .o_pslverr           (o_pslverr),
+      .o_dreq_valid        (dreq_valid),
+      .i_dreq_ready        (dreq_ready),
+      .o_dreq_addr         (dreq_addr),
+      .o_dreq_job          (dreq_job),
+      .i_dbeat_valid       (dbeat_valid),
+      .i_dbeat_job         (dbeat_job),
+      .i_dbeat_index       (dbeat_index),
+      .i_dbeat_data        (dbeat_data),
+      .i_dbeat_err         (dbeat_err),
+      .o_cwr_valid         (cwr_valid),
+      .i_cwr_ready         (cwr_ready),
+      .o_cwr_addr          (cwr_addr),
+      .o_cwr_data          (cwr_data),
+      .i_cwr_done_valid    (cwr_done_valid),
+      .i_cwr_done_err      (cwr_done_err),
+      .o_job_state         (job_state),
+      .o_job_cfg           (job_cfg),
+      .o_job_load          (job_load),
+      .o_job_addr          (job_addr),
+      .o_job_cancel        (job_cancel),
+      .o_job_drop          (job_drop),
+      .i_stat_valid        (stat_valid),
+      .i_stat_job          (stat_job),
+      .i_stat_flags        (stat_flags),
+      .i_wpath_done_valid  (wpath_done_valid),
+      .i_wpath_done_job    (wpath_done_job),
+      .i_stream_done_valid (stream_done_valid),
+      .i_stream_done_job   (stream_done_job),
+      .i_stream_short_valid(stream_short_valid),
+      .i_stream_short_job  (stream_short_job),
+      .i_tb_full_valid     (tb_full_valid),
+      .i_tb_full_job       (tb_full_job),
+      .i_tb_full_t         (tb_full_t),
+      .i_job_activity      (job_activity),
+      .i_cnt_clip          (ingress_clip_inc),
+      .i_cnt_drop          (ingress_drop_inc),
+      .i_cnt_retry         (chol_retry_inc),
+      .i_cnt_fail          (chol_fail_inc),
+      .i_cnt_sat           (egress_sat_inc),
+      .i_cnt_dl_sat        (egress_dl_sat_inc),
+      .o_irq               (o_irq)
+  );
+
+  lm_dma u_dma (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_axi_awvalid   (o_axi_awvalid),
+      .i_axi_awready   (i_axi_awready),
+      .o_axi_awid      (o_axi_awid),
+      .o_axi_awaddr    (o_axi_awaddr),
+      .o_axi_awlen     (o_axi_awlen),
+      .o_axi_awsize    (o_axi_awsize),
+      .o_axi_awburst   (o_axi_awburst),
+      .o_axi_awlock    (o_axi_awlock),
+      .o_axi_awcache   (o_axi_awcache),
+      .o_axi_awprot    (o_axi_awprot),
+      .o_axi_awqos     (o_axi_awqos),
+      .o_axi_wvalid    (o_axi_wvalid),
+      .i_axi_wready    (i_axi_wready),
+      .o_axi_wdata     (o_axi_wdata),
+      .o_axi_wstrb     (o_axi_wstrb),
+      .o_axi_wlast     (o_axi_wlast),
+      .i_axi_bvalid    (i_axi_bvalid),
+      .o_axi_bready    (o_axi_bready),
+      .i_axi_bid       (i_axi_bid),
+      .i_axi_bresp     (i_axi_bresp),
+      .o_axi_arvalid   (o_axi_arvalid),
+      .i_axi_arready   (i_axi_arready),
+      .o_axi_arid      (o_axi_arid),
+      .o_axi_araddr    (o_axi_araddr),
+      .o_axi_arlen     (o_axi_arlen),
+      .o_axi_arsize    (o_axi_arsize),
+      .o_axi_arburst   (o_axi_arburst),
+      .o_axi_arlock    (o_axi_arlock),
+      .o_axi_arcache   (o_axi_arcache),
+      .o_axi_arprot    (o_axi_arprot),
+      .o_axi_arqos     (o_axi_arqos),
+      .i_axi_rvalid    (i_axi_rvalid),
+      .o_axi_rready    (o_axi_rready),
+      .i_axi_rid       (i_axi_rid),
+      .i_axi_rdata     (i_axi_rdata),
+      .i_axi_rresp     (i_axi_rresp),
+      .i_axi_rlast     (i_axi_rlast),
+      .i_dreq_valid    (dreq_valid),
+      .o_dreq_ready    (dreq_ready),
+      .i_dreq_addr     (dreq_addr),
+      .i_dreq_job      (dreq_job),
+      .o_dbeat_valid   (dbeat_valid),
+      .o_dbeat_job     (dbeat_job),
+      .o_dbeat_index   (dbeat_index),
+      .o_dbeat_data    (dbeat_data),
+      .o_dbeat_err     (dbeat_err),
+      .i_hreq_valid    (hreq_valid),
+      .o_hreq_ready    (hreq_ready),
+      .i_hreq_addr     (hreq_addr),
+      .i_hreq_beats    (hreq_beats),
+      .i_hreq_slot     (hreq_slot),
+      .i_hreq_job      (hreq_job),
+      .o_hbeat_valid   (hbeat_valid),
+      .i_hbeat_ready   (hbeat_ready),
+      .o_hbeat_slot    (hbeat_slot),
+      .o_hbeat_index   (hbeat_index),
+      .o_hbeat_data    (hbeat_data),
+      .o_hbeat_err     (hbeat_err),
+      .o_hbeat_last    (hbeat_last),
+      .i_rwr_valid     (rwr_valid),
+      .o_rwr_ready     (rwr_ready),
+      .i_rwr_addr      (rwr_addr),
+      .i_rwr_job       (rwr_job),
+      .i_rwr_data      (rwr_data),
+      .o_rwr_done_valid(rwr_done_valid),
+      .o_rwr_done_job  (rwr_done_job),
+      .o_rwr_done_err  (rwr_done_err),
+      .i_cwr_valid     (cwr_valid),
+      .o_cwr_ready     (cwr_ready),
+      .i_cwr_addr      (cwr_addr),
+      .i_cwr_data      (cwr_data),
+      .o_cwr_done_valid(cwr_done_valid),
+      .o_cwr_done_err  (cwr_done_err)
+  );
+
+  lm_seq u_seq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_state      (job_state),
+      .i_job_cfg        (job_cfg),
+      .i_job_addr       (job_addr),
+      .i_job_cancel     (job_cancel),
+      .o_hreq_valid     (hreq_valid),
+      .i_hreq_ready     (hreq_ready),
+      .o_hreq_addr      (hreq_addr),
+      .o_hreq_beats     (hreq_beats),
+      .o_hreq_slot      (hreq_slot),
+      .o_hreq_job       (hreq_job),
+      .o_blk_valid      (blk_valid),
+      .i_blk_ready      (blk_ready),
+      .o_blk_info       (blk_info),
+      .i_slot_free_valid(slot_free_valid),
+      .i_slot_free      (slot_free),
+      .i_blk_done_valid (blk_done_valid),
+      .i_blk_done_info  (blk_done_info),
+      .i_bld_req        (bld_req),
+      .i_bld_len        (bld_len),
+      .o_bld_grant      (bld_grant),
+      .i_beat_valid     (beat_valid),
+      .o_beat_ready     (beat_ready),
+      .i_beat_half      (beat_half),
+      .i_beat_first     (beat_first),
+      .i_beat_last      (beat_last),
+      .i_beat_tag       (beat_tag),
+      .i_fifo_level     (fifo_level),
+      .o_filt_valid     (filt_valid),
+      .o_filt_dir       (filt_dir),
+      .o_filt_half      (filt_half),
+      .o_filt_first     (filt_first),
+      .o_filt_last      (filt_last),
+      .o_filt_swap      (filt_swap),
+      .o_filt_tag       (filt_tag),
+      .i_egress_room    (egress_room),
+      .i_bank_state     (bank_state),
+      .i_bank_job       (bank_job),
+      .i_bank_t         (bank_t),
+      .o_rd_open_valid  (rd_open_valid),
+      .o_rd_open_bank   (rd_open_bank),
+      .o_load_valid     (load_valid),
+      .i_load_ready     (load_ready),
+      .o_load_bank      (load_bank),
+      .o_load_f         (load_f),
+      .o_load_dir       (load_dir),
+      .i_load_zero_valid(load_zero_valid),
+      .i_load_zero      (load_zero),
+      .i_load_done      (load_done),
+      .o_rd_close_valid (rd_close_valid),
+      .o_rd_close_bank  (rd_close_bank),
+      .o_free_job_valid (free_job_valid),
+      .o_free_job       (free_job),
+      .o_stream_short_valid(stream_short_valid),
+      .o_stream_short_job(stream_short_job)
+  );
+
+  lm_gram u_gram (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_cfg    (job_cfg_packed),
+      .i_job_load   (job_load_packed),
+      .i_job_cancel (job_cancel),
+      .i_blk_valid  (blk_valid),
+      .o_blk_ready  (blk_ready),
+      .i_blk_info   (blk_info),
+      .i_hbeat_valid(hbeat_valid),
+      .o_hbeat_ready(hbeat_ready),
+      .i_hbeat_slot (hbeat_slot),
+      .i_hbeat_index(hbeat_index),
+      .i_hbeat_data (hbeat_data),
+      .i_hbeat_err  (hbeat_err),
+      .i_hbeat_last (hbeat_last),
+      .o_mat_valid  (mat_valid),
+      .i_mat_ready  (mat_ready),
+      .o_mat_first  (mat_first),
+      .o_mat_last   (mat_last),
+      .o_mat_info   (mat_info),
+      .o_mat_data   (mat_data),
+      .i_hrd_valid  (hrd_valid),
+      .i_hrd_slot   (hrd_slot),
+      .i_hrd_layer  (hrd_layer),
+      .i_hrd_half   (hrd_half),
+      .o_hrd_data   (hrd_data),
+      .o_stat_valid (stat_valid[STAT_GRAM]),
+      .o_stat_job   (stat_job[STAT_GRAM]),
+      .o_stat_flags (stat_flags[STAT_GRAM])
+  );
+
+  lm_chol u_chol (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_cfg   (job_cfg_packed),
+      .i_job_cancel(job_cancel),
+      .i_mat_valid (mat_valid),
+      .o_mat_ready (mat_ready),
+      .i_mat_first (mat_first),
+      .i_mat_last  (mat_last),
+      .i_mat_info  (mat_info),
+      .i_mat_data  (mat_data),
+      .o_inv_valid (inv_valid),
+      .i_inv_ready (inv_ready),
+      .o_inv_first (inv_first),
+      .o_inv_last  (inv_last),
+      .o_inv_info  (inv_info),
+      .o_inv_data  (inv_data),
+      .o_stat_valid(stat_valid[STAT_CHOL]),
+      .o_stat_job  (stat_job[STAT_CHOL]),
+      .o_stat_flags(stat_flags[STAT_CHOL]),
+      .o_retry_inc (chol_retry_inc),
+      .o_fail_inc  (chol_fail_inc)
+  );
+
+  lm_wbuild u_wbuild (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_job_cfg         (job_cfg),
+      .i_job_load        (job_load),
+      .i_job_addr        (job_addr),
+      .i_job_cancel      (job_cancel),
+      .i_inv_valid       (inv_valid),
+      .o_inv_ready       (inv_ready),
+      .i_inv_first       (inv_first),
+      .i_inv_last        (inv_last),
+      .i_inv_info        (inv_info),
+      .i_inv_data        (inv_data),
+      .o_bld_req         (bld_req),
+      .o_bld_len         (bld_len),
+      .i_bld_grant       (bld_grant),
+      .o_bld_valid       (bld_valid),
+      .o_bld_first       (bld_first),
+      .o_bld_high        (bld_high),
+      .o_bld_conj        (bld_conj),
+      .o_bld_row         (bld_row),
+      .o_bld_col         (bld_col),
+      .o_drain_valid     (drain_req_valid),
+      .o_drain_mode      (drain_mode),
+      .o_drain_index     (drain_index),
+      .i_drain_valid     (drain_valid),
+      .i_drain_data      (drain_data),
+      .o_hrd_valid       (hrd_valid),
+      .o_hrd_slot        (hrd_slot),
+      .o_hrd_layer       (hrd_layer),
+      .o_hrd_half        (hrd_half),
+      .i_hrd_data        (hrd_data),
+      .o_wr_valid        (wr_valid),
+      .o_wr_job          (wr_job),
+      .o_wr_t            (wr_t),
+      .o_wr_f            (wr_f),
+      .o_wr_index        (wr_index),
+      .o_wr_data         (wr_data),
+      .o_wr_tb_last      (wr_tb_last),
+      .i_wr_ready        (wr_ready),
+      .o_rwr_valid       (rwr_valid),
+      .i_rwr_ready       (rwr_ready),
+      .o_rwr_addr        (rwr_addr),
+      .o_rwr_job         (rwr_job),
+      .o_rwr_data        (rwr_data),
+      .i_rwr_done_valid  (rwr_done_valid),
+      .i_rwr_done_job    (rwr_done_job),
+      .i_rwr_done_err    (rwr_done_err),
+      .o_slot_free_valid (slot_free_valid),
+      .o_slot_free       (slot_free),
+      .o_blk_done_valid  (blk_done_valid),
+      .o_blk_done_info   (blk_done_info),
+      .o_wpath_done_valid(wpath_done_valid),
+      .o_wpath_done_job  (wpath_done_job),
+      .o_stat_valid      (stat_valid[STAT_WBUILD]),
+      .o_stat_job        (stat_job[STAT_WBUILD]),
+      .o_stat_flags      (stat_flags[STAT_WBUILD])
+  );
+
+  lm_wstore u_wstore (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr_valid       (wr_valid),
+      .i_wr_job         (wr_job),
+      .i_wr_t           (wr_t),
+      .i_wr_f           (wr_f),
+      .i_wr_index       (wr_index),
+      .i_wr_data        (wr_data),
+      .i_wr_tb_last     (wr_tb_last),
+      .o_wr_ready       (wr_ready),
+      .o_bank_state     (bank_state),
+      .o_bank_job       (bank_job),
+      .o_bank_t         (bank_t),
+      .i_rd_open_valid  (rd_open_valid),
+      .i_rd_open_bank   (rd_open_bank),
+      .i_load_valid     (load_valid),
+      .o_load_ready     (load_ready),
+      .i_load_bank      (load_bank),
+      .i_load_f         (load_f),
+      .i_load_dir       (load_dir),
+      .i_rd_close_valid (rd_close_valid),
+      .i_rd_close_bank  (rd_close_bank),
+      .i_free_job_valid (free_job_valid),
+      .i_free_job       (free_job),
+      .o_wload_valid    (wload_valid),
+      .o_wload_dir      (wload_dir),
+      .o_wload_index    (wload_index),
+      .o_wload_data     (wload_data),
+      .o_wload_exp      (wload_exp),
+      .o_load_zero_valid(load_zero_valid),
+      .o_load_zero      (load_zero),
+      .o_load_done      (load_done),
+      .o_tb_full_valid  (tb_full_valid),
+      .o_tb_full_job    (tb_full_job),
+      .o_tb_full_t      (tb_full_t)
+  );
+
+  lm_array u_array (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_filt_valid  (filt_valid),
+      .i_filt_dir    (filt_dir),
+      .i_filt_half   (filt_half),
+      .i_filt_first  (filt_first),
+      .i_filt_last   (filt_last),
+      .i_filt_swap   (filt_swap),
+      .i_filt_tag    (filt_tag),
+      .i_filt_data   (beat_data),
+      .o_res_valid   (res_valid),
+      .o_res_dir     (res_dir),
+      .o_res_half    (res_half),
+      .o_res_last    (res_last),
+      .o_res_tag     (res_tag),
+      .o_res_data    (res_data),
+      .o_res_exp     (res_exp),
+      .i_wload_valid (wload_valid),
+      .i_wload_dir   (wload_dir),
+      .i_wload_index (wload_index),
+      .i_wload_data  (wload_data),
+      .i_wload_exp   (wload_exp),
+      .i_bld_valid   (bld_valid),
+      .i_bld_first   (bld_first),
+      .i_bld_high    (bld_high),
+      .i_bld_conj    (bld_conj),
+      .i_bld_row     (bld_row),
+      .i_bld_col     (bld_col),
+      .i_drain_valid (drain_req_valid),
+      .i_drain_mode  (drain_mode),
+      .i_drain_index (drain_index),
+      .o_drain_valid (drain_valid),
+      .o_drain_data  (drain_data)
+  );
+
+  lm_ingress u_ingress (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_job_state       (job_state),
+      .i_job_cfg         (job_cfg),
+      .i_job_cancel      (job_cancel),
+      .i_job_drop        (job_drop),
+      .i_sant_tvalid     (i_sant_tvalid),
+      .o_sant_tready     (o_sant_tready),
+      .i_sant_tdata      (i_sant_tdata),
+      .i_sant_tlast      (i_sant_tlast),
+      .i_sant_tuser      (i_sant_tuser),
+      .i_slyr_tvalid     (i_slyr_tvalid),
+      .o_slyr_tready     (o_slyr_tready),
+      .i_slyr_tdata      (i_slyr_tdata),
+      .i_slyr_tlast      (i_slyr_tlast),
+      .i_slyr_tuser      (i_slyr_tuser),
+      .o_beat_valid      (beat_valid),
+      .i_beat_ready      (beat_ready),
+      .o_beat_data       (beat_data),
+      .o_beat_half       (beat_half),
+      .o_beat_first      (beat_first),
+      .o_beat_last       (beat_last),
+      .o_beat_tag        (beat_tag),
+      .o_fifo_level      (fifo_level),
+      .o_stat_valid      (stat_valid[STAT_INGRESS]),
+      .o_stat_job        (stat_job[STAT_INGRESS]),
+      .o_stat_flags      (stat_flags[STAT_INGRESS]),
+      .o_cnt_clip        (ingress_clip_inc),
+      .o_cnt_drop        (ingress_drop_inc),
+      .o_activity_valid  (ingress_activity_valid),
+      .o_activity_job    (ingress_activity_job)
+  );
+
+  lm_egress u_egress (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_cfg        (job_cfg),
+      .i_res_valid      (res_valid),
+      .i_res_dir        (res_dir),
+      .i_res_half       (res_half),
+      .i_res_last       (res_last),
+      .i_res_tag        (res_tag),
+      .i_res_data       (res_data),
+      .i_res_exp        (res_exp),
+      .o_room           (egress_room),
+      .o_mant_tvalid    (o_mant_tvalid),
+      .i_mant_tready    (i_mant_tready),
+      .o_mant_tdata     (o_mant_tdata),
+      .o_mant_tlast     (o_mant_tlast),
+      .o_mant_tuser     (o_mant_tuser),
+      .o_mlyr_tvalid    (o_mlyr_tvalid),
+      .i_mlyr_tready    (i_mlyr_tready),
+      .o_mlyr_tdata     (o_mlyr_tdata),
+      .o_mlyr_tlast     (o_mlyr_tlast),
+      .o_mlyr_tuser     (o_mlyr_tuser),
+      .o_stream_done_valid(stream_done_valid),
+      .o_stream_done_job(stream_done_job),
+      .o_stat_valid     (stat_valid[STAT_EGRESS]),
+      .o_stat_job       (stat_job[STAT_EGRESS]),
+      .o_stat_flags     (stat_flags[STAT_EGRESS]),
+      .o_cnt_sat        (egress_sat_inc),
+      .o_cnt_dl_sat     (egress_dl_sat_inc),
+      .o_activity_valid (egress_activity_valid),
+      .o_activity_job   (egress_activity_job)
+  );
+
+  // No port takes a transfer in reset
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_sant_tready && !o_slyr_tready
+      && !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid)
+  else $error("lm_top: a port is open during reset");
+
+  // A bank is never opened and freed in the same cycle
+  a_open_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(rd_open_valid && free_job_valid && bank_job[rd_open_bank] == free_job))
+  else $error("lm_top: bank %0d opened and freed together", rd_open_bank);
+
+  // The array serves one client at a time
+  a_array_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(filt_valid && bld_valid))
+  else $error("lm_top: filter and build share a cycle");
+
+endmodule
