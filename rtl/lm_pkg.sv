@@ -224,6 +224,29 @@ package lm_pkg;
     logic [K_MAX-1:0][FP_W-1:0]     value;
   } sideband_t;
 
+  // Block record in memory, byte 0 in the low bits
+  localparam int RECORD_W = 1024;
+  localparam int FIFO_LEVEL_W = 8;
+  localparam int BLD_LEN_W = 6;
+  localparam int HBEATS_W = 8;
+  localparam int DL_SAT_W = 6;
+
+  typedef struct packed {
+    logic [415:0]                reserved;
+    logic [15:0]                 f;
+    logic [15:0]                 t;
+    logic [JOBNUM_W-1:0]         jobnum;
+    logic [7:0]                  s;
+    logic [4:0]                  flag_reserved;
+    logic                        downlink;
+    logic                        dma_error;
+    logic                        failed;
+    logic [7:0]                  retries;
+    logic [K_MAX-1:0]            weak_mask;
+    logic [K_MAX-1:0]            dead_mask;
+    logic [K_MAX-1:0][FP_W-1:0]  value;
+  } record_t;
+
   // Complex sample, Q in the upper half
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] im;
