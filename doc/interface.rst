@@ -379,6 +379,10 @@ block record write     flag REC_ERR, the job completes
 completion write       IRQ_STATUS.ERROR is set
 =====================  ==========================================
 
+A cancelled job whose last block was not fetched yet gets one more read of
+its first H block, which ends its weight path. An error response on that
+read is reported as H_ERR of the cancelled job like any other H error.
+
 Reset
 -----
 
