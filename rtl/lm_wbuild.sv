@@ -26,9 +26,9 @@ module lm_wbuild
     input  cplx_fp_t  i_inv_data,
 
     // Array grant from lm_seq
-    output logic       o_bld_req,
-    output logic [5:0] o_bld_len,
-    input  logic       i_bld_grant,
+    output logic                 o_bld_req,
+    output logic [BLD_LEN_W-1:0] o_bld_len,
+    input  logic                 i_bld_grant,
 
     // Array build and drain
     output logic                   o_bld_valid,
@@ -65,7 +65,7 @@ module lm_wbuild
     input  logic                  i_rwr_ready,
     output logic [AXI_ADDR_W-1:0] o_rwr_addr,
     output logic [     JOB_W-1:0] o_rwr_job,
-    output logic [        1023:0] o_rwr_data,
+    output logic [  RECORD_W-1:0] o_rwr_data,
     input  logic                  i_rwr_done_valid,
     input  logic [     JOB_W-1:0] i_rwr_done_job,
     input  logic                  i_rwr_done_err,
@@ -83,57 +83,57 @@ module lm_wbuild
 );
 
   // Post-processing
-  logic opd_wen;
-  logic [OPD_ADDR_W-1:0] opd_waddr;
-  logic [OPD_W-1:0] opd_wdata;
-  logic opd_ren;
-  logic [OPD_ADDR_W-1:0] opd_raddr;
-  logic [OPD_W-1:0] opd_rdata;
-  logic opd_free_valid;
-  logic opd_free_bank;
+  logic operand_wen;
+  logic [OPERAND_ADDR_W-1:0] operand_waddr;
+  logic [OPERAND_W-1:0] operand_wdata;
+  logic operand_ren;
+  logic [OPERAND_ADDR_W-1:0] operand_raddr;
+  logic [OPERAND_W-1:0] operand_rdata;
+  logic operand_free_valid;
+  logic operand_free_bank;
   logic blk_valid;
   logic blk_ready;
   wb_ctx_t blk_ctx;
   wb_post_t blk_post;
-  logic blk_opd_bank;
+  logic blk_operand_bank;
 
   lm_wbuild_post u_post (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_job_cfg       (i_job_cfg),
-      .i_job_load      (i_job_load),
-      .i_job_addr      (i_job_addr),
-      .i_job_cancel    (i_job_cancel),
-      .i_inv_valid     (i_inv_valid),
-      .o_inv_ready     (o_inv_ready),
-      .i_inv_first     (i_inv_first),
-      .i_inv_last      (i_inv_last),
-      .i_inv_info      (i_inv_info),
-      .i_inv_data      (i_inv_data),
-      .o_opd_wen       (opd_wen),
-      .o_opd_waddr     (opd_waddr),
-      .o_opd_wdata     (opd_wdata),
-      .i_opd_free_valid(opd_free_valid),
-      .i_opd_free_bank (opd_free_bank),
-      .o_blk_valid     (blk_valid),
-      .i_blk_ready     (blk_ready),
-      .o_blk_ctx       (blk_ctx),
-      .o_blk_post      (blk_post),
-      .o_blk_opd_bank  (blk_opd_bank)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_job_cfg           (i_job_cfg),
+      .i_job_load          (i_job_load),
+      .i_job_addr          (i_job_addr),
+      .i_job_cancel        (i_job_cancel),
+      .i_inv_valid         (i_inv_valid),
+      .o_inv_ready         (o_inv_ready),
+      .i_inv_first         (i_inv_first),
+      .i_inv_last          (i_inv_last),
+      .i_inv_info          (i_inv_info),
+      .i_inv_data          (i_inv_data),
+      .o_operand_wen       (operand_wen),
+      .o_operand_waddr     (operand_waddr),
+      .o_operand_wdata     (operand_wdata),
+      .i_operand_free_valid(operand_free_valid),
+      .i_operand_free_bank (operand_free_bank),
+      .o_blk_valid         (blk_valid),
+      .i_blk_ready         (blk_ready),
+      .o_blk_ctx           (blk_ctx),
+      .o_blk_post          (blk_post),
+      .o_blk_operand_bank  (blk_operand_bank)
   );
 
   // Operand store, hi and lo words of every step for two blocks
   lm_ram_1r1w #(
-      .DEPTH(OPD_DEPTH),
-      .WIDTH(OPD_W)
-  ) u_opd (
+      .DEPTH(OPERAND_DEPTH),
+      .WIDTH(OPERAND_W)
+  ) u_operand (
       .i_clk  (i_clk),
-      .i_wen  (opd_wen),
-      .i_waddr(opd_waddr),
-      .i_wdata(opd_wdata),
-      .i_ren  (opd_ren),
-      .i_raddr(opd_raddr),
-      .o_rdata(opd_rdata)
+      .i_wen  (operand_wen),
+      .i_waddr(operand_waddr),
+      .i_wdata(operand_wdata),
+      .i_ren  (operand_ren),
+      .i_raddr(operand_raddr),
+      .o_rdata(operand_rdata)
   );
 
   // Build, drain and store writes
@@ -143,57 +143,58 @@ module lm_wbuild
   logic exit_record;
   logic exit_weak;
   logic [AXI_ADDR_W-1:0] exit_addr;
-  logic [1023:0] exit_data;
+  logic [RECORD_W-1:0] exit_data;
 
   lm_wbuild_build u_build (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_blk_valid      (blk_valid),
-      .o_blk_ready      (blk_ready),
-      .i_blk_ctx        (blk_ctx),
-      .i_blk_post       (blk_post),
-      .i_blk_opd_bank   (blk_opd_bank),
-      .o_opd_ren        (opd_ren),
-      .o_opd_raddr      (opd_raddr),
-      .i_opd_rdata      (opd_rdata),
-      .o_opd_free_valid (opd_free_valid),
-      .o_opd_free_bank  (opd_free_bank),
-      .o_bld_req        (o_bld_req),
-      .o_bld_len        (o_bld_len),
-      .i_bld_grant      (i_bld_grant),
-      .o_bld_valid      (o_bld_valid),
-      .o_bld_first      (o_bld_first),
-      .o_bld_high       (o_bld_high),
-      .o_bld_conj       (o_bld_conj),
-      .o_bld_row        (o_bld_row),
-      .o_bld_col        (o_bld_col),
-      .o_drain_valid    (o_drain_valid),
-      .o_drain_mode     (o_drain_mode),
-      .o_drain_index    (o_drain_index),
-      .i_drain_valid    (i_drain_valid),
-      .i_drain_data     (i_drain_data),
-      .o_hrd_valid      (o_hrd_valid),
-      .o_hrd_slot       (o_hrd_slot),
-      .o_hrd_layer      (o_hrd_layer),
-      .o_hrd_half       (o_hrd_half),
-      .i_hrd_data       (i_hrd_data),
-      .o_wr_valid       (o_wr_valid),
-      .o_wr_job         (o_wr_job),
-      .o_wr_t           (o_wr_t),
-      .o_wr_f           (o_wr_f),
-      .o_wr_index       (o_wr_index),
-      .o_wr_data        (o_wr_data),
-      .o_wr_tb_last     (o_wr_tb_last),
-      .i_wr_ready       (i_wr_ready),
-      .o_slot_free_valid(o_slot_free_valid),
-      .o_slot_free      (o_slot_free),
-      .o_exit_valid     (exit_valid),
-      .i_exit_ready     (exit_ready),
-      .o_exit_info      (exit_info),
-      .o_exit_record    (exit_record),
-      .o_exit_weak      (exit_weak),
-      .o_exit_addr      (exit_addr),
-      .o_exit_data      (exit_data)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_job_cancel        (i_job_cancel),
+      .i_blk_valid         (blk_valid),
+      .o_blk_ready         (blk_ready),
+      .i_blk_ctx           (blk_ctx),
+      .i_blk_post          (blk_post),
+      .i_blk_operand_bank  (blk_operand_bank),
+      .o_operand_ren       (operand_ren),
+      .o_operand_raddr     (operand_raddr),
+      .i_operand_rdata     (operand_rdata),
+      .o_operand_free_valid(operand_free_valid),
+      .o_operand_free_bank (operand_free_bank),
+      .o_bld_req           (o_bld_req),
+      .o_bld_len           (o_bld_len),
+      .i_bld_grant         (i_bld_grant),
+      .o_bld_valid         (o_bld_valid),
+      .o_bld_first         (o_bld_first),
+      .o_bld_high          (o_bld_high),
+      .o_bld_conj          (o_bld_conj),
+      .o_bld_row           (o_bld_row),
+      .o_bld_col           (o_bld_col),
+      .o_drain_valid       (o_drain_valid),
+      .o_drain_mode        (o_drain_mode),
+      .o_drain_index       (o_drain_index),
+      .i_drain_valid       (i_drain_valid),
+      .i_drain_data        (i_drain_data),
+      .o_hrd_valid         (o_hrd_valid),
+      .o_hrd_slot          (o_hrd_slot),
+      .o_hrd_layer         (o_hrd_layer),
+      .o_hrd_half          (o_hrd_half),
+      .i_hrd_data          (i_hrd_data),
+      .o_wr_valid          (o_wr_valid),
+      .o_wr_job            (o_wr_job),
+      .o_wr_t              (o_wr_t),
+      .o_wr_f              (o_wr_f),
+      .o_wr_index          (o_wr_index),
+      .o_wr_data           (o_wr_data),
+      .o_wr_tb_last        (o_wr_tb_last),
+      .i_wr_ready          (i_wr_ready),
+      .o_slot_free_valid   (o_slot_free_valid),
+      .o_slot_free         (o_slot_free),
+      .o_exit_valid        (exit_valid),
+      .i_exit_ready        (exit_ready),
+      .o_exit_info         (exit_info),
+      .o_exit_record       (exit_record),
+      .o_exit_weak         (exit_weak),
+      .o_exit_addr         (exit_addr),
+      .o_exit_data         (exit_data)
   );
 
   // Records and completion
@@ -224,7 +225,9 @@ module lm_wbuild
       .o_stat_flags      (o_stat_flags)
   );
 
-  // Assertions: every block that leaves has released its H slot exactly once
+  // Assertions
+`ifndef SYNTHESIS
+  // Every block that leaves has released its H slot exactly once
   logic slot_released_r;
 
   always_ff @(posedge i_clk) begin
@@ -245,5 +248,6 @@ module lm_wbuild
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       exit_valid |-> slot_released_r || o_slot_free_valid)
   else $error("lm_wbuild: block left without releasing its H slot");
+`endif
 
 endmodule

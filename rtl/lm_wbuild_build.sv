@@ -4,7 +4,9 @@
 // the low and the high pass from the cycle after the grant, let the accumulators settle and drain
 // the 16 words through the rounding pipeline into the weight store. Words that are not built are
 // written as zeros, then the sideband word closes the block and the record goes to the exit
-// stage. Failed and poisoned blocks skip the array, cancelled blocks write nothing.
+// stage. Failed and poisoned blocks skip the array. A block whose job is cancelled before its
+// first word goes to the store leaves without writing, because lm_seq never opens the bank it
+// would wait for.
 module lm_wbuild_build
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -12,35 +14,37 @@ module lm_wbuild_build
     input logic i_clk,
     input logic i_rst_n,
 
+    input logic [JOBS-1:0] i_job_cancel,
+
     // Block from post-processing
     input  logic     i_blk_valid,
     output logic     o_blk_ready,
     input  wb_ctx_t  i_blk_ctx,
     input  wb_post_t i_blk_post,
-    input  logic     i_blk_opd_bank,
+    input  logic     i_blk_operand_bank,
 
     // Operand store
-    output logic                  o_opd_ren,
-    output logic [OPD_ADDR_W-1:0] o_opd_raddr,
-    input  logic [     OPD_W-1:0] i_opd_rdata,
-    output logic                  o_opd_free_valid,
-    output logic                  o_opd_free_bank,
+    output logic                      o_operand_ren,
+    output logic [OPERAND_ADDR_W-1:0] o_operand_raddr,
+    input  logic [     OPERAND_W-1:0] i_operand_rdata,
+    output logic                      o_operand_free_valid,
+    output logic                      o_operand_free_bank,
 
     // Array
-    output logic                   o_bld_req,
-    output logic      [       5:0] o_bld_len,
-    input  logic                   i_bld_grant,
-    output logic                   o_bld_valid,
-    output logic                   o_bld_first,
-    output logic                   o_bld_high,
-    output logic                   o_bld_conj,
-    output cplx16_t   [ K_MAX-1:0] o_bld_row,
-    output cplx16_t   [ LANES-1:0] o_bld_col,
-    output logic                   o_drain_valid,
-    output logic                   o_drain_mode,
-    output logic      [KIDX_W-1:0] o_drain_index,
-    input  logic                   i_drain_valid,
-    input  cplx_acc_t [ LANES-1:0] i_drain_data,
+    output logic                      o_bld_req,
+    output logic      [BLD_LEN_W-1:0] o_bld_len,
+    input  logic                      i_bld_grant,
+    output logic                      o_bld_valid,
+    output logic                      o_bld_first,
+    output logic                      o_bld_high,
+    output logic                      o_bld_conj,
+    output cplx16_t   [    K_MAX-1:0] o_bld_row,
+    output cplx16_t   [    LANES-1:0] o_bld_col,
+    output logic                      o_drain_valid,
+    output logic                      o_drain_mode,
+    output logic      [   KIDX_W-1:0] o_drain_index,
+    input  logic                      i_drain_valid,
+    input  cplx_acc_t [    LANES-1:0] i_drain_data,
 
     // H store
     output logic                  o_hrd_valid,
@@ -70,13 +74,13 @@ module lm_wbuild_build
     output logic                       o_exit_record,
     output logic                       o_exit_weak,
     output logic      [AXI_ADDR_W-1:0] o_exit_addr,
-    output logic      [        1023:0] o_exit_data
+    output logic      [  RECORD_W-1:0] o_exit_data
 );
 
-  localparam int PF_ROW = 2;
-  localparam int PF_COL = HRD_LAT + 1;
-  localparam int PF_END = PF_COL + HRD_LAT - 1;
-  localparam int PF_W = $clog2(PF_END + 1);
+  localparam int PREFETCH_ROW = 2;
+  localparam int PREFETCH_COL = HRD_LAT + 1;
+  localparam int PREFETCH_END = PREFETCH_COL + HRD_LAT - 1;
+  localparam int PREFETCH_W = $clog2(PREFETCH_END + 1);
   localparam int STEP_W = K_W + 1;
   localparam int SETTLE_W = $clog2(ARRAY_BLD_LAT + 1);
   localparam int FLIGHT_W = $clog2(K_MAX + ARRAY_DRAIN_LAT + 8);
@@ -104,7 +108,7 @@ module lm_wbuild_build
   state_e state_r;
   wb_ctx_t ctx_r;
   wb_post_t post_r;
-  logic opd_bank_r;
+  logic operand_bank_r;
   logic half_r;
   logic last_half;
   logic zero_block;
@@ -122,7 +126,7 @@ module lm_wbuild_build
     if (i_blk_valid && o_blk_ready) begin
       ctx_r <= i_blk_ctx;
       post_r <= i_blk_post;
-      opd_bank_r <= i_blk_opd_bank;
+      operand_bank_r <= i_blk_operand_bank;
     end
   end
 
@@ -167,7 +171,7 @@ module lm_wbuild_build
   // Steps: step i of a pass pair is layer i (low pass) or i - K (high pass)
   logic [STEP_W-1:0] steps;
   logic [STEP_W-1:0] next_step_r;
-  logic [PF_W-1:0] pf_r;
+  logic [PREFETCH_W-1:0] prefetch_r;
   logic [SETTLE_W-1:0] settle_r;
   logic [KIDX_W-1:0] drain_index_r;
   logic [WORD_W-1:0] zero_r;
@@ -190,17 +194,43 @@ module lm_wbuild_build
   // Control
   logic wr_free;
   logic wr_take;
+  logic zero_load;
   logic [FLIGHT_W-1:0] flight_r;
   logic grant_take;
   logic sideband_sent;
 
   assign grant_take = state_r == S_REQ && i_bld_grant;
 
+  // Cancel before the first word. The flag is read again while the block waits for its bank,
+  // because a job can be cancelled after the block's first G^-1 beat and lm_seq then never opens
+  // that bank. Once the first word is on its way the block finishes, as its bank fills with it.
+  logic cancel_now;
+  logic first_zero;
+  logic unwritten;
+  logic cancel_leave;
+  logic cancelled_r;
+
+  assign cancel_now = ctx_r.cancel || i_job_cancel[ctx_r.info.job];
+  assign first_zero = zero_block && zero_r == '0;
+  assign unwritten = state_r == S_START || state_r == S_WAIT && !half_r
+      || state_r == S_ZERO && first_zero;
+  assign cancel_leave = unwritten && cancel_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancelled_r <= 1'b0;
+    end else if (state_r == S_START) begin
+      cancelled_r <= cancel_leave;
+    end else if (cancel_leave) begin
+      cancelled_r <= 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_IDLE;
       half_r <= 1'b0;
-      pf_r <= '0;
+      prefetch_r <= '0;
       next_step_r <= '0;
       settle_r <= '0;
       drain_index_r <= '0;
@@ -213,7 +243,7 @@ module lm_wbuild_build
         S_START: begin
           half_r <= 1'b0;
           zero_r <= '0;
-          if (ctx_r.cancel) begin
+          if (cancel_leave) begin
             state_r <= S_EXIT;
           end else if (zero_block) begin
             state_r <= S_ZERO;
@@ -222,12 +252,16 @@ module lm_wbuild_build
           end
         end
         S_WAIT: begin
-          pf_r <= '0;
-          if (i_wr_ready) state_r <= S_PREFETCH;
+          prefetch_r <= '0;
+          if (cancel_leave) begin
+            state_r <= S_EXIT;
+          end else if (i_wr_ready) begin
+            state_r <= S_PREFETCH;
+          end
         end
         S_PREFETCH: begin
-          pf_r <= pf_r + 1'b1;
-          if (pf_r == PF_W'(PF_END)) state_r <= S_REQ;
+          prefetch_r <= prefetch_r + 1'b1;
+          if (prefetch_r == PREFETCH_W'(PREFETCH_END)) state_r <= S_REQ;
         end
         S_REQ: begin
           next_step_r <= STEP_W'(1);
@@ -260,7 +294,9 @@ module lm_wbuild_build
           end
         end
         S_ZERO: begin
-          if (wr_free) begin
+          if (cancel_leave) begin
+            state_r <= S_EXIT;
+          end else if (zero_load) begin
             zero_r <= zero_r + 1'b1;
             if (zero_r == zero_last) state_r <= S_SIDEBAND;
           end
@@ -281,45 +317,47 @@ module lm_wbuild_build
 
   // Prefetch of the first steps, and reads during the pass: the operand word of step i is read
   // one cycle and its H word HRD_LAT cycles before it is loaded into the output registers
-  cplx16_t [PF_ROW-1:0][K_MAX-1:0] pf_row_r;
-  cplx16_t [PF_COL-1:0][LANES-1:0] pf_col_r;
-  logic [STEP_W-1:0] opd_step;
+  cplx16_t [PREFETCH_ROW-1:0][K_MAX-1:0] prefetch_row_r;
+  cplx16_t [PREFETCH_COL-1:0][LANES-1:0] prefetch_col_r;
+  logic [STEP_W-1:0] operand_step;
   logic [STEP_W-1:0] hrd_step;
-  logic opd_read;
+  logic operand_read;
   logic hrd_read;
 
   always_comb begin
-    opd_read = 1'b0;
+    operand_read = 1'b0;
     hrd_read = 1'b0;
-    opd_step = '0;
+    operand_step = '0;
     hrd_step = '0;
     if (state_r == S_PREFETCH) begin
-      opd_step = STEP_W'(pf_r);
-      hrd_step = STEP_W'(pf_r);
-      opd_read = pf_r < PF_W'(PF_ROW) && STEP_W'(pf_r) < steps;
-      hrd_read = pf_r < PF_W'(PF_COL) && STEP_W'(pf_r) < steps;
+      operand_step = STEP_W'(prefetch_r);
+      hrd_step = STEP_W'(prefetch_r);
+      operand_read = prefetch_r < PREFETCH_W'(PREFETCH_ROW) && STEP_W'(prefetch_r) < steps;
+      hrd_read = prefetch_r < PREFETCH_W'(PREFETCH_COL) && STEP_W'(prefetch_r) < steps;
     end else if (state_r == S_RUN) begin
-      opd_step = next_step_r + 1'b1;
+      operand_step = next_step_r + 1'b1;
       hrd_step = next_step_r + STEP_W'(HRD_LAT);
-      opd_read = opd_step < steps && opd_step >= STEP_W'(PF_ROW);
-      hrd_read = hrd_step < steps && hrd_step >= STEP_W'(PF_COL);
+      operand_read = operand_step < steps && operand_step >= STEP_W'(PREFETCH_ROW);
+      hrd_read = hrd_step < steps && hrd_step >= STEP_W'(PREFETCH_COL);
     end
   end
 
-  assign o_opd_ren   = opd_read;
-  assign o_opd_raddr = {opd_bank_r, step_high(opd_step, ctx_r.k), step_layer(opd_step, ctx_r.k)};
+  assign o_operand_ren = operand_read;
+  assign o_operand_raddr = {
+    operand_bank_r, step_high(operand_step, ctx_r.k), step_layer(operand_step, ctx_r.k)
+  };
   assign o_hrd_valid = hrd_read;
-  assign o_hrd_slot  = ctx_r.info.slot;
+  assign o_hrd_slot = ctx_r.info.slot;
   assign o_hrd_layer = step_layer(hrd_step, ctx_r.k);
-  assign o_hrd_half  = half_r;
+  assign o_hrd_half = half_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == S_PREFETCH) begin
-      for (int i = 0; i < PF_ROW; i++) begin
-        if (pf_r == PF_W'(i + 1)) pf_row_r[i] <= i_opd_rdata;
+      for (int i = 0; i < PREFETCH_ROW; i++) begin
+        if (prefetch_r == PREFETCH_W'(i + 1)) prefetch_row_r[i] <= i_operand_rdata;
       end
-      for (int i = 0; i < PF_COL; i++) begin
-        if (pf_r == PF_W'(i + HRD_LAT)) pf_col_r[i] <= i_hrd_data;
+      for (int i = 0; i < PREFETCH_COL; i++) begin
+        if (prefetch_r == PREFETCH_W'(i + HRD_LAT)) prefetch_col_r[i] <= i_hrd_data;
       end
     end
   end
@@ -340,7 +378,8 @@ module lm_wbuild_build
       bld_req_r   <= 1'b0;
       bld_valid_r <= 1'b0;
     end else begin
-      bld_req_r <= state_r == S_PREFETCH && pf_r == PF_W'(PF_END) || state_r == S_REQ && !i_bld_grant;
+      bld_req_r <= state_r == S_PREFETCH && prefetch_r == PREFETCH_W'(PREFETCH_END)
+          || state_r == S_REQ && !i_bld_grant;
       bld_valid_r <= load_step;
     end
   end
@@ -349,15 +388,16 @@ module lm_wbuild_build
     if (load_step) begin
       bld_first_r <= load_index == '0 || load_index == STEP_W'(ctx_r.k);
       bld_high_r <= step_high(load_index, ctx_r.k);
-      bld_row_r <= load_index < STEP_W'(PF_ROW) ? pf_row_r[load_index[0]] : i_opd_rdata;
-      bld_col_r <= load_index < STEP_W'(PF_COL) ? pf_col_r[load_index[$clog2(
-          PF_COL
+      bld_row_r <= load_index < STEP_W'(PREFETCH_ROW) ? prefetch_row_r[load_index[0]]
+          : i_operand_rdata;
+      bld_col_r <= load_index < STEP_W'(PREFETCH_COL) ? prefetch_col_r[load_index[$clog2(
+          PREFETCH_COL
       )-1:0]] : i_hrd_data;
     end
   end
 
   assign o_bld_req   = bld_req_r;
-  assign o_bld_len   = 6'(steps);
+  assign o_bld_len   = BLD_LEN_W'(steps);
   assign o_bld_valid = bld_valid_r;
   assign o_bld_first = bld_first_r;
   assign o_bld_high  = bld_high_r;
@@ -366,28 +406,29 @@ module lm_wbuild_build
   assign o_bld_col   = bld_col_r;
 
   // Releases: the H slot and the operand bank after the last step of the last half is loaded,
-  // at once for blocks that are not built
+  // at once for blocks that are not built. A zero block has released both in S_START.
   logic release_now;
   logic slot_free_r;
-  logic opd_free_r;
+  logic operand_free_r;
 
-  assign release_now = state_r == S_START && (ctx_r.cancel || zero_block)
+  assign release_now = state_r == S_START && zero_block
+      || cancel_leave && state_r != S_ZERO
       || state_r == S_RUN && next_step_r == steps && last_half;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_free_r <= 1'b0;
-      opd_free_r  <= 1'b0;
+      operand_free_r <= 1'b0;
     end else begin
       slot_free_r <= release_now;
-      opd_free_r  <= release_now;
+      operand_free_r <= release_now;
     end
   end
 
   assign o_slot_free_valid = slot_free_r;
   assign o_slot_free = ctx_r.info.slot;
-  assign o_opd_free_valid = opd_free_r;
-  assign o_opd_free_bank = opd_bank_r;
+  assign o_operand_free_valid = operand_free_r;
+  assign o_operand_free_bank = operand_bank_r;
 
   // Drain requests and what each returns
   logic drain_valid_r;
@@ -395,7 +436,6 @@ module lm_wbuild_build
   logic drain_load;
   logic [WORD_W-1:0] drain_word;
   logic [LANES-1:0] drain_keep;
-  logic [ARRAY_DRAIN_LAT:0] meta_valid_r;
   logic [ARRAY_DRAIN_LAT:0][WORD_W-1:0] meta_word_r;
   logic [ARRAY_DRAIN_LAT:0][LANES-1:0] meta_keep_r;
 
@@ -419,10 +459,8 @@ module lm_wbuild_build
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_valid_r <= 1'b0;
-      meta_valid_r  <= '0;
     end else begin
       drain_valid_r <= drain_load;
-      meta_valid_r  <= {meta_valid_r[ARRAY_DRAIN_LAT-1:0], drain_load};
     end
   end
 
@@ -502,33 +540,32 @@ module lm_wbuild_build
 
   // Store writes through one output register; a drained word must be taken at once
   logic wr_valid_r;
-  logic wr_drained_r;
   logic [WADDR_W-1:0] wr_index_r;
   logic [ANT_DATA_W-1:0] wr_data_r;
   logic wr_tb_last_r;
   logic [WORD_W-1:0] zero_word;
-  logic zero_load;
   logic sideband_load;
 
   assign wr_take = wr_valid_r && i_wr_ready;
   assign wr_free = !wr_valid_r || wr_take;
   assign zero_word = zero_block ? zero_r : uplink ? {zero_r[KIDX_W-1:0], 1'b1}
       : {1'b1, zero_r[KIDX_W-1:0]};
-  assign zero_load = state_r == S_ZERO && wr_free;
   assign sideband_load = state_r == S_SIDEBAND && wr_free;
   assign sideband_sent = wr_take && wr_index_r == WADDR_W'(SIDEBAND_WORD);
 
+  // The first word of a zero block waits for the bank in S_ZERO, so a cancel can still drop it.
+  // A bank that is ready for the block stays ready until the block writes.
+  assign zero_load = state_r == S_ZERO && wr_free && !cancel_leave && (!first_zero || i_wr_ready);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_valid_r   <= 1'b0;
-      wr_drained_r <= 1'b0;
+      wr_valid_r <= 1'b0;
     end else begin
       if (round_valid || zero_load || sideband_load) begin
         wr_valid_r <= 1'b1;
       end else if (wr_take) begin
         wr_valid_r <= 1'b0;
       end
-      wr_drained_r <= round_valid;
     end
   end
 
@@ -557,36 +594,37 @@ module lm_wbuild_build
   assign o_wr_tb_last = wr_tb_last_r;
 
   // Record: 128 bytes at rec_base + 128 (t nfb + f)
-  logic [1023:0] record;
-  logic [  15:0] record_block;
+  record_t record;
+  logic [15:0] record_block;
 
   assign record_block = 16'(ctx_r.info.t) * 16'(ctx_r.nfb) + 16'(ctx_r.info.f);
 
   always_comb begin
     record = '0;
     if (!ctx_r.info.poison) begin
-      record[511:0] = post_r.value;
-      record[527:512] = ctx_r.info.dead_mask;
-      record[543:528] = post_r.weak_mask;
-      record[551:544] = 8'(ctx_r.info.retries);
-      record[552] = ctx_r.info.failed;
-      record[554] = ctx_r.dir == DIR_DL;
-      record[567:560] = 8'(ctx_r.info.s);
+      record.value = post_r.value;
+      record.dead_mask = ctx_r.info.dead_mask;
+      record.weak_mask = post_r.weak_mask;
+      record.retries = 8'(ctx_r.info.retries);
+      record.failed = ctx_r.info.failed;
+      record.downlink = ctx_r.dir == DIR_DL;
+      record.s = 8'(ctx_r.info.s);
     end
-    record[553] = ctx_r.info.poison;
-    record[575:568] = ctx_r.jobnum;
-    record[591:576] = 16'(ctx_r.info.t);
-    record[607:592] = 16'(ctx_r.info.f);
+    record.dma_error = ctx_r.info.poison;
+    record.jobnum = ctx_r.jobnum;
+    record.t = 16'(ctx_r.info.t);
+    record.f = 16'(ctx_r.info.f);
   end
 
   assign o_exit_valid  = state_r == S_EXIT;
   assign o_exit_info   = ctx_r.info;
-  assign o_exit_record = !ctx_r.cancel;
-  assign o_exit_weak   = !ctx_r.cancel && post_r.weak_mask != '0;
+  assign o_exit_record = !cancelled_r;
+  assign o_exit_weak   = !cancelled_r && post_r.weak_mask != '0;
   assign o_exit_addr   = ctx_r.rec_base + (AXI_ADDR_W'(record_block) << 7);
   assign o_exit_data   = record;
 
   // Assertions
+`ifndef SYNTHESIS
   a_grant_when_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bld_grant |-> o_bld_req)
   else $error("lm_wbuild_build: grant without a request");
@@ -616,8 +654,23 @@ module lm_wbuild_build
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bld_grant |-> window_r == '0)
   else $error("lm_wbuild_build: grant while a pass pair is running");
 
+  // Drain requests in flight, and whether the pending write is a drained word
+  logic [ARRAY_DRAIN_LAT:0] meta_valid_r;
+  logic wr_drained_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_valid_r <= '0;
+      wr_drained_r <= 1'b0;
+    end else begin
+      meta_valid_r <= {meta_valid_r[ARRAY_DRAIN_LAT-1:0], drain_load};
+      wr_drained_r <= round_valid;
+    end
+  end
+
   a_drained_word_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_r && wr_drained_r |-> i_wr_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_valid_r && wr_drained_r |-> i_wr_ready)
   else $error("lm_wbuild_build: weight store refused a drained word");
 
   a_write_not_lost :
@@ -632,5 +685,11 @@ module lm_wbuild_build
   a_no_drain_during_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_drain_valid && o_bld_valid))
   else $error("lm_wbuild_build: drain while building");
+
+  a_cancel_leaves_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cancel_leave |-> !wr_valid_r && flight_r == '0 && !o_bld_req)
+  else $error("lm_wbuild_build: cancelled block left with work in flight");
+`endif
 
 endmodule

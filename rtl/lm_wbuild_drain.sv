@@ -173,4 +173,51 @@ module lm_wbuild_drain
   assign o_shift_high = shift_high_3_r;
   assign o_data = data_r;
 
+  // Assertions
+`ifndef SYNTHESIS
+  // Words in the line and the direction each entered with
+  localparam int COUNT_W = $clog2(STAGES + 1);
+
+  logic [COUNT_W-1:0] in_line_r;
+  logic [STAGES-1:0] uplink_line_r;
+  logic line_clash;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_line_r <= '0;
+    end else begin
+      in_line_r <= in_line_r + COUNT_W'(i_valid) - COUNT_W'(o_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    uplink_line_r <= {uplink_line_r[STAGES-2:0], i_dir == DIR_UL};
+  end
+
+  // A word may join words of its own block only: the same direction and a different index
+  always_comb begin
+    line_clash = 1'b0;
+    for (int s = 0; s < STAGES; s++) begin
+      if (i_valid && valid_r[s]
+          && (word_r[s] == i_word || uplink_line_r[s] != (i_dir == DIR_UL))) begin
+        line_clash = 1'b1;
+      end
+    end
+  end
+
+  a_word_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##STAGES o_valid)
+  else $error("lm_wbuild_drain: drained word did not come out");
+
+  a_words_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_line_r == COUNT_W'($countones(
+      valid_r
+  )) && (o_valid -> in_line_r != '0))
+  else $error("lm_wbuild_drain: words in and out of the line do not balance");
+
+  a_one_block_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !line_clash)
+  else $error("lm_wbuild_drain: words of two blocks in the rounding line");
+`endif
+
 endmodule

@@ -17,14 +17,14 @@ module lm_wbuild_exit
     input  logic                       i_exit_record,
     input  logic                       i_exit_weak,
     input  logic      [AXI_ADDR_W-1:0] i_exit_addr,
-    input  logic      [        1023:0] i_exit_data,
+    input  logic      [  RECORD_W-1:0] i_exit_data,
 
     // Record writes
     output logic                  o_rwr_valid,
     input  logic                  i_rwr_ready,
     output logic [AXI_ADDR_W-1:0] o_rwr_addr,
     output logic [     JOB_W-1:0] o_rwr_job,
-    output logic [        1023:0] o_rwr_data,
+    output logic [  RECORD_W-1:0] o_rwr_data,
     input  logic                  i_rwr_done_valid,
     input  logic [     JOB_W-1:0] i_rwr_done_job,
     input  logic                  i_rwr_done_err,
@@ -45,44 +45,45 @@ module lm_wbuild_exit
   localparam int ACK_W = $clog2(QUEUE_DEPTH + 2);
 
   // Exit register
-  logic ex_valid_r;
-  blk_info_t ex_info_r;
-  logic ex_record_r;
-  logic ex_weak_r;
-  logic [AXI_ADDR_W-1:0] ex_addr_r;
-  logic [1023:0] ex_data_r;
-  logic ex_tracked;
-  logic ex_leave;
+  logic exit_valid_r;
+  blk_info_t exit_info_r;
+  logic exit_record_r;
+  logic exit_weak_r;
+  logic [AXI_ADDR_W-1:0] exit_addr_r;
+  logic [RECORD_W-1:0] exit_data_r;
+  logic exit_tracked;
+  logic exit_leave;
   logic queue_ready;
 
-  assign ex_tracked = ex_record_r || ex_info_r.last_in_job;
-  assign o_rwr_valid = ex_valid_r && ex_record_r && queue_ready;
-  assign ex_leave = ex_valid_r && (!ex_tracked || queue_ready) && (!ex_record_r || i_rwr_ready);
-  assign o_exit_ready = !ex_valid_r;
+  assign exit_tracked = exit_record_r || exit_info_r.last_in_job;
+  assign o_rwr_valid = exit_valid_r && exit_record_r && queue_ready;
+  assign exit_leave = exit_valid_r && (!exit_tracked || queue_ready)
+      && (!exit_record_r || i_rwr_ready);
+  assign o_exit_ready = !exit_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ex_valid_r <= 1'b0;
+      exit_valid_r <= 1'b0;
     end else if (i_exit_valid && o_exit_ready) begin
-      ex_valid_r <= 1'b1;
-    end else if (ex_leave) begin
-      ex_valid_r <= 1'b0;
+      exit_valid_r <= 1'b1;
+    end else if (exit_leave) begin
+      exit_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_exit_valid && o_exit_ready) begin
-      ex_info_r   <= i_exit_info;
-      ex_record_r <= i_exit_record;
-      ex_weak_r   <= i_exit_weak;
-      ex_addr_r   <= i_exit_addr;
-      ex_data_r   <= i_exit_data;
+      exit_info_r   <= i_exit_info;
+      exit_record_r <= i_exit_record;
+      exit_weak_r   <= i_exit_weak;
+      exit_addr_r   <= i_exit_addr;
+      exit_data_r   <= i_exit_data;
     end
   end
 
-  assign o_rwr_addr = ex_addr_r;
-  assign o_rwr_job  = ex_info_r.job;
-  assign o_rwr_data = ex_data_r;
+  assign o_rwr_addr = exit_addr_r;
+  assign o_rwr_job  = exit_info_r.job;
+  assign o_rwr_data = exit_data_r;
 
   // Block done
   logic blk_done_r;
@@ -92,13 +93,13 @@ module lm_wbuild_exit
     if (!i_rst_n) begin
       blk_done_r <= 1'b0;
     end else begin
-      blk_done_r <= ex_leave;
+      blk_done_r <= exit_leave;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ex_leave) begin
-      blk_done_info_r <= ex_info_r;
+    if (exit_leave) begin
+      blk_done_info_r <= exit_info_r;
     end
   end
 
@@ -122,9 +123,9 @@ module lm_wbuild_exit
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(ex_leave && ex_tracked),
+      .i_valid(exit_leave && exit_tracked),
       .o_ready(queue_ready),
-      .i_data ({ex_info_r.job, ex_info_r.last_in_job, ex_record_r}),
+      .i_data ({exit_info_r.job, exit_info_r.last_in_job, exit_record_r}),
       .o_valid(head_valid),
       .i_ready(head_pop),
       .o_data (head),
@@ -172,7 +173,7 @@ module lm_wbuild_exit
   logic weak_new;
 
   assign record_error = i_rwr_done_valid && i_rwr_done_err;
-  assign weak_new = ex_leave && ex_weak_r;
+  assign weak_new = exit_leave && exit_weak_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,7 +191,7 @@ module lm_wbuild_exit
 
   always_ff @(posedge i_clk) begin
     if (weak_new) begin
-      weak_job_r <= ex_info_r.job;
+      weak_job_r <= exit_info_r.job;
     end
     stat_flags_r <= '0;
     if (record_error) begin
@@ -206,7 +207,11 @@ module lm_wbuild_exit
   assign o_stat_job   = stat_job_r;
   assign o_stat_flags = stat_flags_r;
 
+  logic unused_count;
+  assign unused_count = ^queue_count;
+
   // Assertions
+`ifndef SYNTHESIS
   logic [ACK_W+2:0] records_out_r;
 
   always_ff @(posedge i_clk) begin
@@ -238,8 +243,6 @@ module lm_wbuild_exit
   a_ack_counter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(acks_r == '1 && i_rwr_done_valid))
   else $error("lm_wbuild_exit: acknowledgement counter overflow");
-
-  logic unused_count;
-  assign unused_count = ^queue_count;
+`endif
 
 endmodule

@@ -183,6 +183,7 @@ module lm_wbuild_input
   assign o_blk_bank  = in_bank_r;
 
   // Assertions
+`ifndef SYNTHESIS
   a_first_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take |-> i_inv_first == !in_recv_r)
   else $error("lm_wbuild_input: first flag out of place");
@@ -205,5 +206,6 @@ module lm_wbuild_input
   a_take_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_take |-> in_full_r)
   else $error("lm_wbuild_input: block taken before it is complete");
+`endif
 
 endmodule

@@ -38,8 +38,8 @@ module lm_wbuild_lane
     input logic [FP_W-1:0] i_dn,
 
     // Writeback, aligned with the FMA result
-    input lane_op_e i_wb_op,
-    input logic     i_wb_chain_last,
+    input lane_op_e i_writeback_op,
+    input logic     i_writeback_chain_last,
     input logic     i_post_start,
     input logic     i_weak_latch,
 
@@ -241,25 +241,25 @@ module lm_wbuild_lane
     if (i_op == OP_MU) begin
       g_r <= col_rdata.re;
     end
-    if (i_wb_op == OP_CHAIN && i_wb_chain_last) begin
+    if (i_writeback_op == OP_CHAIN && i_writeback_chain_last) begin
       q_r <= fma_result;
     end
-    if (i_wb_op == OP_MU) begin
+    if (i_writeback_op == OP_MU) begin
       mu_r <= fma_result;
     end
-    if (i_wb_op == OP_P) begin
+    if (i_writeback_op == OP_P) begin
       p_r <= fma_result;
     end
-    if (i_wb_op == OP_M2) begin
+    if (i_writeback_op == OP_M2) begin
       m2_r <= fma_result;
     end
-    if (i_wb_op == OP_MM) begin
+    if (i_writeback_op == OP_MM) begin
       mm_r <= fma_result;
     end
-    if (i_wb_op == OP_DEN) begin
+    if (i_writeback_op == OP_DEN) begin
       den_r <= fma_result;
     end
-    if (i_wb_op == OP_PP) begin
+    if (i_writeback_op == OP_PP) begin
       pp_r <= fma_result;
     end
     if (i_sfu_wen && i_sfu_dst == SFU_DST_SCALE) begin
@@ -290,7 +290,7 @@ module lm_wbuild_lane
       value_r <= '0;
     end else if (i_weak_latch && i_dir == DIR_DL) begin
       value_r <= i_live && !weak_nxt ? p_r : '0;
-    end else if (i_wb_op == OP_SINR) begin
+    end else if (i_writeback_op == OP_SINR) begin
       value_r <= !active ? '0 : den_positive ? fma_result : FP_INF;
     end
   end
@@ -303,7 +303,7 @@ module lm_wbuild_lane
     end else if (i_post_start) begin
       nonzero_r <= 1'b0;
       exp_max_r <= '0;
-    end else if (i_wb_op == OP_SCAN && active && fma_result[FP_W-2-:EXP_W] != '0) begin
+    end else if (i_writeback_op == OP_SCAN && active && fma_result[FP_W-2-:EXP_W] != '0) begin
       nonzero_r <= 1'b1;
       if (fma_result[FP_W-2-:EXP_W] > exp_max_r) begin
         exp_max_r <= fma_result[FP_W-2-:EXP_W];
@@ -319,7 +319,7 @@ module lm_wbuild_lane
   logic conv_sign_r, conv_zero_r, conv_limit_r, conv_guard_r, conv_sticky_r;
   logic [V_W-2:0] conv_kept_r;
 
-  assign convert = i_wb_op == OP_SCALE;
+  assign convert = i_writeback_op == OP_SCALE;
   assign right_shift_full = {1'b0, exp_max_r} - {1'b0, fma_result[FP_W-2-:EXP_W]};
   assign right_shift = right_shift_full[EXP_W] ? '0
       : right_shift_full > (EXP_W + 1)'(RS_MAX) ? ($clog2(
@@ -386,8 +386,10 @@ module lm_wbuild_lane
   assign o_lo = lo_r;
 
   // Assertions
+`ifndef SYNTHESIS
   a_result_with_writeback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_op != OP_NONE |-> fma_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_writeback_op != OP_NONE |-> fma_valid)
   else $error("lm_wbuild_lane %0d: writeback without an FMA result", LANE);
+`endif
 
 endmodule

@@ -10,10 +10,10 @@ package lm_wbuild_pkg;
   localparam int COL_DEPTH = COL_BANKS * K_MAX;
 
   // Operand store, hi and lo words per step, two blocks
-  localparam int OPD_BANKS = 2;
-  localparam int OPD_ADDR_W = 1 + 1 + KIDX_W;
-  localparam int OPD_DEPTH = OPD_BANKS * 2 * K_MAX;
-  localparam int OPD_W = K_MAX * CPLX_W;
+  localparam int OPERAND_BANKS = 2;
+  localparam int OPERAND_ADDR_W = 1 + 1 + KIDX_W;
+  localparam int OPERAND_DEPTH = OPERAND_BANKS * 2 * K_MAX;
+  localparam int OPERAND_W = K_MAX * CPLX_W;
 
   // Each lane FMA runs in frames: the sum-of-squares chain issues in slot 0, one step per frame,
   // and the post-processing program uses the other slots.

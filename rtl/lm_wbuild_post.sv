@@ -27,23 +27,23 @@ module lm_wbuild_post
     input  cplx_fp_t  i_inv_data,
 
     // Operand store writes and bank release
-    output logic                  o_opd_wen,
-    output logic [OPD_ADDR_W-1:0] o_opd_waddr,
-    output logic [     OPD_W-1:0] o_opd_wdata,
-    input  logic                  i_opd_free_valid,
-    input  logic                  i_opd_free_bank,
+    output logic                      o_operand_wen,
+    output logic [OPERAND_ADDR_W-1:0] o_operand_waddr,
+    output logic [     OPERAND_W-1:0] o_operand_wdata,
+    input  logic                      i_operand_free_valid,
+    input  logic                      i_operand_free_bank,
 
     // Block to the build stage
     output logic     o_blk_valid,
     input  logic     i_blk_ready,
     output wb_ctx_t  o_blk_ctx,
     output wb_post_t o_blk_post,
-    output logic     o_blk_opd_bank
+    output logic     o_blk_operand_bank
 );
 
   localparam int SFU_TAG_W = 2 + KIDX_W;
-  localparam int R_CNT_W = $clog2(2 * R_OPS + 1);
-  localparam int CHAIN_CNT_W = $clog2(CHAIN_OPS + 1);
+  localparam int R_COUNT_W = $clog2(2 * R_OPS + 1);
+  localparam int CHAIN_COUNT_W = $clog2(CHAIN_OPS + 1);
   localparam logic [FRAME_W-1:0] LAST_PHASE = FRAME_W'(FRAME - 1);
 
   // Frame phase
@@ -103,35 +103,36 @@ module lm_wbuild_post
   // Chain stage
   wb_ctx_t chain_ctx_r;
   logic [COL_BANK_W-1:0] chain_bank_r;
-  logic [CHAIN_CNT_W-1:0] chain_cnt_r;
+  logic [CHAIN_COUNT_W-1:0] chain_count_r;
   logic chain_done_r;
   logic chain_issue;
-  logic chain_last_wb;
+  logic chain_last_writeback;
   logic chain_to_post;
-  logic [OPD_BANKS-1:0] opd_busy_r;
-  logic post_opd_next_r;
+  logic [OPERAND_BANKS-1:0] operand_busy_r;
+  logic post_operand_next_r;
 
-  assign chain_issue = chain_busy_r && decode_chain_slot && chain_cnt_r != CHAIN_CNT_W'(CHAIN_OPS);
-  assign chain_to_post = chain_done_r && !post_busy_r && !opd_busy_r[post_opd_next_r]
+  assign chain_issue = chain_busy_r && decode_chain_slot
+      && chain_count_r != CHAIN_COUNT_W'(CHAIN_OPS);
+  assign chain_to_post = chain_done_r && !post_busy_r && !operand_busy_r[post_operand_next_r]
       && decode_chain_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chain_busy_r <= 1'b0;
-      chain_done_r <= 1'b0;
-      chain_cnt_r  <= '0;
+      chain_busy_r  <= 1'b0;
+      chain_done_r  <= 1'b0;
+      chain_count_r <= '0;
     end else begin
       if (in_to_chain) begin
-        chain_busy_r <= 1'b1;
-        chain_cnt_r  <= '0;
+        chain_busy_r  <= 1'b1;
+        chain_count_r <= '0;
       end else if (chain_to_post) begin
         chain_busy_r <= 1'b0;
         chain_done_r <= 1'b0;
       end else begin
         if (chain_issue) begin
-          chain_cnt_r <= chain_cnt_r + 1'b1;
+          chain_count_r <= chain_count_r + 1'b1;
         end
-        if (chain_last_wb) begin
+        if (chain_last_writeback) begin
           chain_done_r <= 1'b1;
         end
       end
@@ -175,8 +176,8 @@ module lm_wbuild_post
   wb_ctx_t post_ctx_r;
   logic [POST_T_W-1:0] post_t_r;
   logic [POST_T_W-1:0] load_t;
-  logic [R_CNT_W-1:0] r_cnt_r;
-  logic post_opd_r;
+  logic [R_COUNT_W-1:0] r_count_r;
+  logic post_operand_r;
   logic [FP_W-1:0] lamb_r, sig_r, lam_r, dn_r;
   logic post_start;
   logic post_done;
@@ -192,23 +193,23 @@ module lm_wbuild_post
     if (!i_rst_n) begin
       post_busy_r <= 1'b0;
       post_t_r <= '0;
-      opd_busy_r <= '0;
-      post_opd_next_r <= 1'b0;
+      operand_busy_r <= '0;
+      post_operand_next_r <= 1'b0;
     end else begin
       if (post_start) begin
         post_busy_r <= 1'b1;
         post_t_r <= '0;
-        post_opd_next_r <= !post_opd_next_r;
+        post_operand_next_r <= !post_operand_next_r;
       end else if (post_to_build) begin
         post_busy_r <= 1'b0;
       end else if (post_busy_r && !post_done) begin
         post_t_r <= load_t;
       end
-      for (int b = 0; b < OPD_BANKS; b++) begin
-        if (post_start && post_opd_next_r == 1'(b)) begin
-          opd_busy_r[b] <= 1'b1;
-        end else if (i_opd_free_valid && i_opd_free_bank == 1'(b)) begin
-          opd_busy_r[b] <= 1'b0;
+      for (int b = 0; b < OPERAND_BANKS; b++) begin
+        if (post_start && post_operand_next_r == 1'(b)) begin
+          operand_busy_r[b] <= 1'b1;
+        end else if (i_operand_free_valid && i_operand_free_bank == 1'(b)) begin
+          operand_busy_r[b] <= 1'b0;
         end
       end
     end
@@ -218,7 +219,7 @@ module lm_wbuild_post
     if (post_start) begin
       post_ctx_r <= chain_ctx_r;
       post_bank_r <= chain_bank_r;
-      post_opd_r <= post_opd_next_r;
+      post_operand_r <= post_operand_next_r;
       lamb_r <= chain_lamb;
       sig_r <= chain_sig;
     end
@@ -252,18 +253,18 @@ module lm_wbuild_post
     end
   end
 
-  assign r_scan = r_cnt_r < R_CNT_W'(R_OPS);
+  assign r_scan = r_count_r < R_COUNT_W'(R_OPS);
   assign r_issue = post_slot && fixed_op == OP_NONE
       && (r_scan ? load_t >= POST_T_W'(T_SCAN)
-                 : load_t >= POST_T_W'(T_SCALE) && r_cnt_r < R_CNT_W'(2 * R_OPS));
+                 : load_t >= POST_T_W'(T_SCALE) && r_count_r < R_COUNT_W'(2 * R_OPS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_cnt_r <= '0;
+      r_count_r <= '0;
     end else if (post_start) begin
-      r_cnt_r <= '0;
+      r_count_r <= '0;
     end else if (r_issue) begin
-      r_cnt_r <= r_cnt_r + 1'b1;
+      r_count_r <= r_count_r + 1'b1;
     end
   end
 
@@ -279,7 +280,7 @@ module lm_wbuild_post
   logic col_rdiag;
   logic [KIDX_W-1:0] r_index;
 
-  assign r_index = r_cnt_r[KIDX_W:1];
+  assign r_index = r_count_r[KIDX_W:1];
 
   always_comb begin
     col_ren = 1'b0;
@@ -289,7 +290,7 @@ module lm_wbuild_post
     if (chain_issue) begin
       col_ren = 1'b1;
       col_rbank = chain_bank_r;
-      col_rindex = chain_cnt_r[KIDX_W:1];
+      col_rindex = chain_count_r[KIDX_W:1];
     end else if (r_issue) begin
       col_ren = 1'b1;
     end else if (fixed_op == OP_MU) begin
@@ -312,12 +313,12 @@ module lm_wbuild_post
 
   always_ff @(posedge i_clk) begin
     if (chain_issue) begin
-      part_r <= chain_cnt_r[0];
-      chain_first_r <= chain_cnt_r == '0;
-      chain_last_r <= chain_cnt_r == CHAIN_CNT_W'(CHAIN_OPS - 1);
-      index_r <= chain_cnt_r[KIDX_W:1];
+      part_r <= chain_count_r[0];
+      chain_first_r <= chain_count_r == '0;
+      chain_last_r <= chain_count_r == CHAIN_COUNT_W'(CHAIN_OPS - 1);
+      index_r <= chain_count_r[KIDX_W:1];
     end else begin
-      part_r <= r_cnt_r[0];
+      part_r <= r_count_r[0];
       chain_first_r <= 1'b0;
       chain_last_r <= 1'b0;
       index_r <= r_index;
@@ -325,26 +326,26 @@ module lm_wbuild_post
   end
 
   // Writeback line, FRAME cycles from the load to the FMA result
-  lane_op_e [FRAME-1:0] wb_op_r;
-  logic [FRAME-1:0] wb_last_r;
-  logic [FRAME-1:0] wb_part_r;
-  logic [FRAME-1:0][KIDX_W-1:0] wb_index_r;
+  lane_op_e [FRAME-1:0] writeback_op_r;
+  logic [FRAME-1:0] writeback_last_r;
+  logic [FRAME-1:0] writeback_part_r;
+  logic [FRAME-1:0][KIDX_W-1:0] writeback_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wb_op_r <= {FRAME{OP_NONE}};
+      writeback_op_r <= {FRAME{OP_NONE}};
     end else begin
-      wb_op_r <= {wb_op_r[FRAME-2:0], op_r};
+      writeback_op_r <= {writeback_op_r[FRAME-2:0], op_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wb_last_r  <= {wb_last_r[FRAME-2:0], chain_last_r};
-    wb_part_r  <= {wb_part_r[FRAME-2:0], part_r};
-    wb_index_r <= {wb_index_r[FRAME-2:0], index_r};
+    writeback_last_r  <= {writeback_last_r[FRAME-2:0], chain_last_r};
+    writeback_part_r  <= {writeback_part_r[FRAME-2:0], part_r};
+    writeback_index_r <= {writeback_index_r[FRAME-2:0], index_r};
   end
 
-  assign chain_last_wb = wb_op_r[FRAME-1] == OP_CHAIN && wb_last_r[FRAME-1];
+  assign chain_last_writeback = writeback_op_r[FRAME-1] == OP_CHAIN && writeback_last_r[FRAME-1];
 
   // Special function unit, one lane per cycle
   logic sfu_issue;
@@ -437,10 +438,10 @@ module lm_wbuild_post
   assign unused_lane_result = ^lane_result[K_MAX-1:1];
 
   always_ff @(posedge i_clk) begin
-    if (wb_op_r[FRAME-1] == OP_LAM) begin
+    if (writeback_op_r[FRAME-1] == OP_LAM) begin
       lam_r <= lane_result[0];
     end
-    if (wb_op_r[FRAME-1] == OP_DN) begin
+    if (writeback_op_r[FRAME-1] == OP_DN) begin
       dn_r <= lane_result[0];
     end
   end
@@ -461,43 +462,43 @@ module lm_wbuild_post
     lm_wbuild_lane #(
         .LANE(n)
     ) u_lane (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_col_wen      (col_wen[n]),
-        .i_col_waddr    (col_waddr[n]),
-        .i_col_wdata    (col_wdata[n]),
-        .i_col_ren      (col_ren),
-        .i_col_rbank    (col_rbank),
-        .i_col_rindex   (col_rindex),
-        .i_col_rdiag    (col_rdiag),
-        .i_op           (op_r),
-        .i_part         (part_r),
-        .i_chain_first  (chain_first_r),
-        .i_dir          (post_ctx_r.dir),
-        .i_live         (lane_live[n]),
-        .i_s_odd        (post_ctx_r.info.s[0]),
-        .i_lamb         (lamb_r),
-        .i_sig          (sig_r),
-        .i_delta        (delta),
-        .i_lam          (lam_r),
-        .i_dn           (dn_r),
-        .i_wb_op        (wb_op_r[FRAME-1]),
-        .i_wb_chain_last(wb_last_r[FRAME-1]),
-        .i_post_start   (post_start),
-        .i_weak_latch   (weak_latch),
-        .i_sfu_wen      (sfu_out_valid && sfu_out_tag[KIDX_W-1:0] == KIDX_W'(n)),
-        .i_sfu_dst      (sfu_dst_e'(sfu_out_tag[SFU_TAG_W-1-:2])),
-        .i_sfu_y        (sfu_y),
-        .o_mu           (lane_mu[n]),
-        .o_pp           (lane_pp[n]),
-        .o_den          (lane_den[n]),
-        .o_result       (lane_result[n]),
-        .o_value        (lane_value[n]),
-        .o_weak         (lane_weak[n]),
-        .o_nonzero      (lane_nonzero[n]),
-        .o_exp_max      (lane_exp_max[n]),
-        .o_hi           (lane_hi[n]),
-        .o_lo           (lane_lo[n])
+        .i_clk                 (i_clk),
+        .i_rst_n               (i_rst_n),
+        .i_col_wen             (col_wen[n]),
+        .i_col_waddr           (col_waddr[n]),
+        .i_col_wdata           (col_wdata[n]),
+        .i_col_ren             (col_ren),
+        .i_col_rbank           (col_rbank),
+        .i_col_rindex          (col_rindex),
+        .i_col_rdiag           (col_rdiag),
+        .i_op                  (op_r),
+        .i_part                (part_r),
+        .i_chain_first         (chain_first_r),
+        .i_dir                 (post_ctx_r.dir),
+        .i_live                (lane_live[n]),
+        .i_s_odd               (post_ctx_r.info.s[0]),
+        .i_lamb                (lamb_r),
+        .i_sig                 (sig_r),
+        .i_delta               (delta),
+        .i_lam                 (lam_r),
+        .i_dn                  (dn_r),
+        .i_writeback_op        (writeback_op_r[FRAME-1]),
+        .i_writeback_chain_last(writeback_last_r[FRAME-1]),
+        .i_post_start          (post_start),
+        .i_weak_latch          (weak_latch),
+        .i_sfu_wen             (sfu_out_valid && sfu_out_tag[KIDX_W-1:0] == KIDX_W'(n)),
+        .i_sfu_dst             (sfu_dst_e'(sfu_out_tag[SFU_TAG_W-1-:2])),
+        .i_sfu_y               (sfu_y),
+        .o_mu                  (lane_mu[n]),
+        .o_pp                  (lane_pp[n]),
+        .o_den                 (lane_den[n]),
+        .o_result              (lane_result[n]),
+        .o_value               (lane_value[n]),
+        .o_weak                (lane_weak[n]),
+        .o_nonzero             (lane_nonzero[n]),
+        .o_exp_max             (lane_exp_max[n]),
+        .o_hi                  (lane_hi[n]),
+        .o_lo                  (lane_lo[n])
     );
   end
 
@@ -514,21 +515,21 @@ module lm_wbuild_post
   cplx16_t [K_MAX-1:0] hi_word_r;
   logic hi_pending_r;
   logic [KIDX_W-1:0] hi_index_r;
-  logic opd_wen_r;
-  logic [OPD_ADDR_W-1:0] opd_waddr_r;
-  logic [OPD_W-1:0] opd_wdata_r;
+  logic operand_wen_r;
+  logic [OPERAND_ADDR_W-1:0] operand_waddr_r;
+  logic [OPERAND_W-1:0] operand_wdata_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       conv_valid_r <= '0;
     end else begin
-      conv_valid_r <= {conv_valid_r[CONV_LAT-2:0], wb_op_r[FRAME-1] == OP_SCALE};
+      conv_valid_r <= {conv_valid_r[CONV_LAT-2:0], writeback_op_r[FRAME-1] == OP_SCALE};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    conv_part_r  <= {conv_part_r[CONV_LAT-2:0], wb_part_r[FRAME-1]};
-    conv_index_r <= {conv_index_r[CONV_LAT-2:0], wb_index_r[FRAME-1]};
+    conv_part_r  <= {conv_part_r[CONV_LAT-2:0], writeback_part_r[FRAME-1]};
+    conv_index_r <= {conv_index_r[CONV_LAT-2:0], writeback_index_r[FRAME-1]};
   end
 
   assign conv_out = conv_valid_r[CONV_LAT-1];
@@ -557,32 +558,32 @@ module lm_wbuild_post
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hi_pending_r <= 1'b0;
-      opd_wen_r <= 1'b0;
+      hi_pending_r  <= 1'b0;
+      operand_wen_r <= 1'b0;
     end else begin
-      hi_pending_r <= conv_out && conv_out_im;
-      opd_wen_r <= (conv_out && conv_out_im) || hi_pending_r;
+      hi_pending_r  <= conv_out && conv_out_im;
+      operand_wen_r <= (conv_out && conv_out_im) || hi_pending_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (conv_out && conv_out_im) begin
-      opd_waddr_r <= {post_opd_r, 1'b0, conv_out_index};
-      opd_wdata_r <= lo_word;
+      operand_waddr_r <= {post_operand_r, 1'b0, conv_out_index};
+      operand_wdata_r <= lo_word;
     end else if (hi_pending_r) begin
-      opd_waddr_r <= {post_opd_r, 1'b1, hi_index_r};
-      opd_wdata_r <= hi_word_r;
+      operand_waddr_r <= {post_operand_r, 1'b1, hi_index_r};
+      operand_wdata_r <= hi_word_r;
     end
   end
 
-  assign o_opd_wen = opd_wen_r;
-  assign o_opd_waddr = opd_waddr_r;
-  assign o_opd_wdata = opd_wdata_r;
+  assign o_operand_wen = operand_wen_r;
+  assign o_operand_waddr = operand_waddr_r;
+  assign o_operand_wdata = operand_wdata_r;
 
   // Hand-over to the build stage
   assign o_blk_valid = post_done;
   assign o_blk_ctx = post_ctx_r;
-  assign o_blk_opd_bank = post_opd_r;
+  assign o_blk_operand_bank = post_operand_r;
   assign o_blk_post.value = lane_value;
   assign o_blk_post.weak_mask = lane_weak;
   assign o_blk_post.nonzero = lane_nonzero;
@@ -595,25 +596,27 @@ module lm_wbuild_post
     $error("lm_wbuild_post: a fixed operation falls in the chain slot");
   end
 
+`ifndef SYNTHESIS
   a_fixed_and_scan :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(fixed_op != OP_NONE && post_slot && r_cnt_r != '0 && r_cnt_r != R_CNT_W'(2 * R_OPS)
+      !(fixed_op != OP_NONE && post_slot && r_count_r != '0 && r_count_r != R_COUNT_W'(2 * R_OPS)
         && (r_scan ? load_t >= POST_T_W'(T_SCAN) : load_t >= POST_T_W'(T_SCALE))))
   else $error("lm_wbuild_post: fixed operation inside a scan pass");
 
   a_scan_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      post_done |-> r_cnt_r == R_CNT_W'(2 * R_OPS))
+      post_done |-> r_count_r == R_COUNT_W'(2 * R_OPS))
   else $error("lm_wbuild_post: post program ended before its scans");
 
   a_chain_clear_of_post :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chain_last_wb |-> !(post_busy_r && post_t_r <= POST_T_W'(T_P)))
+      chain_last_writeback |-> !(post_busy_r && post_t_r <= POST_T_W'(T_P)))
   else $error("lm_wbuild_post: chain result overwrote q in use");
 
-  a_opd_free_owned :
+  a_operand_free_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_opd_free_valid |-> opd_busy_r[i_opd_free_bank])
+      i_operand_free_valid |-> operand_busy_r[i_operand_free_bank])
   else $error("lm_wbuild_post: free of an operand bank not in use");
+`endif
 
 endmodule

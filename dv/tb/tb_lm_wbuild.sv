@@ -72,7 +72,7 @@ module tb_lm_wbuild;
   cplx_fp_t inv_data = '0;
 
   logic bld_req;
-  logic [5:0] bld_len;
+  logic [BLD_LEN_W-1:0] bld_len;
   logic bld_grant = 1'b0;
   logic bld_valid, bld_first, bld_high, bld_conj;
   cplx16_t [K_MAX-1:0] bld_row;
@@ -101,7 +101,7 @@ module tb_lm_wbuild;
   logic rwr_ready = 1'b0;
   logic [AXI_ADDR_W-1:0] rwr_addr;
   logic [JOB_W-1:0] rwr_job;
-  logic [1023:0] rwr_data;
+  logic [RECORD_W-1:0] rwr_data;
   logic rwr_done_valid = 1'b0;
   logic [JOB_W-1:0] rwr_done_job = '0;
   logic rwr_done_err = 1'b0;
@@ -185,6 +185,8 @@ module tb_lm_wbuild;
   bit blk_last_job[MAX_BLOCKS];
   bit blk_poison[MAX_BLOCKS];
   bit blk_cancel_here[MAX_BLOCKS];
+  bit blk_cancel_wait[MAX_BLOCKS];
+  bit blk_cancel_write[MAX_BLOCKS];
   bit blk_cancelled[MAX_BLOCKS];
   bit blk_rec_err[MAX_BLOCKS];
   bit blk_gaps[MAX_BLOCKS];
@@ -202,6 +204,15 @@ module tb_lm_wbuild;
   byte unsigned blk_shift[MAX_BLOCKS][M_MAX];
   byte blk_base[MAX_BLOCKS][K_MAX];
 
+  // Progress of each block through the unit. A block that was started when its job was cancelled
+  // is pending until the unit shows whether it was kept (an H read or a store write) or dropped.
+  bit blk_started[MAX_BLOCKS];
+  bit blk_active[MAX_BLOCKS];
+  bit blk_pending[MAX_BLOCKS];
+  bit blk_left[MAX_BLOCKS];
+  bit blk_wait_fired[MAX_BLOCKS];
+  int blk_enter[MAX_BLOCKS];
+
   // Jobs
   int njobs = 0;
   int job_blocks[JOBS];
@@ -210,6 +221,8 @@ module tb_lm_wbuild;
   bit job_last_done[JOBS];
   bit job_wpath[JOBS];
   stat_flags_t job_stat[JOBS];
+  bit job_cancelled[JOBS];
+  int job_cancel_cycle[JOBS];
   int throughput_job = -1;
 
   function automatic bit built(input int b);
@@ -387,7 +400,15 @@ module tb_lm_wbuild;
     blk_last_job[b] = blk_last_tb[b] && t == int'(job_cfg[job].ntb) - 1;
     blk_poison[b] = poison;
     blk_cancel_here[b] = cancel_here;
+    blk_cancel_wait[b] = 1'b0;
+    blk_cancel_write[b] = 1'b0;
     blk_cancelled[b] = 1'b0;
+    blk_started[b] = 1'b0;
+    blk_active[b] = 1'b0;
+    blk_pending[b] = 1'b0;
+    blk_left[b] = 1'b0;
+    blk_wait_fired[b] = 1'b0;
+    blk_enter[b] = -1;
     blk_rec_err[b] = rec_err;
     blk_gaps[b] = gaps;
     blk_h[b] = h;
@@ -410,7 +431,8 @@ module tb_lm_wbuild;
   task automatic add_job(input dir_e dir, input alg_e alg, input int m, input int k, input int ntb,
                          input int nfb, input int unsigned noise_var, input int unsigned reg_term,
                          input int kind, input int scale, input int poison_at, input int cancel_at,
-                         input int rec_err_at, input bit gaps);
+                         input int rec_err_at, input bit gaps, input int cancel_wait_at = -1,
+                         input int cancel_write_at = -1);
     int job;
     int n;
     job = njobs;
@@ -437,6 +459,8 @@ module tb_lm_wbuild;
         if (kind == 5 && (n % 2) == 1) this_scale = (scale * 181) / 128;
         add_block(job, t, f, kind == 5 ? 0 : kind, this_scale, n == poison_at, n == cancel_at,
                   n == rec_err_at, gaps);
+        blk_cancel_wait[nblocks-1]  = n == cancel_wait_at;
+        blk_cancel_write[nblocks-1] = n == cancel_write_at;
         n++;
       end
     end
@@ -461,23 +485,23 @@ module tb_lm_wbuild;
     return sb;
   endfunction
 
-  function automatic logic [1023:0] expected_record(input int b);
-    logic [1023:0] r;
+  function automatic record_t expected_record(input int b);
+    record_t r;
     r = '0;
     if (blk_poison[b]) begin
-      r[553] = 1'b1;
+      r.dma_error = 1'b1;
     end else begin
-      for (int k = 0; k < K_MAX; k++) r[32*k+:32] = blk_value[b][k];
-      r[527:512] = 16'(blk_dead[b]);
-      r[543:528] = 16'(blk_weak[b]);
-      r[551:544] = 8'(blk_retries[b]);
-      r[552] = blk_failed[b] != 0;
-      r[554] = job_cfg[blk_job[b]].dir == DIR_DL;
-      r[567:560] = 8'(blk_s[b]);
+      for (int k = 0; k < K_MAX; k++) r.value[k] = blk_value[b][k];
+      r.dead_mask = K_MAX'(blk_dead[b]);
+      r.weak_mask = K_MAX'(blk_weak[b]);
+      r.retries = 8'(blk_retries[b]);
+      r.failed = blk_failed[b] != 0;
+      r.downlink = job_cfg[blk_job[b]].dir == DIR_DL;
+      r.s = 8'(blk_s[b]);
     end
-    r[575:568] = job_cfg[blk_job[b]].jobnum;
-    r[591:576] = 16'(blk_t[b]);
-    r[607:592] = 16'(blk_f[b]);
+    r.jobnum = job_cfg[blk_job[b]].jobnum;
+    r.t = 16'(blk_t[b]);
+    r.f = 16'(blk_f[b]);
     return r;
   endfunction
 
@@ -537,6 +561,13 @@ module tb_lm_wbuild;
     // Cancelled from the start, and cancelled after its second block
     add_job(DIR_UL, ALG_MMSE, 32, 4, 1, 2, 32'd2000, 32'd0, 0, 4000, -1, 0, -1, 1'b1);
     add_job(DIR_DL, ALG_RZF, 64, 16, 1, 4, 32'd0, 32'd7000, 0, 6000, -1, 2, -1, 1'b1);
+    // Cancelled while a block waits for its bank: a built block, a poisoned and a failed one
+    add_job(DIR_UL, ALG_MMSE, 48, 8, 3, 2, 32'd3000, 32'd0, 0, 6000, -1, -1, -1, 1'b1, 2);
+    add_job(DIR_DL, ALG_RZF, 24, 4, 3, 1, 32'd0, 32'd4000, 0, 6000, 1, -1, -1, 1'b1, 1);
+    add_job(DIR_UL, ALG_ZF, 16, 3, 3, 1, 32'd100, 32'd0, 4, 5000, -1, -1, -1, 1'b1, 1);
+    // Cancelled after a block's first store write, which must finish: built, M = 32, and poisoned
+    add_job(DIR_UL, ALG_MMSE, 32, 6, 2, 2, 32'd3000, 32'd0, 0, 6000, -1, -1, -1, 1'b1, -1, 1);
+    add_job(DIR_DL, ALG_ZF, 16, 2, 2, 2, 32'd10, 32'd0, 0, 6000, 1, -1, -1, 1'b1, -1, 1);
     // Retried blocks, one and two retries, both directions
     add_job(DIR_UL, ALG_MMSE, 8, 3, 1, 2, 32'd3, 32'd0, 6, 20000, -1, -1, -1, 1'b1);
     add_job(DIR_DL, ALG_RZF, 16, 3, 1, 2, 32'd0, 32'd2, 7, 20000, -1, -1, -1, 1'b1);
@@ -612,11 +643,27 @@ module tb_lm_wbuild;
     inv_data.im <= blk_ginv[b][2*tri_index(KIDX_W'(row), KIDX_W'(col))+1];
   endtask
 
+  // Cancel a job: blocks not started yet are dropped on their first beat, and blocks in the
+  // unit without a sign of work yet are pending
+  task automatic raise_cancel(input int job);
+    if (job_cancelled[job]) return;
+    job_cancel[job] <= 1'b1;
+    job_cancelled[job] = 1'b1;
+    job_cancel_cycle[job] = cycle;
+    for (int b = 0; b < nblocks; b++) begin
+      if (blk_job[b] == job && blk_started[b] && !blk_left[b] && !blk_cancelled[b]
+          && !blk_active[b]) begin
+        blk_pending[b] = 1'b1;
+      end
+    end
+  endtask
+
   task automatic start_block(input int b);
     int job;
     job = blk_job[b];
-    if (blk_cancel_here[b]) job_cancel[job] <= 1'b1;
-    blk_cancelled[b] = job_cancel[job] || blk_cancel_here[b];
+    if (blk_cancel_here[b]) raise_cancel(job);
+    blk_cancelled[b] = job_cancelled[job];
+    blk_started[b] = 1'b1;
     slot_owner[blk_slot[b]] = b;
     slot_queue.push_back(b);
     done_queue.push_back(b);
@@ -624,13 +671,87 @@ module tb_lm_wbuild;
       write_queue.push_back(b);
       record_queue.push_back(b);
       job_records[job]++;
-      if (blk_weak[b] != 0) job_stat[job].weak_layer = 1'b1;
-      if (blk_rec_err[b]) job_stat[job].rec_err = 1'b1;
       if (built(b)) begin
         for (int h = 0; h < halves_of(b); h++) pass_queue.push_back(2 * b + h);
       end
     end
   endtask
+
+  // Pending block that left without writing: take back what it was expected to do
+  int wait_cancel_built = 0;
+  int wait_cancel_zero = 0;
+  int write_cancel_built = 0;
+  int write_cancel_zero = 0;
+  int pending_kept = 0;
+  int pending_dropped = 0;
+
+  task automatic drop_pending(input int b);
+    int i;
+    blk_pending[b]   = 1'b0;
+    blk_cancelled[b] = 1'b1;
+    job_records[blk_job[b]]--;
+    pending_dropped++;
+    i = 0;
+    while (i < write_queue.size()) begin
+      if (write_queue[i] == b) write_queue.delete(i);
+      else i++;
+    end
+    i = 0;
+    while (i < record_queue.size()) begin
+      if (record_queue[i] == b) record_queue.delete(i);
+      else i++;
+    end
+    i = 0;
+    while (i < pass_queue.size()) begin
+      if (pass_queue[i] / 2 == b) pass_queue.delete(i);
+      else i++;
+    end
+    if (blk_wait_fired[b]) begin
+      if (blk_poison[b] || blk_failed[b] != 0) wait_cancel_zero++;
+      else wait_cancel_built++;
+    end
+  endtask
+
+  // Blocks leave in order, so work on block b settles every pending block before it
+  task automatic settle_before(input int b);
+    for (int p = 0; p < b; p++) begin
+      if (blk_pending[p]) drop_pending(p);
+    end
+  endtask
+
+  task automatic note_activity(input int b);
+    int job;
+    job = blk_job[b];
+    settle_before(b);
+    if (blk_cancelled[b]) $fatal(1, "cycle %0d: block %0d of a cancelled job is working", cycle, b);
+    if (blk_pending[b]) begin
+      if (blk_wait_fired[b])
+        $fatal(
+            1, "cycle %0d: block %0d went on after a cancel while it waited for its bank", cycle, b
+        );
+      if (blk_enter[b] > job_cancel_cycle[job] + 1)
+        $fatal(
+            1,
+            "cycle %0d: block %0d entered the build at cycle %0d, after the cancel at %0d",
+            cycle,
+            b,
+            blk_enter[b],
+            job_cancel_cycle[job]
+        );
+      blk_pending[b] = 1'b0;
+      pending_kept++;
+    end
+    blk_active[b] = 1'b1;
+  endtask
+
+  function automatic int find_block(input logic [JOB_W-1:0] job, input logic [TB_W-1:0] t,
+                                    input logic [FB_W-1:0] f);
+    if ($isunknown({job, t, f})) return -1;
+    for (int b = 0; b < nblocks; b++) begin
+      if (blk_job[b] == int'(job) && blk_t[b] == int'(t) && blk_f[b] == int'(f)) return b;
+    end
+    return -1;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && feed_block < nblocks) begin
@@ -839,6 +960,7 @@ module tb_lm_wbuild;
         b = slot_owner[hrd_slot];
         if (b < 0 || slot_released[b])
           $fatal(1, "cycle %0d: H read of slot %0d after its release", cycle, hrd_slot);
+        note_activity(b);
         if (cycle >= window_start && cycle <= window_end ? window_pass / 2 != b
             : pass_queue.size() == 0 || pass_queue[0] / 2 != b) begin
           $fatal(1, "cycle %0d: H read of slot %0d for block %0d out of turn", cycle, hrd_slot, b);
@@ -852,26 +974,54 @@ module tb_lm_wbuild;
   assign hrd_data = hrd_line[HRD_LAT-1];
 
 
-  // Weight store stand-in: a new time block waits a random time for its bank
+  // Weight store stand-in: a new time block waits a random time for its bank. For a block of the
+  // plan's cancel-while-waiting cases the bank is held, the job is cancelled a few cycles later and
+  // the bank then never comes, as lm_seq does not open banks of a cancelled job.
   logic [JOB_W-1:0] bank_job = '1;
   logic [TB_W-1:0] bank_t = '1;
+  logic [FB_W-1:0] shown_f = '1;
   int bank_wait = 0;
+  bit bank_held = 1'b0;
+  int shown_block = -1;
   bit words_seen[WORDS_PER_BLOCK];
   int sideband_cycle[$];
 
-  assign wr_ready = wr_job == bank_job && wr_t == bank_t && bank_wait == 0;
+  assign wr_ready = wr_job == bank_job && wr_t == bank_t && bank_wait == 0 && !bank_held;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Block shown by the build stage
+      if (wr_job !== bank_job || wr_t !== bank_t || wr_f !== shown_f) begin
+        shown_f <= wr_f;
+        shown_block = find_block(wr_job, wr_t, wr_f);
+        if (shown_block >= 0 && blk_enter[shown_block] < 0) blk_enter[shown_block] = cycle;
+      end
+
       if (wr_job !== bank_job || wr_t !== bank_t) begin
         bank_job <= wr_job;
         bank_t <= wr_t;
         bank_wait <= (throughput_job >= 0 && int'(wr_job) == throughput_job) ? 0 : rnd_range(0, 30);
+        bank_held <= shown_block >= 0 && blk_cancel_wait[shown_block];
       end else if (bank_wait > 0) begin
         bank_wait <= bank_wait - 1;
       end
+
+      if (bank_held && shown_block >= 0 && blk_cancel_wait[shown_block]
+          && !blk_wait_fired[shown_block] && cycle >= blk_enter[shown_block] + 12) begin
+        blk_wait_fired[shown_block] = 1'b1;
+        raise_cancel(blk_job[shown_block]);
+      end
+
       if (wr_valid && wr_ready) begin
         int b;
+        b = find_block(wr_job, wr_t, wr_f);
+        if (b < 0) $fatal(1, "cycle %0d: store write for an unknown block", cycle);
+        note_activity(b);
+        if (blk_cancel_write[b] && !job_cancelled[blk_job[b]]) begin
+          raise_cancel(blk_job[b]);
+          if (blk_poison[b] || blk_failed[b] != 0) write_cancel_zero++;
+          else write_cancel_built++;
+        end
         if (write_queue.size() == 0) $fatal(1, "cycle %0d: store write with no block due", cycle);
         b = write_queue[0];
         if (int'(wr_job) != blk_job[b] || int'(wr_t) != blk_t[b] || int'(wr_f) != blk_f[b]) begin
@@ -963,8 +1113,8 @@ module tb_lm_wbuild;
                  rwr_addr, rwr_job, expected_record_addr(b), blk_job[b]);
         end
         if (rwr_data !== expected_record(b)) begin
-          $display("record %h", rwr_data[607:0]);
-          $display("model  %h", expected_record(b) >> 0);
+          $display("record %h", rwr_data);
+          $display("model  %h", expected_record(b));
           $fatal(1, "cycle %0d: block %0d record differs from the model", cycle, b);
         end
         ack.due = cycle + rnd_range(3, 60);
@@ -1011,6 +1161,9 @@ module tb_lm_wbuild;
         int b;
         if (done_queue.size() == 0) $fatal(1, "cycle %0d: block done with no block", cycle);
         b = done_queue.pop_front();
+        settle_before(b);
+        if (blk_pending[b]) drop_pending(b);
+        blk_left[b] = 1'b1;
         if (int'(blk_done_info.job) != blk_job[b] || int'(blk_done_info.t) != blk_t[b]
             || int'(blk_done_info.f) != blk_f[b] || int'(blk_done_info.slot) != blk_slot[b]) begin
           $fatal(1, "cycle %0d: block done %0d/%0d/%0d, expected block %0d", cycle,
@@ -1067,8 +1220,7 @@ module tb_lm_wbuild;
         cancelled++;
         continue;
       end
-      if (b + 1 < nblocks && blk_job[b+1] == blk_job[b] && blk_cancel_here[b+1])
-        kept_before_cancel++;
+      if (job_cancelled[blk_job[b]]) kept_before_cancel++;
       if (blk_poison[b]) poisoned++;
       else if (blk_failed[b] != 0) failed++;
       else if (blk_retries[b] == 1) retried1++;
@@ -1093,10 +1245,15 @@ module tb_lm_wbuild;
         "coverage: retried once %0d, twice %0d, failed %0d, poisoned %0d, cancelled %0d (%0d kept before), weak UL %0d DL %0d, dead UL %0d DL %0d, SINR inf %0d, s odd %0d even %0d (%0d binade steps), K=1 %0d, K=16 %0d, M=8 %0d, M=64 %0d",
         retried1, retried2, failed, poisoned, cancelled, kept_before_cancel, weak_ul, weak_dl,
         dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps, k1, k16, m8, m64);
+    $display(
+        "coverage: cancelled while waiting for the bank, built %0d, failed or poisoned %0d; after the first write, built %0d, failed or poisoned %0d; blocks in the unit at a cancel, kept %0d, dropped %0d",
+        wait_cancel_built, wait_cancel_zero, write_cancel_built, write_cancel_zero, pending_kept,
+        pending_dropped);
     if (retried1 == 0 || retried2 == 0 || failed == 0 || poisoned == 0 || cancelled == 0
         || kept_before_cancel == 0 || weak_ul == 0 || weak_dl == 0 || dead_ul == 0 || dead_dl == 0
         || sinr_inf == 0 || odd_s == 0 || even_s == 0 || binade_steps == 0 || k1 == 0 || k16 == 0
-        || m8 == 0 || m64 == 0) begin
+        || m8 == 0 || m64 == 0 || wait_cancel_built == 0 || wait_cancel_zero < 2
+        || write_cancel_built == 0 || write_cancel_zero == 0 || pending_dropped == 0) begin
       $fatal(1, "a case of the plan did not occur");
     end
   endtask
@@ -1111,6 +1268,8 @@ module tb_lm_wbuild;
       job_acks[j] = 0;
       job_stat[j] = '0;
       seen_stat[j] = '0;
+      job_cancelled[j] = 1'b0;
+      job_cancel_cycle[j] = -1;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1128,6 +1287,14 @@ module tb_lm_wbuild;
       $fatal(1, "traffic left over: writes %0d records %0d passes %0d slots %0d acks %0d",
              write_queue.size(), record_queue.size(), pass_queue.size(), slot_queue.size(),
              ack_queue.size());
+    end
+    // Status of every block that was kept
+    for (int b = 0; b < nblocks; b++) begin
+      if (blk_pending[b]) $fatal(1, "block %0d of a cancelled job never settled", b);
+      if (!blk_cancelled[b]) begin
+        if (blk_weak[b] != 0) job_stat[blk_job[b]].weak_layer = 1'b1;
+        if (blk_rec_err[b]) job_stat[blk_job[b]].rec_err = 1'b1;
+      end
     end
     for (int j = 0; j < njobs; j++) begin
       if (seen_stat[j] !== job_stat[j]) begin
