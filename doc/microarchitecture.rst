@@ -40,7 +40,8 @@ path drains and its banks are freed.
 A cancelled job's blocks still flow through the weight path in order, so
 every H slot, matrix context and bank is released exactly once. A unit
 that takes in a block of a cancelled job passes it on without computing.
-``lm_wbuild`` writes nothing for it and releases its slot. ``lm_seq``
+``lm_wbuild`` checks the cancel flag until the block's first word goes to
+the store, writes nothing for a cancelled block and releases its slot. ``lm_seq``
 stops fetching for the job. If the job's last block was not fetched yet,
 ``lm_seq`` sends one more token with ``flush`` and ``last_in_job`` set,
 with an H slot and a read of the job's first block like any other, so
