@@ -1,0 +1,45 @@
+// Top-level testbench entry: --test NAME --seed N
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <exception>
+#include <string>
+
+#include "tests.h"
+
+int main(int argc, char **argv) {
+  std::string name;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strcmp(argv[i], "--test") && i + 1 < argc) {
+      name = argv[++i];
+    } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
+      seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (argv[i][0] != '+') {
+      std::fprintf(stderr, "unknown argument %s\n", argv[i]);
+      return 2;
+    }
+  }
+
+  const TestCase *test = nullptr;
+  for (int i = 0; i < kTestCount; ++i)
+    if (name == kTests[i].name) test = &kTests[i];
+  if (!test) {
+    std::fprintf(stderr, "no test named '%s'; known:", name.c_str());
+    for (int i = 0; i < kTestCount; ++i) std::fprintf(stderr, " %s", kTests[i].name);
+    std::fprintf(stderr, "\n");
+    return 2;
+  }
+
+  std::printf("test %s seed %llu\n", test->name, static_cast<unsigned long long>(seed));
+  Env env(test->name, seed);
+  env.bench.set_cycle_limit(test->cycle_limit);
+  try {
+    test->run(env);
+  } catch (const std::exception &error) {
+    env.bench.fail(std::string("exception: ") + error.what());
+  }
+  print_cycles(env);
+  std::printf("TEST PASSED %s\n", test->name);
+  return 0;
+}

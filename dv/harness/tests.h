@@ -1,0 +1,18 @@
+// Top-level test cases
+#ifndef LM_TESTS_H
+#define LM_TESTS_H
+
+#include <cstdint>
+
+#include "env.h"
+
+struct TestCase {
+  const char *name;
+  void (*run)(Env &env);
+  uint64_t cycle_limit;
+};
+
+extern const TestCase kTests[];
+extern const int kTestCount;
+
+#endif
