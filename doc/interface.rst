@@ -108,6 +108,21 @@ before that ends the job short. REs after the ``nsc``-th and before
 stream, or before the first start of job, are dropped and counted. A job
 whose descriptor is malformed or could not be read takes no stream.
 
+Only the stream of the waiting job's direction is read. The other input
+is held by back-pressure, except that beats on it whose start of job
+names an ended job are dropped. Some further rules, with the outcome:
+
+=======================================  =====================================
+Case                                     Outcome
+=======================================  =====================================
+``tlast`` or a start of job in the       the RE is completed with zero lanes
+middle of an uplink RE (after half 0)    and comes out as one RE
+an excess RE with a clipped sample       it is flagged and counted as clipped
+beats dropped before a job's start       DROPPED is set for the next job whose
+                                         stream starts
+a job skipped by a newer job number      MISSING is set for it, not SHORT
+=======================================  =====================================
+
 Registers
 ---------
 
