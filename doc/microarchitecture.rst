@@ -109,16 +109,15 @@ sends each weight word with its exponent ``F``.
 Bank states
 -----------
 
-=========  ==============================  ===========================
-From       Event                           To
-=========  ==============================  ===========================
-FREE       first write of a time block     FILLING
-FILLING    sideband word of its last block FULL
-FULL       ``rd_open`` from ``lm_seq``     READING
-READING    ``rd_close`` from ``lm_seq``    FREE
-FILLING,   ``free_job`` for its job        FREE
-FULL
-=========  ==============================  ===========================
+================  ==================================  ===========
+From              Event                               To
+================  ==================================  ===========
+FREE              first write of a time block         FILLING
+FILLING           sideband word of its last block     FULL
+FULL              ``rd_open`` from ``lm_seq``         READING
+READING           ``rd_close`` from ``lm_seq``        FREE
+FILLING or FULL   ``free_job`` for its job            FREE
+================  ==================================  ===========
 
 ``lm_seq`` opens a full bank when it issues the first load from it, which
 it may do once the last load from the other bank is issued. Writes go only
@@ -127,119 +126,119 @@ to a filling bank and loads only from a reading bank.
 Unit ports
 ----------
 
-Ports use the house prefixes. Arrays indexed by job tag are
-``[JOBS-1:0]``. ``N`` below means "as in the package".
+Ports use the house prefixes. Arrays indexed by job tag have one entry per
+queue entry, ``[JOBS]``.
 
 lm_regs_jobq
 ~~~~~~~~~~~~
 
-=======================  ===  ==========================================
-Port                     Dir  Meaning
-=======================  ===  ==========================================
-APB4 slave               in   ``i_psel`` ... ``o_pslverr`` as the top
-o_dreq_valid/ready/addr  out  descriptor read (2 beats), ``o_dreq_job``
-i_dbeat_valid/job/index  in   descriptor beats, ``i_dbeat_data``,
-                              ``i_dbeat_err``
-o_cwr_valid/ready/addr   out  completion write, ``o_cwr_data`` (256)
-i_cwr_done_valid/err     in   its response
-o_job_state              out  ``job_state_e [JOBS]``
-o_job_cfg/load/addr      out  per entry
-o_job_cancel, o_job_drop out  ``[JOBS]``
-i_stat_valid/job/flags   in   ``[NSTAT]`` events ORed into job status
-i_wpath_done_valid/job   in   from ``lm_wbuild``
-i_stream_done_valid/job  in   from ``lm_egress``
-i_stream_short_valid/job in   from ``lm_seq``: cancel the rest
-i_tb_full_valid/job/t    in   from ``lm_wstore``
-i_job_activity           in   ``[JOBS]`` progress for the watchdog
-i_cnt_*                  in   counter increments
-o_irq                    out  interrupt
-=======================  ===  ==========================================
+==========================  ===  ==========================================
+Port                        Dir  Meaning
+==========================  ===  ==========================================
+APB4 slave                  in   ``i_psel`` ... ``o_pslverr`` as the top
+o_dreq_valid/ready/addr     out  descriptor read (2 beats), ``o_dreq_job``
+i_dbeat_valid/job/index     in   descriptor beats, ``i_dbeat_data``,
+                                 ``i_dbeat_err``
+o_cwr_valid/ready/addr      out  completion write, ``o_cwr_data`` (256)
+i_cwr_done_valid/err        in   its response
+o_job_state                 out  ``job_state_e [JOBS]``
+o_job_cfg/load/addr         out  per entry
+o_job_cancel, o_job_drop    out  ``[JOBS]``
+i_stat_valid/job/flags      in   ``[NSTAT]`` events ORed into job status
+i_wpath_done_valid/job      in   from ``lm_wbuild``
+i_stream_done_valid/job     in   from ``lm_egress``
+i_stream_short_valid/job    in   from ``lm_seq``: cancel the rest
+i_tb_full_valid/job/t       in   from ``lm_wstore``
+i_job_activity              in   ``[JOBS]`` progress for the watchdog
+i_cnt_*                     in   counter increments
+o_irq                       out  interrupt
+==========================  ===  ==========================================
 
 lm_dma
 ~~~~~~
 
-=======================  ===  ==========================================
-Port                     Dir  Meaning
-=======================  ===  ==========================================
-AXI4 master              out  ``o_axi_*`` / ``i_axi_*`` as the top
-i_dreq_*, o_dbeat_*      --   descriptor reads for ``lm_regs_jobq``
-i_hreq_valid/ready       in   H read: ``addr``, ``beats`` (1 to 128),
-                              ``slot``, ``job``
-o_hbeat_valid/ready      out  ``slot``, ``index``, ``data``, ``err``,
-                              ``last``
-i_rwr_valid/ready        in   record write: ``addr``, ``job``,
-                              ``data`` (1024, four beats)
-o_rwr_done_valid/job/err out  record write response
-i_cwr_*, o_cwr_done_*    --   completion writes for ``lm_regs_jobq``
-=======================  ===  ==========================================
+==========================  ===  ==========================================
+Port                        Dir  Meaning
+==========================  ===  ==========================================
+AXI4 master                 out  ``o_axi_*`` / ``i_axi_*`` as the top
+i_dreq_*, o_dbeat_*         --   descriptor reads for ``lm_regs_jobq``
+i_hreq_valid/ready          in   H read: ``addr``, ``beats`` (1 to 128),
+                                 ``slot``, ``job``
+o_hbeat_valid/ready         out  ``slot``, ``index``, ``data``, ``err``,
+                                 ``last``
+i_rwr_valid/ready           in   record write: ``addr``, ``job``,
+                                 ``data`` (1024, four beats)
+o_rwr_done_valid/job/err    out  record write response
+i_cwr_*, o_cwr_done_*       --   completion writes for ``lm_regs_jobq``
+==========================  ===  ==========================================
 
 lm_seq
 ~~~~~~
 
-=======================  ===  ==========================================
-Port                     Dir  Meaning
-=======================  ===  ==========================================
-i_job_state/cfg/addr     in   job table, ``i_job_cancel``
-o_hreq_*                 out  H fetch to ``lm_dma``
-o_blk_valid/ready/info   out  token to ``lm_gram``
-i_slot_free_valid/slot   in   from ``lm_wbuild``
-i_blk_done_valid/info    in   from ``lm_wbuild``
-i_bld_req/len            in   from ``lm_wbuild``
-o_bld_grant              out  one cycle
-i_beat_*                 in   ingress head: valid, tag, half, first, last
-o_beat_ready             out  pop into the array
-o_filt_*                 out  array filter control: valid, dir, half,
-                              first, last, swap, tag
-i_egress_room            in   from ``lm_egress``
-i_bank_state/job/t       in   ``[BANKS]`` from ``lm_wstore``
-o_rd_open_valid/bank     out  FULL to READING
-o_load_valid/ready       out  load block: ``bank``, ``f``, ``dir``
-i_load_zero_valid/zero   in   loaded block failed or poisoned
-o_rd_close_valid/bank    out  READING to FREE
-o_free_job_valid/job     out  free a cancelled job's banks
-=======================  ===  ==========================================
+==========================  ===  ==========================================
+Port                        Dir  Meaning
+==========================  ===  ==========================================
+i_job_state/cfg/addr        in   job table, ``i_job_cancel``
+o_hreq_*                    out  H fetch to ``lm_dma``
+o_blk_valid/ready/info      out  token to ``lm_gram``
+i_slot_free_valid/slot      in   from ``lm_wbuild``
+i_blk_done_valid/info       in   from ``lm_wbuild``
+i_bld_req/len               in   from ``lm_wbuild``
+o_bld_grant                 out  one cycle
+i_beat_*                    in   ingress head: valid, tag, half, first, last
+o_beat_ready                out  pop into the array
+o_filt_*                    out  array filter control: valid, dir, half,
+                                 first, last, swap, tag
+i_egress_room               in   from ``lm_egress``
+i_bank_state/job/t          in   ``[BANKS]`` from ``lm_wstore``
+o_rd_open_valid/bank        out  FULL to READING
+o_load_valid/ready          out  load block: ``bank``, ``f``, ``dir``
+i_load_zero_valid/zero      in   loaded block failed or poisoned
+o_rd_close_valid/bank       out  READING to FREE
+o_free_job_valid/job        out  free a cancelled job's banks
+==========================  ===  ==========================================
 
 lm_gram, lm_chol, lm_wbuild
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=======================  ===  ==========================================
-Port                     Dir  Meaning
-=======================  ===  ==========================================
-i_blk_* / o_blk_ready    --   ``lm_gram``: token from ``lm_seq``
-i_hbeat_* / o_hbeat_rdy  --   ``lm_gram``: H beats from ``lm_dma``
-o_mat_valid/ready        --   ``lm_gram`` out, ``lm_chol`` in:
-                              ``first``, ``last``, ``info``, ``data``
-o_inv_valid/ready        --   ``lm_chol`` out, ``lm_wbuild`` in, same
-i_hrd_valid/slot/layer/  in   ``lm_gram`` H store read, ``o_hrd_data``
-half                          after ``HRD_LAT``
-o_bld_*                  out  ``lm_wbuild`` to ``lm_array``: valid,
-                              first, high, conj, row (16), col (32)
-o_drain_valid/mode/index out  ``lm_wbuild`` to ``lm_array``, and
-                              ``i_drain_valid/data`` back
-o_wr_*                   out  ``lm_wbuild`` to ``lm_wstore``: valid,
-                              job, t, f, index, data, tb_last;
-                              ``i_wr_ready``
-o_rwr_*                  out  ``lm_wbuild`` record writes to ``lm_dma``
-o_stat_valid/job/flags   out  every unit that finds a condition
-=======================  ===  ==========================================
+==========================  ===  ==========================================
+Port                        Dir  Meaning
+==========================  ===  ==========================================
+i_blk_* / o_blk_ready       --   ``lm_gram``: token from ``lm_seq``
+i_hbeat_* / o_hbeat_rdy     --   ``lm_gram``: H beats from ``lm_dma``
+o_mat_valid/ready           --   ``lm_gram`` out, ``lm_chol`` in:
+                                 ``first``, ``last``, ``info``, ``data``
+o_inv_valid/ready           --   ``lm_chol`` out, ``lm_wbuild`` in, same
+i_hrd_valid/slot/layer/     in   ``lm_gram`` H store read, ``o_hrd_data``
+half                             after ``HRD_LAT``
+o_bld_*                     out  ``lm_wbuild`` to ``lm_array``: valid,
+                                 first, high, conj, row (16), col (32)
+o_drain_valid/mode/index    out  ``lm_wbuild`` to ``lm_array``, and
+                                 ``i_drain_valid/data`` back
+o_wr_*                      out  ``lm_wbuild`` to ``lm_wstore``: valid,
+                                 job, t, f, index, data, tb_last;
+                                 ``i_wr_ready``
+o_rwr_*                     out  ``lm_wbuild`` record writes to ``lm_dma``
+o_stat_valid/job/flags      out  every unit that finds a condition
+==========================  ===  ==========================================
 
 lm_array
 ~~~~~~~~
 
-=======================  ===  ==========================================
-Port                     Dir  Meaning
-=======================  ===  ==========================================
-i_filt_*                 in   valid, dir, half, first, last, swap, tag,
-                              ``data`` (1024, layer beats in the low 512)
-o_res_*                  out  valid, dir, half, last, tag, ``data``
-                              (32 lanes of ``cplx_acc_t``), ``exp``
-                              (32 lanes of signed ``EXP_W``)
-i_wload_*                in   valid, dir, index, data, ``exp`` (2 lanes)
-i_bld_*                  in   as driven by ``lm_wbuild``
-i_drain_*, o_drain_*     --   mode 0: row ``index``; mode 1: columns
-                              ``2 index`` (lanes 0 to 15) and
-                              ``2 index + 1`` (lanes 16 to 31)
-=======================  ===  ==========================================
+==========================  ===  ==========================================
+Port                        Dir  Meaning
+==========================  ===  ==========================================
+i_filt_*                    in   valid, dir, half, first, last, swap, tag,
+                                 ``data`` (1024, layer beats in the low 512)
+o_res_*                     out  valid, dir, half, last, tag, ``data``
+                                 (32 lanes of ``cplx_acc_t``), ``exp``
+                                 (32 lanes of signed ``EXP_W``)
+i_wload_*                   in   valid, dir, index, data, ``exp`` (2 lanes)
+i_bld_*                     in   as driven by ``lm_wbuild``
+i_drain_*, o_drain_*        --   mode 0: row ``index``; mode 1: columns
+                                 ``2 index`` (lanes 0 to 15) and
+                                 ``2 index + 1`` (lanes 16 to 31)
+==========================  ===  ==========================================
 
 Uplink results carry layer ``k`` in lane ``k``. Downlink results carry
 antenna ``32h + n`` of pass ``h`` in lane ``n``. Row ``r`` of the array
@@ -251,20 +250,20 @@ register ``h``.
 lm_wstore, lm_ingress, lm_egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=======================  ===  ==========================================
-Port                     Dir  Meaning
-=======================  ===  ==========================================
-i_wr_* / o_wr_ready      --   ``lm_wstore`` writes from ``lm_wbuild``
-o_bank_state/job/t       out  ``lm_wstore`` state per bank
-i_rd_open/load/rd_close/ in   ``lm_wstore`` commands from ``lm_seq``
-free_job
-o_wload_*                out  ``lm_wstore`` to ``lm_array``
-o_tb_full_valid/job/t    out  ``lm_wstore``: a bank turned full
-i_sant_*, i_slyr_*       in   ``lm_ingress`` stream inputs
-o_beat_*                 out  ``lm_ingress`` FIFO head, data and tag
-o_stream_short_*         out  ``lm_seq``: short job's end marker issued
-i_res_*                  in   ``lm_egress`` results
-o_mant_*, o_mlyr_*       out  ``lm_egress`` stream outputs
-o_room                   out  ``lm_egress`` room for ``EGRESS_ROOM``
-o_stream_done_valid/job  out  ``lm_egress``: end marker left
-=======================  ===  ==========================================
+==========================  ===  ==========================================
+Port                        Dir  Meaning
+==========================  ===  ==========================================
+i_wr_* / o_wr_ready         --   ``lm_wstore`` writes from ``lm_wbuild``
+o_bank_state/job/t          out  ``lm_wstore`` state per bank
+i_rd_open/load/rd_close/    in   ``lm_wstore`` commands from ``lm_seq``
+free_job                    
+o_wload_*                   out  ``lm_wstore`` to ``lm_array``
+o_tb_full_valid/job/t       out  ``lm_wstore``: a bank turned full
+i_sant_*, i_slyr_*          in   ``lm_ingress`` stream inputs
+o_beat_*                    out  ``lm_ingress`` FIFO head, data and tag
+o_stream_short_*            out  ``lm_seq``: short job's end marker issued
+i_res_*                     in   ``lm_egress`` results
+o_mant_*, o_mlyr_*          out  ``lm_egress`` stream outputs
+o_room                      out  ``lm_egress`` room for ``EGRESS_ROOM``
+o_stream_done_valid/job     out  ``lm_egress``: end marker left
+==========================  ===  ==========================================
