@@ -103,6 +103,7 @@ module lm_array
   logic hold_first;
   logic align_last;
   logic ul_open_r;
+  logic bias_next;
   logic round_next;
   logic load_next;
   cplx_acc_t [HALVES-1:0] row_res[ROWS];
@@ -195,9 +196,11 @@ module lm_array
     end
   end
 
-  // Build controls one cycle ahead of the accumulators
-  // The accumulator is shifted for RHU(acc, 15) in the cycle before the first high step adds, which
-  // is when that step is in stage 3.
+  // Build controls one cycle ahead of the cells
+  // The accumulator is rounded for RHU(acc, 15) in the cycle before the first high step adds, which
+  // is when that step is in stage 3. The step just ahead of it, if there is one, carries the
+  // rounding bias through the combine stage.
+  assign bias_next  = bld_stage_r[1] && step_r[1].first && step_r[1].high && bld_stage_r[2];
   assign round_next = bld_stage_r[2] && step_r[2].first && step_r[2].high;
   assign load_next  = bld_stage_r[3] && step_r[3].first && !step_r[3].high;
 
@@ -234,12 +237,12 @@ module lm_array
         .i_row       (row_op_r[r]),
         .i_col       (col_op_r),
         .i_conj      (step_r[1].conj),
+        .i_bias_next (bias_next),
         .i_round_next(round_next),
         .i_load_next (load_next),
+        .i_ul5       (beat_r[5].dir == DIR_UL),
         .i_align_last(align_last),
         .i_hold_first(hold_first),
-        .i_ul6       (beat_r[6].dir == DIR_UL),
-        .i_ul7       (beat_r[7].dir == DIR_UL),
         .o_res       (row_res[r]),
         .o_exp       (row_exp[r]),
         .o_acc       (row_acc[r])

@@ -31,14 +31,14 @@ module lm_array_row
     input cplx16_t             i_row,
     input cplx16_t [LANES-1:0] i_col,
     input logic                i_conj,
+    input logic                i_bias_next,
     input logic                i_round_next,
     input logic                i_load_next,
 
-    // Uplink alignment controls at stages 6 and 7
+    // Uplink flag at stage 5, and alignment controls at stages 6 and 7
+    input logic i_ul5,
     input logic i_align_last,
     input logic i_hold_first,
-    input logic i_ul6,
-    input logic i_ul7,
 
     // Results at stage 8, and accumulators
     output cplx_acc_t [HALVES-1:0]            o_res,
@@ -56,17 +56,23 @@ module lm_array_row
   localparam int DIFF_W = EXP_W + 1;
   localparam int SHIFT_AMOUNT_W = $clog2(ACC_W + 1);
 
-  logic mul_en_r;
-  logic sum_en_r;
-  logic acc_en_r;
-  logic acc_load_r;
-  logic acc_round_r;
+  typedef struct packed {
+    logic mul_en;
+    logic sum_en;
+    logic sum_bias;
+    logic acc_en;
+    logic acc_load;
+    logic acc_round;
+  } cell_ctrl_t;
+
   logic signed [PROD_W-1:0] sum_re[LANES];
   logic signed [PROD_W-1:0] sum_im[LANES];
   logic signed [GROUP_W-1:0] group_re_r[GROUPS];
   logic signed [GROUP_W-1:0] group_im_r[GROUPS];
   logic signed [HALF_W-1:0] half_re_r[HALVES];
   logic signed [HALF_W-1:0] half_im_r[HALVES];
+  logic ul6_r;
+  logic ul7_r;
   logic signed [ROW_W-1:0] lane0_re_r;
   logic signed [ROW_W-1:0] lane0_im_r;
   logic signed [HALF_W-1:0] lane1_re_r;
@@ -83,11 +89,13 @@ module lm_array_row
   logic signed [DIFF_W-1:0] diff;
   logic shift_any;
   logic shift_first;
+  logic [SHIFT_AMOUNT_W-1:0] shift_amount;
   logic [SHIFT_AMOUNT_W-1:0] shift_less;
   logic signed [EXP_W-1:0] res_exp;
   logic use_held;
   logic shift_any_r;
   logic shift_first_r;
+  logic [SHIFT_AMOUNT_W-1:0] shift_amount_r;
   logic [SHIFT_AMOUNT_W-1:0] shift_less_r;
   logic signed [EXP_W-1:0] res_exp_r;
   logic use_held_r;
@@ -98,8 +106,6 @@ module lm_array_row
   logic signed [WIDE_W-1:0] shift_in_im;
   logic signed [WIDE_W-1:0] kept_re;
   logic signed [WIDE_W-1:0] kept_im;
-  logic signed [WIDE_W-1:0] part_re;
-  logic signed [WIDE_W-1:0] part_im;
   logic signed [WIDE_W-1:0] shifted_re;
   logic signed [WIDE_W-1:0] shifted_im;
   logic carry_re;
@@ -109,50 +115,56 @@ module lm_array_row
   cplx_acc_t [HALVES-1:0] res_r;
   logic [HALVES-1:0][EXP_W-1:0] exp_out_r;
 
-  // Row copies of the cell stage controls
-  // Each row registers its own controls one stage ahead, so none spans the whole array in the
-  // cycle that uses it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mul_en_r <= 1'b0;
-      sum_en_r <= 1'b0;
-      acc_en_r <= 1'b0;
-      acc_load_r <= 1'b0;
-      acc_round_r <= 1'b0;
-    end else begin
-      mul_en_r <= i_filt_stage[1] || i_bld_stage[1];
-      sum_en_r <= i_filt_stage[2] || i_bld_stage[2];
-      acc_en_r <= i_bld_stage[3];
-      acc_load_r <= i_load_next;
-      acc_round_r <= i_round_next;
-    end
-  end
+  // Cell stage controls and cells
+  // Every group of four cells gets its own copies of the stage controls, registered one stage
+  // ahead. The copies are marked keep because synthesis joins equal registers, and one register
+  // would then drive the accumulator selects of the whole array.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    (* keep *)
+    cell_ctrl_t ctrl_r;
 
-  // Cells
-  for (genvar c = 0; c < LANES; c++) begin : g_cell
-    lm_array_cell u_cell (
-        .i_clk      (i_clk),
-        .i_load_en  (i_load_en),
-        .i_load_set (i_load_set),
-        .i_load_reg (i_load_reg),
-        .i_load_data(i_load_data[c]),
-        .i_op_en    (i_filt_stage[1] || i_bld_stage[1]),
-        .i_op_build (i_bld_stage[1]),
-        .i_op_conj  (i_bld_stage[1] && i_conj),
-        .i_active   (i_active),
-        .i_half     (i_half),
-        .i_x        (i_x[c]),
-        .i_row      (i_row),
-        .i_col      (i_col[c]),
-        .i_mul_en   (mul_en_r),
-        .i_sum_en   (sum_en_r),
-        .i_acc_en   (acc_en_r),
-        .i_acc_load (acc_load_r),
-        .i_acc_round(acc_round_r),
-        .o_sum_re   (sum_re[c]),
-        .o_sum_im   (sum_im[c]),
-        .o_acc      (o_acc[c])
-    );
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ctrl_r <= '0;
+      end else begin
+        ctrl_r.mul_en <= i_filt_stage[1] || i_bld_stage[1];
+        ctrl_r.sum_en <= i_filt_stage[2] || i_bld_stage[2];
+        ctrl_r.sum_bias <= i_bias_next;
+        ctrl_r.acc_en <= i_bld_stage[3];
+        ctrl_r.acc_load <= i_load_next;
+        ctrl_r.acc_round <= i_round_next;
+      end
+    end
+
+    for (genvar i = 0; i < GROUP; i++) begin : g_cell
+      localparam int C = GROUP * g + i;
+
+      lm_array_cell u_cell (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_load_en  (i_load_en),
+          .i_load_set (i_load_set),
+          .i_load_reg (i_load_reg),
+          .i_load_data(i_load_data[C]),
+          .i_op_en    (i_filt_stage[1] || i_bld_stage[1]),
+          .i_op_build (i_bld_stage[1]),
+          .i_op_conj  (i_bld_stage[1] && i_conj),
+          .i_active   (i_active),
+          .i_half     (i_half),
+          .i_x        (i_x[C]),
+          .i_row      (i_row),
+          .i_col      (i_col[C]),
+          .i_mul_en   (ctrl_r.mul_en),
+          .i_sum_en   (ctrl_r.sum_en),
+          .i_sum_bias (ctrl_r.sum_bias),
+          .i_acc_en   (ctrl_r.acc_en),
+          .i_acc_load (ctrl_r.acc_load),
+          .i_acc_round(ctrl_r.acc_round),
+          .o_sum_re   (sum_re[C]),
+          .o_sum_im   (sum_im[C]),
+          .o_acc      (o_acc[C])
+      );
+    end
   end
 
   // Exponents
@@ -200,9 +212,19 @@ module lm_array_row
   end
 
   // Row sum on the uplink, two antennas on the downlink
+  // The direction is taken at stage 5 and held here, so that it selects the row sum from a register.
+  always_ff @(posedge i_clk) begin
+    if (i_filt_stage[5]) begin
+      ul6_r <= i_ul5;
+    end
+    if (i_filt_stage[6]) begin
+      ul7_r <= ul6_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_filt_stage[6]) begin
-      if (i_ul6) begin
+      if (ul6_r) begin
         lane0_re_r <= ROW_W'(half_re_r[0]) + ROW_W'(half_re_r[1]);
         lane0_im_r <= ROW_W'(half_im_r[0]) + ROW_W'(half_im_r[1]);
       end else begin
@@ -235,7 +257,7 @@ module lm_array_row
   always_comb begin
     shift_any = 1'b0;
     shift_first = 1'b0;
-    shift_less = '0;
+    shift_amount = '0;
     res_exp = last_exp;
     use_held = 1'b0;
     if (i_align_last) begin
@@ -244,19 +266,22 @@ module lm_array_row
       if (diff > 0) begin
         shift_any = 1'b1;
         shift_first = 1'b1;
-        shift_less = SHIFT_AMOUNT_W'((diff > DIFF_W'(ACC_W) ? DIFF_W'(ACC_W) : diff) - 1'b1);
+        shift_amount = SHIFT_AMOUNT_W'(diff > DIFF_W'(ACC_W) ? DIFF_W'(ACC_W) : diff);
         res_exp = last_exp;
       end else if (diff < 0) begin
-        shift_any  = 1'b1;
-        shift_less = SHIFT_AMOUNT_W'((-diff > DIFF_W'(ACC_W) ? DIFF_W'(ACC_W) : -diff) - 1'b1);
+        shift_any = 1'b1;
+        shift_amount = SHIFT_AMOUNT_W'(-diff > DIFF_W'(ACC_W) ? DIFF_W'(ACC_W) : -diff);
       end
     end
   end
+
+  assign shift_less = shift_any ? shift_amount - 1'b1 : '0;
 
   always_ff @(posedge i_clk) begin
     if (i_filt_stage[6]) begin
       shift_any_r <= shift_any;
       shift_first_r <= shift_first;
+      shift_amount_r <= shift_amount;
       shift_less_r <= shift_less;
       res_exp_r <= res_exp;
       use_held_r <= use_held;
@@ -264,27 +289,26 @@ module lm_array_row
   end
 
   // Round half up and add
-  // RHU(x, d) is (x >>> (d - 1)) >>> 1 plus bit 0 of x >>> (d - 1). The rounding bit goes in as the
-  // carry of the final add.
+  // RHU(x, d) is (x >>> d) plus bit d - 1 of x. The rounding bit is picked beside the shifter and
+  // goes in as the carry of the final add. The shifter takes the held sum without its gate,
+  // because shift_first_r implies use_held_r.
   assign held_re = use_held_r ? WIDE_W'(held_re_r) : '0;
   assign held_im = use_held_r ? WIDE_W'(held_im_r) : '0;
-  assign shift_in_re = shift_first_r ? held_re : WIDE_W'(lane0_re_r);
-  assign shift_in_im = shift_first_r ? held_im : WIDE_W'(lane0_im_r);
+  assign shift_in_re = shift_first_r ? WIDE_W'(held_re_r) : WIDE_W'(lane0_re_r);
+  assign shift_in_im = shift_first_r ? WIDE_W'(held_im_r) : WIDE_W'(lane0_im_r);
   assign kept_re = shift_first_r ? WIDE_W'(lane0_re_r) : held_re;
   assign kept_im = shift_first_r ? WIDE_W'(lane0_im_r) : held_im;
-  assign part_re = shift_in_re >>> shift_less_r;
-  assign part_im = shift_in_im >>> shift_less_r;
-  assign shifted_re = shift_any_r ? part_re >>> 1 : shift_in_re;
-  assign shifted_im = shift_any_r ? part_im >>> 1 : shift_in_im;
-  assign carry_re = shift_any_r && part_re[0];
-  assign carry_im = shift_any_r && part_im[0];
+  assign shifted_re = shift_in_re >>> shift_amount_r;
+  assign shifted_im = shift_in_im >>> shift_amount_r;
+  assign carry_re = shift_any_r && shift_in_re[shift_less_r];
+  assign carry_im = shift_any_r && shift_in_im[shift_less_r];
   assign aligned_re = ACC_W'(shifted_re + kept_re + WIDE_W'(carry_re));
   assign aligned_im = ACC_W'(shifted_im + kept_im + WIDE_W'(carry_im));
 
   // Results
   always_ff @(posedge i_clk) begin
     if (i_filt_stage[7]) begin
-      if (i_ul7) begin
+      if (ul7_r) begin
         res_r[0].re  <= aligned_re;
         res_r[0].im  <= aligned_im;
         exp_out_r[0] <= res_exp_r;
@@ -301,5 +325,44 @@ module lm_array_row
 
   assign o_res = res_r;
   assign o_exp = exp_out_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // First beat of an uplink RE held and not yet aligned
+  logic held_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+    end else if (i_hold_first || i_align_last) begin
+      held_valid_r <= !i_align_last;
+    end
+  end
+
+  a_align_after_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_align_last |-> i_hold_first || held_valid_r)
+  else $error("lm_array_row: second uplink beat aligned before the first was held");
+
+  a_hold_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_first && !i_align_last |-> !held_valid_r)
+  else $error("lm_array_row: first uplink beat held over an unaligned one");
+
+  a_align_at_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_align_last |-> i_filt_stage[6] && ul6_r) and (i_hold_first |-> i_filt_stage[7] && ul7_r))
+  else $error("lm_array_row: uplink alignment control without its beat");
+
+  for (genvar s = 1; s < ARRAY_BLD_LAT; s++) begin : g_shared_stage
+    a_build_or_filter :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_bld_stage[s] && i_filt_stage[s]))
+    else $error("lm_array_row: build step and filter beat in stage %0d", s);
+  end
+
+  a_accumulator_controls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_load_next |-> i_bld_stage[3]) and (i_round_next |-> i_bld_stage[2])
+      and (i_bias_next |-> i_bld_stage[1] && i_bld_stage[2]))
+  else $error("lm_array_row: accumulator control without its build step");
+`endif
 
 endmodule
