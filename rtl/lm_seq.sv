@@ -154,4 +154,52 @@ module lm_seq
       .o_stream_short_job  (o_stream_short_job)
   );
 
+  // Assertions
+`ifndef SYNTHESIS
+  logic [5:0] build_left_r;
+  logic re_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      build_left_r <= '0;
+      re_open_r <= 1'b0;
+    end else begin
+      if (o_bld_grant) begin
+        build_left_r <= i_bld_len;
+      end else if (build_left_r != '0) begin
+        build_left_r <= build_left_r - 1'b1;
+      end
+      if (o_filt_valid) begin
+        re_open_r <= !o_filt_last;
+      end
+    end
+  end
+
+  a_array_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_filt_valid && (o_bld_grant || build_left_r != '0)))
+  else $error("lm_seq: filter issue while a build owns the array");
+
+  a_grant_between_res :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bld_grant |-> !re_open_r)
+  else $error("lm_seq: build granted inside an RE");
+
+  a_pop_with_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_ready |-> i_beat_valid && o_filt_valid);
+
+  a_load_while_reading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_load_valid |-> i_bank_state[o_load_bank] == BANK_READING)
+  else $error("lm_seq: load from bank %0d, which is not reading", o_load_bank);
+
+  a_short_from_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stream_short_valid |-> $past(
+      o_filt_valid && o_filt_tag.marker && o_filt_tag.short_end
+  ) && o_stream_short_job == $past(
+      o_filt_tag.job
+  ))
+  else $error("lm_seq: short stream reported without its end marker");
+`endif
+
 endmodule

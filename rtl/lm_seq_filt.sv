@@ -4,8 +4,9 @@
 // fully loaded in the shadow set, in which case its first beat swaps the sets. Markers and REs
 // that come out as zeros (excess or cancelled) need no weights. One load at a time fills the
 // shadow set, with the block the head waits for or else the block after the active one, which at
-// the end of a time block is the first block in the next full bank. Build pass pairs get the array
-// whenever the filter cannot issue or the ingress FIFO holds fewer than BUILD_LEVEL REs.
+// the end of a time block is the first block in the next full bank. The load of the block after
+// the active one starts in the swap cycle. Build pass pairs get the array whenever the filter
+// cannot issue or the ingress FIFO holds fewer than BUILD_LEVEL REs.
 module lm_seq_filt
   import lm_pkg::*;
 #(
@@ -76,7 +77,13 @@ module lm_seq_filt
 
   // Head RE
   job_cfg_t head_cfg;
-  logic head_cancel;
+  logic head_seen_r;
+  logic [JOB_W-1:0] head_job_r;
+  dir_e head_dir_r;
+  logic head_wide_r;
+  logic [FB_W-1:0] head_last_f_r;
+  logic head_cancel_r;
+  logic head_known;
   logic [BLOCK_W-1:0] head_block;
   logic two_pass;
   logic free_re;
@@ -85,10 +92,12 @@ module lm_seq_filt
   logic shadow_hit;
   logic use_swap;
   logic can_issue;
+  logic build_first;
   logic issue;
   logic grant;
   logic re_end;
   logic [FB_W-1:0] head_next_f;
+  logic swap_load;
 
   // Array and weight sets
   logic [BUSY_W-1:0] busy_r;
@@ -144,36 +153,58 @@ module lm_seq_filt
   logic [FB_W-1:0] load_f_r;
   dir_e load_dir_r;
 
-  // Head RE
+  // Head job
+  // The job's shape and cancel bit are looked up in the cycle before they are used, which keeps
+  // the job table off the issue path. The first beat of every new job at the head waits one cycle
+  // for them, and a cancel takes effect one cycle late.
   assign head_cfg = i_job_cfg[i_beat_tag.job];
-  assign head_cancel = i_job_cancel[i_beat_tag.job];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_seen_r <= 1'b0;
+    end else begin
+      head_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_job_r <= i_beat_tag.job;
+    head_dir_r <= head_cfg.dir;
+    head_wide_r <= head_cfg.m > M_W'(LANES);
+    head_last_f_r <= head_cfg.nfb - 1'b1;
+    head_cancel_r <= i_job_cancel[i_beat_tag.job];
+  end
+
+  // Head RE
+  assign head_known = head_seen_r && i_beat_tag.job == head_job_r;
   assign head_block = {i_beat_tag.job, i_beat_tag.t, i_beat_tag.f};
-  assign two_pass = head_cfg.dir == DIR_DL && head_cfg.m > M_W'(LANES) && !i_beat_tag.marker;
-  assign free_re = i_beat_tag.marker || i_beat_tag.excess || i_beat_tag.zero || head_cancel;
+  assign two_pass = head_dir_r == DIR_DL && head_wide_r && !i_beat_tag.marker;
+  assign free_re = i_beat_tag.marker || i_beat_tag.excess || i_beat_tag.zero || head_cancel_r;
   assign active_hit = active_valid_r && active_block_r == head_block;
   assign shadow_match = shadow_r != SHADOW_EMPTY && shadow_block_r == head_block;
   assign shadow_hit = shadow_r == SHADOW_LOADED && shadow_block_r == head_block;
   assign use_swap = !mid_r && !free_re && !active_hit && shadow_hit;
-  assign head_next_f = i_beat_tag.f == head_cfg.nfb - 1'b1 ? '0 : i_beat_tag.f + 1'b1;
+  assign head_next_f = i_beat_tag.f == head_last_f_r ? '0 : i_beat_tag.f + 1'b1;
 
   // Issue and grant
   // A build is granted only between REs, so the two beats of an uplink RE or the two passes of a
-  // downlink RE are never split by a build.
-  assign can_issue = i_beat_valid && busy_r == '0 && (mid_r || i_egress_room) && !next_stall
-      && (free_re || active_hit || use_swap);
-  assign grant = i_bld_req && busy_r == '0 && !mid_r
-      && (!can_issue || i_fifo_level < 8'(BUILD_LEVEL));
-  assign issue = can_issue && !grant;
+  // downlink RE are never split by a build. A build that goes first because the FIFO is low is
+  // decided without the issue check, which keeps the grant off the issue path.
+  assign can_issue = i_beat_valid && head_known && busy_r == '0 && (mid_r || i_egress_room)
+      && !next_stall && (free_re || active_hit || (!mid_r && shadow_hit));
+  assign build_first = i_bld_req && busy_r == '0 && !mid_r && i_fifo_level < 8'(BUILD_LEVEL);
+  assign grant = build_first || (i_bld_req && busy_r == '0 && !mid_r && !can_issue);
+  assign issue = can_issue && !build_first;
   assign o_bld_grant = grant;
 
   always_comb begin
     o_filt_tag = i_beat_tag;
-    o_filt_tag.zero = i_beat_tag.zero || (head_cancel && !i_beat_tag.marker);
+    o_filt_tag.zero = i_beat_tag.zero || (head_cancel_r && !i_beat_tag.marker);
     o_filt_tag.zero_block = !free_re && (use_swap ? shadow_zero_r : active_zero_r);
   end
 
   assign o_filt_valid = issue;
-  assign o_filt_dir = head_cfg.dir;
+  assign o_filt_dir = head_dir_r;
   assign o_filt_half = two_pass ? pass_r : i_beat_half;
   assign o_filt_first = two_pass ? !pass_r : i_beat_first;
   assign o_filt_last = two_pass ? pass_r : i_beat_last;
@@ -245,7 +276,8 @@ module lm_seq_filt
   assign wrap_in_last = active_valid_r && read_valid_r && last_symbol && active_next_f_r == '0
       && (active_last_r || active_block_r[FB_W-1:0] == '0)
       && read_tb_r == active_block_r[BLOCK_W-1:FB_W];
-  assign need_load = i_beat_valid && !mid_r && !free_re && !active_hit && !shadow_match;
+  assign need_load = i_beat_valid && head_known && !mid_r && !free_re && !active_hit
+      && !shadow_match;
   assign preload_block = {active_block_r[BLOCK_W-1:FB_W], active_next_f_r};
   assign preload = !need_load && active_valid_r && shadow_r == SHADOW_EMPTY && read_valid_r
       && read_tb_r == active_block_r[BLOCK_W-1:FB_W] && active_next_f_r != active_block_r[FB_W-1:0]
@@ -255,8 +287,12 @@ module lm_seq_filt
       && !i_job_cancel[i_bank_job[next_bank]] && !(i_beat_valid && i_beat_tag.marker);
   assign preload_next = wrap_in_last && !need_load && next_valid_r && shadow_r == SHADOW_EMPTY;
   assign open = need_load && !read_valid_r && full_hit && !close_pending_r;
+  // The swap frees the shadow set, so the block after the new active one loads from the swap
+  // cycle on. A wrap to the next bank is left to the preload of the next bank.
+  assign swap_load = o_filt_swap && head_in_read && head_next_f != i_beat_tag.f
+      && !(last_symbol && head_next_f == '0);
   assign load_start = !close_pending_r && shadow_r != SHADOW_LOADING
-      && ((need_load && head_in_read) || preload || preload_next);
+      && ((need_load && head_in_read) || preload || preload_next || swap_load);
 
   // Symbols of a time block, the last one short when nt does not divide nsym
   function automatic logic [NSYM_W-1:0] tb_symbols(
@@ -302,7 +338,11 @@ module lm_seq_filt
         syms_done_r <= syms_done_r + 1'b1;
       end
 
-      // Shadow loads
+      // Swap, then shadow loads, the next of which may start in the swap cycle
+      if (o_filt_swap) begin
+        active_valid_r <= 1'b1;
+        shadow_r <= SHADOW_EMPTY;
+      end
       if (load_req_r && i_load_ready) begin
         load_req_r <= 1'b0;
       end
@@ -312,12 +352,6 @@ module lm_seq_filt
       if (load_start) begin
         shadow_r   <= SHADOW_LOADING;
         load_req_r <= 1'b1;
-      end
-
-      // Swap
-      if (o_filt_swap) begin
-        active_valid_r <= 1'b1;
-        shadow_r <= SHADOW_EMPTY;
       end
 
       // The sets of a closed bank are stale, and the job tag may come back with a later job. A
@@ -359,12 +393,17 @@ module lm_seq_filt
         shadow_block_r <= head_block;
         load_bank_r <= read_bank_r;
         load_f_r <= i_beat_tag.f;
-        load_dir_r <= head_cfg.dir;
+        load_dir_r <= head_dir_r;
       end else if (preload) begin
         shadow_block_r <= preload_block;
         load_bank_r <= read_bank_r;
         load_f_r <= active_next_f_r;
         load_dir_r <= active_dir_r;
+      end else if (swap_load) begin
+        shadow_block_r <= {i_beat_tag.job, i_beat_tag.t, head_next_f};
+        load_bank_r <= read_bank_r;
+        load_f_r <= head_next_f;
+        load_dir_r <= head_dir_r;
       end else begin
         shadow_block_r <= {next_tb_r, FB_W'(0)};
         load_bank_r <= next_bank_r;
@@ -380,7 +419,7 @@ module lm_seq_filt
       active_zero_r <= shadow_zero_r;
       active_last_r <= last_symbol;
       active_next_f_r <= head_next_f;
-      active_dir_r <= head_cfg.dir;
+      active_dir_r <= head_dir_r;
     end
     o_rd_open_bank  <= pre_open ? next_bank : open_bank;
     o_rd_close_bank <= read_bank_r;

@@ -1,11 +1,10 @@
 // Two-bank weight store between the weight build and the filter
 //
-// Each bank holds one time block, NFB_MAX block slots of 32 weight words and a sideband word, in
-// a single-port RAM. The banks move through free, filling, full and reading. lm_wbuild writes the
-// filling bank, and lm_seq opens, loads from and closes the reading banks. A load reads the
-// sideband word and then streams the 32 words into the array's shadow set, each with the exponent
-// taken from the sideband. The next load can start in the cycle after the last read, so
-// back-to-back loads take 33 cycles each.
+// Each bank is a single-port RAM that holds one time block, as a sideband word and 32 weight words
+// per block slot. Banks go from free through filling and full to reading, with lm_wbuild writing
+// the filling bank and lm_seq opening, loading from and closing the reading one. A load reads the
+// slot's sideband word and then streams the 32 words into the array's shadow set with their
+// exponents.
 module lm_wstore
   import lm_pkg::*;
 (
@@ -61,6 +60,7 @@ module lm_wstore
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(SLOT_WORDS);
   localparam logic [COUNT_W-1:0] LAST_READ = COUNT_W'(WORDS_PER_BLOCK);
+  localparam int AHEAD_READS = 3;
 
   bank_state_e state_r[BANKS];
   bank_state_e state_nxt[BANKS];
@@ -82,13 +82,43 @@ module lm_wstore
   logic [ADDR_W-1:0] write_addr_r;
   logic [ANT_DATA_W-1:0] write_data_r;
 
+  typedef enum logic [2:0] {
+    AHEAD_IDLE     = 3'd0,
+    AHEAD_SIDEBAND = 3'd1,
+    AHEAD_WORD0    = 3'd2,
+    AHEAD_WORD1    = 3'd3,
+    AHEAD_READY    = 3'd4
+  } ahead_e;
+
   logic read_busy_r;
   logic read_bank_r;
   logic [ADDR_W-1:0] read_base_r;
+  logic [FB_W-1:0] read_f_r;
   dir_e read_dir_r;
   logic [COUNT_W-1:0] read_count_r;
   logic [ADDR_W-1:0] read_addr;
   logic load_accept;
+  logic load_hit;
+
+  logic [FB_W-1:0] last_slot_r[BANKS];
+  ahead_e ahead_r;
+  logic ahead_bank_r;
+  logic [ADDR_W-1:0] ahead_base_r;
+  logic [FB_W-1:0] ahead_f_r;
+  dir_e ahead_dir_r;
+  logic ahead_reading;
+  logic ahead_busy;
+  logic ahead_read;
+  logic ahead_start;
+  logic [FB_W-1:0] ahead_next_f;
+  logic ahead_data_r;
+
+  logic read_en;
+  logic read_sideband;
+  logic read_bank;
+  logic [ADDR_W-1:0] read_base;
+  logic [WORD_W-1:0] read_word;
+  dir_e read_dir;
 
   logic data_valid_r;
   logic data_sideband_r;
@@ -97,6 +127,12 @@ module lm_wstore
   logic [WORD_W-1:0] data_index_r;
   logic [ANT_DATA_W-1:0] rdata[BANKS];
   logic [ANT_DATA_W-1:0] data;
+  logic ahead_ready;
+  logic stage_word;
+  logic stage_sideband;
+  logic stage_bank;
+  dir_e stage_dir;
+  logic [WORD_W-1:0] stage_index;
   // Only the exponent fields and the zero flags of the sideband are used here
   /* verilator lint_off UNUSEDSIGNAL */
   sideband_t sideband;
@@ -113,7 +149,6 @@ module lm_wstore
   logic [1:0][EXP_W-1:0] wload_exp_r;
   logic zero_valid_r;
   logic zero_r;
-  logic done_r;
   logic tb_full_valid_r;
   logic [JOB_W-1:0] tb_full_job_r;
   logic [TB_W-1:0] tb_full_t_r;
@@ -121,18 +156,6 @@ module lm_wstore
   logic [BANKS-1:0] ram_en;
   logic [BANKS-1:0] ram_we;
   logic [ADDR_W-1:0] ram_addr[BANKS];
-
-  logic rule_write;
-  logic rule_load;
-  logic rule_open;
-  logic rule_close;
-  logic rule_read_write;
-  logic rule_filling;
-  // Bank rule violations for the testbench: write, load, open, close, read and write of one bank,
-  // two filling banks
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [5:0] rule_flags;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Write target
   always_comb begin
@@ -248,9 +271,24 @@ module lm_wstore
     end
   end
 
-  // Load reads: the sideband word, then the 32 weight words
-  assign o_load_ready = !read_busy_r || read_count_r == LAST_READ;
-  assign load_accept  = i_load_valid && o_load_ready;
+  // Load reads
+  // A load reads its sideband word in the cycle it is accepted and its 32 words after it. After
+  // the last read we read ahead in the same bank, into the slot that follows (block 0 after the
+  // last block of the time block): its sideband word into the exponent registers, word 0 into the
+  // output register, where it waits without o_wload_valid, and word 1, which waits in the RAM's
+  // read data. A load of that slot skips those three reads and sends word 0 in the cycle it is
+  // accepted, so loads of consecutive blocks take 33 cycles each.
+  assign ahead_reading = state_r[ahead_bank_r] == BANK_READING;
+  assign ahead_busy = ahead_r == AHEAD_SIDEBAND || ahead_r == AHEAD_WORD0 || ahead_r == AHEAD_WORD1;
+  assign ahead_read = ahead_busy && ahead_reading;
+
+  // A write takes the port only in a bank that has just turned full, which may be opened with its
+  // first load in that cycle, so the load waits for it.
+  assign o_load_ready = !read_busy_r && !ahead_busy
+      && !(write_valid_r && write_bank_r == i_load_bank);
+  assign load_accept = i_load_valid && o_load_ready;
+  assign load_hit = load_accept && ahead_ready && ahead_reading
+      && i_load_bank == ahead_bank_r && i_load_f == ahead_f_r && i_load_dir == ahead_dir_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,7 +296,7 @@ module lm_wstore
       read_count_r <= '0;
     end else if (load_accept) begin
       read_busy_r  <= 1'b1;
-      read_count_r <= '0;
+      read_count_r <= load_hit ? COUNT_W'(AHEAD_READS + 1) : COUNT_W'(1);
     end else if (read_busy_r) begin
       read_busy_r  <= read_count_r != LAST_READ;
       read_count_r <= read_count_r + 1'b1;
@@ -268,18 +306,85 @@ module lm_wstore
   always_ff @(posedge i_clk) begin
     if (load_accept) begin
       read_bank_r <= i_load_bank;
-      read_base_r <= ADDR_W'(i_load_f) * ADDR_W'(SLOT_WORDS);
+      read_base_r <= read_base;
+      read_f_r    <= i_load_f;
       read_dir_r  <= i_load_dir;
     end
   end
 
-  assign read_addr = read_count_r == '0 ? read_base_r + ADDR_W'(SIDEBAND_WORD)
-      : read_base_r + ADDR_W'(read_count_r) - 1'b1;
+  // Read port, read_count_r - 1 being the word of a running load
+  always_comb begin
+    read_en = load_accept || read_busy_r || ahead_read;
+    read_sideband = 1'b0;
+    if (load_accept) begin
+      read_bank = i_load_bank;
+      read_dir = i_load_dir;
+      read_base = load_hit ? ahead_base_r : ADDR_W'(i_load_f) * ADDR_W'(SLOT_WORDS);
+      read_sideband = !load_hit;
+      read_word = WORD_W'(AHEAD_READS - 1);
+    end else if (read_busy_r) begin
+      read_bank = read_bank_r;
+      read_dir  = read_dir_r;
+      read_base = read_base_r;
+      read_word = WORD_W'(read_count_r - 1'b1);
+    end else begin
+      read_bank = ahead_bank_r;
+      read_dir = ahead_dir_r;
+      read_base = ahead_base_r;
+      read_sideband = ahead_r == AHEAD_SIDEBAND;
+      read_word = ahead_r == AHEAD_WORD1 ? WORD_W'(1) : WORD_W'(0);
+    end
+  end
+
+  assign read_addr = read_base + (read_sideband ? ADDR_W'(SIDEBAND_WORD) : ADDR_W'(read_word));
+
+  // Read-ahead
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (!i_rst_n) begin
+        last_slot_r[b] <= '0;
+      end else if (turns_full[b]) begin
+        last_slot_r[b] <= i_wr_f;
+      end
+    end
+  end
+
+  assign ahead_next_f = read_f_r == last_slot_r[read_bank_r] ? '0 : read_f_r + 1'b1;
+  assign ahead_start  = read_busy_r && read_count_r == LAST_READ && ahead_next_f < FB_W'(NFB_MAX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= AHEAD_IDLE;
+      ahead_data_r <= 1'b0;
+    end else begin
+      ahead_data_r <= ahead_read && ahead_r != AHEAD_WORD1;
+      if (load_accept || (ahead_r != AHEAD_IDLE && !ahead_reading)) begin
+        ahead_r <= AHEAD_IDLE;
+      end else if (ahead_start) begin
+        ahead_r <= AHEAD_SIDEBAND;
+      end else if (ahead_r == AHEAD_SIDEBAND) begin
+        ahead_r <= AHEAD_WORD0;
+      end else if (ahead_r == AHEAD_WORD0) begin
+        ahead_r <= AHEAD_WORD1;
+      end else if (ahead_r == AHEAD_WORD1) begin
+        ahead_r <= AHEAD_READY;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ahead_start) begin
+      ahead_bank_r <= read_bank_r;
+      ahead_base_r <= ADDR_W'(ahead_next_f) * ADDR_W'(SLOT_WORDS);
+      ahead_f_r    <= ahead_next_f;
+      ahead_dir_r  <= read_dir_r;
+    end
+  end
 
   // Banks
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign ram_we[b]   = write_valid_r && write_bank_r == 1'(b);
-    assign ram_en[b]   = ram_we[b] || (read_busy_r && read_bank_r == 1'(b));
+    assign ram_en[b]   = ram_we[b] || (read_en && read_bank == 1'(b));
     assign ram_addr[b] = ram_we[b] ? write_addr_r : read_addr;
 
     lm_ram_sp #(
@@ -300,25 +405,35 @@ module lm_wstore
     if (!i_rst_n) begin
       data_valid_r <= 1'b0;
     end else begin
-      data_valid_r <= read_busy_r;
+      data_valid_r <= load_accept || read_busy_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_busy_r) begin
-      data_sideband_r <= read_count_r == '0;
-      data_bank_r <= read_bank_r;
-      data_dir_r <= read_dir_r;
-      data_index_r <= WORD_W'(read_count_r - 1'b1);
+    if (read_en) begin
+      data_sideband_r <= read_sideband;
+      data_bank_r <= read_bank;
+      data_dir_r <= read_dir;
+      data_index_r <= read_word;
     end
   end
 
-  assign data = rdata[data_bank_r];
+  // While a read-ahead waits, its word 1 sits in the RAM's read data, and any request moves that
+  // word into the output register without waiting for the slot compare. A request for another
+  // slot is a miss that drops the read-ahead, and it stays up until it is accepted.
+  assign ahead_ready = ahead_r == AHEAD_READY;
+  assign stage_sideband = (data_valid_r || ahead_data_r) && data_sideband_r;
+  assign stage_word = ((data_valid_r || ahead_data_r) && !data_sideband_r)
+      || (ahead_ready && i_load_valid);
+  assign stage_bank = ahead_ready ? ahead_bank_r : data_bank_r;
+  assign stage_dir = ahead_ready ? ahead_dir_r : data_dir_r;
+  assign stage_index = ahead_ready ? WORD_W'(1) : data_index_r;
+  assign data = rdata[stage_bank];
   assign sideband = sideband_t'(data);
 
   // Sideband exponents
   always_ff @(posedge i_clk) begin
-    if (data_valid_r && data_sideband_r) begin
+    if (stage_sideband) begin
       base_exp_r <= sideband.base_exp;
       shift_r <= sideband.shift;
     end
@@ -327,13 +442,13 @@ module lm_wstore
   // Uplink word 2k + h has F = base_exp[k] - shift[2k + h]. Downlink word w has one F per
   // antenna, base_exp[0] - shift[2w] and base_exp[0] - shift[2w + 1].
   always_comb begin
-    if (data_dir_r == DIR_UL) begin
-      word_exp[0] = $signed(base_exp_r[data_index_r[WORD_W-1:1]]) -
-          $signed(EXP_W'(shift_r[data_index_r]));
+    if (stage_dir == DIR_UL) begin
+      word_exp[0] = $signed(base_exp_r[stage_index[WORD_W-1:1]]) -
+          $signed(EXP_W'(shift_r[stage_index]));
       word_exp[1] = word_exp[0];
     end else begin
-      word_exp[0] = $signed(base_exp_r[0]) - $signed(EXP_W'(shift_r[{data_index_r, 1'b0}]));
-      word_exp[1] = $signed(base_exp_r[0]) - $signed(EXP_W'(shift_r[{data_index_r, 1'b1}]));
+      word_exp[0] = $signed(base_exp_r[0]) - $signed(EXP_W'(shift_r[{stage_index, 1'b0}]));
+      word_exp[1] = $signed(base_exp_r[0]) - $signed(EXP_W'(shift_r[{stage_index, 1'b1}]));
     end
   end
 
@@ -341,38 +456,52 @@ module lm_wstore
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wload_valid_r <= 1'b0;
-      zero_valid_r <= 1'b0;
-      done_r <= 1'b0;
+      zero_valid_r  <= 1'b0;
     end else begin
-      wload_valid_r <= data_valid_r && !data_sideband_r;
-      zero_valid_r <= data_valid_r && data_sideband_r;
-      done_r <= wload_valid_r && wload_index_r == WORD_W'(WORDS_PER_BLOCK - 1);
+      wload_valid_r <= (data_valid_r && !data_sideband_r) || load_hit;
+      zero_valid_r  <= (data_valid_r && data_sideband_r) || load_hit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (data_valid_r && !data_sideband_r) begin
-      wload_dir_r <= data_dir_r;
-      wload_index_r <= data_index_r;
+    if (stage_word) begin
+      wload_dir_r <= stage_dir;
+      wload_index_r <= stage_index;
       wload_data_r <= data;
       wload_exp_r[0] <= word_exp[0];
       wload_exp_r[1] <= word_exp[1];
     end
-    if (data_valid_r && data_sideband_r) begin
+    if (stage_sideband) begin
       zero_r <= sideband.failed || sideband.poison;
     end
   end
 
-  assign o_wload_valid = wload_valid_r;
+  // Word 0 of a read-ahead leaves in the cycle its load is accepted, and the shadow set counts as
+  // loaded in the cycle of the last word, because the array writes a word in the cycle after it
+  // takes it and a swap takes effect one cycle later still.
+  assign o_wload_valid = wload_valid_r || load_hit;
   assign o_wload_dir = wload_dir_r;
   assign o_wload_index = wload_index_r;
   assign o_wload_data = wload_data_r;
   assign o_wload_exp = wload_exp_r;
   assign o_load_zero_valid = zero_valid_r;
   assign o_load_zero = zero_r;
-  assign o_load_done = done_r;
+  assign o_load_done = wload_valid_r && wload_index_r == WORD_W'(WORDS_PER_BLOCK - 1);
 
   // Bank rules
+`ifndef SYNTHESIS
+  logic rule_write;
+  logic rule_load;
+  logic rule_open;
+  logic rule_close;
+  logic rule_read_write;
+  logic rule_filling;
+  // Violations for the testbench: write, load, open, close, read and write of one bank, two
+  // filling banks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [5:0] rule_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // A load may be accepted in the cycle that opens its bank, because lm_seq opens a full bank
   // with its first load.
   assign rule_write = (i_wr_valid && |closed_match)
@@ -405,9 +534,19 @@ module lm_wstore
   else $error("lm_wstore: two banks filling");
 
   // Write handshake
-`ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid && !o_wr_ready |=> i_wr_valid)
   else $error("lm_wstore: write withdrawn before it was taken");
+`endif
+
+  // Read-ahead
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ahead_read |-> !read_busy_r && !ram_we[ahead_bank_r])
+  else $error("lm_wstore: read-ahead beside a load or a write");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_hit |-> !data_valid_r && !ahead_data_r)
+  else $error("lm_wstore: read-ahead taken while read data is in flight");
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // Random job test of lm_seq with behavioural models of the job queue, weight path, weight store,
-// array and ingress
+// array and ingress, and with +rate a rate run of one 64x16 uplink time block at full input
 module tb_lm_seq;
   import lm_pkg::*;
 
@@ -7,7 +7,20 @@ module tb_lm_seq;
   localparam int RESET_CYCLES = 5;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int MAX_JOBS = 256;
-  localparam int LOAD_WORDS = WORDS_PER_BLOCK + 1;
+  // Weight store timing as in lm_wstore, in cycles from the accept of a load to its zero flag and
+  // to o_load_done, for a load of the slot that the store read ahead (hit) and for any other
+  localparam int MISS_ZERO_AT = 2;
+  localparam int MISS_DONE_AT = 34;
+  localparam int HIT_ZERO_AT = 1;
+  localparam int HIT_DONE_AT = 31;
+  // Rate run: 64x16 uplink, nb = 16, one time block of five symbols at 3300 subcarriers
+  localparam int RATE_M = 64;
+  localparam int RATE_NSC = 3300;
+  localparam int RATE_NSYM = 5;
+  // A load holds the bank for 33 reads from the swap of the block before, so a block of fewer
+  // than 33 beats is followed by a stall of the difference, and a full block of 32 beats by one
+  // cycle.
+  localparam int LOAD_PERIOD = WORDS_PER_BLOCK + 1;
   localparam int PATH_DELAY = 30;
   localparam int REUSE_DELAY = 20;
   localparam int STREAM_DONE_LAT = ARRAY_FILT_LAT + 4;
@@ -166,6 +179,7 @@ module tb_lm_seq;
   endfunction
 
   // Jobs, by job number; the tag is the number mod JOBS
+  bit rate_run;
   int njobs;
   kind_e kind[MAX_JOBS];
   job_cfg_t cfg[MAX_JOBS];
@@ -182,6 +196,19 @@ module tb_lm_seq;
     job_cfg_t c;
     int m;
     c = '0;
+    if (rate_run) begin
+      c.dir = DIR_UL;
+      c.m = M_W'(RATE_M);
+      c.k = K_W'(K_MAX);
+      c.nb = NB_W'(NB_MAX);
+      c.nsc = NSC_W'(RATE_NSC);
+      c.nsym = NSYM_W'(RATE_NSYM);
+      c.nt = NT_W'(RATE_NSYM);
+      c.nfb = FB_W'((RATE_NSC + NB_MAX - 1) / NB_MAX);
+      c.ntb = TB_W'(1);
+      c.jobnum = JOBNUM_W'(j % 256);
+      return c;
+    end
     m = 8 * (1 + draw(8));
     c.dir = dir_e'(draw(2));
     c.m = M_W'(m);
@@ -213,6 +240,7 @@ module tb_lm_seq;
         7: kind[j] = K_ABORT;
         default: ;
       endcase
+      if (rate_run) kind[j] = K_NORMAL;
       cfg[j] = make_cfg(j);
       addr[j].h_base = AXI_ADDR_W'(64'h10_0000_0000 + 64'(j) * 64'h100_0000);
       addr[j].h_stride = 24'(32 * (1 + draw(300)));
@@ -250,6 +278,7 @@ module tb_lm_seq;
         1: nre[sym] = int'(c.nsc) + 1 + draw(2);
         default: ;
       endcase
+      if (rate_run) nre[sym] = int'(c.nsc);
       total += nre[sym];
     end
     // A short stream stops within its first two time blocks, before its last RE
@@ -348,8 +377,12 @@ module tb_lm_seq;
   int bank_jb[BANKS];
   int bank_tb[BANKS];
   int load_timer;
+  int zero_timer;
   int load_b;
   int load_ff;
+  int ahead_bank;
+  int ahead_f;
+  int ahead_hits;
   int boundary_cycle;
   int boundary_gaps;
   int boundary_count;
@@ -380,6 +413,18 @@ module tb_lm_seq;
   bit re_open;
 
   int cycle;
+  logic [JOBS-1:0] cancel_before;
+
+  // Rate run
+  int first_beat_cycle;
+  int last_beat_cycle;
+  int block_beats;
+  int rate_blocks;
+  int rate_boundaries;
+  int rate_stalls;
+  int full_boundaries;
+  int full_stalls;
+  int full_stall_max;
 
   function automatic bit bank_holds(input int j);
     for (int b = 0; b < BANKS; b++) begin
@@ -400,7 +445,10 @@ module tb_lm_seq;
     if (!$value$plusargs("jobs=%d", njobs)) begin
       njobs = 44;
     end
-    if (njobs <= JOBS || njobs > MAX_JOBS) begin
+    rate_run = $test$plusargs("rate");
+    if (rate_run) begin
+      njobs = 1;
+    end else if (njobs <= JOBS || njobs > MAX_JOBS) begin
       $fatal(1, "tb_lm_seq: %0d jobs do not reuse tags", njobs);
     end
     generate_jobs();
@@ -427,7 +475,7 @@ module tb_lm_seq;
     end
     next_fill = 0;
     oldest = 0;
-    for (int j = 0; j < JOBS; j++) begin
+    for (int j = 0; j < JOBS && j < njobs; j++) begin
       fill_entry(j);
       next_fill++;
     end
@@ -455,6 +503,20 @@ module tb_lm_seq;
     flush_tokens = 0;
     flush_reads = 0;
     load_timer = -1;
+    zero_timer = -1;
+    ahead_bank = -1;
+    ahead_f = 0;
+    ahead_hits = 0;
+    cancel_before = '0;
+    first_beat_cycle = -1;
+    last_beat_cycle = -1;
+    block_beats = 0;
+    rate_blocks = 0;
+    rate_boundaries = 0;
+    rate_stalls = 0;
+    full_boundaries = 0;
+    full_stalls = 0;
+    full_stall_max = 0;
     issued_beats = 0;
     swaps = 0;
     loads = 0;
@@ -493,7 +555,7 @@ module tb_lm_seq;
     rst_n <= 1'b1;
 
     for (cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
-      head_percent = (cycle / 2000) % 2 == 0 ? 100 : 40;
+      head_percent = rate_run || (cycle / 2000) % 2 == 0 ? 100 : 40;
       @(posedge clk);
 
       // Array: filter beats against the active set, never inside a build
@@ -525,10 +587,10 @@ module tb_lm_seq;
           swaps++;
         end
 
-        // Zeros exactly for REs of a job cancelled at issue
-        if (filt_tag.zero != (!filt_tag.marker && job_cancel[filt_tag.job])) begin
+        // Zeros exactly for REs of a job that was cancelled in the cycle before the issue
+        if (filt_tag.zero != (!filt_tag.marker && cancel_before[filt_tag.job])) begin
           $fatal(1, "tb_lm_seq: job %0d RE zero %0b with cancel %0b", j, filt_tag.zero,
-                 job_cancel[filt_tag.job]);
+                 cancel_before[filt_tag.job]);
         end
         free_re = filt_tag.marker || filt_tag.excess || filt_tag.zero;
         if (!free_re) begin
@@ -555,6 +617,35 @@ module tb_lm_seq;
         end
         if (!free_re && filt_last && filt_tag.tb_last) boundary_cycle = cycle;
         if (filt_tag.marker) boundary_cycle = -1;
+
+        // Stall at every block boundary after the first block, which must not exceed what the
+        // load of the next block leaves
+        if (rate_run && !free_re) begin
+          if (first_beat_cycle < 0) first_beat_cycle = cycle;
+          if (filt_swap) begin
+            if (rate_blocks > 0) begin
+              int stall;
+              int allowed;
+              stall = cycle - last_beat_cycle - 1;
+              allowed = LOAD_PERIOD > block_beats ? LOAD_PERIOD - block_beats : 0;
+              if (stall > allowed) begin
+                $fatal(1, "tb_lm_seq: block (%0d, %0d) waited %0d cycles after a block of %0d beats",
+                       filt_tag.t, filt_tag.f, stall, block_beats);
+              end
+              rate_boundaries++;
+              rate_stalls += stall;
+              if (block_beats == 2 * NB_MAX) begin
+                full_boundaries++;
+                full_stalls += stall;
+                if (stall > full_stall_max) full_stall_max = stall;
+              end
+            end
+            rate_blocks++;
+            block_beats = 0;
+          end
+          block_beats++;
+          last_beat_cycle = cycle;
+        end
         if (!filt_tag.marker && filt_last) begin
           res_issued[j]++;
           last_re_cycle[j] = cycle;
@@ -626,6 +717,7 @@ module tb_lm_seq;
         if (bank_st[rd_close_bank] != BANK_READING)
           $fatal(1, "tb_lm_seq: close of a bank not reading");
         bank_st[rd_close_bank] = BANK_FREE;
+        if (ahead_bank == int'(rd_close_bank)) ahead_bank = -1;
       end
       if (free_job_valid) begin
         int j;
@@ -641,8 +733,11 @@ module tb_lm_seq;
       end
       load_zero_valid <= 1'b0;
       load_done <= 1'b0;
+      // Loads, with the read-ahead of the slot after the last one loaded, until its bank closes.
+      // A flag set here is seen by the DUT in the next cycle.
       if (load_valid && load_ready) begin
         int j;
+        bit hit;
         if (bank_st[load_bank] != BANK_READING)
           $fatal(1, "tb_lm_seq: load from a bank not reading");
         if (load_timer >= 0) $fatal(1, "tb_lm_seq: second load in flight");
@@ -661,7 +756,12 @@ module tb_lm_seq;
           $fatal(1, "tb_lm_seq: load of block %0d beyond the job's %0d", load_f, cfg[j].nfb);
         end
         if (load_dir != cfg[j].dir) $fatal(1, "tb_lm_seq: load direction");
-        load_timer = LOAD_WORDS;
+        hit = ahead_bank == int'(load_bank) && ahead_f == int'(load_f);
+        ahead_hits += int'(hit);
+        zero_timer = (hit ? HIT_ZERO_AT : MISS_ZERO_AT) - 1;
+        load_timer = (hit ? HIT_DONE_AT : MISS_DONE_AT) - 1;
+        ahead_bank = int'(load_bank);
+        ahead_f = int'(load_f) == int'(cfg[j].nfb) - 1 ? 0 : int'(load_f) + 1;
         load_b = int'(load_bank);
         load_ff = int'(load_f);
         loading.valid = 1'b1;
@@ -670,19 +770,18 @@ module tb_lm_seq;
         loading.f = load_ff;
         loading.zero = poisoned(j, loading.t, loading.f);
         loads++;
-      end else if (load_timer > 0) begin
-        load_timer--;
-        if (load_timer == LOAD_WORDS - 2) begin
-          load_zero_valid <= 1'b1;
-          load_zero <= loading.zero;
-        end
-        if (load_timer == 0) begin
-          shadow = loading;
-          load_done <= 1'b1;
-          load_timer = -1;
-        end
       end
-      load_ready <= draw(4) != 0;
+      if (zero_timer == 0) begin
+        load_zero_valid <= 1'b1;
+        load_zero <= loading.zero;
+      end
+      if (zero_timer >= 0) zero_timer--;
+      if (load_timer == 0) begin
+        shadow = loading;
+        load_done <= 1'b1;
+      end
+      if (load_timer >= 0) load_timer--;
+      load_ready <= rate_run || draw(4) != 0;
 
       // H reads and tokens, paired by slot
       if (hreq_valid && hreq_ready) begin
@@ -896,10 +995,11 @@ module tb_lm_seq;
         beat_valid <= 1'b0;
       end
       // A low level now and then lets builds in ahead of REs that could issue
-      fifo_level <= (cycle / 1000) % 3 == 0 ? 8'(draw(
+      fifo_level <= (cycle / 1000) % 3 == 0 && !rate_run ? 8'(draw(
           64
       )) : 8'(head_q.size() > 255 ? 255 : head_q.size());
-      egress_room <= draw(10) != 0;
+      egress_room <= rate_run || draw(10) != 0;
+      cancel_before = job_cancel;
 
       if (oldest == njobs) break;
     end
@@ -936,13 +1036,29 @@ module tb_lm_seq;
         $fatal(1, "tb_lm_seq: short stream of job %0d not reported", j);
       end
     end
-    if (flush_tokens == 0 || flush_reads != flush_tokens) begin
+    if (flush_reads != flush_tokens || (flush_tokens == 0 && !rate_run)) begin
       $fatal(1, "tb_lm_seq: %0d flush tokens, %0d with their read", flush_tokens, flush_reads);
     end
-    if (early_opens == 0) $fatal(1, "tb_lm_seq: no bank opened while another one read");
-    if (short_res == 0 || zero_res == 0) begin
+    if (early_opens == 0 && !rate_run) $fatal(1, "tb_lm_seq: no bank opened while another one read");
+    if ((short_res == 0 || zero_res == 0) && !rate_run) begin
       $fatal(1, "tb_lm_seq: %0d REs of short streams and %0d zeroed REs checked", short_res,
              zero_res);
+    end
+    if (rate_run) begin
+      int res;
+      res = RATE_NSC * RATE_NSYM;
+      if (res_issued[0] != res || rate_blocks != RATE_NSYM * int'(cfg[0].nfb)
+          || full_boundaries == 0) begin
+        $fatal(1, "tb_lm_seq: rate run issued %0d REs in %0d blocks", res_issued[0], rate_blocks);
+      end
+      $display("tb_lm_seq: rate %0d REs in %0d filter cycles, %0d.%03d cycles per RE", res,
+               last_beat_cycle - first_beat_cycle + 1,
+               (last_beat_cycle - first_beat_cycle + 1) / res,
+               (last_beat_cycle - first_beat_cycle + 1) % res * 1000 / res);
+      $display("tb_lm_seq: %0d block boundaries, %0d stall cycles, %0d loads read ahead of %0d",
+               rate_boundaries, rate_stalls, ahead_hits, loads);
+      $display("tb_lm_seq: %0d boundaries after a full block, %0d stall cycles, at most %0d each",
+               full_boundaries, full_stalls, full_stall_max);
     end
     $display("tb_lm_seq: %0d jobs, %0d cycles, %0d beats, %0d blocks built, %0d flush tokens",
              njobs, cycle, issued_beats, blocks_built, flush_tokens);

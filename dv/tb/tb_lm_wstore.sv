@@ -4,9 +4,17 @@ module tb_lm_wstore;
   import lm_pkg::*;
 
   localparam int SLOT_WORDS = WORDS_PER_BLOCK + 1;
-  localparam int LOAD_WORDS_AT = 4;
-  localparam int LOAD_ZERO_AT = 3;
-  localparam int LOAD_DONE_AT = LOAD_WORDS_AT + WORDS_PER_BLOCK;
+  // Cycles from the accept of a load to its zero flag and first word, and to its last word, which
+  // also raises o_load_done. A load of the slot that the store has read ahead is a hit.
+  localparam int LOAD_ZERO_AT = 2;
+  localparam int LOAD_WORDS_AT = 3;
+  localparam int HIT_ZERO_AT = 1;
+  localparam int HIT_WORDS_AT = 0;
+  localparam int LOAD_DONE_AT = LOAD_WORDS_AT + WORDS_PER_BLOCK - 1;
+  localparam int HIT_DONE_AT = HIT_WORDS_AT + WORDS_PER_BLOCK - 1;
+  // Accept to accept of back-to-back loads after a miss and after a hit
+  localparam int MISS_PERIOD = SLOT_WORDS + 3;
+  localparam int HIT_PERIOD = SLOT_WORDS;
   localparam int MAX_CYCLES = 40000;
   localparam int RULES = 6;
 
@@ -247,6 +255,15 @@ module tb_lm_wstore;
   int back_to_back;
   int accepts_seen;
   int last_accept;
+  bit last_hit;
+  int hits;
+  int wrap_hits;
+
+  // Read-ahead: the slot after the last load's in its bank, until that bank closes
+  int ahead_bank = -1;
+  int ahead_f;
+  dir_e ahead_dir;
+  int tb_blocks[int];
 
   function automatic logic [1:0][EXP_W-1:0] word_exp(logic [ANT_DATA_W-1:0] side_bits, dir_e dir,
                                                      int index);
@@ -363,6 +380,7 @@ module tb_lm_wstore;
   endtask
 
   task automatic write_time_block(int job, int t, int blocks);
+    tb_blocks[16*job+t] = blocks;
     for (int f = 0; f < blocks; f++) begin
       write_block(job, t, f, f == blocks - 1, chance(25));
     end
@@ -372,31 +390,49 @@ module tb_lm_wstore;
   task automatic load(int bank, int f, dir_e dir, bit open);
     load_t l;
     bit taken;
+    bit hit;
     int accept;
+    int blocks;
     load_valid = 1'b1;
     load_bank = 1'(bank);
     load_f = FB_W'(f);
     load_dir = dir;
     rd_open_valid = open;
     rd_open_bank = 1'(bank);
+    // A read-ahead hit sends its first word in the accept cycle, so the expected stream is
+    // entered before that cycle ends
     do begin
       #1 taken = load_ready;
       accept = cycle;
-      step();
-      rd_open_valid = 1'b0;
+      if (!taken) begin
+        step();
+        rd_open_valid = 1'b0;
+      end
     end while (!taken);
-    load_valid = 1'b0;
     l = '{accept: accept, bank: bank, f: f, dir: dir};
     loads.push_back(l);
-    zero_at[accept+LOAD_ZERO_AT] = loads.size() - 1;
+    hit = ahead_bank == bank && ahead_f == f && ahead_dir == dir;
+    zero_at[accept+(hit ? HIT_ZERO_AT : LOAD_ZERO_AT)] = loads.size() - 1;
     for (int i = 0; i < WORDS_PER_BLOCK; i++) begin
-      word_load_at[accept+LOAD_WORDS_AT+i]  = loads.size() - 1;
-      word_index_at[accept+LOAD_WORDS_AT+i] = i;
+      word_load_at[accept+(hit ? HIT_WORDS_AT : LOAD_WORDS_AT)+i]  = loads.size() - 1;
+      word_index_at[accept+(hit ? HIT_WORDS_AT : LOAD_WORDS_AT)+i] = i;
     end
-    done_at[accept+LOAD_DONE_AT] = loads.size() - 1;
-    if (accepts_seen > 0 && accept - last_accept == SLOT_WORDS) back_to_back++;
+    done_at[accept+(hit ? HIT_DONE_AT : LOAD_DONE_AT)] = loads.size() - 1;
+    if (accepts_seen > 0 && accept - last_accept == (last_hit ? HIT_PERIOD : MISS_PERIOD)) begin
+      back_to_back++;
+    end
     accepts_seen++;
     last_accept = accept;
+    last_hit = hit;
+    hits += int'(hit);
+    wrap_hits += int'(hit && f == 0);
+    blocks = tb_blocks[16*int'(bank_job[bank])+int'(bank_t[bank])];
+    ahead_bank = bank;
+    ahead_f = f == blocks - 1 ? 0 : f + 1;
+    ahead_dir = dir;
+    step();
+    rd_open_valid = 1'b0;
+    load_valid = 1'b0;
   endtask
 
   // Until the last read of the current load is issued
@@ -413,6 +449,7 @@ module tb_lm_wstore;
       "close": begin
         rd_close_valid = 1'b1;
         rd_close_bank  = 1'(value);
+        if (ahead_bank == value) ahead_bank = -1;
       end
       default: begin
         free_job_valid = 1'b1;
@@ -436,10 +473,12 @@ module tb_lm_wstore;
     end
   endtask
 
-  // Random-direction loads of every block of a bank, back to back
+  // Loads of every block of a bank, back to back, in a random direction that the bank keeps
   task automatic load_blocks(int bank, int blocks, bit open_first);
+    dir_e dir;
+    dir = chance(50) ? DIR_UL : DIR_DL;
     for (int f = 0; f < blocks; f++) begin
-      load(bank, f, chance(50) ? DIR_UL : DIR_DL, open_first && f == 0);
+      load(bank, f, dir, open_first && f == 0);
     end
   endtask
 
@@ -469,6 +508,8 @@ module tb_lm_wstore;
         finish_reads();
         command("close", 1);
         load_blocks(0, 3, 1'b0);
+        // Block 0 again, as in the next symbol, from the read-ahead past the last block
+        load(0, 0, ahead_dir, 1'b0);
         finish_reads();
         command("close", 0);
       end
@@ -582,10 +623,11 @@ module tb_lm_wstore;
     end else begin
       run_normal();
       if (flags_seen != '0) $fatal(1, "rule flags %b in a legal run", flags_seen);
-      $display(
-          "loads %0d (back to back %0d, failed %0d, poisoned %0d), words %0d, full time blocks %0d",
-          loads_done, back_to_back, failed_loads, poisoned_loads, words_checked, full_count);
-      if (loads_done != loads.size() || back_to_back < 10
+      $display("loads %0d (back to back %0d, read ahead %0d), failed %0d, poisoned %0d", loads_done,
+               back_to_back, hits, failed_loads, poisoned_loads);
+      $display("words %0d, full time blocks %0d", words_checked, full_count);
+      if (loads_done != loads.size() || back_to_back < 10 || hits < 5 || wrap_hits == 0
+          || hits == loads.size()
           || failed_loads == 0 || poisoned_loads == 0
           || words_checked != WORDS_PER_BLOCK * loads.size()) begin
         $fatal(1, "traffic missed a case");

@@ -47,3 +47,10 @@ seq_random_KIND := sv
 seq_random_TOP := tb_lm_seq
 seq_random_FILES := $(SEQ_FILES)
 seq_random_ARGS := +seed=2 +jobs=160 +name=seq_random
+
+# One 64x16 uplink time block at full input: filter cycles per RE and stalls at block boundaries
+TESTS += seq_rate
+seq_rate_KIND := sv
+seq_rate_TOP := tb_lm_seq
+seq_rate_FILES := $(SEQ_FILES)
+seq_rate_ARGS := +seed=3 +rate +name=seq_rate
