@@ -212,16 +212,16 @@ package lm_pkg;
 
   // Weight store sideband word
   typedef struct packed {
-    logic [21:0]                    reserved;
-    logic [NORM_W-1:0]              s;
-    logic                           poison;
-    logic                           failed;
-    logic [1:0]                     retries;
-    logic [K_MAX-1:0]               weak_mask;
-    logic [K_MAX-1:0]               dead_mask;
-    logic [M_MAX-1:0][SHIFT_W-1:0]  shift;
-    logic [K_MAX-1:0][EXP_W-1:0]    base_exp;
-    logic [K_MAX-1:0][FP_W-1:0]     value;
+    logic [21:0]                   reserved;
+    logic [NORM_W-1:0]             s;
+    logic                          poison;
+    logic                          failed;
+    logic [1:0]                    retries;
+    logic [K_MAX-1:0]              weak_mask;
+    logic [K_MAX-1:0]              dead_mask;
+    logic [M_MAX-1:0][SHIFT_W-1:0] shift;
+    logic [K_MAX-1:0][EXP_W-1:0]   base_exp;
+    logic [K_MAX-1:0][FP_W-1:0]    value;
   } sideband_t;
 
   // Block record in memory, byte 0 in the low bits
@@ -232,19 +232,19 @@ package lm_pkg;
   localparam int DL_SAT_W = 6;
 
   typedef struct packed {
-    logic [415:0]                reserved;
-    logic [15:0]                 f;
-    logic [15:0]                 t;
-    logic [JOBNUM_W-1:0]         jobnum;
-    logic [7:0]                  s;
-    logic [4:0]                  flag_reserved;
-    logic                        downlink;
-    logic                        dma_error;
-    logic                        failed;
-    logic [7:0]                  retries;
-    logic [K_MAX-1:0]            weak_mask;
-    logic [K_MAX-1:0]            dead_mask;
-    logic [K_MAX-1:0][FP_W-1:0]  value;
+    logic [415:0]               reserved;
+    logic [15:0]                f;
+    logic [15:0]                t;
+    logic [JOBNUM_W-1:0]        jobnum;
+    logic [7:0]                 s;
+    logic [4:0]                 flag_reserved;
+    logic                       downlink;
+    logic                       dma_error;
+    logic                       failed;
+    logic [7:0]                 retries;
+    logic [K_MAX-1:0]           weak_mask;
+    logic [K_MAX-1:0]           dead_mask;
+    logic [K_MAX-1:0][FP_W-1:0] value;
   } record_t;
 
   // Complex sample, Q in the upper half
@@ -265,7 +265,7 @@ package lm_pkg;
 
   // Upper-triangle position of (row, column), row <= column, in row order
   function automatic logic [TRI_W-1:0] tri_index(input logic [KIDX_W-1:0] row,
-                                                  input logic [KIDX_W-1:0] col);
+                                                 input logic [KIDX_W-1:0] col);
     int r;
     int c;
     r = int'(row);

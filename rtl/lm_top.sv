@@ -95,17 +95,17 @@ module lm_top
   localparam int STAT_EGRESS = 4;
 
   // Job table
-  job_state_e             job_state  [JOBS];
-  job_cfg_t               job_cfg    [JOBS];
-  job_load_t              job_load   [JOBS];
-  job_addr_t              job_addr   [JOBS];
-  logic      [  JOBS-1:0] job_cancel;
-  logic      [  JOBS-1:0] job_drop;
-  logic      [  JOBS-1:0] job_activity;
+  job_state_e            job_state       [JOBS];
+  job_cfg_t              job_cfg         [JOBS];
+  job_load_t             job_load        [JOBS];
+  job_addr_t             job_addr        [JOBS];
+  logic       [JOBS-1:0] job_cancel;
+  logic       [JOBS-1:0] job_drop;
+  logic       [JOBS-1:0] job_activity;
 
   // Packed copies of the job table for the weight-path units
-  job_cfg_t  [JOBS-1:0] job_cfg_packed;
-  job_load_t [JOBS-1:0] job_load_packed;
+  job_cfg_t   [JOBS-1:0] job_cfg_packed;
+  job_load_t  [JOBS-1:0] job_load_packed;
 
   always_comb begin
     for (int job = 0; job < JOBS; job++) begin
@@ -115,173 +115,173 @@ module lm_top
   end
 
   // Status events
-  logic      [ NSTAT-1:0] stat_valid;
-  logic      [ NSTAT-1:0][JOB_W-1:0] stat_job;
-  stat_flags_t [NSTAT-1:0] stat_flags;
+  logic        [     NSTAT-1:0]            stat_valid;
+  logic        [     NSTAT-1:0][JOB_W-1:0] stat_job;
+  stat_flags_t [     NSTAT-1:0]            stat_flags;
 
   // Descriptor and completion traffic
-  logic                   dreq_valid;
-  logic                   dreq_ready;
-  logic [AXI_ADDR_W-1:0]  dreq_addr;
-  logic [     JOB_W-1:0]  dreq_job;
-  logic                   dbeat_valid;
-  logic [     JOB_W-1:0]  dbeat_job;
-  logic                   dbeat_index;
-  logic [AXI_DATA_W-1:0]  dbeat_data;
-  logic                   dbeat_err;
-  logic                   cwr_valid;
-  logic                   cwr_ready;
-  logic [AXI_ADDR_W-1:0]  cwr_addr;
-  logic [AXI_DATA_W-1:0]  cwr_data;
-  logic                   cwr_done_valid;
-  logic                   cwr_done_err;
+  logic                                    dreq_valid;
+  logic                                    dreq_ready;
+  logic        [AXI_ADDR_W-1:0]            dreq_addr;
+  logic        [     JOB_W-1:0]            dreq_job;
+  logic                                    dbeat_valid;
+  logic        [     JOB_W-1:0]            dbeat_job;
+  logic                                    dbeat_index;
+  logic        [AXI_DATA_W-1:0]            dbeat_data;
+  logic                                    dbeat_err;
+  logic                                    cwr_valid;
+  logic                                    cwr_ready;
+  logic        [AXI_ADDR_W-1:0]            cwr_addr;
+  logic        [AXI_DATA_W-1:0]            cwr_data;
+  logic                                    cwr_done_valid;
+  logic                                    cwr_done_err;
 
   // H fetch
-  logic                   hreq_valid;
-  logic                   hreq_ready;
-  logic [AXI_ADDR_W-1:0]  hreq_addr;
-  logic [           7:0]  hreq_beats;
-  logic [   HSLOT_W-1:0]  hreq_slot;
-  logic [     JOB_W-1:0]  hreq_job;
-  logic                   hbeat_valid;
-  logic                   hbeat_ready;
-  logic [   HSLOT_W-1:0]  hbeat_slot;
-  logic [   HBEAT_W-1:0]  hbeat_index;
-  logic [AXI_DATA_W-1:0]  hbeat_data;
-  logic                   hbeat_err;
-  logic                   hbeat_last;
+  logic                                    hreq_valid;
+  logic                                    hreq_ready;
+  logic        [AXI_ADDR_W-1:0]            hreq_addr;
+  logic        [           7:0]            hreq_beats;
+  logic        [   HSLOT_W-1:0]            hreq_slot;
+  logic        [     JOB_W-1:0]            hreq_job;
+  logic                                    hbeat_valid;
+  logic                                    hbeat_ready;
+  logic        [   HSLOT_W-1:0]            hbeat_slot;
+  logic        [   HBEAT_W-1:0]            hbeat_index;
+  logic        [AXI_DATA_W-1:0]            hbeat_data;
+  logic                                    hbeat_err;
+  logic                                    hbeat_last;
 
   // Block tokens and bookkeeping
-  logic                   blk_valid;
-  logic                   blk_ready;
-  blk_info_t              blk_info;
-  logic                   slot_free_valid;
-  logic [   HSLOT_W-1:0]  slot_free;
-  logic                   blk_done_valid;
-  blk_info_t              blk_done_info;
-  logic                   wpath_done_valid;
-  logic [     JOB_W-1:0]  wpath_done_job;
+  logic                                    blk_valid;
+  logic                                    blk_ready;
+  blk_info_t                               blk_info;
+  logic                                    slot_free_valid;
+  logic        [   HSLOT_W-1:0]            slot_free;
+  logic                                    blk_done_valid;
+  blk_info_t                               blk_done_info;
+  logic                                    wpath_done_valid;
+  logic        [     JOB_W-1:0]            wpath_done_job;
 
   // Matrix and inverse streams
-  logic                   mat_valid;
-  logic                   mat_ready;
-  logic                   mat_first;
-  logic                   mat_last;
-  blk_info_t              mat_info;
-  cplx_fp_t               mat_data;
-  logic                   inv_valid;
-  logic                   inv_ready;
-  logic                   inv_first;
-  logic                   inv_last;
-  blk_info_t              inv_info;
-  cplx_fp_t               inv_data;
-  logic                   chol_retry_inc;
-  logic                   chol_fail_inc;
+  logic                                    mat_valid;
+  logic                                    mat_ready;
+  logic                                    mat_first;
+  logic                                    mat_last;
+  blk_info_t                               mat_info;
+  cplx_fp_t                                mat_data;
+  logic                                    inv_valid;
+  logic                                    inv_ready;
+  logic                                    inv_first;
+  logic                                    inv_last;
+  blk_info_t                               inv_info;
+  cplx_fp_t                                inv_data;
+  logic                                    chol_retry_inc;
+  logic                                    chol_fail_inc;
 
   // H store read
-  logic                   hrd_valid;
-  logic [   HSLOT_W-1:0]  hrd_slot;
-  logic [    KIDX_W-1:0]  hrd_layer;
-  logic                   hrd_half;
-  logic [ANT_DATA_W-1:0]  hrd_data;
+  logic                                    hrd_valid;
+  logic        [   HSLOT_W-1:0]            hrd_slot;
+  logic        [    KIDX_W-1:0]            hrd_layer;
+  logic                                    hrd_half;
+  logic        [ANT_DATA_W-1:0]            hrd_data;
 
   // Array build and drain
-  logic                   bld_req;
-  logic [           5:0]  bld_len;
-  logic                   bld_grant;
-  logic                   bld_valid;
-  logic                   bld_first;
-  logic                   bld_high;
-  logic                   bld_conj;
-  cplx16_t [ K_MAX-1:0]   bld_row;
-  cplx16_t [ LANES-1:0]   bld_col;
-  logic                   drain_req_valid;
-  logic                   drain_mode;
-  logic [    KIDX_W-1:0]  drain_index;
-  logic                   drain_valid;
-  cplx_acc_t [LANES-1:0]  drain_data;
+  logic                                    bld_req;
+  logic        [           5:0]            bld_len;
+  logic                                    bld_grant;
+  logic                                    bld_valid;
+  logic                                    bld_first;
+  logic                                    bld_high;
+  logic                                    bld_conj;
+  cplx16_t     [     K_MAX-1:0]            bld_row;
+  cplx16_t     [     LANES-1:0]            bld_col;
+  logic                                    drain_req_valid;
+  logic                                    drain_mode;
+  logic        [    KIDX_W-1:0]            drain_index;
+  logic                                    drain_valid;
+  cplx_acc_t   [     LANES-1:0]            drain_data;
 
   // Weight store
-  logic                   wr_valid;
-  logic [     JOB_W-1:0]  wr_job;
-  logic [      TB_W-1:0]  wr_t;
-  logic [      FB_W-1:0]  wr_f;
-  logic [   WADDR_W-1:0]  wr_index;
-  logic [ANT_DATA_W-1:0]  wr_data;
-  logic                   wr_tb_last;
-  logic                   wr_ready;
-  bank_state_e            bank_state [BANKS];
-  logic [     JOB_W-1:0]  bank_job   [BANKS];
-  logic [      TB_W-1:0]  bank_t     [BANKS];
-  logic                   rd_open_valid;
-  logic                   rd_open_bank;
-  logic                   load_valid;
-  logic                   load_ready;
-  logic                   load_bank;
-  logic [      FB_W-1:0]  load_f;
-  dir_e                   load_dir;
-  logic                   load_zero_valid;
-  logic                   load_zero;
-  logic                   load_done;
-  logic                   rd_close_valid;
-  logic                   rd_close_bank;
-  logic                   free_job_valid;
-  logic [     JOB_W-1:0]  free_job;
-  logic                   wload_valid;
-  dir_e                   wload_dir;
-  logic [    WORD_W-1:0]  wload_index;
-  logic [ANT_DATA_W-1:0]  wload_data;
-  logic [1:0][EXP_W-1:0]  wload_exp;
-  logic                   tb_full_valid;
-  logic [     JOB_W-1:0]  tb_full_job;
-  logic [      TB_W-1:0]  tb_full_t;
+  logic                                    wr_valid;
+  logic        [     JOB_W-1:0]            wr_job;
+  logic        [      TB_W-1:0]            wr_t;
+  logic        [      FB_W-1:0]            wr_f;
+  logic        [   WADDR_W-1:0]            wr_index;
+  logic        [ANT_DATA_W-1:0]            wr_data;
+  logic                                    wr_tb_last;
+  logic                                    wr_ready;
+  bank_state_e                             bank_state             [BANKS];
+  logic        [     JOB_W-1:0]            bank_job               [BANKS];
+  logic        [      TB_W-1:0]            bank_t                 [BANKS];
+  logic                                    rd_open_valid;
+  logic                                    rd_open_bank;
+  logic                                    load_valid;
+  logic                                    load_ready;
+  logic                                    load_bank;
+  logic        [      FB_W-1:0]            load_f;
+  dir_e                                    load_dir;
+  logic                                    load_zero_valid;
+  logic                                    load_zero;
+  logic                                    load_done;
+  logic                                    rd_close_valid;
+  logic                                    rd_close_bank;
+  logic                                    free_job_valid;
+  logic        [     JOB_W-1:0]            free_job;
+  logic                                    wload_valid;
+  dir_e                                    wload_dir;
+  logic        [    WORD_W-1:0]            wload_index;
+  logic        [ANT_DATA_W-1:0]            wload_data;
+  logic        [           1:0][EXP_W-1:0] wload_exp;
+  logic                                    tb_full_valid;
+  logic        [     JOB_W-1:0]            tb_full_job;
+  logic        [      TB_W-1:0]            tb_full_t;
 
   // Record writes
-  logic                   rwr_valid;
-  logic                   rwr_ready;
-  logic [AXI_ADDR_W-1:0]  rwr_addr;
-  logic [     JOB_W-1:0]  rwr_job;
-  logic [          1023:0] rwr_data;
-  logic                   rwr_done_valid;
-  logic [     JOB_W-1:0]  rwr_done_job;
-  logic                   rwr_done_err;
+  logic                                    rwr_valid;
+  logic                                    rwr_ready;
+  logic        [AXI_ADDR_W-1:0]            rwr_addr;
+  logic        [     JOB_W-1:0]            rwr_job;
+  logic        [        1023:0]            rwr_data;
+  logic                                    rwr_done_valid;
+  logic        [     JOB_W-1:0]            rwr_done_job;
+  logic                                    rwr_done_err;
 
   // Stream path
-  logic                   beat_valid;
-  logic                   beat_ready;
-  logic [ANT_DATA_W-1:0]  beat_data;
-  logic                   beat_half;
-  logic                   beat_first;
-  logic                   beat_last;
-  re_tag_t                beat_tag;
-  logic [           7:0]  fifo_level;
-  logic                   stream_short_valid;
-  logic [     JOB_W-1:0]  stream_short_job;
-  logic                   ingress_clip_inc;
-  logic                   ingress_drop_inc;
-  logic                   ingress_activity_valid;
-  logic [     JOB_W-1:0]  ingress_activity_job;
-  logic                   filt_valid;
-  dir_e                   filt_dir;
-  logic                   filt_half;
-  logic                   filt_first;
-  logic                   filt_last;
-  logic                   filt_swap;
-  re_tag_t                filt_tag;
-  logic                   res_valid;
-  dir_e                   res_dir;
-  logic                   res_half;
-  logic                   res_last;
-  re_tag_t                res_tag;
-  cplx_acc_t [LANES-1:0]  res_data;
-  logic [LANES-1:0][EXP_W-1:0] res_exp;
-  logic                   egress_room;
-  logic                   stream_done_valid;
-  logic [     JOB_W-1:0]  stream_done_job;
-  logic [     K_MAX-1:0]  egress_sat_inc;
-  logic [           5:0]  egress_dl_sat_inc;
-  logic                   egress_activity_valid;
-  logic [     JOB_W-1:0]  egress_activity_job;
+  logic                                    beat_valid;
+  logic                                    beat_ready;
+  logic        [ANT_DATA_W-1:0]            beat_data;
+  logic                                    beat_half;
+  logic                                    beat_first;
+  logic                                    beat_last;
+  re_tag_t                                 beat_tag;
+  logic        [           7:0]            fifo_level;
+  logic                                    stream_short_valid;
+  logic        [     JOB_W-1:0]            stream_short_job;
+  logic                                    ingress_clip_inc;
+  logic                                    ingress_drop_inc;
+  logic                                    ingress_activity_valid;
+  logic        [     JOB_W-1:0]            ingress_activity_job;
+  logic                                    filt_valid;
+  dir_e                                    filt_dir;
+  logic                                    filt_half;
+  logic                                    filt_first;
+  logic                                    filt_last;
+  logic                                    filt_swap;
+  re_tag_t                                 filt_tag;
+  logic                                    res_valid;
+  dir_e                                    res_dir;
+  logic                                    res_half;
+  logic                                    res_last;
+  re_tag_t                                 res_tag;
+  cplx_acc_t   [     LANES-1:0]            res_data;
+  logic        [     LANES-1:0][EXP_W-1:0] res_exp;
+  logic                                    egress_room;
+  logic                                    stream_done_valid;
+  logic        [     JOB_W-1:0]            stream_done_job;
+  logic        [     K_MAX-1:0]            egress_sat_inc;
+  logic        [           5:0]            egress_dl_sat_inc;
+  logic                                    egress_activity_valid;
+  logic        [     JOB_W-1:0]            egress_activity_job;
 
   // Watchdog progress per job
   always_comb begin
@@ -429,62 +429,62 @@ module lm_top
   );
 
   lm_seq u_seq (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_job_state      (job_state),
-      .i_job_cfg        (job_cfg),
-      .i_job_addr       (job_addr),
-      .i_job_cancel     (job_cancel),
-      .o_hreq_valid     (hreq_valid),
-      .i_hreq_ready     (hreq_ready),
-      .o_hreq_addr      (hreq_addr),
-      .o_hreq_beats     (hreq_beats),
-      .o_hreq_slot      (hreq_slot),
-      .o_hreq_job       (hreq_job),
-      .o_blk_valid      (blk_valid),
-      .i_blk_ready      (blk_ready),
-      .o_blk_info       (blk_info),
-      .i_slot_free_valid(slot_free_valid),
-      .i_slot_free      (slot_free),
-      .i_blk_done_valid (blk_done_valid),
-      .i_blk_done_info  (blk_done_info),
-      .i_bld_req        (bld_req),
-      .i_bld_len        (bld_len),
-      .o_bld_grant      (bld_grant),
-      .i_beat_valid     (beat_valid),
-      .o_beat_ready     (beat_ready),
-      .i_beat_half      (beat_half),
-      .i_beat_first     (beat_first),
-      .i_beat_last      (beat_last),
-      .i_beat_tag       (beat_tag),
-      .i_fifo_level     (fifo_level),
-      .o_filt_valid     (filt_valid),
-      .o_filt_dir       (filt_dir),
-      .o_filt_half      (filt_half),
-      .o_filt_first     (filt_first),
-      .o_filt_last      (filt_last),
-      .o_filt_swap      (filt_swap),
-      .o_filt_tag       (filt_tag),
-      .i_egress_room    (egress_room),
-      .i_bank_state     (bank_state),
-      .i_bank_job       (bank_job),
-      .i_bank_t         (bank_t),
-      .o_rd_open_valid  (rd_open_valid),
-      .o_rd_open_bank   (rd_open_bank),
-      .o_load_valid     (load_valid),
-      .i_load_ready     (load_ready),
-      .o_load_bank      (load_bank),
-      .o_load_f         (load_f),
-      .o_load_dir       (load_dir),
-      .i_load_zero_valid(load_zero_valid),
-      .i_load_zero      (load_zero),
-      .i_load_done      (load_done),
-      .o_rd_close_valid (rd_close_valid),
-      .o_rd_close_bank  (rd_close_bank),
-      .o_free_job_valid (free_job_valid),
-      .o_free_job       (free_job),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_job_state         (job_state),
+      .i_job_cfg           (job_cfg),
+      .i_job_addr          (job_addr),
+      .i_job_cancel        (job_cancel),
+      .o_hreq_valid        (hreq_valid),
+      .i_hreq_ready        (hreq_ready),
+      .o_hreq_addr         (hreq_addr),
+      .o_hreq_beats        (hreq_beats),
+      .o_hreq_slot         (hreq_slot),
+      .o_hreq_job          (hreq_job),
+      .o_blk_valid         (blk_valid),
+      .i_blk_ready         (blk_ready),
+      .o_blk_info          (blk_info),
+      .i_slot_free_valid   (slot_free_valid),
+      .i_slot_free         (slot_free),
+      .i_blk_done_valid    (blk_done_valid),
+      .i_blk_done_info     (blk_done_info),
+      .i_bld_req           (bld_req),
+      .i_bld_len           (bld_len),
+      .o_bld_grant         (bld_grant),
+      .i_beat_valid        (beat_valid),
+      .o_beat_ready        (beat_ready),
+      .i_beat_half         (beat_half),
+      .i_beat_first        (beat_first),
+      .i_beat_last         (beat_last),
+      .i_beat_tag          (beat_tag),
+      .i_fifo_level        (fifo_level),
+      .o_filt_valid        (filt_valid),
+      .o_filt_dir          (filt_dir),
+      .o_filt_half         (filt_half),
+      .o_filt_first        (filt_first),
+      .o_filt_last         (filt_last),
+      .o_filt_swap         (filt_swap),
+      .o_filt_tag          (filt_tag),
+      .i_egress_room       (egress_room),
+      .i_bank_state        (bank_state),
+      .i_bank_job          (bank_job),
+      .i_bank_t            (bank_t),
+      .o_rd_open_valid     (rd_open_valid),
+      .o_rd_open_bank      (rd_open_bank),
+      .o_load_valid        (load_valid),
+      .i_load_ready        (load_ready),
+      .o_load_bank         (load_bank),
+      .o_load_f            (load_f),
+      .o_load_dir          (load_dir),
+      .i_load_zero_valid   (load_zero_valid),
+      .i_load_zero         (load_zero),
+      .i_load_done         (load_done),
+      .o_rd_close_valid    (rd_close_valid),
+      .o_rd_close_bank     (rd_close_bank),
+      .o_free_job_valid    (free_job_valid),
+      .o_free_job          (free_job),
       .o_stream_short_valid(stream_short_valid),
-      .o_stream_short_job(stream_short_job)
+      .o_stream_short_job  (stream_short_job)
   );
 
   lm_gram u_gram (
@@ -641,106 +641,106 @@ module lm_top
   );
 
   lm_array u_array (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_filt_valid  (filt_valid),
-      .i_filt_dir    (filt_dir),
-      .i_filt_half   (filt_half),
-      .i_filt_first  (filt_first),
-      .i_filt_last   (filt_last),
-      .i_filt_swap   (filt_swap),
-      .i_filt_tag    (filt_tag),
-      .i_filt_data   (beat_data),
-      .o_res_valid   (res_valid),
-      .o_res_dir     (res_dir),
-      .o_res_half    (res_half),
-      .o_res_last    (res_last),
-      .o_res_tag     (res_tag),
-      .o_res_data    (res_data),
-      .o_res_exp     (res_exp),
-      .i_wload_valid (wload_valid),
-      .i_wload_dir   (wload_dir),
-      .i_wload_index (wload_index),
-      .i_wload_data  (wload_data),
-      .i_wload_exp   (wload_exp),
-      .i_bld_valid   (bld_valid),
-      .i_bld_first   (bld_first),
-      .i_bld_high    (bld_high),
-      .i_bld_conj    (bld_conj),
-      .i_bld_row     (bld_row),
-      .i_bld_col     (bld_col),
-      .i_drain_valid (drain_req_valid),
-      .i_drain_mode  (drain_mode),
-      .i_drain_index (drain_index),
-      .o_drain_valid (drain_valid),
-      .o_drain_data  (drain_data)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_filt_valid (filt_valid),
+      .i_filt_dir   (filt_dir),
+      .i_filt_half  (filt_half),
+      .i_filt_first (filt_first),
+      .i_filt_last  (filt_last),
+      .i_filt_swap  (filt_swap),
+      .i_filt_tag   (filt_tag),
+      .i_filt_data  (beat_data),
+      .o_res_valid  (res_valid),
+      .o_res_dir    (res_dir),
+      .o_res_half   (res_half),
+      .o_res_last   (res_last),
+      .o_res_tag    (res_tag),
+      .o_res_data   (res_data),
+      .o_res_exp    (res_exp),
+      .i_wload_valid(wload_valid),
+      .i_wload_dir  (wload_dir),
+      .i_wload_index(wload_index),
+      .i_wload_data (wload_data),
+      .i_wload_exp  (wload_exp),
+      .i_bld_valid  (bld_valid),
+      .i_bld_first  (bld_first),
+      .i_bld_high   (bld_high),
+      .i_bld_conj   (bld_conj),
+      .i_bld_row    (bld_row),
+      .i_bld_col    (bld_col),
+      .i_drain_valid(drain_req_valid),
+      .i_drain_mode (drain_mode),
+      .i_drain_index(drain_index),
+      .o_drain_valid(drain_valid),
+      .o_drain_data (drain_data)
   );
 
   lm_ingress u_ingress (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_job_state       (job_state),
-      .i_job_cfg         (job_cfg),
-      .i_job_cancel      (job_cancel),
-      .i_job_drop        (job_drop),
-      .i_sant_tvalid     (i_sant_tvalid),
-      .o_sant_tready     (o_sant_tready),
-      .i_sant_tdata      (i_sant_tdata),
-      .i_sant_tlast      (i_sant_tlast),
-      .i_sant_tuser      (i_sant_tuser),
-      .i_slyr_tvalid     (i_slyr_tvalid),
-      .o_slyr_tready     (o_slyr_tready),
-      .i_slyr_tdata      (i_slyr_tdata),
-      .i_slyr_tlast      (i_slyr_tlast),
-      .i_slyr_tuser      (i_slyr_tuser),
-      .o_beat_valid      (beat_valid),
-      .i_beat_ready      (beat_ready),
-      .o_beat_data       (beat_data),
-      .o_beat_half       (beat_half),
-      .o_beat_first      (beat_first),
-      .o_beat_last       (beat_last),
-      .o_beat_tag        (beat_tag),
-      .o_fifo_level      (fifo_level),
-      .o_stat_valid      (stat_valid[STAT_INGRESS]),
-      .o_stat_job        (stat_job[STAT_INGRESS]),
-      .o_stat_flags      (stat_flags[STAT_INGRESS]),
-      .o_cnt_clip        (ingress_clip_inc),
-      .o_cnt_drop        (ingress_drop_inc),
-      .o_activity_valid  (ingress_activity_valid),
-      .o_activity_job    (ingress_activity_job)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_job_state     (job_state),
+      .i_job_cfg       (job_cfg),
+      .i_job_cancel    (job_cancel),
+      .i_job_drop      (job_drop),
+      .i_sant_tvalid   (i_sant_tvalid),
+      .o_sant_tready   (o_sant_tready),
+      .i_sant_tdata    (i_sant_tdata),
+      .i_sant_tlast    (i_sant_tlast),
+      .i_sant_tuser    (i_sant_tuser),
+      .i_slyr_tvalid   (i_slyr_tvalid),
+      .o_slyr_tready   (o_slyr_tready),
+      .i_slyr_tdata    (i_slyr_tdata),
+      .i_slyr_tlast    (i_slyr_tlast),
+      .i_slyr_tuser    (i_slyr_tuser),
+      .o_beat_valid    (beat_valid),
+      .i_beat_ready    (beat_ready),
+      .o_beat_data     (beat_data),
+      .o_beat_half     (beat_half),
+      .o_beat_first    (beat_first),
+      .o_beat_last     (beat_last),
+      .o_beat_tag      (beat_tag),
+      .o_fifo_level    (fifo_level),
+      .o_stat_valid    (stat_valid[STAT_INGRESS]),
+      .o_stat_job      (stat_job[STAT_INGRESS]),
+      .o_stat_flags    (stat_flags[STAT_INGRESS]),
+      .o_cnt_clip      (ingress_clip_inc),
+      .o_cnt_drop      (ingress_drop_inc),
+      .o_activity_valid(ingress_activity_valid),
+      .o_activity_job  (ingress_activity_job)
   );
 
   lm_egress u_egress (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_job_cfg        (job_cfg),
-      .i_res_valid      (res_valid),
-      .i_res_dir        (res_dir),
-      .i_res_half       (res_half),
-      .i_res_last       (res_last),
-      .i_res_tag        (res_tag),
-      .i_res_data       (res_data),
-      .i_res_exp        (res_exp),
-      .o_room           (egress_room),
-      .o_mant_tvalid    (o_mant_tvalid),
-      .i_mant_tready    (i_mant_tready),
-      .o_mant_tdata     (o_mant_tdata),
-      .o_mant_tlast     (o_mant_tlast),
-      .o_mant_tuser     (o_mant_tuser),
-      .o_mlyr_tvalid    (o_mlyr_tvalid),
-      .i_mlyr_tready    (i_mlyr_tready),
-      .o_mlyr_tdata     (o_mlyr_tdata),
-      .o_mlyr_tlast     (o_mlyr_tlast),
-      .o_mlyr_tuser     (o_mlyr_tuser),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_job_cfg          (job_cfg),
+      .i_res_valid        (res_valid),
+      .i_res_dir          (res_dir),
+      .i_res_half         (res_half),
+      .i_res_last         (res_last),
+      .i_res_tag          (res_tag),
+      .i_res_data         (res_data),
+      .i_res_exp          (res_exp),
+      .o_room             (egress_room),
+      .o_mant_tvalid      (o_mant_tvalid),
+      .i_mant_tready      (i_mant_tready),
+      .o_mant_tdata       (o_mant_tdata),
+      .o_mant_tlast       (o_mant_tlast),
+      .o_mant_tuser       (o_mant_tuser),
+      .o_mlyr_tvalid      (o_mlyr_tvalid),
+      .i_mlyr_tready      (i_mlyr_tready),
+      .o_mlyr_tdata       (o_mlyr_tdata),
+      .o_mlyr_tlast       (o_mlyr_tlast),
+      .o_mlyr_tuser       (o_mlyr_tuser),
       .o_stream_done_valid(stream_done_valid),
-      .o_stream_done_job(stream_done_job),
-      .o_stat_valid     (stat_valid[STAT_EGRESS]),
-      .o_stat_job       (stat_job[STAT_EGRESS]),
-      .o_stat_flags     (stat_flags[STAT_EGRESS]),
-      .o_cnt_sat        (egress_sat_inc),
-      .o_cnt_dl_sat     (egress_dl_sat_inc),
-      .o_activity_valid (egress_activity_valid),
-      .o_activity_job   (egress_activity_job)
+      .o_stream_done_job  (stream_done_job),
+      .o_stat_valid       (stat_valid[STAT_EGRESS]),
+      .o_stat_job         (stat_job[STAT_EGRESS]),
+      .o_stat_flags       (stat_flags[STAT_EGRESS]),
+      .o_cnt_sat          (egress_sat_inc),
+      .o_cnt_dl_sat       (egress_dl_sat_inc),
+      .o_activity_valid   (egress_activity_valid),
+      .o_activity_job     (egress_activity_job)
   );
 
   // No port takes a transfer in reset
