@@ -67,8 +67,8 @@ lm_chol        376,860   64,588     48     64,323.0   +69 ps
 lm_sfu         22,098    3,814      0      3,000.5    +38 ps
 lm_fp32_fma    4,222     545        0      562.6      +6 ps
 lm_wbuild      239,957   46,645     24     39,365.8   +93 ps
-lm_wstore      33,571    2,660      216    599,298.1  +400 ps
-lm_array       1,950,285 254,008    0      282,098.4  **-14 ps**
+lm_wstore      33,571    2,660      216    599,298.1  +504 ps
+lm_array       see below                                     +2 ps
 lm_ingress     20,372    5,430      17     7,675.7    +250 ps
 lm_egress      56,716    10,177     17     11,447.0   +343 ps
 ============== ========= ========== ====== ========== ========
@@ -103,8 +103,7 @@ lm_wbuild      ``u_drain.align_r`` to ``u_drain.biased_r``  ``half_unit`` decode
                                                             (``rtl/lm_wbuild_drain.sv:95``)
 lm_wstore      ``i_load_valid`` to ``wload_data_r``         load request into the enable of the 1,024-bit
                                                             weight load register (``stage_word``)
-lm_array       ``acc_load_r`` of row 0 to ``acc_r`` in      accumulator of a cell, see below
-               row 15
+lm_array       row 9 alignment                              uplink alignment shift of a row sum
 lm_ingress     ``dir_r`` to ``u_ant_skid`` data             take logic into the load enable of the 1,041-bit
                                                             antenna skid buffer
 lm_egress      ``i_mlyr_tready`` to ``u_fifo`` head         output ready into the FIFO head enable
@@ -149,14 +148,14 @@ one cycle. In ``lm_array`` alone the path starts at ``acc_load_r`` of row 0
 of that register, and synthesis merges them into one that drives the load
 select of all 512 cells.
 
-The array RTL has changed since, along the lines of the fix we would
-suggest. A load now clears the accumulator operand and an idle cycle
-swaps the sum for the rounding bias, so the add has two operands and its
-output passes the rounding select only. The row controls sit in registers
-per group of cells (``g_group[*].ctrl_r``), which keeps the copies apart.
-``make synth SYNTH_TOP=lm_array_row`` on that version met the clock with
-6 ps (126,439 cells, 16,863 registers, area 17,903.5 µm²), and the latest
-top run met it with 20 ps. ``lm_array`` alone was not rerun on it.
+The array has been changed accordingly. The rounding bias now enters in
+the product-combine stage, so the accumulator is a plain two-input add
+with the load, enable and rounding selects after it, and each group of
+four cells has its own copy of the build controls, kept apart for
+synthesis. ``make synth SYNTH_TOP=lm_array`` on that version met the clock
+with 2 ps (its first version had 1,950,285 cells and 254,008 registers),
+``lm_array_row`` with 11 ps and ``lm_array_cell`` with 13 ps. The whole
+top was last synthesized before this change (the +20 ps run above).
 
 If the accumulator misses again after layout, the next step is to split
 each 40-bit accumulator into two 20-bit halves with a registered carry
@@ -176,11 +175,9 @@ No unit or the top has latches, combinational loops, undriven nets or nets
 with several drivers. The same reading that ``make elab`` does passed on
 every unit and on ``lm_top``, and the netlists contain no latch cells.
 
-The latest ``lm_array_row`` warns that the index ``shift_less_r`` can pass
-the end of ``shift_in_re`` and ``shift_in_im`` (``[40:0]``) at
-``rtl/lm_array_row.sv:303`` and ``:304``. Simulation gives x there and the
-netlist any value. If the index can never get that far, it should be
-narrowed or clamped so that both read alike.
+``lm_array_row`` draws a warning that the 6-bit index ``shift_less_r``
+could pass the end of ``shift_in_re`` and ``shift_in_im`` (``[40:0]``).
+The shift it comes from is clamped to 40, so the index never exceeds 39.
 
 Arrays that synthesis builds from registers are all within the 4,096-bit
 limit. Besides ``lm_fifo`` and a few arrays of under 500 bits in
