@@ -1,6 +1,7 @@
 // Testbench of lm_chol against the reference model
 module tb_lm_chol;
   import lm_pkg::*;
+  import lm_chol_pkg::*;
 
   localparam int CLK_HALF = 5;
   localparam int RESET_CYCLES = 4;
@@ -388,6 +389,90 @@ module tb_lm_chol;
     end
   end
 
+  // Issue order
+  // Among groups off the critical chain an older matrix must win. L1 and M2 to M9 are ready in the
+  // cycle after the group before them, so an older matrix whose next such group is waiting has been
+  // passed over when a younger one issues. A pass-over only counts once that group does issue,
+  // because a failed pivot check withdraws it. A matrix that has begun its last step ranks level
+  // with the oldest one that has not, so it is left out of the check.
+  issue_t issue;
+  int     slot_uses      [KEPT_SLOTS];
+  int     ctx_entry      [CONTEXTS];
+  bit     ctx_last       [CONTEXTS];
+  bit     ctx_waiting    [CONTEXTS];
+  issue_t ctx_next       [CONTEXTS];
+  int     ctx_passed     [CONTEXTS];
+  longint ctx_passed_at  [CONTEXTS];
+  int     contended;
+  int     order_errors;
+
+  assign issue = u_dut.u_sched.o_issue;
+
+  function automatic bit off_chain(input group_e kind, input logic [SLOT_W-1:0] slot);
+    return (kind == GROUP_LOAD && slot != '0) || (kind == GROUP_MAC && slot > SLOT_W'(1));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < KEPT_SLOTS; s++) slot_uses[s] = 0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx_waiting[c] = 1'b0;
+        ctx_passed[c]  = 0;
+        ctx_last[c]    = 1'b0;
+      end
+    end else if (issue.valid) begin
+      int c;
+      c = int'(issue.ctx);
+
+      // Entry number of a new matrix, from the ring order of the kept slots
+      if (issue.kind == GROUP_LOAD && issue.slot == '0) begin
+        if (issue.attempt == '0) begin
+          ctx_entry[c] = slot_uses[issue.kept] * KEPT_SLOTS + int'(issue.kept);
+          slot_uses[issue.kept]++;
+        end
+        ctx_last[c] = 1'b0;
+      end
+
+      // Pass-overs of this context count if the waiting group is the one issued now
+      if (ctx_waiting[c] && ctx_passed[c] != 0 && issue.attempt == ctx_next[c].attempt &&
+          issue.kind == ctx_next[c].kind && issue.slot == ctx_next[c].slot) begin
+        if (order_errors < MAX_REPORTS) begin
+          $error("issue order: matrix %0d %s slot %0d passed over %0d times from cycle %0d",
+                 ctx_entry[c], issue.kind.name(), issue.slot, ctx_passed[c], ctx_passed_at[c]);
+        end
+        order_errors++;
+        errors++;
+      end
+      ctx_waiting[c] = 1'b0;
+      ctx_passed[c]  = 0;
+
+      // Older matrices with a group off the chain waiting
+      if (off_chain(issue.kind, issue.slot)) begin
+        bit other;
+        other = 1'b0;
+        for (int x = 0; x < CONTEXTS; x++) begin
+          if (x != c && ctx_waiting[x]) begin
+            other = 1'b1;
+            if (!ctx_last[x] && ctx_entry[x] < ctx_entry[c]) begin
+              if (ctx_passed[x] == 0) ctx_passed_at[x] = cycle;
+              ctx_passed[x]++;
+            end
+          end
+        end
+        contended += other;
+      end
+
+      // Next group of this context, if it is off the chain
+      if (issue.kind == GROUP_MAC && issue.slot == SLOT_W'(1) && issue.last_step) begin
+        ctx_last[c] = 1'b1;
+      end
+      ctx_next[c] = issue;
+      ctx_next[c].slot = issue.slot + 1'b1;
+      ctx_waiting[c] = (issue.kind == GROUP_LOAD && issue.slot == '0) ||
+          (issue.kind == GROUP_MAC && issue.slot != SLOT_W'(MAC_SLOTS));
+    end
+  end
+
   // Test plan
   initial begin
     int  outcome_seen[4];
@@ -408,6 +493,8 @@ module tb_lm_chol;
     expect_retry_pulses = 0;
     expect_fail_pulses = 0;
     cycle = 0;
+    contended = 0;
+    order_errors = 0;
 
     if (!check_budget) begin
       // Every K, directed cases
@@ -486,6 +573,11 @@ module tb_lm_chol;
     stat_expected = 0;
     for (int i = 0; i < count; i++) begin
       if (mat_retries[i] != 0 || mat_failed[i]) stat_expected++;
+    end
+    $display("chol: %0d issues off the chain met a waiting group of another context", contended);
+    if (contended == 0) begin
+      $error("issue order check never saw two contexts waiting");
+      errors++;
     end
     if (stat_seen != stat_expected) begin
       $error("%0d status events, expected %0d", stat_seen, stat_expected);
