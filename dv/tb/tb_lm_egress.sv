@@ -367,6 +367,9 @@ module tb_lm_egress;
       if (c > 0 && (mant_tvalid || mlyr_tvalid)) begin
         $fatal(1, "tb_lm_egress: tvalid high in reset");
       end
+      if (c > 0 && (stat_valid || stream_done_valid || activity_valid)) begin
+        $fatal(1, "tb_lm_egress: job event in reset");
+      end
     end
     rst_n <= 1'b1;
 
