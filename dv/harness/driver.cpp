@@ -71,6 +71,7 @@ void Driver::service() {
   if (use_irq_) {
     if (!bench_.top().o_irq) return;
     uint32_t status = read(LM_REG_IRQ_STATUS);
+    irq_seen |= status;
     write(LM_REG_IRQ_STATUS, status);
   }
   uint32_t head = read(LM_REG_CPL_HEAD) & 0xffff;

@@ -30,6 +30,7 @@ class Driver {
   void start(uint64_t descriptor_base, int descriptor_log2, uint64_t completion_base, int completion_log2,
              uint32_t irq_enable = LM_IRQ_COMPLETE | LM_IRQ_ERROR);
   void forget_state();  // after a reset of the block
+  void poll(bool on) { use_irq_ = !on; }  // collect completions without the interrupt
 
   // Places the descriptor in the next ring slot and returns its ring index
   int post(Job &job);
@@ -42,6 +43,7 @@ class Driver {
   void service();
   void wait_completions(size_t count, uint64_t limit);
   std::vector<Completion> completions;
+  uint32_t irq_seen = 0;  // IRQ_STATUS bits read by service()
 
  private:
   Bench &bench_;

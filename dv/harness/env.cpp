@@ -83,7 +83,30 @@ void Env::new_epoch() {
   first_output_[PORT_LAYER] = layer_sink.beats.size();
   record_writes_.clear();
   outcomes.clear();
+  completion_writes.clear();
   driver.forget_state();
+}
+
+void Env::next_batch() {
+  for (size_t i = 0; i < jobs.size(); ++i) {
+    std::vector<ChannelBlock>().swap(jobs[i].channel);
+    std::vector<Symbol>().swap(jobs[i].symbols);
+  }
+  first_job = jobs.size();
+  accepted_[0].clear();
+  accepted_[1].clear();
+  antenna_sink.beats.clear();
+  antenna_sink.cycles.clear();
+  layer_sink.beats.clear();
+  layer_sink.cycles.clear();
+  first_output_[PORT_ANTENNA] = 0;
+  first_output_[PORT_LAYER] = 0;
+  labels_[0].clear();
+  labels_[1].clear();
+  record_writes_.clear();
+  outcomes.clear();
+  completion_writes.clear();
+  driver.completions.clear();
 }
 
 void Env::reset(int cycles) {
@@ -171,6 +194,7 @@ void Env::on_write(const AxiWrite &write) {
   uint64_t end = write.address + 32u * static_cast<uint64_t>(write.beats);
   if (write.address >= kCompletionBase && end <= kCompletionBase + (32u << completion_log2_)) {
     if (write.beats != 1) bench.fail("completion write of " + std::to_string(write.beats) + " beats to " + hex(write.address));
+    completion_writes.push_back(write);
     return;
   }
   for (size_t i = first_job; i < jobs.size(); ++i) {
@@ -340,6 +364,16 @@ void Env::check_records(const lm::Expected &expected) {
   for (const lm::BlockRecord &record : expected.records) {
     uint8_t got[128];
     memory.read(record.addr, got, sizeof got);
+    // A write that drew an error response left memory as it was, so only its arrival is checked
+    bool refused = false;
+    for (const AxiFault &fault : memory.faults)
+      if (fault.on_write && overlaps(fault, record.addr, record.addr + 128)) refused = true;
+    if (refused) {
+      if (!record.optional && !record_writes_.count(record.addr))
+        bench.fail("MISMATCH block record of job " + std::to_string(record.job_index) + " t " + std::to_string(record.t) +
+                   " f " + std::to_string(record.f) + " at " + hex(record.addr) + " was never written");
+      continue;
+    }
     if (record.optional) {
       bool untouched = true;
       for (uint8_t byte : got) untouched = untouched && byte == kRecordFill;

@@ -43,12 +43,17 @@ class Env {
   static constexpr uint64_t kCompletionBase = 0x31'0002'0000ull;
   static constexpr uint8_t kRecordFill = 0xee;
   uint64_t allocate(uint64_t bytes, uint64_t align);
+  uint64_t allocation_mark() const { return next_address_; }
+  void rewind(uint64_t mark) { next_address_ = mark; }
 
   // Reset for the given cycles, then release. An access posted before it
   // starts in the first cycle out of reset. A new epoch starts: the reference
   // sees only jobs and beats from here on.
   void reset(int cycles);
   void new_epoch();
+  // A new epoch without a reset: the rings go on where they stand, and the
+  // finished jobs' channels, streams and outputs are released
+  void next_batch();
   void start(int descriptor_log2 = 6, int completion_log2 = 6);
 
   // A job: channel in memory, descriptor in the ring
@@ -65,6 +70,9 @@ class Env {
   lm::Expected expected();
   std::map<uint32_t, lm::StatusCode> outcomes;
 
+  // Completion writes as the memory took them, error responses included
+  std::vector<AxiWrite> completion_writes;
+
   // Checks against the reference
   void check_outputs(const lm::Expected &expected, bool prefix_only = false);
   void check_records(const lm::Expected &expected);
@@ -77,6 +85,7 @@ class Env {
   std::vector<Beat> job_outputs(size_t job) const;
 
   size_t first_job = 0;  // first job of the epoch
+  int job_count = 0;     // --jobs, 0 for the test's own count
   int zf_blocks_checked = 0;
   int zf_probes_checked = 0;
 

@@ -1,4 +1,4 @@
-// Top-level testbench entry: --test NAME --seed N
+// Top-level testbench entry: --test NAME --seed N [--jobs N]
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -10,11 +10,14 @@
 int main(int argc, char **argv) {
   std::string name;
   uint64_t seed = 1;
+  int job_count = 0;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--test") && i + 1 < argc) {
       name = argv[++i];
     } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
       seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (!std::strcmp(argv[i], "--jobs") && i + 1 < argc) {
+      job_count = std::atoi(argv[++i]);
     } else if (argv[i][0] != '+') {
       std::fprintf(stderr, "unknown argument %s\n", argv[i]);
       return 2;
@@ -34,6 +37,7 @@ int main(int argc, char **argv) {
   std::printf("test %s seed %llu\n", test->name, static_cast<unsigned long long>(seed));
   Env env(test->name, seed);
   env.bench.set_cycle_limit(test->cycle_limit);
+  env.job_count = job_count;
   try {
     test->run(env);
   } catch (const std::exception &error) {

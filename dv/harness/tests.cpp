@@ -5,6 +5,8 @@
 
 #include <cmath>
 #include <cstdio>
+#include <cstring>
+#include <functional>
 
 namespace {
 
@@ -707,6 +709,856 @@ void test_linerate_slot(Env &env) {
   env.check_all();
   if (stalls) env.bench.fail("the antenna input was back-pressured for " + std::to_string(stalls) + " cycles");
 }
+
+// Helpers for cancelled and repeated jobs
+
+void wait_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
+  uint64_t deadline = env.bench.cycle() + limit;
+  while (!done()) {
+    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
+    env.bench.tick();
+  }
+}
+
+uint32_t read_progress(Env &env) { return env.driver.read(LM_REG_PROGRESS); }
+
+std::string progress_text(uint32_t progress) {
+  char text[80];
+  std::snprintf(text, sizeof text, "0x%08x (job %u%s%s, %u time blocks)", progress, LM_PROGRESS_JOB(progress),
+                progress & LM_PROGRESS_VALID ? " valid" : "", progress & LM_PROGRESS_FIRST_TB ? " first ready" : "",
+                LM_PROGRESS_TBS(progress));
+  return text;
+}
+
+uint32_t beat_lane(const lm::Beat &beat, size_t lane) {
+  uint32_t value = 0;
+  for (int b = 0; b < 4; ++b) value |= static_cast<uint32_t>(beat.data[4 * lane + static_cast<size_t>(b)]) << (8 * b);
+  return value;
+}
+
+// Output beats that carry the job's number, over the whole run
+std::vector<Beat> beats_of(Env &env, const Job &job) {
+  const std::vector<Beat> &all = job.config.direction == DIR_UPLINK ? env.layer_sink.beats : env.antenna_sink.beats;
+  std::vector<Beat> beats;
+  for (const Beat &beat : all)
+    if ((beat.user >> 8) == job.job_number()) beats.push_back(beat);
+  return beats;
+}
+
+struct CancelledOutputs {
+  size_t normal = 0;
+  size_t cancelled = 0;
+  size_t expected = 0;
+};
+
+// A cancelled job must give the beats that it would have given without the
+// cancel, up to some point, and from there zero beats with the aborted flag.
+// A timed-out job may stop early because its late beats are dropped.
+CancelledOutputs check_cancelled(Env &env, const Job &job, bool may_stop_early) {
+  std::map<uint32_t, lm::StatusCode> saved = env.outcomes;
+  env.outcomes.erase(static_cast<uint32_t>(job.ring_index));
+  lm::Expected full = env.expected();
+  env.outcomes = saved;
+
+  std::vector<const lm::OutBeat *> want;
+  for (const lm::OutBeat &beat : job.config.direction == DIR_UPLINK ? full.mlyr : full.mant)
+    if (beat.job_index == static_cast<uint32_t>(job.ring_index)) want.push_back(&beat);
+  std::vector<Beat> got = beats_of(env, job);
+
+  CancelledOutputs result;
+  result.expected = want.size();
+  std::string name = "cancelled job " + std::to_string(job.ring_index) + " (" + job.label + ") beat ";
+  for (size_t i = 0; i < got.size(); ++i) {
+    if (i >= want.size())
+      env.bench.fail("MISMATCH " + name + std::to_string(i) + ": more beats than its " + std::to_string(want.size()) +
+                     " input beats give");
+    const lm::Beat &model = want[i]->beat;
+    const Beat &beat = got[i];
+    if (!(beat.user & kUserAborted)) {
+      if (result.cancelled)
+        env.bench.fail("MISMATCH " + name + std::to_string(i) + ": tuser " + hex(beat.user, 4) +
+                       " without the aborted flag after an aborted beat");
+      bool same = beat.user == model.user && beat.last == model.last;
+      for (size_t lane = 0; lane < beat.lanes.size() && same; ++lane) same = beat.lanes[lane] == beat_lane(model, lane);
+      if (!same)
+        env.bench.fail("MISMATCH " + name + std::to_string(i) + " before the cancel: tuser " + hex(beat.user, 4) +
+                       " expected " + hex(model.user, 4) + ", or its lanes or tlast differ");
+      ++result.normal;
+      continue;
+    }
+    uint16_t user = static_cast<uint16_t>(model.user | kUserAborted);
+    if (beat.user != user || beat.last != model.last)
+      env.bench.fail("MISMATCH " + name + std::to_string(i) + " after the cancel: tuser " + hex(beat.user, 4) +
+                     " tlast " + std::to_string(beat.last) + ", expected " + hex(user, 4) + " tlast " +
+                     std::to_string(model.last));
+    for (uint32_t value : beat.lanes)
+      if (value) env.bench.fail("MISMATCH " + name + std::to_string(i) + " after the cancel: lanes not 0");
+    ++result.cancelled;
+  }
+  if (!may_stop_early && got.size() != want.size())
+    env.bench.fail("MISMATCH " + name + "count: " + std::to_string(got.size()) + " beats out for " +
+                   std::to_string(want.size()) + " in");
+  std::printf("job %d: %zu beats as computed, %zu aborted, %zu expected without the cancel\n", job.ring_index,
+              result.normal, result.cancelled, result.expected);
+  return result;
+}
+
+// Below the testbench's own idle limit, so that a hang is reported with the block's state
+constexpr uint64_t kHangLimit = 150000;
+
+void finish_or_report(Env &env, uint64_t limit);
+
+void compare_runs(Env &env, size_t index, const std::vector<Beat> &before, const std::vector<Beat> &again) {
+  if (again.size() != before.size())
+    env.bench.fail("job " + std::to_string(index) + " gave " + std::to_string(before.size()) +
+                   " beats among faults and " + std::to_string(again.size()) + " in the fault-free run");
+  for (size_t b = 0; b < again.size(); ++b)
+    if (again[b].lanes != before[b].lanes || again[b].last != before[b].last ||
+        (again[b].user & 0xff) != (before[b].user & 0xff))
+      env.bench.fail("MISMATCH job " + std::to_string(index) + " beat " + std::to_string(b) +
+                     " differs between the run among faults and the fault-free run");
+}
+
+// The given jobs again, alone after a reset, must give the same outputs
+void compare_fault_free(Env &env, const std::vector<size_t> &clean, uint64_t limit) {
+  std::vector<std::vector<Beat>> first_run;
+  for (size_t index : clean) first_run.push_back(env.job_outputs(index));
+  env.memory.faults.clear();
+  env.reset(8);
+  env.start();
+  std::vector<Job *> batch;
+  for (size_t index : clean) {
+    Job copy = env.jobs[index];
+    env.jobs.push_back(copy);
+    batch.push_back(&env.jobs.back());
+  }
+  run_batch(env, batch, 0.1);
+  finish_or_report(env, limit);
+  env.check_all();
+  for (size_t i = 0; i < clean.size(); ++i) compare_runs(env, clean[i], first_run[i], env.job_outputs(env.first_job + i));
+  std::printf("%zu jobs identical to a fault-free run\n", clean.size());
+}
+
+size_t stream_beats(const Job &job) {
+  size_t beats = 0;
+  for (const Symbol &symbol : job.symbols) beats += symbol.size() * static_cast<size_t>(job.config.beats_per_re());
+  return beats;
+}
+
+// Waits for every completion of the epoch, and reports where the block
+// stands if they do not come
+void finish_or_report(Env &env, uint64_t limit) {
+  size_t count = env.jobs.size() - env.first_job;
+  uint64_t deadline = env.bench.cycle() + limit;
+  size_t seen = env.driver.completions.size();
+  while (env.driver.completions.size() < count) {
+    if (env.driver.completions.size() != seen) {
+      seen = env.driver.completions.size();
+      deadline = env.bench.cycle() + limit;
+    }
+    if (env.bench.cycle() > deadline) {
+      std::printf("hang: %zu of %zu completions; STATUS 0x%08x PROGRESS %s DESC_HEAD %u CPL_HEAD %u\n",
+                  env.driver.completions.size(), count, env.driver.read(LM_REG_STATUS),
+                  progress_text(read_progress(env)).c_str(), env.driver.read(LM_REG_DESC_HEAD),
+                  env.driver.read(LM_REG_CPL_HEAD));
+      print_statuses(env);
+      std::printf("hang: %llu input beats taken, %zu segments left\n",
+                  static_cast<unsigned long long>(env.source.accepted()), env.source.segments_left());
+      for (size_t i = env.first_job; i < env.jobs.size(); ++i) {
+        const Job &job = env.jobs[i];
+        std::printf("hang: job %d (%s): %zu input beats, %zu output beats\n", job.ring_index, job.label.c_str(),
+                    stream_beats(job), beats_of(env, job).size());
+      }
+      env.bench.fail("no completion for " + std::to_string(limit) + " cycles");
+    }
+    env.bench.tick();
+    env.driver.service();
+  }
+  env.bench.ticks(64);
+}
+
+// Abort during a weight build, and before a stream
+
+void test_abort_switch(Env &env) {
+  busy_traffic(env, 0.8);
+  env.reset(10);
+  env.start();
+
+  // Four time blocks of weights; the stream stops inside the second symbol
+  JobConfig long_shape = shape(DIR_UPLINK, ALG_MMSE, 64, 16, 16, 64, 8, 2);
+  JobConfig down_shape = shape(DIR_DOWNLINK, ALG_RZF, 32, 8, 8, 32, 4, 2);
+  JobConfig up_shape = shape(DIR_UPLINK, ALG_ZF, 32, 8, 8, 24, 3, 3);
+  Job &aborted = env.make_job(long_shape, {}, stream_options(long_shape));
+  std::vector<size_t> clean;
+  Job &down = env.make_job(down_shape, {}, stream_options(down_shape));
+  clean.push_back(env.jobs.size() - 1);
+  Job &up = env.make_job(up_shape, {}, stream_options(up_shape));
+  clean.push_back(env.jobs.size() - 1);
+
+  size_t stop = static_cast<size_t>((long_shape.nsc + 10) * aborted.config.beats_per_re());
+  env.source.pause_after(stop);
+  run_batch(env, {&aborted, &down, &up}, 0.1);
+  wait_until(env, 300000, "two full time blocks of the first job", [&] {
+    return env.source.accepted() >= stop && LM_PROGRESS_TBS(read_progress(env)) >= 2;
+  });
+  // Both banks are taken, so the third time block's build waits
+  env.bench.ticks(2000);
+  uint32_t progress = read_progress(env);
+  if (LM_PROGRESS_JOB(progress) != static_cast<uint32_t>(aborted.job_number()) || !(progress & LM_PROGRESS_VALID) ||
+      LM_PROGRESS_TBS(progress) >= static_cast<uint32_t>(long_shape.ntb()))
+    env.bench.fail("cover: the job to abort is not in its weight build, PROGRESS " + progress_text(progress));
+  std::printf("abort of job %d at cycle %llu, PROGRESS %s, %llu input beats taken\n", aborted.job_number(),
+              static_cast<unsigned long long>(env.bench.cycle()), progress_text(progress).c_str(),
+              static_cast<unsigned long long>(env.source.accepted()));
+  env.driver.write(LM_REG_ABORT, LM_ABORT(aborted.job_number()));
+  env.outcomes[static_cast<uint32_t>(aborted.ring_index)] = lm::kStatusAborted;
+  env.source.pause_after(UINT64_MAX);
+  finish_or_report(env, kHangLimit);
+
+  // Abort right after the fetch, before any of the job's stream is sent.
+  // The next job has the same direction, so the reference skips the aborted
+  // job at its start of job exactly as ingress does.
+  JobConfig early_shape = shape(DIR_UPLINK, ALG_MMSE, 32, 4, 8, 32, 6, 3);
+  JobConfig after_shape = shape(DIR_UPLINK, ALG_RZF, 16, 4, 8, 16, 2, 2);
+  JobConfig last_shape = shape(DIR_DOWNLINK, ALG_MMSE, 64, 16, 16, 16, 2, 1);
+  Job &early = env.make_job(early_shape, {}, stream_options(early_shape));
+  Job &after = env.make_job(after_shape, {}, stream_options(after_shape));
+  clean.push_back(env.jobs.size() - 1);
+  Job &last = env.make_job(last_shape, {}, stream_options(last_shape));
+  clean.push_back(env.jobs.size() - 1);
+  for (Job *job : {&early, &after, &last}) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  progress = read_progress(env);
+  if (LM_PROGRESS_JOB(progress) != static_cast<uint32_t>(early.job_number()) || !(progress & LM_PROGRESS_VALID))
+    env.bench.fail("PROGRESS " + progress_text(progress) + " does not name the oldest job " +
+                   std::to_string(early.job_number()));
+  env.driver.write(LM_REG_ABORT, LM_ABORT(early.job_number()));
+  env.outcomes[static_cast<uint32_t>(early.ring_index)] = lm::kStatusAborted;
+  env.stream(after, 0.0, 0.1);
+  env.stream(last, 0.0, 0.1);
+  finish_or_report(env, kHangLimit);
+
+  lm::Expected want = env.check_all();
+  print_statuses(env);
+  expect_status(env, want, aborted, lm::kStatusAborted, 0);
+  expect_status(env, want, early, lm::kStatusAborted, 0);
+  for (const Job *job : {&down, &up, &after, &last}) expect_status(env, want, *job, 0, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
+  CancelledOutputs cut = check_cancelled(env, aborted, false);
+  if (!cut.cancelled) env.bench.fail("cover: no RE of the aborted job came out with the aborted flag");
+  if (!beats_of(env, early).empty()) env.bench.fail("the job aborted before its stream gave output beats");
+  compare_fault_free(env, clean, kHangLimit);
+}
+
+// Watchdog
+
+void test_watchdog(Env &env) {
+  busy_traffic(env, 0.9);
+  env.reset(10);
+  env.start(6, 1);  // two completion slots, so the ring can fill
+  const uint32_t limit = 3000;
+  env.driver.write(LM_REG_WDOG_LIMIT, limit);
+  std::vector<size_t> clean;
+
+  // The stream stops after five REs of the second symbol. Its rest and then a
+  // replay from its start of job arrive after the timeout.
+  JobConfig cut_shape = shape(DIR_UPLINK, ALG_MMSE, 64, 8, 8, 32, 4, 4);
+  JobConfig next_shape = shape(DIR_UPLINK, ALG_MMSE, 32, 4, 8, 24, 2, 2);
+  Job &cut = env.make_job(cut_shape, {}, stream_options(cut_shape));
+  Job &next = env.make_job(next_shape, {}, stream_options(next_shape));
+  clean.push_back(env.jobs.size() - 1);
+  env.submit(cut);
+  env.submit(next);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  size_t taken_res = static_cast<size_t>(cut_shape.nsc + 5);
+  size_t stop = taken_res * static_cast<size_t>(cut.config.beats_per_re());
+  env.source.pause_after(stop);
+  env.stream(cut, 0.0, 0.1);
+  env.stream(cut, 0.0, 0.1);
+  env.stream(next, 0.0, 0.1);
+  uint64_t last_input = 0;
+  wait_until(env, 200000, "the REs of the cut job", [&] {
+    if (!last_input && env.source.accepted() >= stop) last_input = env.bench.cycle();
+    return last_input && beats_of(env, cut).size() >= taken_res;
+  });
+  uint64_t last_output = env.layer_sink.cycles.back();
+  wait_until(env, 200000, "the timeout", [&] { return !env.completion_writes.empty(); });
+  uint64_t written = env.completion_writes[0].cycle;
+  std::printf("timeout completion written %llu cycles after the last input beat and %llu after the last output beat "
+              "(limit %u)\n", static_cast<unsigned long long>(written - last_input),
+              static_cast<unsigned long long>(written - last_output), limit);
+  if (written < last_input + limit || written > last_output + limit + 1000)
+    env.bench.fail("timeout completion " + std::to_string(written - last_input) + " cycles after the last input beat, limit " +
+                   std::to_string(limit));
+  env.outcomes[static_cast<uint32_t>(cut.ring_index)] = lm::kStatusTimeout;
+  env.source.pause_after(UINT64_MAX);
+  finish_or_report(env, kHangLimit);
+
+  // The cut symbol is closed by the next job's start of job
+  const std::vector<Beat> &layer = env.layer_sink.beats;
+  size_t last_cut = layer.size();
+  for (size_t i = 0; i < layer.size(); ++i)
+    if ((layer[i].user >> 8) == cut.job_number()) last_cut = i;
+  if (last_cut == layer.size() || last_cut + 1 >= layer.size()) env.bench.fail("cover: no output of the cut job, or none after it");
+  if (layer[last_cut].last) env.bench.fail("cover: the cut job's output ended with tlast, no symbol was left open");
+  uint16_t opener = layer[last_cut + 1].user;
+  if (opener != user_word(kUserStart, next.job_number()))
+    env.bench.fail("MISMATCH the beat after the cut job's open symbol has tuser " + hex(opener, 4) +
+                   ", expected start of job " + std::to_string(next.job_number()));
+
+  // A job queued behind a slow stream waits four limits without timing out
+  JobConfig slow_shape = shape(DIR_UPLINK, ALG_MMSE, 32, 4, 8, 16, 2, 2);
+  JobConfig queued_shape = shape(DIR_DOWNLINK, ALG_RZF, 16, 4, 4, 16, 2, 1);
+  JobConfig behind_shape = shape(DIR_UPLINK, ALG_ZF, 16, 4, 8, 8, 2, 2);
+  Job &slow = env.make_job(slow_shape, {}, stream_options(slow_shape));
+  Job &queued = env.make_job(queued_shape, {}, stream_options(queued_shape));
+  Job &behind = env.make_job(behind_shape, {}, stream_options(behind_shape));
+  for (Job *job : {&slow, &queued, &behind}) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  uint64_t slow_start = env.bench.cycle();
+  env.stream(slow, limit / 8.0, 0.0);
+  env.stream(queued, 0.0, 0.1);
+  env.stream(behind, 0.0, 0.1);
+  finish_or_report(env, kHangLimit);
+  uint64_t slow_cycles = env.bench.cycle() - slow_start;
+  std::printf("slow stream: %llu cycles for %d REs\n", static_cast<unsigned long long>(slow_cycles),
+              slow_shape.nsc * slow_shape.nsym);
+  if (slow_cycles < 4ull * limit) env.bench.fail("cover: the slow stream took less than four watchdog limits");
+
+  // Software stops taking completions, so the third job waits for ring room
+  std::vector<Job *> held;
+  for (int i = 0; i < 4; ++i) {
+    JobConfig config = shape(i % 2 ? DIR_DOWNLINK : DIR_UPLINK, ALG_MMSE, 16, 4, 8, 8, 2, 2);
+    held.push_back(&env.make_job(config, {}, stream_options(config)));
+  }
+  for (Job *job : held) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  for (Job *job : held) env.stream(*job, 0.0, 0.1);
+  uint32_t consumed = static_cast<uint32_t>(env.driver.completions.size());
+  const Job &waiting = *held[2];
+  size_t waiting_beats = static_cast<size_t>(waiting.config.nsc * waiting.config.nsym * waiting.config.out_beats_per_re());
+  wait_until(env, 200000, "the ring to fill and the third job's outputs", [&] {
+    return beats_of(env, waiting).size() >= waiting_beats && env.source.idle() &&
+           (env.driver.read(LM_REG_CPL_HEAD) & 0xffff) == ((consumed + 2) & 0xffff);
+  });
+  env.bench.ticks(4 * limit);
+  uint32_t head = env.driver.read(LM_REG_CPL_HEAD) & 0xffff;
+  uint32_t status = env.driver.read(LM_REG_STATUS);
+  uint32_t progress = read_progress(env);
+  std::printf("ring full for %u cycles: CPL_HEAD %u with %u taken, STATUS 0x%08x, PROGRESS %s\n", 4 * limit, head,
+              consumed, status, progress_text(progress).c_str());
+  if (head != ((consumed + 2) & 0xffff)) env.bench.fail("CPL_HEAD " + std::to_string(head) + " moved past a full ring");
+  if (LM_STATUS_JOBS(status) != 2)
+    env.bench.fail("STATUS " + hex(status, 8) + " while two jobs wait for ring room, expected 2 jobs");
+  if (LM_PROGRESS_JOB(progress) != static_cast<uint32_t>(waiting.job_number()) || !(progress & LM_PROGRESS_VALID))
+    env.bench.fail("PROGRESS " + progress_text(progress) + " does not name the job waiting for room");
+  finish_or_report(env, kHangLimit);
+
+  lm::Expected want = env.check_all();
+  print_statuses(env);
+  expect_status(env, want, cut, lm::kStatusTimeout, 0);
+  for (size_t i = 1; i < env.jobs.size(); ++i)
+    expect_status(env, want, env.jobs[i], 0, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
+  CancelledOutputs outputs = check_cancelled(env, cut, true);
+  if (outputs.normal != taken_res) env.bench.fail("the cut job gave " + std::to_string(outputs.normal) +
+                                                  " REs as computed for the " + std::to_string(taken_res) + " it took");
+  compare_fault_free(env, clean, kHangLimit);
+}
+
+// Short streams (SR-2): fourteen symbols announced, three sent, while the
+// second time block's weights are already built
+
+void test_short_stream(Env &env) {
+  busy_traffic(env, 0.8);
+  env.reset(10);
+  env.start();
+
+  // Only a start of job on the same input ends a stream, so each follower has
+  // its short job's direction
+  JobConfig long_shape = shape(DIR_UPLINK, ALG_MMSE, 64, 16, 16, 64, 14, 5);
+  JobConfig long_down = shape(DIR_DOWNLINK, ALG_RZF, 64, 16, 16, 64, 14, 5);
+  std::vector<std::pair<JobConfig, JobConfig>> pairs = {
+      {long_shape, shape(DIR_UPLINK, ALG_MMSE, 32, 8, 8, 24, 3, 3)},
+      {long_shape, shape(DIR_UPLINK, ALG_ZF, 32, 8, 8, 24, 3, 3)},
+      {long_shape, shape(DIR_UPLINK, ALG_RZF, 16, 4, 8, 32, 4, 2)},
+      {long_down, shape(DIR_DOWNLINK, ALG_MMSE, 32, 8, 8, 32, 4, 2)}};
+  std::vector<Job *> shorts, nexts;
+  std::vector<size_t> clean;
+  for (const auto &pair : pairs) {
+    const JobConfig &follower = pair.second;
+    Job &cut = env.make_job(pair.first, {}, stream_options(pair.first));
+    cut.symbols.resize(3);
+    shorts.push_back(&cut);
+    nexts.push_back(&env.make_job(follower, {}, stream_options(follower)));
+    clean.push_back(env.jobs.size() - 1);
+  }
+  for (size_t i = 0; i < shorts.size(); ++i) {
+    env.submit(*shorts[i]);
+    env.submit(*nexts[i]);
+  }
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+
+  uint64_t taken = 0;
+  for (size_t i = 0; i < shorts.size(); ++i) {
+    Job &cut = *shorts[i];
+    env.stream(cut, 0.0, 0.1);
+    taken += stream_beats(cut);
+    env.source.pause_after(taken);
+    uint32_t progress = 0;
+    wait_until(env, 300000, "the second time block of short job " + std::to_string(cut.job_number()), [&] {
+      if (env.source.accepted() < taken) return false;
+      progress = read_progress(env);
+      return LM_PROGRESS_JOB(progress) == static_cast<uint32_t>(cut.job_number()) && LM_PROGRESS_TBS(progress) >= 2;
+    });
+    std::printf("short job %d: stream ends after 3 symbols with PROGRESS %s\n", cut.job_number(),
+                progress_text(progress).c_str());
+    env.stream(*nexts[i], 0.0, 0.1);
+    taken += stream_beats(*nexts[i]);
+  }
+  env.source.pause_after(UINT64_MAX);
+  finish_or_report(env, kHangLimit);
+
+  lm::Expected want = env.check_all();
+  print_statuses(env);
+  for (size_t i = 0; i < shorts.size(); ++i) {
+    expect_status(env, want, *shorts[i], 0, LM_FLAG_SHORT, LM_FLAG_MISSING);
+    expect_status(env, want, *nexts[i], 0, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
+    const JobConfig &config = shorts[i]->config;
+    size_t beats = beats_of(env, *shorts[i]).size();
+    size_t want_beats = static_cast<size_t>(3 * config.nsc * config.out_beats_per_re());
+    if (beats != want_beats)
+      env.bench.fail("short job " + std::to_string(shorts[i]->job_number()) + " gave " + std::to_string(beats) +
+                     " beats for " + std::to_string(3 * config.nsc) + " REs");
+  }
+  compare_fault_free(env, clean, kHangLimit);
+}
+
+// AXI errors, interrupt coalescing and weight readiness
+
+Job &small_job(Env &env, int direction) {
+  JobConfig config = shape(direction, direction == DIR_UPLINK ? ALG_MMSE : ALG_RZF, 16, 4, 8, 8, 2, 2);
+  return env.make_job(config, {}, stream_options(config));
+}
+
+// Runs one job without taking its completion and returns the cycle in which
+// the memory took the completion write
+uint64_t run_unserviced(Env &env, Job &job) {
+  size_t writes = env.completion_writes.size();
+  env.submit(job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  env.stream(job, 0.0, 0.1);
+  wait_until(env, 100000, "the completion of job " + std::to_string(job.job_number()),
+             [&] { return env.completion_writes.size() > writes; });
+  return env.completion_writes.back().cycle;
+}
+
+void expect_irq(Env &env, bool level, const std::string &when) {
+  if (static_cast<bool>(env.bench.top().o_irq) != level)
+    env.bench.fail(std::string("o_irq ") + (level ? "low" : "high") + " " + when + ", IRQ_STATUS " +
+                   hex(env.driver.read(LM_REG_IRQ_STATUS), 8));
+}
+
+void test_errors(Env &env) {
+  busy_traffic(env, 0.9);
+  env.reset(10);
+  env.start();
+
+  // SLVERR on one block record write of eight
+  JobConfig config = shape(DIR_UPLINK, ALG_MMSE, 32, 4, 8, 32, 4, 2);
+  Job &refused = env.make_job(config, {}, stream_options(config));
+  Job &after_refused = small_job(env, DIR_DOWNLINK);
+  uint64_t record = refused.config.record_base + 128u * 5;
+  env.memory.faults.push_back(AxiFault{record, record + 128, false, true, AXI_SLVERR, 0});
+  env.driver.irq_seen = 0;
+  run_batch(env, {&refused, &after_refused}, 0.1);
+  finish_or_report(env, kHangLimit);
+  if (!(env.driver.irq_seen & LM_IRQ_ERROR)) env.bench.fail("IRQ_STATUS.ERROR not set for a job with REC_ERR");
+
+  // A clean job raises no ERROR, then SLVERR on a completion write
+  env.driver.irq_seen = 0;
+  Job &plain = small_job(env, DIR_UPLINK);
+  run_batch(env, {&plain}, 0.1);
+  finish_or_report(env, kHangLimit);
+  if (env.driver.irq_seen & LM_IRQ_ERROR) env.bench.fail("IRQ_STATUS.ERROR set by a clean job");
+  Job &lost = small_job(env, DIR_DOWNLINK);
+  Job &after_lost = small_job(env, DIR_UPLINK);
+  env.submit(lost);
+  uint64_t slot = Env::kCompletionBase + 32u * static_cast<uint64_t>(lost.ring_index % 64);
+  env.memory.faults.push_back(AxiFault{slot, slot + 32, false, true, AXI_SLVERR, 0});
+  env.submit(after_lost);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  env.stream(lost, 0.0, 0.1);
+  env.stream(after_lost, 0.0, 0.1);
+  finish_or_report(env, kHangLimit);
+  if (!(env.driver.irq_seen & LM_IRQ_ERROR)) env.bench.fail("IRQ_STATUS.ERROR not set for an error on a completion write");
+
+  // DECERR on an H beat
+  Job &poisoned = small_job(env, DIR_UPLINK);
+  uint64_t beat = poisoned.config.h_base + 32u * 3;
+  env.memory.faults.push_back(AxiFault{beat, beat + 32, true, false, AXI_DECERR, 0});
+  Job &after_poisoned = small_job(env, DIR_DOWNLINK);
+  run_batch(env, {&poisoned, &after_poisoned}, 0.1);
+  finish_or_report(env, kHangLimit);
+
+  // The refused completion never reached memory, so it is checked as written
+  int refused_writes = 0;
+  for (size_t i = 0; i < env.completion_writes.size() && i < env.driver.completions.size(); ++i) {
+    const AxiWrite &write = env.completion_writes[i];
+    if (write.response == AXI_OKAY) continue;
+    ++refused_writes;
+    std::memcpy(env.driver.completions[i].words.data(), write.data.data(), 32);
+  }
+  if (refused_writes != 1) env.bench.fail("cover: " + std::to_string(refused_writes) + " completion writes refused, expected 1");
+  lm::Expected want = env.check_all();
+  print_statuses(env);
+  for (const AxiFault &fault : env.memory.faults)
+    if (!fault.hits) env.bench.fail("cover: the error response at " + hex(fault.low) + " was never returned");
+  expect_status(env, want, refused, 0, LM_FLAG_REC_ERR);
+  expect_status(env, want, poisoned, 0, LM_FLAG_H_ERR);
+  for (const Job *job : {&after_refused, &plain, &lost, &after_lost, &after_poisoned})
+    expect_status(env, want, *job, 0, 0, LM_FLAG_REC_ERR | LM_FLAG_H_ERR);
+  env.next_batch();
+  env.memory.faults.clear();
+  env.driver.write(LM_REG_COUNTER_CLEAR, 1);
+
+  // Coalescing by count: every third completion
+  env.driver.poll(true);
+  env.driver.write(LM_REG_IRQ_ENABLE, LM_IRQ_COMPLETE);
+  env.driver.write(LM_REG_IRQ_COAL_COUNT, 3);
+  env.driver.write(LM_REG_IRQ_STATUS, 0x7);
+  expect_irq(env, false, "after clearing IRQ_STATUS");
+  for (int i = 0; i < 6; ++i) {
+    Job &job = small_job(env, i % 2);
+    run_unserviced(env, job);
+    env.bench.ticks(40);
+    bool due = i % 3 == 2;
+    expect_irq(env, due, "after completion " + std::to_string(i + 1) + " with IRQ_COAL_COUNT 3");
+    if (due) {
+      uint32_t status = env.driver.read(LM_REG_IRQ_STATUS);
+      if (!(status & LM_IRQ_COMPLETE)) env.bench.fail("IRQ_STATUS " + hex(status, 8) + " without COMPLETE");
+      env.driver.write(LM_REG_IRQ_STATUS, LM_IRQ_COMPLETE);
+      env.bench.ticks(2);
+      expect_irq(env, false, "after the W1C of COMPLETE");
+    }
+  }
+
+  // A count of 0 acts as 1
+  env.driver.write(LM_REG_IRQ_COAL_COUNT, 0);
+  run_unserviced(env, small_job(env, DIR_UPLINK));
+  env.bench.ticks(40);
+  expect_irq(env, true, "after one completion with IRQ_COAL_COUNT 0");
+  env.driver.write(LM_REG_IRQ_STATUS, LM_IRQ_COMPLETE);
+
+  // Coalescing by timer: the count is never reached
+  const uint32_t timer = 600;
+  env.driver.write(LM_REG_IRQ_COAL_COUNT, 8);
+  env.driver.write(LM_REG_IRQ_COAL_TIMER, timer);
+  env.bench.ticks(4);
+  expect_irq(env, false, "before the timer test");
+  for (int round = 0; round < 2; ++round) {
+    uint64_t written = run_unserviced(env, small_job(env, round % 2));
+    uint64_t rise = 0;
+    wait_until(env, 4 * timer, "the coalescing timer", [&] {
+      if (env.bench.top().o_irq) rise = env.bench.cycle();
+      return rise != 0;
+    });
+    uint64_t delay = rise - written;
+    std::printf("timer %u: o_irq rose %llu cycles after the completion write\n", timer,
+                static_cast<unsigned long long>(delay));
+    if (delay < timer || delay > timer + 40)
+      env.bench.fail("o_irq rose " + std::to_string(delay) + " cycles after the completion write, timer " +
+                     std::to_string(timer));
+    env.driver.write(LM_REG_IRQ_STATUS, LM_IRQ_COMPLETE);
+  }
+
+  // o_irq follows IRQ_ENABLE
+  env.driver.write(LM_REG_IRQ_COAL_COUNT, 1);
+  env.driver.write(LM_REG_IRQ_COAL_TIMER, 0);
+  env.driver.write(LM_REG_IRQ_ENABLE, 0);
+  run_unserviced(env, small_job(env, DIR_DOWNLINK));
+  env.bench.ticks(40);
+  expect_irq(env, false, "with IRQ_ENABLE 0");
+  uint32_t status = env.driver.read(LM_REG_IRQ_STATUS);
+  if (!(status & LM_IRQ_COMPLETE)) env.bench.fail("IRQ_STATUS " + hex(status, 8) + " without COMPLETE while disabled");
+  env.driver.write(LM_REG_IRQ_ENABLE, LM_IRQ_COMPLETE);
+  env.bench.ticks(2);
+  expect_irq(env, true, "once COMPLETE is enabled");
+  env.driver.write(LM_REG_IRQ_STATUS, LM_IRQ_COMPLETE);
+
+  // TB_READY and PROGRESS with the stream held: two banks fill, the third
+  // time block waits until the stream frees one
+  env.driver.write(LM_REG_IRQ_ENABLE, LM_IRQ_TB_READY);
+  env.driver.write(LM_REG_IRQ_STATUS, 0x7);
+  uint32_t progress = read_progress(env);
+  if (progress != 0) env.bench.fail("PROGRESS " + progress_text(progress) + " with no job in the queue");
+  JobConfig tiled = shape(DIR_UPLINK, ALG_MMSE, 32, 8, 8, 16, 8, 2);
+  Job &ready = env.make_job(tiled, {}, stream_options(tiled));
+  env.submit(ready);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  env.stream(ready, 0.0, 0.0, true);
+  int events = 0;
+  uint32_t last_tbs = 0;
+  auto take_event = [&](const std::string &what) {
+    wait_until(env, 100000, what, [&] { return env.bench.top().o_irq != 0; });
+    uint32_t bits = env.driver.read(LM_REG_IRQ_STATUS);
+    uint32_t now = read_progress(env);
+    env.driver.write(LM_REG_IRQ_STATUS, LM_IRQ_TB_READY);
+    ++events;
+    std::printf("TB_READY %d: IRQ_STATUS 0x%x, PROGRESS %s\n", events, bits, progress_text(now).c_str());
+    if (!(bits & LM_IRQ_TB_READY)) env.bench.fail("o_irq without TB_READY, IRQ_STATUS " + hex(bits, 8));
+    if ((now & LM_PROGRESS_VALID) && LM_PROGRESS_JOB(now) == static_cast<uint32_t>(ready.job_number())) {
+      if (!(now & LM_PROGRESS_FIRST_TB) || LM_PROGRESS_TBS(now) < last_tbs + 1)
+        env.bench.fail("PROGRESS " + progress_text(now) + " after TB_READY " + std::to_string(events));
+      last_tbs = LM_PROGRESS_TBS(now);
+    }
+  };
+  take_event("the first full time block");
+  take_event("the second full time block");
+  env.bench.ticks(5000);
+  progress = read_progress(env);
+  if (env.bench.top().o_irq || LM_PROGRESS_TBS(progress) != 2)
+    env.bench.fail("with both banks full and the stream held: o_irq " + std::to_string(env.bench.top().o_irq) +
+                   ", PROGRESS " + progress_text(progress));
+  env.source.release();
+  while (events < tiled.ntb()) take_event("time block " + std::to_string(events + 1));
+  size_t completions = env.jobs.size() - env.first_job;
+  wait_until(env, 200000, "the last completion", [&] {
+    env.driver.service();
+    return env.driver.completions.size() >= completions;
+  });
+  env.bench.ticks(40);
+  expect_irq(env, false, "after the last time block");
+  progress = read_progress(env);
+  if (progress != 0) env.bench.fail("PROGRESS " + progress_text(progress) + " after the last job completed");
+  finish_or_report(env, kHangLimit);
+  env.check_all();
+}
+
+// Robustness: many single-block jobs with bad channels and bad input
+
+enum RobustFault {
+  FAULT_NONE,
+  FAULT_DEFICIENT,
+  FAULT_ZERO_COLUMN,
+  FAULT_CLIPPED,
+  FAULT_ZF_SINGULAR,
+  FAULT_SHORT_SYMBOL,
+  FAULT_LONG_SYMBOL,
+  FAULT_H_SLVERR,
+  FAULT_MALFORMED,
+  FAULT_KINDS
+};
+
+const char *const kFaultNames[] = {"none",           "rank deficient", "zero column", "clipped",  "ZF singular",
+                                   "short symbol",   "long symbol",    "H SLVERR",    "malformed"};
+
+struct RobustJob {
+  size_t index;
+  RobustFault fault;
+};
+
+JobConfig single_block(Bench &bench, RobustFault fault) {
+  int direction = bench.uniform(0, 1);
+  int algorithm = fault == FAULT_ZF_SINGULAR ? ALG_ZF : fault == FAULT_DEFICIENT ? ALG_MMSE : bench.uniform(0, 2);
+  int m = 8 * bench.uniform(1, 8);
+  int k = bench.uniform(1, std::min(16, m));
+  if ((fault == FAULT_DEFICIENT || fault == FAULT_ZF_SINGULAR) && k < 2) k = 2;
+  int nb = bench.uniform(1, 16);
+  int nsc = bench.uniform(1, nb);
+  if (fault == FAULT_SHORT_SYMBOL && nsc < 2) {
+    nb = std::max(nb, 2);
+    nsc = 2;
+  }
+  int nt = bench.uniform(1, 14);
+  return shape(direction, algorithm, m, k, nb, nsc, bench.uniform(1, nt), nt);
+}
+
+Job &robust_job(Env &env, RobustFault fault) {
+  Bench &bench = env.bench;
+  if (fault == FAULT_MALFORMED) return env.make_job_raw(malformed(env, bench.uniform(0, 17)));
+  JobConfig shape_only = single_block(bench, fault);
+  Job &job = env.make_job(shape_only, {}, stream_options(shape_only));
+  const JobConfig &config = job.config;
+  // A fault on a probe RE would break the ZF residual bound, so faulted jobs are not probed
+  if (fault != FAULT_NONE) job.zf_probes = false;
+  ChannelBlock &h = job.channel[0];
+  int m = config.m, k = config.k;
+  int column = bench.uniform(0, k - 1);
+  int other = (column + bench.uniform(1, std::max(k - 1, 1))) % k;
+  int symbol = bench.uniform(0, config.nsym - 1);
+  Symbol &re_list = job.symbols[static_cast<size_t>(symbol)];
+  switch (fault) {
+    case FAULT_DEFICIENT:
+    case FAULT_ZF_SINGULAR:
+      for (int a = 0; a < m; ++a)
+        for (int part = 0; part < 2; ++part) h.h[a][other][part] = h.h[a][column][part];
+      job.symbols = make_symbols(bench, config, job.channel, stream_options(config));
+      break;
+    case FAULT_ZERO_COLUMN:
+      for (int a = 0; a < m; ++a) h.h[a][column][0] = h.h[a][column][1] = 0;
+      job.symbols = make_symbols(bench, config, job.channel, stream_options(config));
+      break;
+    case FAULT_CLIPPED: {
+      int used = config.direction == DIR_UPLINK ? m : k;
+      size_t re = static_cast<size_t>(bench.uniform(0, config.nsc - 1));
+      size_t at = static_cast<size_t>(bench.uniform(0, used - 1));
+      re_list[re][at] = bench.chance(0.5) ? lane(32767, bench.uniform(-500, 500)) : lane(bench.uniform(-500, 500), -32768);
+      break;
+    }
+    case FAULT_SHORT_SYMBOL:
+      re_list.resize(static_cast<size_t>(bench.uniform(1, config.nsc - 1)));
+      break;
+    case FAULT_LONG_SYMBOL:
+      for (int extra = bench.uniform(1, 3); extra > 0; --extra) re_list.push_back(re_list[static_cast<size_t>(extra) % re_list.size()]);
+      break;
+    case FAULT_H_SLVERR: {
+      uint64_t beat = config.h_base + 32u * static_cast<uint64_t>(bench.uniform(0, k * m / 8 - 1));
+      env.memory.faults.push_back(AxiFault{beat, beat + 32, true, false, AXI_SLVERR, 0});
+      break;
+    }
+    default:
+      break;
+  }
+  return job;
+}
+
+uint16_t expected_flags(const lm::Expected &want, const Job &job, int *code) {
+  for (const lm::Completion &completion : want.completions) {
+    if (completion.job_index != static_cast<uint32_t>(job.ring_index)) continue;
+    *code = completion.bytes[1] & 0xf;
+    return static_cast<uint16_t>(completion.bytes[2] | (completion.bytes[3] << 8));
+  }
+  *code = -1;
+  return 0;
+}
+
+void test_robust(Env &env) {
+  const int count = env.job_count > 0 ? env.job_count : env.bench.test() == "top_robust_10k" ? 10000 : 1200;
+  const int batch_size = 24;
+  env.bench.set_cycle_limit(static_cast<uint64_t>(count) * 40000u + 1000000u);
+  env.reset(10);
+  env.start();
+
+  int made = 0, batches = 0;
+  uint64_t clean_jobs = 0;
+  uint64_t by_fault[FAULT_KINDS] = {};
+  uint64_t codes[5] = {};
+  while (made < count) {
+    int size = std::min(batch_size, count - made);
+    ++batches;
+    env.next_batch();
+    env.driver.write(LM_REG_COUNTER_CLEAR, 1);
+    uint64_t mark = env.allocation_mark();
+
+    // Traffic changes from batch to batch
+    env.memory.timing.read_latency_min = env.bench.uniform(2, 10);
+    env.memory.timing.read_latency_max = env.memory.timing.read_latency_min + env.bench.uniform(0, 40);
+    env.memory.timing.r_valid = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+    env.memory.timing.ar_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+    env.memory.timing.aw_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+    env.memory.timing.w_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+    env.memory.timing.b_valid = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+    env.layer_sink.ready = 0.3 + 0.7 * env.bench.uniform(0, 10) / 10.0;
+    env.antenna_sink.ready = 0.3 + 0.7 * env.bench.uniform(0, 10) / 10.0;
+
+    std::vector<RobustJob> batch;
+    std::vector<Job *> order;
+    for (int i = 0; i < size; ++i) {
+      RobustFault fault = env.bench.chance(0.5) ? FAULT_NONE : static_cast<RobustFault>(env.bench.uniform(1, FAULT_KINDS - 1));
+      Job &job = robust_job(env, fault);
+      batch.push_back({env.jobs.size() - 1, fault});
+      order.push_back(&job);
+    }
+    // Some malformed jobs still get a stream, in the next job's direction,
+    // which ingress must drop by its job number
+    for (int i = 0; i + 1 < size; ++i) {
+      Job &job = *order[static_cast<size_t>(i)];
+      const Job &next = *order[static_cast<size_t>(i + 1)];
+      if (batch[static_cast<size_t>(i)].fault != FAULT_MALFORMED || batch[static_cast<size_t>(i + 1)].fault == FAULT_MALFORMED ||
+          !env.bench.chance(0.5))
+        continue;
+      JobConfig config = shape(next.config.direction, ALG_MMSE, 16, 2, 8, 8, 2, 2);
+      job.config = config;
+      job.symbols = make_symbols(env.bench, config, make_channel(env.bench, config), stream_options(config));
+    }
+    run_batch(env, order, 0.1);
+    finish_or_report(env, kHangLimit);
+    if (!env.source.idle()) env.bench.fail("input beats left over after batch " + std::to_string(batches));
+    lm::Expected want = env.check_all();
+
+    // The reference must show every fault as the flag or code it causes
+    std::vector<Job> copies;
+    std::vector<std::vector<Beat>> first_run;
+    for (const RobustJob &entry : batch) {
+      const Job &job = env.jobs[entry.index];
+      int code = 0;
+      uint16_t flags = expected_flags(want, job, &code);
+      if (code >= 0 && code < 5) ++codes[code];
+      ++by_fault[entry.fault];
+      uint16_t sign = 0;
+      switch (entry.fault) {
+        case FAULT_ZERO_COLUMN: sign = LM_FLAG_DEAD; break;
+        case FAULT_CLIPPED: sign = LM_FLAG_CLIPPED; break;
+        case FAULT_ZF_SINGULAR: sign = LM_FLAG_RETRIED; break;
+        case FAULT_SHORT_SYMBOL: sign = LM_FLAG_SHORT; break;
+        case FAULT_LONG_SYMBOL: sign = LM_FLAG_EXCESS; break;
+        case FAULT_H_SLVERR: sign = LM_FLAG_H_ERR; break;
+        default: break;
+      }
+      bool seen = entry.fault == FAULT_MALFORMED ? code == lm::kStatusMalformed
+                                                 : code == lm::kStatusOk && (!sign || (flags & sign));
+      if (!seen)
+        env.bench.fail("cover: job " + std::to_string(job.ring_index) + " (" + job.label + ") with fault " +
+                       kFaultNames[entry.fault] + " has code " + std::to_string(code) + " flags " + flag_text(flags));
+      if (entry.fault != FAULT_NONE) continue;
+      copies.push_back(job);
+      first_run.push_back(env.job_outputs(entry.index));
+    }
+    made += size;
+
+    // The unfaulted jobs again, in a batch of their own without faults
+    env.memory.faults.clear();
+    if (!copies.empty()) {
+      env.next_batch();
+      env.driver.write(LM_REG_COUNTER_CLEAR, 1);
+      std::vector<Job *> again;
+      for (const Job &copy : copies) {
+        env.jobs.push_back(copy);
+        again.push_back(&env.jobs.back());
+      }
+      run_batch(env, again, 0.1);
+      finish_or_report(env, kHangLimit);
+      if (!env.source.idle()) env.bench.fail("input beats left over after the fault-free run of batch " + std::to_string(batches));
+      env.check_all();
+      for (size_t i = 0; i < copies.size(); ++i)
+        compare_runs(env, env.first_job + i, first_run[i], env.job_outputs(env.first_job + i));
+      clean_jobs += copies.size();
+    }
+    env.rewind(mark);
+    if (batches % 50 == 0) {
+      std::printf("%d jobs in %d batches, cycle %llu\n", made, batches, static_cast<unsigned long long>(env.bench.cycle()));
+      std::fflush(stdout);
+    }
+  }
+
+  std::printf("%d jobs in %d batches, %llu unfaulted jobs identical to a fault-free run\n", made, batches,
+              static_cast<unsigned long long>(clean_jobs));
+  for (int kind = 0; kind < FAULT_KINDS; ++kind)
+    std::printf("  %-15s %6llu jobs\n", kFaultNames[kind], static_cast<unsigned long long>(by_fault[kind]));
+  std::printf("  codes: OK %llu, MALFORMED %llu, DESC_ERR %llu, ABORTED %llu, TIMEOUT %llu\n",
+              static_cast<unsigned long long>(codes[0]), static_cast<unsigned long long>(codes[1]),
+              static_cast<unsigned long long>(codes[2]), static_cast<unsigned long long>(codes[3]),
+              static_cast<unsigned long long>(codes[4]));
+  for (int kind = 1; kind < FAULT_KINDS; ++kind)
+    if (!by_fault[kind]) env.bench.fail(std::string("cover: no job with fault ") + kFaultNames[kind]);
+}
 }  // namespace
 
 const TestCase kTests[] = {
@@ -721,5 +1573,11 @@ const TestCase kTests[] = {
     {"top_faults", test_faults, 6000000},
     {"top_precode_207", test_precode_207, 1000000},
     {"top_linerate_slot", test_linerate_slot, 2000000},
+    {"top_abort_switch", test_abort_switch, 3000000},
+    {"top_watchdog", test_watchdog, 3000000},
+    {"top_short_stream", test_short_stream, 3000000},
+    {"top_errors", test_errors, 3000000},
+    {"top_robust", test_robust, 1000000},
+    {"top_robust_10k", test_robust, 1000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);

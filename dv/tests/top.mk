@@ -26,7 +26,8 @@ harness: $(HARNESS_BIN)
 
 # Seeds are fixed; each test prints its simulated cycles
 TOP_TESTS := top_regs top_ul_small top_ul_64x16 top_dl_small top_dl_64x16 top_ul_dl_mix top_reset_mid \
-  top_sizes top_faults top_precode_207 top_linerate_slot
+  top_sizes top_faults top_precode_207 top_linerate_slot top_abort_switch top_watchdog top_short_stream top_errors \
+  top_robust
 TESTS += $(TOP_TESTS)
 top_regs_SEED := 1
 top_ul_small_SEED := 2
@@ -40,15 +41,25 @@ top_faults_SEED := 9
 top_precode_207_SEED := 10
 top_linerate_slot_SEED := 11
 top_linerate_slot_TIMEOUT := 3600
+top_abort_switch_SEED := 12
+top_watchdog_SEED := 13
+top_short_stream_SEED := 14
+top_errors_SEED := 15
+top_robust_SEED := 16
+# About two minutes of CPU, while top_robust_10k in LONG_TESTS runs all 10,000 jobs
+top_robust_JOBS := 1200
 
 # Longer runs stay out of make test; make test-long runs them
-LONG_TESTS :=
+LONG_TESTS := top_robust_10k
+top_robust_10k_SEED := 17
+top_robust_10k_JOBS := 10000
+top_robust_10k_TIMEOUT := 7200
 ifneq ($(filter test-long $(addprefix test-,$(LONG_TESTS)),$(MAKECMDGOALS)),)
 TESTS += $(LONG_TESTS)
 endif
 
 $(foreach t,$(TOP_TESTS) $(LONG_TESTS),$(eval $(t)_KIND := cxxrun)$(eval $(t)_HARNESS := $(HARNESS_BIN))\
-  $(eval $(t)_ARGS := --test $(t) --seed $($(t)_SEED)))
+  $(eval $(t)_ARGS := --test $(t) --seed $($(t)_SEED)$(if $($(t)_JOBS), --jobs $($(t)_JOBS))))
 $(addprefix test-,$(TOP_TESTS) $(LONG_TESTS)): $(HARNESS_BIN)
 
 .PHONY: test-long
