@@ -109,18 +109,26 @@ stream, or before the first start of job, are dropped and counted. A job
 whose descriptor is malformed or could not be read takes no stream.
 
 Only the stream of the waiting job's direction is read. The other input
-is held by back-pressure, except that beats on it whose start of job
-names an ended job are dropped. Some further rules, with the outcome:
+is held by back-pressure once up to two of its beats have entered its
+input buffer, except that beats on it whose start of job names an ended
+job are dropped. A start of job on the other input never ends the
+waiting job, because the two sources may legitimately overlap. A job's
+stream therefore ends early only at a start of job on its own input or at
+a watchdog timeout. Some further rules, with the outcome:
 
 =======================================  =====================================
 Case                                     Outcome
 =======================================  =====================================
-``tlast`` or a start of job in the       the RE is completed with zero lanes
-middle of an uplink RE (after half 0)    and comes out as one RE
+``tlast``, a start of job or a timeout   the RE is completed with zero lanes
+in the middle of an uplink RE (after     and comes out as one RE
+half 0)
 an excess RE with a clipped sample       it is flagged and counted as clipped
 beats dropped before a job's start       DROPPED is set for the next job whose
                                          stream starts
 a job skipped by a newer job number      MISSING is set for it, not SHORT
+an RE of an aborted job                  lanes 0, tuser bit 3 with its own
+                                         start-of-job, excess and clip bits,
+                                         bit 2 clear
 =======================================  =====================================
 
 Registers
@@ -207,7 +215,9 @@ instead.
 The watchdog watches the oldest job whose completion has not yet been
 started. While WDOG_LIMIT is not 0, that job is decoded, and its weight
 path or its stream is still running, the watchdog counts the cycles in
-which no unit reports progress for it and restarts at every report. At the
+which no unit reports progress for it and restarts at every report.
+Progress is an RE taken in or sent out for that job, a matrix entering
+the decomposition, or a block leaving the weight build. At the
 limit the job is cancelled, its remaining input beats are dropped and it
 completes with status TIMEOUT (or ABORTED, if it was aborted first). A job
 that is merely queued behind the oldest one, or that has finished and
@@ -226,7 +236,8 @@ is set in both.
 
 PROGRESS describes the oldest job whose completion has not been started.
 Bit 9 is set once the first time block (t = 0) of that job is in a full
-bank, and bits [19:16] count its full time blocks, saturating at 15. The
+bank, and bits [19:16] count the time blocks of that job that have turned
+full so far, saturating at 15. The
 register reads 0 while no job is in the queue.
 
 When two requests meet in one cycle, the outcome is:
