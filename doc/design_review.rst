@@ -27,7 +27,7 @@ First review
      - One exponent per output layer k (row of diag(g) G^-1 for W, column
        of G^-1 diag(d) for P). The P drain realigns an antenna's 16 layers
        to the largest layer exponent.
-     - not yet covered
+     - top_dl_small and top_dl_64x16 (layer powers 30 dB apart), wbuild_random
    * - DR-02
      - high
      - A downlink stream that arrives before its weights fills the FIFO,
@@ -35,14 +35,14 @@ First review
        out the builds it waits for.
      - The filter claims the array only when the head RE can issue.
        Otherwise pending build passes get the array.
-     - not yet covered
+     - top_ul_dl_mix (downlink stream before its weights)
    * - DR-03
      - medium
      - At a time-block boundary the first preload must come from a bank
        that is only full.
      - A full bank turns reading when the sequencer opens it for the head
        RE's time block, which it does once no bank is reading.
-     - not yet covered
+     - seq_random, wstore_normal, formal proof of lm_wstore, top_linerate_slot
    * - DR-04
      - medium
      - A small job after a large one reused stale antennas and layers in a
@@ -50,14 +50,14 @@ First review
      - Antennas at or beyond M are zero in the H store and the Gram,
        positions at or beyond K are zero, input lanes beyond M or K are
        ignored and output lanes are 0.
-     - not yet covered
+     - top_sizes (random lanes beyond M and K), gram_random (stale slots)
    * - DR-05
      - medium
      - The normalization exponent s was lost, leaving a 2^(s/2) error in
        downlink column scaling for odd s and a 2^s error on the uplink.
      - s travels with the block. The downlink doubles the column power for
        odd s and puts 2^-floor(s/2) into the exponents.
-     - not yet covered
+     - top_dl_small and top_dl_64x16 (one binade apart), wbuild_random (odd and even s)
    * - DR-06
      - high
      - An aborted or timed-out job kept its banks and H slots, hanging
@@ -65,7 +65,7 @@ First review
      - Every block releases its slot once, a cancelled job's blocks drain
        in order, a flush token ends its weight path, and its banks return
        to free.
-     - not yet covered
+     - top_abort_switch, seq_random (flush, banks and slots free), wbuild_random (cancel while waiting for a bank)
    * - DR-07
      - high
      - After a timeout or reset the late symbols of a job were credited to
@@ -73,48 +73,48 @@ First review
      - Start of job with the job number on input tuser, dropping until it,
        and a watchdog that counts only for the oldest job and pauses while
        it waits for completion-ring space.
-     - not yet covered
+     - top_reset_mid, top_watchdog, ingress_random, regs_jobq_basic
    * - DR-08
      - high
      - A weak layer made mu or the column power cancel to zero or a few
        ulps, giving inf or NaN gains and shared exponents.
      - Layers below the relative threshold are excluded as weak, and every
        integer conversion saturates.
-     - not yet covered
+     - wbuild_random (one-LSB layer under large loading)
    * - DR-09
      - medium
      - An error response made undefined H data drive checks and statuses
        that the model cannot predict.
      - The block is poisoned at its first error beat and passes through
        without checks. Its record has only the DMA error flag.
-     - not yet covered
+     - top_faults (error beats carry random data), gram_random
    * - DR-10
      - medium
      - The ZF residual check fired on correct retried, dead-layer, failed
        and poisoned blocks.
      - The residual bound applies to clean ZF blocks only. The others are
        checked bit for bit.
-     - not yet covered
+     - residual check of the top-level testbench on clean ZF blocks only, model_zf_residual
    * - DR-11
      - high
      - An ingress FIFO on single-port banks collides reads and writes at
        line rate.
      - The FIFO uses one-read-one-write macros.
-     - not yet covered
+     - top_linerate_slot (no cycle with tvalid high and tready low)
    * - DR-12
      - medium
      - Run one phase after another, the decomposition takes about 268
        cycles per matrix and misses the downlink budget.
      - L^-1 and X^H X run as a wavefront behind the pivots, with a stated
        schedule for K = 16.
-     - not yet covered
+     - chol_throughput (215 cycles per matrix), top_precode_207 (46,077 cycles)
    * - DR-13
      - medium
      - The Gram column buffer needed two reads per cycle and was too large
        for registers.
      - Row-order Gram with column a held in a register, one read per
        cycle from a one-read-one-write buffer.
-     - not yet covered
+     - gram_random (136 cycles per block), doc/synthesis.rst (macros of lm_gram)
 
 Second review
 -------------
@@ -136,7 +136,7 @@ Second review
      - Input tuser carries the low 8 bits of the job's ring index with the
        start of job. Ingress drops a stream whose job has ended and
        matches the others by number.
-     - not yet covered
+     - top_faults (descriptor read error with its stream still sent), ingress_random
    * - SR-2
      - high
      - A stream that ends early leaves the job's banks occupied, blocking
@@ -144,26 +144,27 @@ Second review
      - A short stream cancels the rest of the job. Its blocks drain, its
        filling or full bank is freed by the sequencer and its reading bank
        is closed by its end marker. A timeout drops only that job's beats.
-     - not yet covered
+     - top_short_stream, seq_random
    * - SR-3
      - high
      - A ZF block rescued by a retry reported SINR 1/(sigma^2 g) although
        the loading leaves each output a mix of layers.
      - One SINR formula for every block, mu^2 / (mu - mu^2 + (sigma^2 -
-       lambda) p), with the unbiasing gain 1/mu, so a retried block reports
-       the SINR it really has.
-     - not yet covered
+       lambda) p), with the unbiasing gain 1/mu. For nearly dependent
+       layers p and mu still cancel in FP32, so the reported SINR can be
+       wrong there. That part is open.
+     - model_sr3_zf_retry_sinr, failing, listed as a known issue
    * - SR-4
      - high
      - The downlink column power g - lambda q cancels in FP32 for nearly
        dependent columns, so a valid layer is excluded or mis-scaled.
      - Not fixed yet. It needs the column power measured from the finished
        P sums. Listed as a known issue.
-     - not yet covered
+     - model_sr4_dl_column_power, failing, listed as a known issue
    * - SR-5
      - medium
      - A job cut off in mid-symbol merges its output with the next job's
        first symbol.
      - Output tuser carries start of job on the first beat of every job,
        which also closes a symbol left open.
-     - not yet covered
+     - top_watchdog (job cut off mid-symbol, then start of job on the output), egress_random

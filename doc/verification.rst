@@ -1,0 +1,547 @@
+Verification
+============
+
+Lalitpur-MIMO is verified against one transaction-level reference model,
+written in C++ from the interface and numerics chapters without reading the
+RTL. The hardest units have testbenches of their own that call the model's
+unit routines through DPI-C, and a C++ testbench drives the whole top level
+through its ports and compares every result with the model's job-level
+class. Queue ordering and the bank states are also proved formally, 30
+planted faults check that the unit tests catch real bugs, and line and
+branch coverage is measured in Verilator.
+
+====================  ========================================================
+Make target           What it runs
+====================  ========================================================
+``make lint``         Verilator ``-Wall`` and slang on every module and on
+                      ``lm_top``, in the simulation and the macro build
+``make test``         every unit and top-level test below, then
+                      ``N passed, N failed``
+``make elab``         synthesis reads every module and refuses latches, loops,
+                      undriven and multiply driven nets
+``make formal``       the two formal proofs
+``make mutants``      the mutation rows of the units enabled in
+                      ``dv/mutants/units.tsv``
+``make coverage``     every simulation test again under Verilator with coverage
+``make test-long``    the 10,000-job robustness run
+====================  ========================================================
+
+Unit tests
+----------
+
+Every unit test is a SystemVerilog testbench run in the simulator, checks
+its outputs bit for bit against the model (or, for the control units,
+against the rules of the interface and microarchitecture chapters) and has
+a cycle watchdog.
+
+=====================  =====================================================
+Test                   Stimulus and checks
+=====================  =====================================================
+fifo_basic,            random push and pop with back-pressure, behavioural
+fifo_macros            memory and macro models
+ram_basic, ram_macros  both RAM wrappers against a reference array
+fma_vectors            100,000 random and 8,127 directed FMA vectors from an
+                       independent SoftFloat implementation of the recipe
+sfu_vectors            50,000 random and 5,174 directed reciprocal and
+                       inverse square root vectors, tags and latency
+sfu_accuracy           error of both SFU operations against the correctly
+                       rounded value, at most 1 ulp
+gram_random,           hundreds of blocks of random M and K, dead layers,
+gram_macros            poisoned and cancelled blocks, garbage in reused
+                       slots, concurrent H store reads; 136 cycles per
+                       64x16 block
+chol_random,           random loaded Grams for every K, identity, dead
+chol_macros            layers, the four retry outcomes, poisoned and
+                       cancelled blocks, back-pressure
+chol_throughput        steady-state cycles per K = 16 matrix, at most 240
+wbuild_random          G^-1 from the model into words, sideband and records,
+                       all algorithms and directions, weak, dead, failed,
+                       poisoned and cancelled blocks, at most 240 cycles per
+                       64x16 block
+array_random           all three modes, exponent alignment, both build
+                       passes, drains beside filter beats, swaps with loads
+wstore_normal,         bank sequences including the early open at a time
+wstore_rules           block boundary, and wrong sequences that must raise
+                       the bank-rule flags
+ingress_random,        framing rules, job numbers, drops, short and excess
+ingress_macros         symbols, clipping, timeouts, line-rate intake
+egress_random,         rounding and saturation against the model, lane
+egress_macros          zeroing, tuser and tlast, markers
+seq_smoke, seq_random  44 and 160 jobs with short, missing and aborted
+                       streams, tag reuse, flush tokens, bank rules
+seq_rate               a 64x16 uplink time block: filter cycles per RE and
+                       the stall at every block boundary
+regs_jobq_basic        register map, fetch, every malformed rule, completion
+                       order, ring full, abort, watchdog, interrupts, races
+dma_basic              burst splitting, 4 KiB rule, routing, outstanding
+                       limit, error containment, throughput
+regs_jobq_sva,         the formally proved properties as concurrent
+wstore_sva             assertions in simulation
+=====================  =====================================================
+
+Reference model
+---------------
+
+The reference model is C++ written from the interface and numerics
+chapters alone. It has two levels. The unit routines in
+``dv/model/lm_model.h`` follow the numerics recipe step by step (Gram,
+decomposition, post-processing, block floating point, array build, drain,
+filter and egress) and are called through DPI-C by the unit testbenches of
+``lm_gram``, ``lm_chol``, ``lm_wbuild`` and ``lm_array``. The job model in
+``dv/model/lm_job_model.h`` is a class that the top-level harness fills
+with the memory image, the descriptor ring, the injected error responses
+and the input beats. It returns every expected output beat, block record,
+completion record and counter.
+
+Fixed-point arithmetic is exact in 64-bit integers. Every FP32 operation
+goes through one function, ``lm_fma``, which flushes subnormal inputs,
+calls the C library's ``fmaf``, flushes a subnormal result and returns
+the canonical NaN. The model aborts if the host does not round to nearest
+or has flush-to-zero or denormals-are-zero set, because ``fmaf`` would then
+no longer be the recipe. It is built with ``-O2 -std=c++17
+-ffp-contract=off`` and never for the build machine's own instruction set.
+The seed tables of the reciprocal and inverse square root are computed in
+binary64 from the formulas when the model loads.
+
+Timing decides some job-level results (an abort, a watchdog timeout, and
+how far the weight path ran ahead of a job whose stream ended early). The
+harness reports an abort or timeout after the fact with ``set_outcome``.
+That job's status code is then forced and its flags, outputs and records
+are not compared, while the other jobs are compared exactly. A block
+record that may or may not be written is marked optional, status flags
+that may or may not be set are cleared from the completion's care mask,
+and counters are given as a minimum and a maximum.
+
+The job model reads ingress as serving one job at a time in ring order,
+on the stream of that job's direction, with the other input stream held
+by back-pressure. A test must send a job's beats only once its descriptor
+can have been fetched, because beats that arrive while no job waits are
+dropped.
+
+Model tests
+-----------
+
+=====================  ===================================================  ==============================
+Test                   Check                                                Result
+=====================  ===================================================  ==============================
+model_fma              ``lm_fma`` against Berkeley SoftFloat on 210,865     all equal, 1,192 results kept
+                       vectors: specials, flushed inputs, random and        at 2^-126
+                       cancelling operands, and the window just below
+                       2^-126 that rounds up to 2^-126
+model_sfu              ``lm_recip`` and ``lm_rsqrt`` against the recipe     all equal, worst 0.58 ulp
+                       evaluated with SoftFloat on 105,391 inputs, every    (reciprocal) and 0.84 ulp
+                       seed index at 14 exponents                           (inverse square root)
+model_decomp           500 random loaded Grams: G^-1 A against I in         worst 8.9e-7
+                       float64, and the four retry outcomes of a ZF block   outcomes as listed below
+                       whose second layer is c times the first
+model_zf_residual      500 clean ZF blocks with a loaded condition          worst 2.8e-4 (2^-11.8),
+                       number up to 10^3: max ``|W H - I|`` from the store   bound 2^-8
+                       words and their exponents
+model_precoder         500 MMSE and RZF downlink blocks: column power of    worst 2.7e-4 and 8.5e-5
+                       P and P against a float64 column-normalized
+                       precoder
+model_accuracy         uplink accuracy, below                               passed
+model_job              one uplink, one malformed and one downlink job at    passed
+                       small M and K against the unit routines, then
+                       framing across a job number wrap
+=====================  ===================================================  ==============================
+
+The retry outcomes of the constructed ZF block (second layer equal to c
+times the first, K = 2 and 4) are as the numerics chapter intends:
+
+=======  =======  ======
+c        retries  failed
+=======  =======  ======
+none     0        0
+1/16     1        0
+1/4      2        0
+1        2        1
+=======  =======  ======
+
+Accuracy
+--------
+
+``dv/scripts/accuracy.py`` builds 64x16 channels as ``U diag(sv) V^H``
+with random unitary ``U`` and ``V`` and singular values spread over twice
+the target condition number, scales them to int16 full scale and sets the
+MMSE noise variance so that the loaded Gram has the target condition
+number. Each layer carries random QPSK or 16QAM symbols, noise of that
+variance is added, and the antenna samples are rounded to int16. The
+model runs the whole uplink chain for the block and its 256 REs, and the
+result, scaled back by the output shift, is compared with the unbiased
+float64 MMSE of the same integers. The error of each layer is its mean
+error power relative to its mean symbol power, over 16 channels and 16
+layers at each condition number.
+
+=========================  ======  ======  ================  ======  ======
+Loaded condition number    Min     Median  90th percentile   Max     Limit
+=========================  ======  ======  ================  ======  ======
+10^3                       -76.5   -74.0   -72.2             -70.3   -40
+10^5                       -68.4   -57.9   -52.2             -48.6   -30
+=========================  ======  ======  ================  ======  ======
+
+All values are in dB, and the test fails if any layer is above its limit.
+
+Top-level testbench
+-------------------
+
+Testbench
+~~~~~~~~~
+
+The testbench runs one clock. In each cycle every model first samples the
+outputs and records the transfers that complete on the rising edge, then the
+edge is evaluated, then every model drives its inputs for the next cycle, so
+no input depends combinationally on an output of the same cycle. Registers of
+the design start from random values with a fixed seed (``--x-initial
+unique``) and assertions are compiled in.
+
+======================  ======================================================
+Part                    Role
+======================  ======================================================
+APB master              one access at a time, setup then access phase; can
+                        start an access in the first cycle after reset
+AXI memory              sparse memory behind the AXI master, with read
+                        latency, random ready and valid gaps, in-order
+                        responses, and SLVERR or DECERR on chosen addresses
+                        (random data in the error beats)
+Stream source           antenna and layer beats from one ordered list of job
+                        streams, with idle cycles, a fixed RE period (3.8
+                        cycles per RE for the line-rate test) and a hold
+Stream sinks            ``mant`` and ``mlyr`` with random back-pressure
+Driver                  rings, descriptors, H and record areas, doorbell,
+                        completions on the interrupt, ``CPL_TAIL``
+Reference               the job-level model, fed with the memory image, the
+                        ring, the injected faults and the beats that the
+                        block accepted
+Watchdog                fails a run at a cycle limit per test, or after
+                        200,000 cycles without a transfer on AXI or a stream
+======================  ======================================================
+
+Checks
+~~~~~~
+
+Every test ends by comparing, against the reference:
+
+* every output beat on both streams (all lanes, ``tlast`` and ``tuser``), in
+  order, skipping only jobs whose outcome depends on timing;
+* every block record, where a record that the model marks optional must be
+  either correct or never written;
+* every completion record under the model's care mask;
+* every counter from ``SAT_COUNT0`` to ``DL_SAT_COUNT``, within the model's
+  range.
+
+The first mismatch stops the test with a one-line case: test, seed, job
+(ring index and shape), stream beat with its symbol and RE, or record with
+its block, then expected and got.
+
+These rules are checked in every cycle or on every transfer:
+
+* AXI: ARID and AWID 0, INCR bursts of 32-byte beats, at most 16 beats, no
+  4 KiB crossing, AxCACHE 0b0011, AxPROT, AxLOCK and AxQOS 0, all strobes
+  set, WLAST on the last beat only, at most 32 read bursts outstanding, and
+  no request or beat changed or withdrawn before it is accepted;
+* streams: no output beat changed or withdrawn before it is accepted;
+* writes go only to a block record of a running job (each exactly once) or a
+  completion slot;
+* APB: ``o_pready`` high in every cycle out of reset;
+* reset: ``o_pready``, every ``tready`` and every AXI valid low in every
+  cycle with ``i_rst_n`` low;
+* one output RE for every input RE, per job, in order;
+* ZF residual: for uplink ZF blocks with no retry, no dead or weak layer, no
+  failure or DMA error and a Gram condition number of at most 10^3,
+  ``max |(W H - I)[k][j]| <= 2^-8``. It is checked on the model's stored
+  weights and on the block's own outputs: probe REs carry column ``j`` of the
+  block's H, and with an output shift of 14 they must come out within
+  ``2^14 * 2^-8 + 2`` of ``2^14`` on layer ``j`` and of 0 elsewhere.
+
+Test plan
+~~~~~~~~~
+
+Seeds are fixed. ``make test`` runs every test below. All tests share one
+build of the top.
+
+==================  ===========================================  ==============
+Test                Stimulus                                     Covers
+==================  ===========================================  ==============
+top_regs            reset value and access type of every         register map,
+                    register, writes to read-only and            reset
+                    write-only registers, PSLVERR and read 0
+                    outside the map, an access in the first
+                    cycle after each of two resets
+top_ul_small        uplink MMSE, M = 8, K = 2, nb = 4, nt = 2,   end to end
+                    10 and 6 subcarriers, back-pressure
+top_ul_64x16        uplink MMSE 64x16, six frequency blocks      band edge,
+                    (last 4 wide), time blocks of 3, 3, 1        time blocks
+top_dl_small        downlink RZF, M = 8, K = 2, layer powers     DR-01, DR-05
+                    30 dB apart, neighbouring blocks one
+                    binade apart in their largest diagonal
+top_dl_64x16        the same at 64x16 with 5 frequency blocks    DR-01, DR-05
+top_ul_dl_mix       uplink, then a 40-block downlink job whose   DR-02, mode
+                    stream follows at full rate before its       switch
+                    weights can be ready, then uplink ZF
+top_reset_mid       reset with the source between the two        DR-07, reset
+                    beats of an RE in mid-symbol, STATUS read
+                    in the first cycle after reset, a new job
+top_sizes           32 jobs of random M, K, nb, nt, nsc, nsym,   case 4, DR-04
+                    direction and algorithm, large and small
+                    alternating, random lanes beyond M and K,
+                    back-pressure and AXI gaps changing
+                    between batches of 8
+top_faults          18 malformed descriptors, a descriptor       case 3,
+                    read error with its stream still sent,       DR-08 to
+                    SLVERR and DECERR on H beats, zero layer     DR-10, SR-1
+                    columns, singular ZF Grams, clipped
+                    samples, short and overlong symbols; then
+                    the unfaulted jobs again alone after a
+                    reset, which must give the same outputs
+top_precode_207     downlink RZF 64x16 with 207 frequency        case 2, DR-12
+                    blocks, cycles from the doorbell to
+                    ``PROGRESS`` first time block ready, at
+                    most 54,000
+top_linerate_slot   uplink MMSE 64x16, 3300 subcarriers, 14      case 1, DR-03,
+                    symbols, nt = 5, one RE every 3.8 cycles     DR-11
+                    once the first time block is ready; no
+                    cycle with ``tvalid`` high and ``tready``
+                    low on the antenna input
+top_abort_switch    abort of a 4-time-block uplink job during    case 5, DR-06
+                    its weight build with a downlink and an
+                    uplink job behind it, and of a job before
+                    its stream; followers against a
+                    fault-free run
+top_watchdog        a job cut off mid-symbol times out, its      DR-07, SR-5
+                    late beats are dropped, the next job's
+                    output starts with start of job; a queued
+                    job and a job waiting for completion-ring
+                    room do not time out
+top_short_stream    four jobs whose streams end after 3 of 14    SR-2
+                    symbols with a later time block already
+                    built, each followed by a job that must
+                    match a fault-free run
+top_errors          SLVERR on a record and a completion write,   errors, IRQ
+                    DECERR on an H read, interrupt coalescing
+                    by count and timer, TB_READY and PROGRESS
+top_robust          1,200 single-block jobs with the faults of   case 3
+                    the robustness case injected at random;
+                    statuses equal to the model and unfaulted
+                    jobs identical to a fault-free run
+top_robust_10k      the same with 10,000 jobs                    case 3
+                    (``make test-long``)
+==================  ===========================================  ==============
+
+Cover points
+~~~~~~~~~~~~
+
+Each of these is reached by the test named:
+
+* back-to-back jobs of both directions and a switch in each direction
+  (top_ul_dl_mix, top_sizes);
+* a band-edge frequency block and a short last time block (top_ul_64x16,
+  top_linerate_slot);
+* a normalization exponent that changes by one between neighbouring blocks
+  (top_dl_small, top_dl_64x16);
+* every malformed-descriptor rule of the interface specification
+  (top_faults);
+* beats dropped by job number for a job without a stream, and the
+  ``DROPPED`` flag on the next job (top_faults);
+* a poisoned block from SLVERR and from DECERR (top_faults);
+* dead layers in both directions, retried and failed decompositions
+  (top_faults);
+* clipped samples on both inputs, short and overlong symbols (top_faults);
+* a reset between the beats of an RE, and the drop of its remainder
+  (top_reset_mid);
+* H reads split at a 4 KiB boundary (every test places H off the 4 KiB grid);
+* read latency up to 40 cycles with ready and valid gaps, and output
+  back-pressure (every test but the two throughput tests).
+
+Results
+~~~~~~~
+
+All top-level tests pass on the integrated top with the seeds in the test
+list. The table gives the simulated cycles and the CPU time of one run,
+without the build of the top, which takes about seven minutes. Each row
+was measured by ``make test-<name>``.
+
+==================  ======  ===========  ========  ===========================
+Test                Result  Cycles       CPU (s)   Measured
+==================  ======  ===========  ========  ===========================
+top_regs            pass    1,307        0.3
+top_ul_small        pass    3,011        0.7
+top_ul_64x16        pass    5,956        1.5
+top_dl_small        pass    2,350        0.5
+top_dl_64x16        pass    4,542        1.1
+top_ul_dl_mix       pass    12,388       2.5       ZF residual on 3 blocks,
+                                                   24 probe REs
+top_reset_mid       pass    5,629        0.9
+top_sizes           pass    66,053       13.2      ZF residual on 32 blocks,
+                                                   249 probe REs
+top_faults          pass    10,685       1.6       9 unfaulted jobs identical
+                                                   to the fault-free run
+top_precode_207     pass    53,127       12.5      46,077 cycles to the first
+                                                   time block (limit 54,000)
+top_linerate_slot   pass    221,841      46        46,200 REs in 175,559
+                                                   cycles, 0 stall cycles
+top_abort_switch    pass    17,365       4.2       4 followers identical to a
+                                                   fault-free run
+top_watchdog        pass    34,099       6.1       timeout 5,068 cycles after
+                                                   the last input beat
+top_short_stream    pass    22,560       5.4
+top_errors          pass    27,761       6.1
+top_robust          pass    528,746      108       1,200 jobs
+top_robust_10k      pass    4,411,290    854       10,000 jobs, 9,426 OK and
+                                                   574 MALFORMED, no hang,
+                                                   5,099 unfaulted jobs
+                                                   identical to a fault-free
+                                                   run
+==================  ======  ===========  ========  ===========================
+
+Beyond the fixed seeds, seeds 100 to 115 of top_sizes, top_faults,
+top_ul_dl_mix, top_dl_64x16, top_reset_mid and top_ul_64x16 were run once
+and all passed.
+
+Formal proofs
+-------------
+
+``make formal`` proves the job queue of ``lm_regs_jobq`` and the bank states of ``lm_wstore`` with
+SymbiYosys and fails unless every task passes. It is not part of ``make test``. Each design has a
+property module in ``dv/formal/`` that is bound into it and reads its internal nets, with the
+properties as immediate assertions and the legal inputs as assumptions. The same properties are
+written as concurrent SVA in a checker that the tests ``regs_jobq_sva`` and ``wstore_sva`` bind
+into the simulation, where the assumptions are checked as assertions on the stimulus.
+
+============  ==============================  ======  =====================================
+Design        Properties                      Proof   Model
+============  ==============================  ======  =====================================
+lm_regs_jobq  ring order of allocation,       k = 1   full size (32 entries); decoder cut,
+              issue and records; an entry     cover   its results assumed to name a
+              issued and freed once; no       16      fetching entry; done events once per
+              completion before both done             ready entry; write responses only
+              events; a skipped or finished           for taken records
+              oldest job issues at once
+lm_wstore     writes to a filling bank,       k = 40  bank RAM read data cut; lm_wbuild
+              reads from a reading bank,      cover   writes each time block once, word
+              no read and write of one bank   16      first; lm_seq opens full banks, closes
+              at once, one filling bank,              reading banks with no load in flight,
+              legal transitions, close and            runs one load at a time and never opens
+              free_job free the bank, no two          a bank that free_job hits in the same
+              banks hold one (job, t)                 cycle
+============  ==============================  ======  =====================================
+
+Both proofs are unbounded (k-induction), and the cover tasks show that completions, skips,
+timeouts, refills and frees are reachable within 16 cycles. The wstore window is 40 cycles
+because a load is in flight for 36. ``wstore_sva`` drives lm_wstore with its own random model of
+lm_wbuild and lm_seq, and ``regs_jobq_sva`` reuses the unit testbench of lm_regs_jobq.
+
+Mutation tests
+--------------
+
+We check that the unit tests catch real faults by planting 30 one-line faults in the RTL, 15 in the
+control units and 15 in the datapath units, and running each against its unit's test. The faults
+are deliberate test bugs. They are kept in ``dv/mutants/mutants.tsv`` and applied only to copies of
+the repository, never to ``rtl/``.
+
+``dv/scripts/mutants.py draw`` lists every line of the unit RTL that holds an operator from a fixed
+list (``==``, ``!=``, ``<``, ``>=``, ``&&``, ``||``, ``&``, ``|``, ``+``, ``-``, ``~``, ``1'b0``,
+``1'b1``, ``>>`` and ``+ 1``). Comments, declarations, port lists, assertions, code under
+``ifndef SYNTHESIS`` and arithmetic inside brackets or between two constants are skipped. GNU
+``shuf`` picks the lines of each class from a random stream made from the seed, so a draw can be
+repeated, and a hash of the seed and the line picks one fault on each. A row holds the file, the
+line number, the old and new text and the test that must catch the fault. Rows are only ever added,
+and a line already in the table is never drawn again.
+
+``make mutants`` runs the rows of the units marked ``yes`` in ``dv/mutants/units.tsv``, and a unit
+is marked in the landing where its own tests first pass. Each row is copied to
+``build/mutants/<id>/``, its old text is looked up within five lines of the recorded line, and the
+mutated sources must elaborate in Verilator before ``make test-<test>`` runs. The unmutated test runs
+first on its own copy and must pass.
+
+============== ============================================ ==============
+Outcome        Meaning                                      Fails the run
+============== ============================================ ==============
+killed         the test failed, its cycle watchdog included no
+survived       the test passed                              yes, unless waived or equivalent
+does not build the mutated sources do not elaborate         no, the row is removed
+line gone      the old text is no longer near its line      no, the row is removed
+time-out       the wall-clock limit of the test was reached yes
+crashed        the simulator or harness died on a signal    yes
+============== ============================================ ==============
+
+A survivor gets a new test or a proof of equivalence by eqy or mcy (status ``equivalent:`` with
+the proof). At most two rows may be ``waived:``, each with a reason, and a row leaves the table only
+as ``removed:`` when it does not build or its line is gone.
+
+Every unit's tests pass, so every unit is marked ``yes``. The first draw
+(seed 20261220) gave 30 rows. Two of them (m008 and m022) left as line gone
+because their lines were rewritten after the draw, three (m001, m009 and
+m018) were re-anchored to the lines they had moved to, and a second draw
+(seed 20261221) added m031 and m032. Of the 30 rows that run,
+``make mutants`` reports 27 killed and 3 survivors proved equivalent with
+eqy (m014, m019 and m023, proofs in ``dv/mutants/equiv/``), with no waiver.
+m024, which only changed which context wins the lanes, is killed by the
+decomposition test's check that an older matrix is never passed over.
+
+Coverage
+--------
+
+Line and branch coverage is measured in Verilator, because the simulator
+counts neither. ``make coverage`` runs every SystemVerilog unit test and
+every top-level test once more with line coverage and user cover points,
+on the seeds they use in ``make test``. It merges the counts and writes a
+summary per module and per unit and annotated sources under
+``build/coverage/``. A top-level test that fails still counts, because its
+counts are saved on every exit. The target fails below 90 % of the RTL's
+lines or branches, and also when a test leaves no data, a module is in no
+build, a cover property is never hit, or an exclusion matches nothing.
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line with its
+reason.
+
+No complete ``make coverage`` run has finished yet: the coverage build of
+the top-level testbench takes longer than a CI run allows, so ``make
+coverage`` is not part of CI and its figures are not yet known. A partial
+run over eight unit tests (the array, the DMA, the FIFO, the job queue and
+the weight store) measured 99.6 % of their lines and 99.3 % of their
+branches, with no exclusions.
+
+Known issues
+------------
+
+The failing tests below stay in ``make test`` and are listed in
+``dv/tests/known_issues.txt``, so they are reported but do not fail the
+run. The other items are weaknesses or checks that were not run.
+
+=============================  ===============================================
+Item                           Reason
+=============================  ===============================================
+model_sr4_dl_column_power      The downlink column power ``g - lam q``
+(fails)                        cancels in FP32 when two columns are nearly
+                               dependent (two equal columns, loading 2e-4,
+                               true power 0.25, computed -0.30 to 0.49), so
+                               valid RZF layers are excluded as weak. The
+                               power has to be measured from the finished P
+                               sums, and the weak rule changed with it.
+model_sr3_zf_retry_sinr        The same cancellation breaks the SINR of a
+(fails)                        retried ZF block whose layers are nearly
+                               dependent: ``p`` can come out negative (SINR
+                               reported as +inf) and ``mu`` can cancel. The
+                               one-formula SINR is right where ``p`` and
+                               ``mu`` are accurate.
+Short stream before a job of   A job's stream ends early only at a start of
+the other direction            job on its own input or at a watchdog timeout.
+                               An uplink stream cut short and followed by a
+                               downlink job therefore waits for the watchdog.
+Narrow frequency blocks        A block boundary after a block of n REs
+                               stalls the filter 33 - 2n cycles while the
+                               next block's weights load from the
+                               single-port bank (25 cycles after the 4-RE
+                               band edge). The line-rate slot still meets
+                               its target.
+Coverage                       ``make coverage`` has not completed a run, so
+                               the 90 % line and branch target is not yet
+                               shown and coverage is not in CI.
+Layout and equivalence         ``make pnr`` and the equivalence check of
+                               routed netlists were not run. Timing figures
+                               are synthesis estimates at the slow corner.
+Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the
+                               pivot thresholds (2,048 bits) are flops with
+                               several write ports, within the 4,096-bit
+                               limit but not behind a wrapper.
+=============================  ===============================================
