@@ -8,6 +8,11 @@ contexts. The lanes issue one group per cycle, and a group is one operation
 in each lane for one context. The contexts take turns, so while one waits
 for its inverse square root the others keep the lanes busy.
 
+The column-ordered Cholesky with an inverse square root per pivot follows
+the thesis *ASIP for Massive MIMO Systems*, Section 3.1.6 (Cholesky). Its
+Section 2.2 and Section 3.3 give the inversion rates that set the
+per-matrix budget.
+
 Steps
 -----
 
