@@ -494,12 +494,32 @@ build, a cover property is never hit, or an exclusion matches nothing.
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line with its
 reason.
 
-No complete ``make coverage`` run has finished yet: the coverage build of
-the top-level testbench takes longer than a CI run allows, so ``make
-coverage`` is not part of CI and its figures are not yet known. A partial
-run over eight unit tests (the array, the DMA, the FIFO, the job queue and
-the weight store) measured 99.6 % of their lines and 99.3 % of their
-branches, with no exclusions.
+No complete ``make coverage`` run has finished yet. The coverage build of
+the top-level testbench did not finish within the 50 minutes given to one
+run, so ``make coverage`` is not part of CI. The 26 SystemVerilog unit
+tests did run under coverage, and the report over them alone gives:
+
+==========  ====================  ====================
+Scope       Lines                 Branches
+==========  ====================  ====================
+array       226 of 226, 100 %     104 of 104, 100 %
+chol        585 of 591, 99.0 %    166 of 166, 100 %
+egress      143 of 147, 97.3 %    42 of 46, 91.3 %
+gram        293 of 293, 100 %     108 of 108, 100 %
+ingress     229 of 230, 99.6 %    61 of 64, 95.3 %
+regs        377 of 377, 100 %     121 of 124, 97.6 %
+seq         259 of 265, 97.7 %    109 of 110, 99.1 %
+sfu         272 of 277, 98.2 %    31 of 34, 91.2 %
+wbuild      832 of 835, 99.6 %    348 of 360, 96.7 %
+wstore      171 of 173, 98.8 %    66 of 66, 100 %
+all RTL     3,661 of 3,688,       1,262 of 1,288,
+            99.3 %                98.0 %
+==========  ====================  ====================
+
+``lm_top`` itself is in none of these runs, so the report still fails on
+it, and the figures count only what the unit tests reach. There are no
+exclusions. The three cover properties of the weight-store checker were
+hit 92, 7,077 and 5 times.
 
 Known issues
 ------------
@@ -534,9 +554,11 @@ Narrow frequency blocks        A block boundary after a block of n REs
                                single-port bank (25 cycles after the 4-RE
                                band edge). The line-rate slot still meets
                                its target.
-Coverage                       ``make coverage`` has not completed a run, so
-                               the 90 % line and branch target is not yet
-                               shown and coverage is not in CI.
+Coverage                       ``make coverage`` has not completed a run,
+                               because the coverage build of the top-level
+                               testbench is too slow, so coverage is not in
+                               CI. The unit tests alone reach 99.3 % of lines
+                               and 98.0 % of branches outside ``lm_top``.
 Layout and equivalence         ``make pnr`` and the equivalence check of
                                routed netlists were not run. Timing figures
                                are synthesis estimates at the slow corner.
