@@ -113,15 +113,19 @@ Whole design
 ------------
 
 ``make synth SYNTH_TOP=lm_top`` synthesizes the full-size design in 11 to
-13 minutes on 8 threads. It was run twice, on the array RTL before and
-after the accumulator change described below.
+13 minutes on 8 threads. It was run three times as the array RTL changed.
 
 ================== ========= ========== ====== ============ ========
 Run                Cells     Registers  Macros Area         Slack
 ================== ========= ========== ====== ============ ========
-lm_top, latest     2,952,173 422,087    362    1,072,248.0  +20 ps
-lm_top, earlier    2,869,784 422,331    362    1,066,581.5  **-12 ps**
+lm_top, final      2,968,022 422,079    362    1,074,313.5  +82 ps
+lm_top, second     2,952,173 422,087    362    1,072,248.0  +20 ps
+lm_top, first      2,869,784 422,331    362    1,066,581.5  **-12 ps**
 ================== ========= ========== ====== ============ ========
+
+The final run is on the RTL of this landing, after the array accumulator
+and sequencer changes, and its latest path is the add stage of an FMA in
+``lm_chol`` (lane 15).
 
 The MAC array holds about two thirds of the cells. In the latest run the
 clock is met, and synthesis reports that a build for speed would keep
@@ -154,8 +158,8 @@ with the load, enable and rounding selects after it, and each group of
 four cells has its own copy of the build controls, kept apart for
 synthesis. ``make synth SYNTH_TOP=lm_array`` on that version met the clock
 with 2 ps (its first version had 1,950,285 cells and 254,008 registers),
-``lm_array_row`` with 11 ps and ``lm_array_cell`` with 13 ps. The whole
-top was last synthesized before this change (the +20 ps run above).
+``lm_array_row`` with 11 ps and ``lm_array_cell`` with 13 ps. The final
+top run above includes this change.
 
 If the accumulator misses again after layout, the next step is to split
 each 40-bit accumulator into two 20-bit halves with a registered carry
