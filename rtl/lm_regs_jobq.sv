@@ -219,8 +219,10 @@ module lm_regs_jobq
   end
 
   // Queue pointers: allocation, completion issue and free, each with a wrap bit
-  logic [PTR_W-1:0] alloc_ptr_r;
-  logic [PTR_W-1:0] issue_ptr_r;
+  logic [RING_PTR_W-1:0] fetch_count_r;
+  logic [RING_PTR_W-1:0] cpl_next_r;
+  logic [PTR_W-1:0] alloc_ptr;
+  logic [PTR_W-1:0] issue_ptr;
   logic [PTR_W-1:0] free_ptr_r;
   logic [PTR_W-1:0] queued;
   logic [JOB_W-1:0] alloc_index;
@@ -229,12 +231,15 @@ module lm_regs_jobq
   logic queue_full;
   logic issue_pending;
 
-  assign queued = alloc_ptr_r - free_ptr_r;
-  assign alloc_index = alloc_ptr_r[JOB_W-1:0];
-  assign issue_index = issue_ptr_r[JOB_W-1:0];
+  // Queue pointers are the low bits of the ring counts, which move with them
+  assign alloc_ptr = fetch_count_r[PTR_W-1:0];
+  assign issue_ptr = cpl_next_r[PTR_W-1:0];
+  assign queued = alloc_ptr - free_ptr_r;
+  assign alloc_index = alloc_ptr[JOB_W-1:0];
+  assign issue_index = issue_ptr[JOB_W-1:0];
   assign free_index = free_ptr_r[JOB_W-1:0];
   assign queue_full = queued == PTR_W'(JOBS);
-  assign issue_pending = issue_ptr_r != alloc_ptr_r;
+  assign issue_pending = issue_ptr != alloc_ptr;
 
   // Per-entry state
   job_state_e state_r[JOBS];
@@ -255,7 +260,6 @@ module lm_regs_jobq
   logic [PROGRESS_TBS_W-1:0] tb_count_r[JOBS];
 
   // Descriptor fetch
-  logic [RING_PTR_W-1:0] fetch_count_r;
   logic [RING_PTR_W-1:0] desc_head_r;
   logic [RING_PTR_W-1:0] desc_mask;
   logic [RING_ADDR_W-1:0] desc_offset;
@@ -273,11 +277,9 @@ module lm_regs_jobq
     if (!i_rst_n) begin
       dreq_valid_r  <= 1'b0;
       fetch_count_r <= '0;
-      alloc_ptr_r   <= '0;
     end else if (fetch) begin
       dreq_valid_r  <= 1'b1;
       fetch_count_r <= fetch_count_r + 1'b1;
-      alloc_ptr_r   <= alloc_ptr_r + 1'b1;
     end else if (i_dreq_ready) begin
       dreq_valid_r <= 1'b0;
     end
@@ -336,7 +338,6 @@ module lm_regs_jobq
   end
 
   // Completion issue
-  logic [RING_PTR_W-1:0] cpl_next_r;
   logic [RING_PTR_W-1:0] cpl_head_r;
   logic [RING_PTR_W-1:0] cpl_mask;
   logic [RING_PTR_W-1:0] cpl_used;
@@ -384,11 +385,9 @@ module lm_regs_jobq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cwr_valid_r <= 1'b0;
-      issue_ptr_r <= '0;
       cpl_next_r  <= '0;
     end else if (issue) begin
       cwr_valid_r <= 1'b1;
-      issue_ptr_r <= issue_ptr_r + 1'b1;
       cpl_next_r  <= cpl_next_r + 1'b1;
     end else if (i_cwr_ready) begin
       cwr_valid_r <= 1'b0;
@@ -712,7 +711,7 @@ module lm_regs_jobq
     logic completing;
     assign offset = JOB_W'(e) - free_index;
     assign in_queue = {1'b0, offset} < queued;
-    assign completing = {1'b0, offset} < PTR_W'(issue_ptr_r - free_ptr_r);
+    assign completing = {1'b0, offset} < PTR_W'(issue_ptr - free_ptr_r);
 
     a_queue_occupancy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) in_queue == (state_r[e] != JOB_EMPTY));
@@ -729,11 +728,11 @@ module lm_regs_jobq
 
   a_pointers_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queued <= PTR_W'(JOBS) && PTR_W'(issue_ptr_r - free_ptr_r) <= queued);
+      queued <= PTR_W'(JOBS) && PTR_W'(issue_ptr - free_ptr_r) <= queued);
 
   a_pointers_ordered_formal :
   assert property (@(posedge i_clk) !i_rst_n ||
-      (queued <= PTR_W'(JOBS) && PTR_W'(issue_ptr_r - free_ptr_r) <= queued));
+      (queued <= PTR_W'(JOBS) && PTR_W'(issue_ptr - free_ptr_r) <= queued));
 
   a_allocate_empty_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -756,11 +755,11 @@ module lm_regs_jobq
 
   a_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire |-> issue_ptr_r != free_ptr_r && issued_r[free_index]);
+      retire |-> issue_ptr != free_ptr_r && issued_r[free_index]);
 
   a_free_once_formal :
   assert property (@(posedge i_clk) !i_rst_n || !retire ||
-      (issue_ptr_r != free_ptr_r && issued_r[free_index]));
+      (issue_ptr != free_ptr_r && issued_r[free_index]));
 
   a_record_index_matches_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,30 +11,30 @@ module lm_regs_jobq_props
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                  fetch,
-    input logic [     JOB_W-1:0] alloc_index,
-    input logic [       JOB_W:0] alloc_ptr_r,
-    input logic [       JOB_W:0] issue_ptr_r,
-    input logic [       JOB_W:0] free_ptr_r,
-    input logic [       JOB_W:0] queued,
-    input logic [RING_PTR_W-1:0] fetch_count_r,
-    input logic                  issue,
-    input logic                  issue_pending,
-    input logic [     JOB_W-1:0] issue_index,
-    input logic                  cpl_room,
-    input logic [RING_PTR_W-1:0] cpl_next_r,
-    input logic                  cwr_valid_r,
-    input logic                  retire,
-    input logic [     JOB_W-1:0] free_index,
-    input job_state_e            state_r      [JOBS],
-    input logic [  JOBNUM_W-1:0] jobnum_r     [JOBS],
-    input logic [      JOBS-1:0] wpath_done_r,
-    input logic [      JOBS-1:0] stream_done_r,
-    input logic [      JOBS-1:0] issued_r,
-    input logic [      JOBS-1:0] cancel_r,
-    input logic                  timeout,
-    input logic                  decoded_valid,
-    input logic [     JOB_W-1:0] decoded_job,
+    input logic                        fetch,
+    input logic       [     JOB_W-1:0] alloc_index,
+    input logic       [       JOB_W:0] alloc_ptr,
+    input logic       [       JOB_W:0] issue_ptr,
+    input logic       [       JOB_W:0] free_ptr_r,
+    input logic       [       JOB_W:0] queued,
+    input logic       [RING_PTR_W-1:0] fetch_count_r,
+    input logic                        issue,
+    input logic                        issue_pending,
+    input logic       [     JOB_W-1:0] issue_index,
+    input logic                        cpl_room,
+    input logic       [RING_PTR_W-1:0] cpl_next_r,
+    input logic                        cwr_valid_r,
+    input logic                        retire,
+    input logic       [     JOB_W-1:0] free_index,
+    input job_state_e                  state_r      [JOBS],
+    input logic       [  JOBNUM_W-1:0] jobnum_r     [JOBS],
+    input logic       [      JOBS-1:0] wpath_done_r,
+    input logic       [      JOBS-1:0] stream_done_r,
+    input logic       [      JOBS-1:0] issued_r,
+    input logic       [      JOBS-1:0] cancel_r,
+    input logic                        timeout,
+    input logic                        decoded_valid,
+    input logic       [     JOB_W-1:0] decoded_job,
 
     input logic                  i_wpath_done_valid,
     input logic [     JOB_W-1:0] i_wpath_done_job,
@@ -149,8 +149,7 @@ module lm_regs_jobq_props
         (record_jobnum == record_count[JOBNUM_W-1:0] && record_index == record_count));
 
   always_comb
-    a_record_stable :
-    assert (!i_rst_n || !hold_r || (o_cwr_valid && o_cwr_data == held_data_r));
+    a_record_stable : assert (!i_rst_n || !hold_r || (o_cwr_valid && o_cwr_data == held_data_r));
 
   // Exclusive ownership
   always_comb a_issue_once : assert (!i_rst_n || !issue || !pending[issue_index]);
@@ -159,8 +158,7 @@ module lm_regs_jobq_props
     a_free_once :
     assert (!i_rst_n || !retire || (pending[free_index] && free_index == free_count[JOB_W-1:0]));
 
-  always_comb
-    a_freed_empty : assert (!i_rst_n || !freed_r || state_r[freed_index_r] == JOB_EMPTY);
+  always_comb a_freed_empty : assert (!i_rst_n || !freed_r || state_r[freed_index_r] == JOB_EMPTY);
 
   always_comb
     a_issue_decoded :
@@ -184,11 +182,11 @@ module lm_regs_jobq_props
   always_comb
     a_alloc_count :
     assert (!i_rst_n ||
-        (alloc_count == fetch_count_r[JOBNUM_W-1:0] && alloc_ptr_r == alloc_count[PTR_W-1:0]));
+        (alloc_count == fetch_count_r[JOBNUM_W-1:0] && alloc_ptr == alloc_count[PTR_W-1:0]));
 
   always_comb
     a_issue_count :
-    assert (!i_rst_n || (issue_ptr_r == issue_count[PTR_W-1:0] &&
+    assert (!i_rst_n || (issue_ptr == issue_count[PTR_W-1:0] &&
         JOBNUM_W'(alloc_count - issue_count) <= JOBNUM_W'(queued)));
 
   always_comb a_free_count : assert (!i_rst_n || free_ptr_r == free_count[PTR_W-1:0]);
@@ -205,8 +203,8 @@ module lm_regs_jobq_props
 
   always_comb
     a_outstanding :
-    assert (!i_rst_n || (PTR_W'(issue_ptr_r - free_ptr_r) >= PTR_W'(cwr_valid_r) &&
-        outstanding == PTR_W'(issue_ptr_r - free_ptr_r) - PTR_W'(cwr_valid_r)));
+    assert (!i_rst_n || (PTR_W'(issue_ptr - free_ptr_r) >= PTR_W'(cwr_valid_r) &&
+        outstanding == PTR_W'(issue_ptr - free_ptr_r) - PTR_W'(cwr_valid_r)));
 
   // Per entry
   for (genvar e = 0; e < JOBS; e++) begin : g_entry
@@ -218,14 +216,12 @@ module lm_regs_jobq_props
     assign offset = JOB_W'(e) - free_index;
     assign age = alloc_index - JOB_W'(e) - 1'b1;
     assign in_queue = {1'b0, offset} < queued;
-    assign completing = {1'b0, offset} < PTR_W'(issue_ptr_r - free_ptr_r);
+    assign completing = {1'b0, offset} < PTR_W'(issue_ptr - free_ptr_r);
+
+    always_comb a_occupied : assert (!i_rst_n || in_queue == (state_r[e] != JOB_EMPTY));
 
     always_comb
-      a_occupied : assert (!i_rst_n || in_queue == (state_r[e] != JOB_EMPTY));
-
-    always_comb
-      a_completing :
-      assert (!i_rst_n || (completing == issued_r[e] && pending[e] == issued_r[e]));
+      a_completing : assert (!i_rst_n || (completing == issued_r[e] && pending[e] == issued_r[e]));
 
     always_comb
       a_completing_decoded :
@@ -233,8 +229,7 @@ module lm_regs_jobq_props
 
     always_comb
       a_done_flags :
-      assert (!i_rst_n ||
-          (wpath_seen[e] == wpath_done_r[e] && stream_seen[e] == stream_done_r[e]));
+      assert (!i_rst_n || (wpath_seen[e] == wpath_done_r[e] && stream_seen[e] == stream_done_r[e]));
 
     always_comb
       a_job_number :

@@ -6,28 +6,28 @@ module lm_regs_jobq_sva
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                  fetch,
-    input logic [     JOB_W-1:0] alloc_index,
-    input logic [       JOB_W:0] alloc_ptr_r,
-    input logic [       JOB_W:0] issue_ptr_r,
-    input logic [       JOB_W:0] free_ptr_r,
-    input logic [       JOB_W:0] queued,
-    input logic [RING_PTR_W-1:0] fetch_count_r,
-    input logic                  issue,
-    input logic                  issue_pending,
-    input logic [     JOB_W-1:0] issue_index,
-    input logic                  cpl_room,
-    input logic [RING_PTR_W-1:0] cpl_next_r,
-    input logic                  cwr_valid_r,
-    input logic                  retire,
-    input logic [     JOB_W-1:0] free_index,
-    input job_state_e            state_r      [JOBS],
-    input logic [  JOBNUM_W-1:0] jobnum_r     [JOBS],
-    input logic [      JOBS-1:0] wpath_done_r,
-    input logic [      JOBS-1:0] stream_done_r,
-    input logic [      JOBS-1:0] issued_r,
-    input logic                  decoded_valid,
-    input logic [     JOB_W-1:0] decoded_job,
+    input logic                        fetch,
+    input logic       [     JOB_W-1:0] alloc_index,
+    input logic       [       JOB_W:0] alloc_ptr,
+    input logic       [       JOB_W:0] issue_ptr,
+    input logic       [       JOB_W:0] free_ptr_r,
+    input logic       [       JOB_W:0] queued,
+    input logic       [RING_PTR_W-1:0] fetch_count_r,
+    input logic                        issue,
+    input logic                        issue_pending,
+    input logic       [     JOB_W-1:0] issue_index,
+    input logic                        cpl_room,
+    input logic       [RING_PTR_W-1:0] cpl_next_r,
+    input logic                        cwr_valid_r,
+    input logic                        retire,
+    input logic       [     JOB_W-1:0] free_index,
+    input job_state_e                  state_r      [JOBS],
+    input logic       [  JOBNUM_W-1:0] jobnum_r     [JOBS],
+    input logic       [      JOBS-1:0] wpath_done_r,
+    input logic       [      JOBS-1:0] stream_done_r,
+    input logic       [      JOBS-1:0] issued_r,
+    input logic                        decoded_valid,
+    input logic       [     JOB_W-1:0] decoded_job,
 
     input logic                  i_wpath_done_valid,
     input logic [     JOB_W-1:0] i_wpath_done_job,
@@ -153,11 +153,11 @@ module lm_regs_jobq_sva
   // Pointer and count agreement
   a_alloc_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_count == fetch_count_r[JOBNUM_W-1:0] && alloc_ptr_r == alloc_count[PTR_W-1:0]);
+      alloc_count == fetch_count_r[JOBNUM_W-1:0] && alloc_ptr == alloc_count[PTR_W-1:0]);
 
   a_issue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_ptr_r == issue_count[PTR_W-1:0] &&
+      issue_ptr == issue_count[PTR_W-1:0] &&
       JOBNUM_W'(alloc_count - issue_count) <= JOBNUM_W'(queued));
 
   a_free_count :
@@ -174,8 +174,8 @@ module lm_regs_jobq_sva
 
   a_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      PTR_W'(issue_ptr_r - free_ptr_r) >= PTR_W'(cwr_valid_r) &&
-      outstanding == PTR_W'(issue_ptr_r - free_ptr_r) - PTR_W'(cwr_valid_r));
+      PTR_W'(issue_ptr - free_ptr_r) >= PTR_W'(cwr_valid_r) &&
+      outstanding == PTR_W'(issue_ptr - free_ptr_r) - PTR_W'(cwr_valid_r));
 
   // Per entry
   for (genvar e = 0; e < JOBS; e++) begin : g_entry
@@ -187,11 +187,10 @@ module lm_regs_jobq_sva
     assign offset = JOB_W'(e) - free_index;
     assign age = alloc_index - JOB_W'(e) - 1'b1;
     assign in_queue = {1'b0, offset} < queued;
-    assign completing = {1'b0, offset} < PTR_W'(issue_ptr_r - free_ptr_r);
+    assign completing = {1'b0, offset} < PTR_W'(issue_ptr - free_ptr_r);
 
     a_occupied :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        in_queue == (state_r[e] != JOB_EMPTY));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_queue == (state_r[e] != JOB_EMPTY));
 
     a_completing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -217,7 +216,9 @@ module lm_regs_jobq_sva
   // Record port holds until taken
   a_record_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cwr_valid && !i_cwr_ready |=> o_cwr_valid && $stable(o_cwr_data));
+      o_cwr_valid && !i_cwr_ready |=> o_cwr_valid && $stable(
+      o_cwr_data
+  ));
 
 endmodule
 
