@@ -159,6 +159,9 @@ module lm_chol
   assign write_group = pipe_r[WRITE_AT];
 
   // Broadcast vectors, one per context
+  // Kept in flops at exactly the 4,096-bit limit, because a scale group writes any subset of the
+  // 16 lanes of one context in a cycle and a RAM wrapper has a single write port. A fifth context,
+  // more lanes or a wider word passes the limit, and would need a wrapper per lane.
   cplx_fp_t [CHOL_LANES-1:0] broadcast_r     [  CONTEXTS];
   cplx_fp_t [CHOL_LANES-1:0] broadcast_sel_r;
   logic     [      FP_W-1:0] rsqrt           [  CONTEXTS];

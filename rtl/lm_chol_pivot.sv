@@ -42,6 +42,9 @@ module lm_chol_pivot
   localparam logic [MAG_W-1:0] TINY = MAG_W'(1);
 
   // Thresholds
+  // Kept in flops (2,048 bits), because the loaded diagonals arrive up to eight at a time under a
+  // mask and a RAM wrapper has a single write port. More than twice CONTEXTS x K_MAX passes the
+  // 4,096-bit limit, and would need a wrapper per diagonal lane.
   logic [FP_W-1:0] thr_r[CONTEXTS][K_MAX];
 
   always_ff @(posedge i_clk) begin
