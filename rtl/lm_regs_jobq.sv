@@ -85,138 +85,24 @@ module lm_regs_jobq
   localparam int FLAGS_W = $bits(stat_flags_t);
   localparam int CODE_W = $bits(status_code_e);
 
-  // APB phases
-  logic setup;
-  logic access_write;
-  logic [REG_ADDR_W-1:0] reg_addr;
-  logic [APB_DATA_W-1:0] write_mask;
-  logic [APB_DATA_W-1:0] write_data;
-
-  assign setup = i_psel && !i_penable;
-  assign access_write = i_psel && i_penable && i_pwrite;
-  assign reg_addr = {i_paddr[REG_ADDR_W-1:2], 2'b00};
-
-  always_comb begin
-    for (int b = 0; b < 4; b++) begin
-      write_mask[8*b+:8] = {8{i_pstrb[b]}};
-    end
-  end
-
-  assign write_data = i_pwdata & write_mask;
-
-  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
-                                                  input logic [APB_DATA_W-1:0] mask,
-                                                  input logic [APB_DATA_W-1:0] data);
-    return (old_value & ~mask) | (data & mask);
-  endfunction
-
-  // Write strobes per register
-  logic write_ctrl;
-  logic write_desc_base_lo;
-  logic write_desc_base_hi;
-  logic write_desc_size;
-  logic write_desc_tail;
-  logic write_cpl_base_lo;
-  logic write_cpl_base_hi;
-  logic write_cpl_size;
-  logic write_cpl_tail;
-  logic write_irq_status;
-  logic write_irq_enable;
-  logic write_coal_count;
-  logic write_coal_timer;
-  logic write_abort;
-  logic write_wdog_limit;
-  logic write_counter_clear;
-
-  assign write_ctrl = access_write && reg_addr == REG_CTRL;
-  assign write_desc_base_lo = access_write && reg_addr == REG_DESC_BASE_LO;
-  assign write_desc_base_hi = access_write && reg_addr == REG_DESC_BASE_HI;
-  assign write_desc_size = access_write && reg_addr == REG_DESC_SIZE;
-  assign write_desc_tail = access_write && reg_addr == REG_DESC_TAIL;
-  assign write_cpl_base_lo = access_write && reg_addr == REG_CPL_BASE_LO;
-  assign write_cpl_base_hi = access_write && reg_addr == REG_CPL_BASE_HI;
-  assign write_cpl_size = access_write && reg_addr == REG_CPL_SIZE;
-  assign write_cpl_tail = access_write && reg_addr == REG_CPL_TAIL;
-  assign write_irq_status = access_write && reg_addr == REG_IRQ_STATUS;
-  assign write_irq_enable = access_write && reg_addr == REG_IRQ_ENABLE;
-  assign write_coal_count = access_write && reg_addr == REG_IRQ_COAL_COUNT;
-  assign write_coal_timer = access_write && reg_addr == REG_IRQ_COAL_TIMER;
-  assign write_abort = access_write && reg_addr == REG_ABORT && write_data[ABORT_GO];
-  assign write_wdog_limit = access_write && reg_addr == REG_WDOG_LIMIT;
-  assign write_counter_clear = access_write && reg_addr == REG_COUNTER_CLEAR;
-
-  // Software registers
-  logic ctrl_enable_r;
-  logic [APB_DATA_W-1:0] desc_base_lo_r;
-  logic [BASE_HI_W-1:0] desc_base_hi_r;
-  logic [RING_SIZE_W-1:0] desc_size_r;
-  logic [RING_PTR_W-1:0] desc_tail_r;
-  logic [APB_DATA_W-1:0] cpl_base_lo_r;
-  logic [BASE_HI_W-1:0] cpl_base_hi_r;
-  logic [RING_SIZE_W-1:0] cpl_size_r;
-  logic [RING_PTR_W-1:0] cpl_tail_r;
-  logic [IRQ_BITS-1:0] irq_enable_r;
-  logic [COAL_COUNT_W-1:0] coal_count_r;
-  logic [COAL_TIMER_W-1:0] coal_timer_r;
-  logic [WDOG_W-1:0] wdog_limit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctrl_enable_r <= 1'b0;
-      desc_base_lo_r <= '0;
-      desc_base_hi_r <= '0;
-      desc_size_r <= '0;
-      desc_tail_r <= '0;
-      cpl_base_lo_r <= '0;
-      cpl_base_hi_r <= '0;
-      cpl_size_r <= '0;
-      cpl_tail_r <= '0;
-      irq_enable_r <= '0;
-      coal_count_r <= COAL_COUNT_W'(1);
-      coal_timer_r <= '0;
-      wdog_limit_r <= '0;
-    end else begin
-      if (write_ctrl && i_pstrb[0]) ctrl_enable_r <= i_pwdata[CTRL_ENABLE];
-      if (write_desc_base_lo) begin
-        desc_base_lo_r <=
-            merge(desc_base_lo_r, write_mask, i_pwdata) & ~APB_DATA_W'((1 << DESC_BASE_LSB) - 1);
-      end
-      if (write_desc_base_hi) begin
-        desc_base_hi_r <= BASE_HI_W'(merge(32'(desc_base_hi_r), write_mask, i_pwdata));
-      end
-      if (write_desc_size) begin
-        desc_size_r <= RING_SIZE_W'(merge(32'(desc_size_r), write_mask, i_pwdata));
-      end
-      if (write_desc_tail) begin
-        desc_tail_r <= RING_PTR_W'(merge(32'(desc_tail_r), write_mask, i_pwdata));
-      end
-      if (write_cpl_base_lo) begin
-        cpl_base_lo_r <=
-            merge(cpl_base_lo_r, write_mask, i_pwdata) & ~APB_DATA_W'((1 << CPL_BASE_LSB) - 1);
-      end
-      if (write_cpl_base_hi) begin
-        cpl_base_hi_r <= BASE_HI_W'(merge(32'(cpl_base_hi_r), write_mask, i_pwdata));
-      end
-      if (write_cpl_size) begin
-        cpl_size_r <= RING_SIZE_W'(merge(32'(cpl_size_r), write_mask, i_pwdata));
-      end
-      if (write_cpl_tail) begin
-        cpl_tail_r <= RING_PTR_W'(merge(32'(cpl_tail_r), write_mask, i_pwdata));
-      end
-      if (write_irq_enable) begin
-        irq_enable_r <= IRQ_BITS'(merge(32'(irq_enable_r), write_mask, i_pwdata));
-      end
-      if (write_coal_count) begin
-        coal_count_r <= COAL_COUNT_W'(merge(32'(coal_count_r), write_mask, i_pwdata));
-      end
-      if (write_coal_timer) begin
-        coal_timer_r <= COAL_TIMER_W'(merge(32'(coal_timer_r), write_mask, i_pwdata));
-      end
-      if (write_wdog_limit) begin
-        wdog_limit_r <= merge(wdog_limit_r, write_mask, i_pwdata);
-      end
-    end
-  end
+  // Software registers, kept in the APB register file
+  logic ctrl_enable;
+  logic [APB_DATA_W-1:0] desc_base_lo;
+  logic [BASE_HI_W-1:0] desc_base_hi;
+  logic [RING_SIZE_W-1:0] desc_size;
+  logic [RING_PTR_W-1:0] desc_tail;
+  logic [APB_DATA_W-1:0] cpl_base_lo;
+  logic [BASE_HI_W-1:0] cpl_base_hi;
+  logic [RING_SIZE_W-1:0] cpl_size;
+  logic [RING_PTR_W-1:0] cpl_tail;
+  logic [IRQ_BITS-1:0] irq_enable;
+  logic [COAL_COUNT_W-1:0] coal_count;
+  logic [COAL_TIMER_W-1:0] coal_timer;
+  logic [WDOG_W-1:0] wdog_limit;
+  logic abort_valid;
+  logic [JOBNUM_W-1:0] abort_jobnum;
+  logic [IRQ_BITS-1:0] irq_clear;
+  logic counter_clear;
 
   // Queue pointers: allocation, completion issue and free, each with a wrap bit
   logic [RING_PTR_W-1:0] fetch_count_r;
@@ -268,9 +154,9 @@ module lm_regs_jobq
   logic [AXI_ADDR_W-1:0] dreq_addr_r;
   logic [JOB_W-1:0] dreq_job_r;
 
-  assign desc_mask = ~({RING_PTR_W{1'b1}} << desc_size_r);
+  assign desc_mask = ~({RING_PTR_W{1'b1}} << desc_size);
   assign desc_offset = {fetch_count_r & desc_mask, 6'b0};
-  assign fetch = ctrl_enable_r && fetch_count_r != desc_tail_r && !queue_full &&
+  assign fetch = ctrl_enable && fetch_count_r != desc_tail && !queue_full &&
       (!dreq_valid_r || i_dreq_ready);
 
   always_ff @(posedge i_clk) begin
@@ -287,7 +173,7 @@ module lm_regs_jobq
 
   always_ff @(posedge i_clk) begin
     if (fetch) begin
-      dreq_addr_r <= {desc_base_hi_r, desc_base_lo_r} + AXI_ADDR_W'(desc_offset);
+      dreq_addr_r <= {desc_base_hi, desc_base_lo} + AXI_ADDR_W'(desc_offset);
       dreq_job_r  <= alloc_index;
     end
   end
@@ -357,9 +243,9 @@ module lm_regs_jobq
   logic [AXI_DATA_W-1:0] cwr_record;
   logic retire;
 
-  assign cpl_mask = ~({RING_PTR_W{1'b1}} << cpl_size_r);
-  assign cpl_used = cpl_next_r - cpl_tail_r;
-  assign cpl_size_entries = (RING_PTR_W + 1)'(1) << cpl_size_r;
+  assign cpl_mask = ~({RING_PTR_W{1'b1}} << cpl_size);
+  assign cpl_used = cpl_next_r - cpl_tail;
+  assign cpl_size_entries = (RING_PTR_W + 1)'(1) << cpl_size;
   assign cpl_room = {1'b0, cpl_used} < cpl_size_entries;
   assign cpl_offset = RING_ADDR_W'({cpl_next_r & cpl_mask, 5'b0});
 
@@ -396,7 +282,7 @@ module lm_regs_jobq
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      cwr_addr_r <= {cpl_base_hi_r, cpl_base_lo_r} + AXI_ADDR_W'(cpl_offset);
+      cwr_addr_r <= {cpl_base_hi, cpl_base_lo} + AXI_ADDR_W'(cpl_offset);
       cwr_data_r <= cwr_record;
     end
   end
@@ -423,9 +309,9 @@ module lm_regs_jobq
   job_state_e abort_state;
   logic abort;
 
-  assign abort_index = write_data[ABORT_JOB_LSB+:JOB_W];
+  assign abort_index = abort_jobnum[JOB_W-1:0];
   assign abort_state = state_r[abort_index];
-  assign abort = write_abort && jobnum_r[abort_index] == write_data[ABORT_JOB_LSB+:JOBNUM_W] &&
+  assign abort = abort_valid && jobnum_r[abort_index] == abort_jobnum &&
       (abort_state == JOB_FETCH || abort_state == JOB_READY) &&
       !(wpath_done_r[abort_index] && stream_done_r[abort_index]);
 
@@ -436,17 +322,17 @@ module lm_regs_jobq
   logic wdog_progress;
   logic timeout;
 
-  assign wdog_armed = wdog_limit_r != '0 && issue_pending && issue_state == JOB_READY &&
+  assign wdog_armed = wdog_limit != '0 && issue_pending && issue_state == JOB_READY &&
       !drop_r[issue_index];
   assign wdog_active = wdog_armed && !issue_work_done;
   assign wdog_progress = i_job_activity[issue_index] ||
       (i_wpath_done_valid && i_wpath_done_job == issue_index) ||
       (i_stream_done_valid && i_stream_done_job == issue_index);
-  assign timeout = wdog_active && !wdog_progress && wdog_count_r >= wdog_limit_r - 1'b1;
+  assign timeout = wdog_active && !wdog_progress && wdog_count_r >= wdog_limit - 1'b1;
 
   // The count holds while the job only waits for room in the completion ring
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || issue || timeout || wdog_limit_r == '0) begin
+    if (!i_rst_n || issue || timeout || wdog_limit == '0) begin
       wdog_count_r <= '0;
     end else if (wdog_active) begin
       wdog_count_r <= wdog_progress ? '0 : wdog_count_r + 1'b1;
@@ -593,7 +479,7 @@ module lm_regs_jobq
   lm_regs_jobq_counters u_counters (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_clear (write_counter_clear),
+      .i_clear (counter_clear),
       .i_clip  (i_cnt_clip),
       .i_drop  (i_cnt_drop),
       .i_retry (i_cnt_retry),
@@ -609,10 +495,10 @@ module lm_regs_jobq
   lm_regs_jobq_irq u_irq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_coal_count(coal_count_r),
-      .i_coal_timer(coal_timer_r),
-      .i_enable    (irq_enable_r),
-      .i_clear     (write_irq_status ? write_data[IRQ_BITS-1:0] : '0),
+      .i_coal_count(coal_count),
+      .i_coal_timer(coal_timer),
+      .i_enable    (irq_enable),
+      .i_clear     (irq_clear),
       .i_complete  (retire),
       .i_error     (retire && (cpl_error_r[free_index] || i_cwr_done_err)),
       .i_tb_ready  (i_tb_full_valid),
@@ -620,86 +506,47 @@ module lm_regs_jobq
       .o_irq       (o_irq)
   );
 
-  // Read data, sampled in the setup phase
-  logic [APB_DATA_W-1:0] read_data;
-  logic read_hit;
-  logic [APB_DATA_W-1:0] prdata_r;
-  logic miss_r;
-  logic [4:0] counter_index;
-  logic [COUNTER_W-1:0] counter_slots[32];
-
-  // The counter window decodes 32 slots, of which the ones past DL_SAT_COUNT read 0
-  assign counter_index = reg_addr[6:2];
-
-  always_comb begin
-    for (int c = 0; c < 32; c++) begin
-      counter_slots[c] = c < COUNTERS ? counts[c%COUNTERS] : '0;
-    end
-  end
-
-  always_comb begin
-    read_data = '0;
-    read_hit  = 1'b1;
-    case (reg_addr)
-      REG_ID: read_data = ID_VALUE;
-      REG_CONFIG: read_data = CONFIG_VALUE;
-      REG_CTRL: read_data[CTRL_ENABLE] = ctrl_enable_r;
-      REG_STATUS: begin
-        read_data[STATUS_JOBS_LSB+:STATUS_JOBS_W] = queued;
-        read_data[STATUS_IDLE] = queued == '0;
-      end
-      REG_DESC_BASE_LO: read_data = desc_base_lo_r;
-      REG_DESC_BASE_HI: read_data[BASE_HI_W-1:0] = desc_base_hi_r;
-      REG_DESC_SIZE: read_data[RING_SIZE_W-1:0] = desc_size_r;
-      REG_DESC_HEAD: read_data[RING_PTR_W-1:0] = desc_head_r;
-      REG_DESC_TAIL: read_data[RING_PTR_W-1:0] = desc_tail_r;
-      REG_CPL_BASE_LO: read_data = cpl_base_lo_r;
-      REG_CPL_BASE_HI: read_data[BASE_HI_W-1:0] = cpl_base_hi_r;
-      REG_CPL_SIZE: read_data[RING_SIZE_W-1:0] = cpl_size_r;
-      REG_CPL_HEAD: read_data[RING_PTR_W-1:0] = cpl_head_r;
-      REG_CPL_TAIL: read_data[RING_PTR_W-1:0] = cpl_tail_r;
-      REG_IRQ_STATUS: read_data[IRQ_BITS-1:0] = irq_status;
-      REG_IRQ_ENABLE: read_data[IRQ_BITS-1:0] = irq_enable_r;
-      REG_IRQ_COAL_COUNT: read_data[COAL_COUNT_W-1:0] = coal_count_r;
-      REG_IRQ_COAL_TIMER: read_data[COAL_TIMER_W-1:0] = coal_timer_r;
-      REG_ABORT: read_data = '0;
-      REG_WDOG_LIMIT: read_data = wdog_limit_r;
-      REG_PROGRESS: begin
-        read_data[PROGRESS_JOB_LSB+:JOBNUM_W] = jobnum_r[issue_index];
-        read_data[PROGRESS_VALID] = issue_pending;
-        read_data[PROGRESS_FIRST_TB] = tb_first_r[issue_index];
-        read_data[PROGRESS_TBS_LSB+:PROGRESS_TBS_W] = tb_count_r[issue_index];
-        if (!issue_pending) read_data = '0;
-      end
-      REG_COUNTER_CLEAR: read_data = '0;
-      default: begin
-        if (reg_addr >= REG_SAT_COUNT0 && reg_addr <= REG_DL_SAT_COUNT) begin
-          read_data = counter_slots[counter_index];
-        end else begin
-          read_hit = 1'b0;
-        end
-      end
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prdata_r <= '0;
-      miss_r   <= 1'b0;
-    end else if (setup) begin
-      prdata_r <= read_hit && !i_pwrite ? read_data : '0;
-      miss_r   <= !read_hit;
-    end
-  end
-
-  // Ready in every cycle out of reset, so an access never waits
-  assign o_pready  = i_rst_n;
-  assign o_prdata  = prdata_r;
-  assign o_pslverr = miss_r && i_psel && i_penable;
-
-  // Unused inputs
-  logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, i_paddr[1:0]};
+  // Register file
+  lm_regs_jobq_apb u_apb (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_psel             (i_psel),
+      .i_penable          (i_penable),
+      .i_pwrite           (i_pwrite),
+      .i_paddr            (i_paddr),
+      .i_pwdata           (i_pwdata),
+      .i_pstrb            (i_pstrb),
+      .i_pprot            (i_pprot),
+      .o_prdata           (o_prdata),
+      .o_pready           (o_pready),
+      .o_pslverr          (o_pslverr),
+      .o_ctrl_enable      (ctrl_enable),
+      .o_desc_base_lo     (desc_base_lo),
+      .o_desc_base_hi     (desc_base_hi),
+      .o_desc_size        (desc_size),
+      .o_desc_tail        (desc_tail),
+      .o_cpl_base_lo      (cpl_base_lo),
+      .o_cpl_base_hi      (cpl_base_hi),
+      .o_cpl_size         (cpl_size),
+      .o_cpl_tail         (cpl_tail),
+      .o_irq_enable       (irq_enable),
+      .o_coal_count       (coal_count),
+      .o_coal_timer       (coal_timer),
+      .o_wdog_limit       (wdog_limit),
+      .o_abort_valid      (abort_valid),
+      .o_abort_jobnum     (abort_jobnum),
+      .o_irq_clear        (irq_clear),
+      .o_counter_clear    (counter_clear),
+      .i_queued           (queued),
+      .i_desc_head        (desc_head_r),
+      .i_cpl_head         (cpl_head_r),
+      .i_irq_status       (irq_status),
+      .i_progress_valid   (issue_pending),
+      .i_progress_jobnum  (jobnum_r[issue_index]),
+      .i_progress_first_tb(tb_first_r[issue_index]),
+      .i_progress_tbs     (tb_count_r[issue_index]),
+      .i_count            (counts)
+  );
 
   // Assertions
 `ifndef SYNTHESIS

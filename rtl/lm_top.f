@@ -12,6 +12,7 @@ rtl/lm_sfu.sv
 rtl/lm_regs_jobq_decode.sv
 rtl/lm_regs_jobq_counters.sv
 rtl/lm_regs_jobq_irq.sv
+rtl/lm_regs_jobq_apb.sv
 rtl/lm_regs_jobq.sv
 rtl/lm_dma_read.sv
 rtl/lm_dma_write.sv

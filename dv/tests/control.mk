@@ -9,5 +9,5 @@ dma_basic_ARGS := +seed=1 +name=dma_basic
 TESTS += regs_jobq_basic
 regs_jobq_basic_KIND := sv
 regs_jobq_basic_TOP := tb_lm_regs_jobq
-regs_jobq_basic_FILES := rtl/lm_pkg.sv rtl/lm_regs_pkg.sv rtl/lm_regs_jobq_decode.sv rtl/lm_regs_jobq_counters.sv rtl/lm_regs_jobq_irq.sv rtl/lm_regs_jobq.sv dv/tb/tb_lm_regs_jobq.sv
+regs_jobq_basic_FILES := rtl/lm_pkg.sv rtl/lm_regs_pkg.sv rtl/lm_regs_jobq_decode.sv rtl/lm_regs_jobq_counters.sv rtl/lm_regs_jobq_irq.sv rtl/lm_regs_jobq_apb.sv rtl/lm_regs_jobq.sv dv/tb/tb_lm_regs_jobq.sv
 regs_jobq_basic_ARGS := +seed=1 +name=regs_jobq_basic

@@ -33,7 +33,7 @@ $(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(p))))
 TESTS += regs_jobq_sva
 regs_jobq_sva_KIND := sv
 regs_jobq_sva_TOP := tb_lm_regs_jobq
-regs_jobq_sva_FILES := rtl/lm_pkg.sv rtl/lm_regs_pkg.sv rtl/lm_regs_jobq_decode.sv rtl/lm_regs_jobq_counters.sv rtl/lm_regs_jobq_irq.sv rtl/lm_regs_jobq.sv dv/formal/lm_regs_jobq_shadow.sv dv/formal/lm_regs_jobq_sva.sv dv/tb/tb_lm_regs_jobq.sv
+regs_jobq_sva_FILES := rtl/lm_pkg.sv rtl/lm_regs_pkg.sv rtl/lm_regs_jobq_decode.sv rtl/lm_regs_jobq_counters.sv rtl/lm_regs_jobq_irq.sv rtl/lm_regs_jobq_apb.sv rtl/lm_regs_jobq.sv dv/formal/lm_regs_jobq_shadow.sv dv/formal/lm_regs_jobq_sva.sv dv/tb/tb_lm_regs_jobq.sv
 regs_jobq_sva_ARGS := +seed=2 +name=regs_jobq_sva
 
 TESTS += wstore_sva
