@@ -23,6 +23,7 @@ TABLE_NOTE = "# Deliberate test bugs: one-line RTL faults, applied only to copie
 CLASSES = ["control", "datapath"]
 WINDOW = 5
 ROW_LIMIT = 3600
+TOP = "top"
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 
 # Fault operators: pattern on the code part of a line, and its replacement
@@ -182,6 +183,17 @@ def random_stream(path, seed, name):
             handle.write(hashlib.sha256(f"{seed}:{name}:{block}".encode()).digest())
 
 
+def shuf(work, seed, name, count, wanted):
+    """wanted indices below count, picked by GNU shuf from a stream made from the seed and name"""
+    listing = work / f"{name}.txt"
+    listing.write_text("".join(f"{index}\n" for index in range(count)))
+    source = work / f"{name}.random"
+    random_stream(source, seed, name)
+    picked = subprocess.run(["shuf", "-n", str(wanted), f"--random-source={source}", str(listing)],
+                            check=True, capture_output=True, text=True).stdout.split()
+    return [int(index) for index in picked]
+
+
 def draw(args):
     table_path = ROOT / args.table
     units = read_units(ROOT / args.units_file)
@@ -203,9 +215,9 @@ def draw(args):
     pool = {name: [] for name in CLASSES}
     for path in sorted((ROOT / "rtl").glob("*.sv")):
         unit = unit_of(units, path.stem)
-        if unit is None:
-            continue
         file = path.relative_to(ROOT).as_posix()
+        if unit is None or any(fnmatch.fnmatch(file, pattern) for pattern in args.exclude or []):
+            continue
         for number, text, found in candidates(path):
             if (file, number) not in taken:
                 pool[unit["class"]].append((file, number, text, found, unit))
@@ -213,21 +225,23 @@ def draw(args):
     if missing:
         sys.exit(f"draw: no test named in {args.units_file} for units: {' '.join(missing)}")
 
-    # One shuf per class on a stream made from the seed
+    # One shuf per class on a stream made from the seed. With --every-unit, one shuf per unit first
+    # takes a line of each unit, and the class shuf draws the rest from the lines left.
     work = ROOT / WORK / "draw"
     work.mkdir(parents=True, exist_ok=True)
     drawn = []
     for name in CLASSES:
         wanted = args.count // 2
-        if len(pool[name]) < wanted:
-            sys.exit(f"draw: only {len(pool[name])} {name} lines to draw from, {wanted} wanted")
-        listing = work / f"{name}.txt"
-        listing.write_text("".join(f"{index}\n" for index in range(len(pool[name]))))
-        source = work / f"{name}.random"
-        random_stream(source, args.seed, name)
-        picked = subprocess.run(["shuf", "-n", str(wanted), f"--random-source={source}", str(listing)],
-                                check=True, capture_output=True, text=True).stdout.split()
-        drawn += [pool[name][int(index)] for index in picked]
+        lines = pool[name]
+        if args.every_unit:
+            for unit in sorted({c[4]["unit"] for c in lines}):
+                own = [c for c in lines if c[4]["unit"] == unit]
+                drawn += [own[index] for index in shuf(work, args.seed, f"{name}.{unit}", len(own), 1)]
+                wanted -= 1
+            lines = [c for c in lines if c not in drawn]
+        if wanted < 0 or len(lines) < wanted:
+            sys.exit(f"draw: {len(lines)} {name} lines to draw from, {wanted} wanted")
+        drawn += [lines[index] for index in shuf(work, args.seed, name, len(lines), wanted)]
 
     # One fault per line, chosen by a hash of seed, file and line
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
@@ -235,7 +249,7 @@ def draw(args):
     for offset, (file, number, text, found, unit) in enumerate(drawn):
         digest = hashlib.sha256(f"{args.seed}:{file}:{number}".encode()).hexdigest()
         new_rows.append([f"m{next_id + offset:03d}", unit["unit"], unit["class"], file, str(number),
-                         text, found[int(digest, 16) % len(found)], unit["test"], "enabled"])
+                         text, found[int(digest, 16) % len(found)], args.test or unit["test"], "enabled"])
 
     table_path.parent.mkdir(parents=True, exist_ok=True)
     start = "" if table_path.exists() else TABLE_NOTE + "\n" + "\t".join(COLUMNS) + "\n"
@@ -360,11 +374,14 @@ def run(args):
     if unknown:
         sys.exit(f"run: no rows {' '.join(sorted(unknown))} in {args.table}")
 
-    # Rows to run: those named, else those of the units enabled in CI
+    # Rows to run: those named, else those of the units enabled in CI. Rows against the top-level
+    # tests run only when named or with --top.
     if args.ids or args.units:
         chosen = [row for row in rows if row["id"] in (args.ids or []) or row["unit"] in (args.units or [])]
+    elif args.top:
+        chosen = [row for row in rows if row["test"] == TOP]
     else:
-        chosen = [row for row in rows if units.get(row["unit"], {}).get("ci") == "yes"]
+        chosen = [row for row in rows if units.get(row["unit"], {}).get("ci") == "yes" and row["test"] != TOP]
     chosen = [row for row in chosen if not row["status"].startswith("removed")]
     if not chosen:
         sys.exit("run: no rows selected")
@@ -409,9 +426,13 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--exclude", action="append", help="skip files matching this pattern")
+    draw_parser.add_argument("--every-unit", action="store_true", help="at least one row in every unit")
+    draw_parser.add_argument("--test", help="test of the new rows, instead of each unit's own")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ids", nargs="+")
     run_parser.add_argument("--units", nargs="+")
+    run_parser.add_argument("--top", action="store_true", help="the rows against the top-level tests")
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()))
     args = parser.parse_args()
     if args.command == "draw":
