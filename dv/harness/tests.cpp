@@ -1579,5 +1579,8 @@ const TestCase kTests[] = {
     {"top_errors", test_errors, 3000000},
     {"top_robust", test_robust, 1000000},
     {"top_robust_10k", test_robust, 1000000},
+    {"top_num_ul", test_jobs_from_file, 20000000},
+    {"top_num_dl", test_jobs_from_file, 20000000},
+    {"top_accuracy", test_jobs_from_file, 20000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);

@@ -12,6 +12,9 @@ struct TestCase {
   uint64_t cycle_limit;
 };
 
+// Runs the jobs of a file that a check script wrote
+void test_jobs_from_file(Env &env);
+
 extern const TestCase kTests[];
 extern const int kTestCount;
 

@@ -67,3 +67,19 @@ test-long:
 	@rm -f $(foreach t,$(LONG_TESTS),$(TEST_DIR)/$(t)/result)
 	-@$(MAKE) --no-print-directory -k $(addprefix test-,$(LONG_TESTS))
 	@$(PYTHON) dv/scripts/test_summary.py --dir $(TEST_DIR) --known dv/tests/known_issues.txt $(LONG_TESTS)
+
+# Numeric checks whose jobs a script writes. The script runs the harness, which compares every job
+# with the reference, and then judges the outputs and records in float64.
+TOP_SCRIPT_TESTS := top_num_ul top_num_dl top_accuracy
+TESTS += $(TOP_SCRIPT_TESTS)
+top_num_ul_KIND := py
+top_num_ul_TOP := dv/scripts/top_numeric.py
+top_num_ul_ARGS := ul --name top_num_ul --seed 21 --harness $(HARNESS_BIN)
+top_num_dl_KIND := py
+top_num_dl_TOP := dv/scripts/top_numeric.py
+top_num_dl_ARGS := dl --name top_num_dl --seed 22 --harness $(HARNESS_BIN)
+top_accuracy_KIND := py
+top_accuracy_TOP := dv/scripts/top_accuracy.py
+top_accuracy_ARGS := --name top_accuracy --seed 23 --channels 192 --harness $(HARNESS_BIN)
+top_accuracy_TIMEOUT := 1200
+$(addprefix test-,$(TOP_SCRIPT_TESTS)): $(HARNESS_BIN)
