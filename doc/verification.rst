@@ -182,6 +182,26 @@ Loaded condition number    Min     Median  90th percentile   Max     Limit
 
 All values are in dB, and the test fails if any layer is above its limit.
 
+``top_accuracy`` runs the same comparison on the RTL. It builds channels,
+symbols and samples in the same way, 192 channels at each condition
+number, and sends each channel as one uplink MMSE job of a single block of
+16 subcarriers by 14 symbols. The harness compares every output with the
+reference model bit for bit, and the script then compares the unbiased
+layer symbols with the float64 MMSE of the same H and samples. It prints
+the figures below and a histogram of the layer errors in 5 dB bins, and
+takes about two minutes. These figures were measured on this RTL by
+``make test-top_accuracy``:
+
+=========================  ======  ======  ================  ======  ======
+Loaded condition number    Layers  Median  99th percentile   Max     Limit
+=========================  ======  ======  ================  ======  ======
+10^3                       3,072   -73.7   -70.7             -68.0   -40
+10^5                       3,072   -57.7   -48.3             -45.0   -30
+=========================  ======  ======  ================  ======  ======
+
+At 10^5 the errors spread from -70 to -45 dB, and 98 of the 3,072 layers
+lie above -50 dB.
+
 Top-level testbench
 -------------------
 
@@ -326,6 +346,16 @@ top_robust          1,200 single-block jobs with the faults of   case 3
                     jobs identical to a fault-free run
 top_robust_10k      the same with 10,000 jobs                    case 3
                     (``make test-long``)
+top_num_ul          uplink blocks at loaded condition numbers    SR-3, SINR
+                    up to 10^6, identical, scaled and nearly     and gain
+                    equal layers, retried and failed ZF, at
+                    64x16, 16x4 and 8x2, weights read at the
+                    ports and judged in float64
+top_num_dl          the same blocks on the downlink; column      SR-4, column
+                    powers read at the ports                     power
+top_accuracy        384 uplink MMSE blocks at 64x16, loaded      accuracy
+                    condition numbers 10^3 and 10^5, against a
+                    float64 MMSE
 ==================  ===========================================  ==============
 
 Cover points
@@ -357,7 +387,8 @@ Results
 ~~~~~~~
 
 All top-level tests pass on the integrated top with the seeds in the test
-list. The table gives the simulated cycles and the CPU time of one run,
+list, except the two numeric tests of the weights read at the ports, which
+are known issues. The table gives the simulated cycles and the CPU time of one run,
 without the build of the top, which takes about seven minutes. Each row
 was measured by ``make test-<name>``.
 
@@ -392,11 +423,98 @@ top_robust_10k      pass    4,411,290    854       10,000 jobs, 9,426 OK and
                                                    5,099 unfaulted jobs
                                                    identical to a fault-free
                                                    run
+top_num_ul          fail    68,900       17        known issue, see below
+top_num_dl          fail    29,274       9         known issue, see below
+top_accuracy        pass    245,883      128       worst layer -68.0 dB at
+                                                   10^3, -45.0 dB at 10^5
 ==================  ======  ===========  ========  ===========================
 
 Beyond the fixed seeds, seeds 100 to 115 of top_sizes, top_faults,
 top_ul_dl_mix, top_dl_64x16, top_reset_mid and top_ul_64x16 were run once
 and all passed.
+
+Weights read at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both filters are linear, so the weights that a block applies can be read
+back through the streams. On the uplink an RE whose antenna samples are
+column ``j`` of the block's H comes out as column ``j`` of ``W H``, and an
+RE with the sample 16384 on antenna ``a`` alone comes out as 16384 times
+column ``a`` of W, both times ``2^out_shift``. On the downlink a symbol of
+16384 on layer ``k`` alone comes out as 16384 times column ``k`` of P.
+``top_num_ul`` and ``top_num_dl`` use this to judge the applied weights in
+float64, after the harness has compared every output, record and
+completion with the reference model bit for bit.
+
+Each case is one block, sent as several jobs that differ only in the
+output shift, and every job carries all the probe REs. Each entry is taken
+from the job with the largest shift in which neither of its components is
+above 30,000, so no reading is saturated and its rounding error is known
+(half an output step per component). The uplink shifts are 13 and 7,
+which suit ``W H``, and four shifts 6 apart for the impulses, the largest
+of which puts the smallest possible row of W (norm ``1/||h_k||``) near
+8,192. The downlink uses shifts 0 and -5. One more job at output shift
+127 makes the egress shift left, so an output is 0 exactly when the stored
+weight is 0. That is how we recognize an all-zero row or column.
+
+The true SINR of uplink layer ``k`` is ``|(WH)kk|^2 / (sum_{j != k}
+|(WH)kj|^2 + noise_var ||w_k||^2)``, where ``w_k`` is row ``k`` of W and
+``noise_var`` the descriptor's noise variance in Gram units.
+
+==============================================  ==============================
+Check                                           Bound
+==============================================  ==============================
+uplink record value against the true SINR of    within 1 dB
+the applied weights
+uplink ``|(WH)kk - 1|``                         ``min(0.25, 1/sqrt(SINR))``
+                                                with the true SINR
+uplink ``W H`` from the impulses and H,         the rounding of both readings
+against the columns of ``W H``
+uplink layer, not dead, with all-zero weights   excluded (weak bit, value 0)
+downlink power of column k of P, every layer    1 within 0.1 dB, and the layer
+that is not dead                                not excluded
+failed block                                    outputs 0 with the zero-block
+                                                bit, record values 0
+==============================================  ==============================
+
+The cases run at 64x16, 16x4 and 8x2 in each direction, 12 blocks per
+shape:
+
+* MMSE with a loaded condition number of 10^4, 10^5 and 10^6, on
+  ``U diag(sv) V^H`` channels as in the accuracy check
+* ZF with a condition number of 10^4 and 10^6, the noise variance giving
+  the best layer an SINR of 40 dB
+* MMSE and RZF with two identical layers
+* ZF with layer 1 equal to layer 0 divided by 16 or by 4, which the
+  decomposition retries, and ZF with two identical layers, which fails
+* RZF with layer 1 equal to layer 0 plus noise at 10^-3 and 10^-2 of its
+  amplitude
+
+The RZF regularization is 2e-4 of the largest Gram diagonal. A test also
+fails if none of its blocks was retried or none failed.
+
+On this RTL both tests pass the comparison with the model and fail the
+float64 bounds on the bad channels, as listed under Known issues:
+
+==========  ==============================================================
+Test        Result
+==========  ==============================================================
+top_num_ul  24 checks fail, all on the retried ZF blocks with a scaled
+            layer copy (SINR off by 1.3 to 23 dB or +inf, ``|(WH)kk - 1|``
+            up to 1.63, a layer with all-zero weights reported at -46 dB)
+            and on 9 layers of the 64x16 ZF block at condition 10^6 (SINR
+            1.1 to 2.4 dB high). The other 26 blocks are within 0.78 dB
+            and at most 0.45 of the gain bound, and the 3 failed blocks
+            are zero.
+top_num_dl  24 checks fail, on the blocks with identical layers
+            (excluded as weak, or -9.3 dB), the retried ZF blocks (-28 to
+            -67 dB, or excluded) and the 64x16 RZF block with a 10^-3 copy
+            (+0.19 dB). The other 20 blocks are within 0.09 dB, and the 4
+            failed blocks are zero.
+==========  ==============================================================
+
+Both were measured with ``make test-top_num_ul`` and ``make
+test-top_num_dl``.
 
 Formal proofs
 -------------
@@ -544,6 +662,19 @@ model_sr3_zf_retry_sinr        The same cancellation breaks the SINR of a
                                reported as +inf) and ``mu`` can cancel. The
                                one-formula SINR is right where ``p`` and
                                ``mu`` are accurate.
+top_num_ul (fails)             On the bad channels the uplink gain and SINR,
+                               computed from G^-1 in FP32, miss the weights
+                               that are applied. Retried ZF blocks with a
+                               scaled layer copy report SINRs 1.3 to 23 dB
+                               off (or +inf) with ``|(WH)kk - 1|`` up to
+                               1.63, ZF at condition 10^6 reports up to
+                               2.4 dB high, and a layer whose stored weights
+                               are all zero is not excluded.
+top_num_dl (fails)             The column power cancels for nearly dependent
+                               columns, so identical layers are excluded as
+                               weak or come out at -9.3 dB, retried ZF
+                               blocks with a scaled copy at -28 to -67 dB or
+                               excluded, and an RZF near copy at +0.19 dB.
 Short stream before a job of   A job's stream ends early only at a start of
 the other direction            job on its own input or at a watchdog timeout.
                                An uplink stream cut short and followed by a
