@@ -1,8 +1,10 @@
 // Top-level test cases
 #include "tests.h"
 
+#include "cover.h"
 #include "lm_regs.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -188,6 +190,19 @@ void busy_traffic(Env &env, double sink_ready) {
   env.memory.timing.b_valid = 0.8;
   env.layer_sink.ready = sink_ready;
   env.antenna_sink.ready = sink_ready;
+}
+
+// Memory timing and output back-pressure drawn afresh
+void random_traffic(Env &env) {
+  env.memory.timing.read_latency_min = env.bench.uniform(2, 10);
+  env.memory.timing.read_latency_max = env.memory.timing.read_latency_min + env.bench.uniform(0, 40);
+  env.memory.timing.r_valid = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+  env.memory.timing.ar_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+  env.memory.timing.aw_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+  env.memory.timing.w_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+  env.memory.timing.b_valid = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
+  env.layer_sink.ready = 0.3 + 0.7 * env.bench.uniform(0, 10) / 10.0;
+  env.antenna_sink.ready = 0.3 + 0.7 * env.bench.uniform(0, 10) / 10.0;
 }
 
 // Submits the jobs, rings the doorbell once and streams them in ring order
@@ -1439,9 +1454,12 @@ uint16_t expected_flags(const lm::Expected &want, const Job &job, int *code) {
   return 0;
 }
 
+// One shard of the robustness run. Batch b reseeds the random stream with
+// seed + b, so shards given disjoint seed ranges never repeat a batch.
 void test_robust(Env &env) {
-  const int count = env.job_count > 0 ? env.job_count : env.bench.test() == "top_robust_10k" ? 10000 : 1200;
-  const int batch_size = 24;
+  const int count = env.job_count > 0 ? env.job_count : 1250;
+  const int batch_size = 25;
+  const uint64_t first_seed = env.bench.seed();
   env.bench.set_cycle_limit(static_cast<uint64_t>(count) * 40000u + 1000000u);
   env.reset(10);
   env.start();
@@ -1452,21 +1470,16 @@ void test_robust(Env &env) {
   uint64_t codes[5] = {};
   while (made < count) {
     int size = std::min(batch_size, count - made);
+    uint64_t batch_seed = first_seed + static_cast<uint64_t>(batches);
+    env.bench.rng().seed(batch_seed);
     ++batches;
+    std::printf("batch %d seed %llu, %d jobs from job %d\n", batches, static_cast<unsigned long long>(batch_seed), size,
+                made);
+    std::fflush(stdout);
     env.next_batch();
     env.driver.write(LM_REG_COUNTER_CLEAR, 1);
     uint64_t mark = env.allocation_mark();
-
-    // Traffic changes from batch to batch
-    env.memory.timing.read_latency_min = env.bench.uniform(2, 10);
-    env.memory.timing.read_latency_max = env.memory.timing.read_latency_min + env.bench.uniform(0, 40);
-    env.memory.timing.r_valid = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
-    env.memory.timing.ar_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
-    env.memory.timing.aw_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
-    env.memory.timing.w_ready = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
-    env.memory.timing.b_valid = 0.5 + 0.5 * env.bench.uniform(0, 10) / 10.0;
-    env.layer_sink.ready = 0.3 + 0.7 * env.bench.uniform(0, 10) / 10.0;
-    env.antenna_sink.ready = 0.3 + 0.7 * env.bench.uniform(0, 10) / 10.0;
+    random_traffic(env);
 
     std::vector<RobustJob> batch;
     std::vector<Job *> order;
@@ -1542,22 +1555,113 @@ void test_robust(Env &env) {
       clean_jobs += copies.size();
     }
     env.rewind(mark);
-    if (batches % 50 == 0) {
-      std::printf("%d jobs in %d batches, cycle %llu\n", made, batches, static_cast<unsigned long long>(env.bench.cycle()));
-      std::fflush(stdout);
-    }
   }
 
-  std::printf("%d jobs in %d batches, %llu unfaulted jobs identical to a fault-free run\n", made, batches,
-              static_cast<unsigned long long>(clean_jobs));
+  // Counts per condition and status code, and the shard's totals
+  const char *const code_names[5] = {"OK", "MALFORMED", "DESC_ERR", "ABORTED", "TIMEOUT"};
   for (int kind = 0; kind < FAULT_KINDS; ++kind)
-    std::printf("  %-15s %6llu jobs\n", kFaultNames[kind], static_cast<unsigned long long>(by_fault[kind]));
-  std::printf("  codes: OK %llu, MALFORMED %llu, DESC_ERR %llu, ABORTED %llu, TIMEOUT %llu\n",
-              static_cast<unsigned long long>(codes[0]), static_cast<unsigned long long>(codes[1]),
-              static_cast<unsigned long long>(codes[2]), static_cast<unsigned long long>(codes[3]),
-              static_cast<unsigned long long>(codes[4]));
+    std::printf("condition %-15s %6llu jobs\n", kFaultNames[kind], static_cast<unsigned long long>(by_fault[kind]));
+  for (int code = 0; code < 5; ++code)
+    std::printf("code %-10s %6llu jobs\n", code_names[code], static_cast<unsigned long long>(codes[code]));
+  std::printf("robust total: seeds %llu to %llu, %d jobs in %d batches, %llu unfaulted jobs identical to a "
+              "fault-free run, %llu cycles\n",
+              static_cast<unsigned long long>(first_seed), static_cast<unsigned long long>(first_seed + batches - 1),
+              made, batches, static_cast<unsigned long long>(clean_jobs),
+              static_cast<unsigned long long>(env.bench.cycle()));
   for (int kind = 1; kind < FAULT_KINDS; ++kind)
     if (!by_fault[kind]) env.bench.fail(std::string("cover: no job with fault ") + kFaultNames[kind]);
+}
+
+// Random sizes over every legal value of M, K, nb and nt
+
+struct SizeCoverage {
+  CoverField pair{"direction and algorithm", value_range(0, 5),
+                  {"UL/MMSE", "UL/ZF", "UL/RZF", "DL/MMSE", "DL/ZF", "DL/RZF"}};
+  CoverField m{"M", value_range(8, 64, 8)};
+  CoverField k{"K", value_range(1, 16)};
+  CoverField nb{"nb", value_range(1, 16)};
+  CoverField nt{"nt", value_range(1, 14)};
+};
+
+// Half the draws take a legal value that no job has reached yet, so that a
+// run of 100 jobs reaches every value
+int draw(Bench &bench, const CoverField &field, const std::vector<int> &legal) {
+  std::vector<int> open;
+  for (int value : field.unreached())
+    if (std::find(legal.begin(), legal.end(), value) != legal.end()) open.push_back(value);
+  const std::vector<int> &from = !open.empty() && bench.chance(0.5) ? open : legal;
+  return from[static_cast<size_t>(bench.uniform(0, static_cast<int>(from.size()) - 1))];
+}
+
+JobConfig covered_shape(Bench &bench, const SizeCoverage &cover) {
+  int pair = draw(bench, cover.pair, value_range(0, 5));
+  int m = draw(bench, cover.m, value_range(8, 64, 8));
+  int k = draw(bench, cover.k, value_range(1, std::min(16, m)));
+  int nb = draw(bench, cover.nb, value_range(1, 16));
+  int nt = draw(bench, cover.nt, value_range(1, 14));
+  JobConfig config = shape(pair / 3, pair % 3, m, k, nb, 1, 1, nt);
+
+  // At most 40 blocks and 300 REs a job
+  do {
+    config.nsc = bench.uniform(1, 48);
+    config.nsym = bench.uniform(1, 14);
+  } while (config.blocks() > 40 || config.nsc * config.nsym > 300);
+  return config;
+}
+
+void test_sizes_sweep(Env &env) {
+  const int count = env.job_count > 0 ? env.job_count : 100;
+  const int batch_size = 10;
+  env.bench.set_cycle_limit(static_cast<uint64_t>(count) * 100000u + 1000000u);
+  env.reset(10);
+  env.start();
+
+  SizeCoverage cover;
+  int made = 0;
+  while (made < count) {
+    int size = std::min(batch_size, count - made);
+    env.next_batch();
+    env.driver.write(LM_REG_COUNTER_CLEAR, 1);
+    uint64_t mark = env.allocation_mark();
+    random_traffic(env);
+
+    // Coverage is sampled from the descriptors as written to the ring
+    std::vector<Job *> batch;
+    for (int i = 0; i < size; ++i) {
+      JobConfig config = covered_shape(env.bench, cover);
+      Job &job = env.make_job(config, {}, stream_options(config));
+      JobConfig sent = decode_descriptor(job.descriptor);
+      cover.pair.sample(3 * sent.direction + sent.algorithm);
+      cover.m.sample(sent.m);
+      cover.k.sample(sent.k);
+      cover.nb.sample(sent.nb);
+      cover.nt.sample(sent.nt);
+      batch.push_back(&job);
+    }
+    run_batch(env, batch, 0.05 * env.bench.uniform(0, 4));
+    finish_or_report(env, kHangLimit);
+    if (!env.source.idle()) env.bench.fail("input beats left over after job " + std::to_string(made));
+    lm::Expected want = env.check_all();
+
+    // A shape the model does not run would leave its outputs unchecked
+    for (const Job *job : batch) {
+      int code = 0;
+      expected_flags(want, *job, &code);
+      if (code != lm::kStatusOk)
+        env.bench.fail("job " + std::to_string(job->ring_index) + " (" + job->label + ") has code " +
+                       std::to_string(code) + " in the model");
+    }
+    env.rewind(mark);
+    made += size;
+  }
+
+  std::printf("%d jobs checked against the model\n", made);
+  bool holes = false;
+  for (const CoverField *field : {&cover.pair, &cover.m, &cover.k, &cover.nb, &cover.nt}) {
+    field->print();
+    holes = holes || !field->unreached().empty() || field->illegal();
+  }
+  if (holes) env.bench.fail("cover: a field has a value never reached or outside its legal values");
 }
 }  // namespace
 
@@ -1577,8 +1681,16 @@ const TestCase kTests[] = {
     {"top_watchdog", test_watchdog, 3000000},
     {"top_short_stream", test_short_stream, 3000000},
     {"top_errors", test_errors, 3000000},
-    {"top_robust", test_robust, 1000000},
-    {"top_robust_10k", test_robust, 1000000},
+    {"top_robust_shard0", test_robust, 1000000},
+    {"top_robust_shard1", test_robust, 1000000},
+    {"top_robust_shard2", test_robust, 1000000},
+    {"top_robust_shard3", test_robust, 1000000},
+    {"top_robust_shard4", test_robust, 1000000},
+    {"top_robust_shard5", test_robust, 1000000},
+    {"top_robust_shard6", test_robust, 1000000},
+    {"top_robust_shard7", test_robust, 1000000},
+    {"top_sizes_100", test_sizes_sweep, 1000000},
+    {"top_sizes_500", test_sizes_sweep, 1000000},
     {"top_num_ul", test_jobs_from_file, 20000000},
     {"top_num_dl", test_jobs_from_file, 20000000},
     {"top_accuracy", test_jobs_from_file, 20000000},

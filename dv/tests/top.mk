@@ -27,7 +27,7 @@ harness: $(HARNESS_BIN)
 # Seeds are fixed; each test prints its simulated cycles
 TOP_TESTS := top_regs top_ul_small top_ul_64x16 top_dl_small top_dl_64x16 top_ul_dl_mix top_reset_mid \
   top_sizes top_faults top_precode_207 top_linerate_slot top_abort_switch top_watchdog top_short_stream top_errors \
-  top_robust
+  top_sizes_100
 TESTS += $(TOP_TESTS)
 top_regs_SEED := 1
 top_ul_small_SEED := 2
@@ -45,15 +45,51 @@ top_abort_switch_SEED := 12
 top_watchdog_SEED := 13
 top_short_stream_SEED := 14
 top_errors_SEED := 15
-top_robust_SEED := 16
-# About two minutes of CPU, while top_robust_10k in LONG_TESTS runs all 10,000 jobs
-top_robust_JOBS := 1200
+top_sizes_100_SEED := 18
+top_sizes_100_JOBS := 100
+
+# Robustness: 10,000 single-block jobs in eight shards of 1,250 that make runs in parallel. A shard
+# reseeds every batch of 25 jobs, counting up from its first seed, so the seed ranges below must
+# stay 50 apart.
+ROBUST_SHARDS := $(addprefix top_robust_shard,0 1 2 3 4 5 6 7)
+ROBUST_SHARD_JOBS := 1250
+ROBUST_SHARD_TIMEOUT := 1800
+top_robust_shard0_SEED := 1600
+top_robust_shard1_SEED := 1650
+top_robust_shard2_SEED := 1700
+top_robust_shard3_SEED := 1750
+top_robust_shard4_SEED := 1800
+top_robust_shard5_SEED := 1850
+top_robust_shard6_SEED := 1900
+top_robust_shard7_SEED := 1950
+
+# A shard runs in a rule that always succeeds and keeps the exit code, its times and its log. A failed
+# shard would otherwise stop make -k from running top_robust, which must still add up the others.
+define robust_run_rule
+.PHONY: robust-run-$(1)
+robust-run-$(1): $(HARNESS_BIN)
+	@echo "robustness shard $(1), seeds from $($(1)_SEED)"
+	@dir=$$(TEST_DIR)/robust_runs/$(1); rm -rf $$$$dir && mkdir -p $$$$dir && date +%s.%N > $$$$dir/started; \
+	  LM_TEST_DIR=$$$$dir timeout $(ROBUST_SHARD_TIMEOUT) $(HARNESS_BIN) --test $(1) --seed $($(1)_SEED) \
+	    --jobs $(ROBUST_SHARD_JOBS) </dev/null > $$$$dir/log 2>&1; \
+	  echo $$$$? > $$$$dir/exit_code; times > $$$$dir/times; date +%s.%N > $$$$dir/finished
+endef
+$(foreach t,$(ROBUST_SHARDS),$(eval $(call robust_run_rule,$(t))))
+
+# Each shard's test checks its run, and top_robust checks them all and adds them up. A shard's test
+# names the harness, and takes over the run's coverage counts, so that make coverage can count it.
+TESTS += $(ROBUST_SHARDS) top_robust
+$(foreach t,$(ROBUST_SHARDS) top_robust,$(eval $(t)_KIND := py)$(eval $(t)_TOP := dv/scripts/robust_total.py))
+$(foreach t,$(ROBUST_SHARDS),$(eval $(t)_ARGS = --dir $$(TEST_DIR)/robust_runs --name $(t) --jobs $(ROBUST_SHARD_JOBS) $(t))\
+  $(eval $(t)_HARNESS := $(HARNESS_BIN))$(eval test-$(t): robust-run-$(t)))
+top_robust_ARGS = --dir $(TEST_DIR)/robust_runs --name top_robust --jobs 10000 $(ROBUST_SHARDS)
+test-top_robust: $(addprefix robust-run-,$(ROBUST_SHARDS))
 
 # Longer runs stay out of make test; make test-long runs them
-LONG_TESTS := top_robust_10k
-top_robust_10k_SEED := 17
-top_robust_10k_JOBS := 10000
-top_robust_10k_TIMEOUT := 7200
+LONG_TESTS := top_sizes_500
+top_sizes_500_SEED := 19
+top_sizes_500_JOBS := 500
+top_sizes_500_TIMEOUT := 3600
 ifneq ($(filter test-long $(addprefix test-,$(LONG_TESTS)),$(MAKECMDGOALS)),)
 TESTS += $(LONG_TESTS)
 endif
