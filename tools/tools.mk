@@ -15,3 +15,14 @@ SYN_RUN := bash tools/synth.sh
 # Router and equivalence checker, used by later targets
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
+
+# Router: the stock layout flow runs with laypnr in place of openroad. A floorplan hook has the
+# virtual port clock of the SDC follow the clock tree.
+LAYPNR_EXE := $(shell command -v $(LAYPNR))
+PNR_FLOW_ARGS := OPENROAD_EXE=$(LAYPNR_EXE) PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl
+
+# Equivalence: tools/equiv.sh rtl TOP SYNTH_DIR WORK_DIR SOURCES.. or net TOP GOLDEN.v CANDIDATE.v WORK_DIR
+EQ_RUN := bash tools/equiv.sh
+
+# Gate-level runs: timing checks and specify paths of the cell models off
+SIM_GATE_FLAGS := -nospecify

@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# Equivalence of one netlist: equiv.sh rtl TOP SYNTH_DIR WORK_DIR SOURCES..
+#                          or equiv.sh net TOP GOLDEN.v CANDIDATE.v WORK_DIR
+set -euo pipefail
+
+kind=$1
+top=$2
+shift 2
+source "$(dirname "$0")/libs.sh"
+
+# eqcheck refuses inputs in its own folder and paths through links, so the
+# inputs are copied one folder below a real working folder
+case $kind in
+  rtl) golden_from=$1; candidate=$1/$top.v; work=$2; shift 2 ;;
+  net) golden_from=$1; candidate=$2; work=$3; shift 3 ;;
+  *) echo "equiv: kind must be rtl or net, not $kind" >&2; exit 5 ;;
+esac
+[ -f "$candidate" ] || { echo "equiv: no netlist $candidate" >&2; exit 5; }
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+cp "$candidate" "$work/in/candidate.v"
+
+ref_libs=()
+for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
+  ref_libs+=(--lib "$lib")
+done
+
+if [ "$kind" = rtl ]; then
+  [ -d "$golden_from/stages" ] || { echo "equiv: no stages folder in $golden_from" >&2; exit 5; }
+  cp -r "$golden_from/stages" "$work/in/stages"
+  gatesyn ref --top "$top" "${ref_libs[@]}" -DLM_MACROS -o "$work/in/golden.v" \
+    --findings "$work/in/findings.txt" "$@" > "$work/ref.log" 2>&1 \
+    || { cat "$work/ref.log"; echo "equiv: the reference of $top was not written" >&2; exit 4; }
+
+  # Under golden_x: free an x of the reference (a pmux default, an undriven bit) must not be
+  # used by the netlist, which is the stricter claim, so only these findings stop the check
+  if grep -E '^(z|latch|stop) ' "$work/in/findings.txt"; then
+    echo "equiv: the reference of $top holds the findings above" >&2
+    exit 4
+  fi
+  golden_entry="['in/golden.v', 'in/golden.v.boxes']"
+  candidate_entry="['in/candidate.v', 'in/golden.v.boxes']"
+  extra="coarse_cells: true
+hints: ['in/stages']"
+else
+  cp "$golden_from" "$work/in/golden.v"
+  golden_entry="'in/golden.v'"
+  candidate_entry="'in/candidate.v'"
+  extra=""
+fi
+
+quote_list() {
+  local out="" item
+  for item in "$@"; do out+="${out:+, }'$item'"; done
+  echo "[$out]"
+}
+
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - $golden_entry
+  - $candidate_entry
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: $(quote_list "${cell_libs[@]}" "${macro_libs[@]}")
+mode: replace
+golden_x: free
+clock: ['i_clk']
+$extra
+budget_wall_s: ${EQ_WALL_S:-3600}
+threads: ${EQ_THREADS:-4}
+JOB
+
+# Exit 0 alone is a proof; 2 (no answer) fails like 1
+status=0
+(cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.log" 2>&1 || status=$?
+grep -E 'Verdict' "$work/eqcheck.log" || tail -n 20 "$work/eqcheck.log"
+if [ "$status" -eq 0 ]; then
+  echo "EQUIVALENT $top ($kind)"
+else
+  echo "NOT PROVED $top ($kind), exit $status, log $work/eqcheck.log"
+fi
+exit "$status"
