@@ -5,6 +5,9 @@
 #   make test-<name>     one test
 #   make elab            synthesis reads the design and refuses latches, loops, undriven and multiply driven nets
 #   make synth           synthesis of $(SYNTH_TOP) (not run in CI)
+#   make pnr             layout of $(PNR_UNIT) from its synthesized netlist (not run in CI)
+#   make equiv           equivalence of the netlist of $(EQ_UNIT) with its RTL; equiv-pnr, of the routed one
+#   make gatesim         unit testbenches on synthesized netlists, from X (dv/tests/gate.mk)
 #
 # Tests register in dv/tests/<unit>.mk; dv/tests/common.mk describes the variables. Every test runs from
 # the repository root, writes into build/test/<name>/ and leaves build/test/<name>/result holding PASS or
@@ -29,7 +32,7 @@ MODULE_TOPS := $(basename $(notdir $(MODULE_FILES)))
 MACRO_MODELS := dv/tb/lm_macro_models.sv
 HAVE_TOP := $(and $(wildcard rtl/lm_top.sv),$(wildcard rtl/lm_top.f))
 
-.PHONY: all lint test elab synth clean
+.PHONY: all lint test elab synth pnr clean
 all: lint test elab
 
 # Lint
@@ -111,5 +114,48 @@ synth:
 	$(SYN_RUN) $(SYNTH_TOP) $(SYNTH_DIR) \
 	  $(if $(filter lm_top,$(SYNTH_TOP)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(SYNTH_TOP).sv -y rtl)
 
+# Layout
+# The stock flow lays out the netlist of make synth for $(PNR_UNIT). Its synthesis step is skipped by
+# placing the netlist and the SDC where the flow keeps them and marking both as up to date (-o).
+PNR_UNIT ?= $(SYNTH_TOP)
+PNR_NETLIST ?= $(BUILD)/synth/$(PNR_UNIT)/$(PNR_UNIT).v
+PNR_DIR := $(abspath $(BUILD))/pnr/$(PNR_UNIT)
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+PNR_CORES ?= 4
+PNR_ARGS ?=
+
+pnr:
+	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make synth SYNTH_TOP=$(PNR_UNIT)"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	@mkdir -p $(PNR_RESULTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/lm_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	set -o pipefail; $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+	  LM_UNIT=$(PNR_UNIT) LM_NETLIST=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) $(PNR_ARGS) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish 2>&1 | tee $(PNR_DIR)/flow.log > /dev/null
+	set -o pipefail; $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNIT) | tee $(PNR_DIR)/summary.txt
+
+# Gate-level simulation of unit netlists (dv/tests/gate.mk)
+.PHONY: gatesim
+gatesim:
+	@rm -f $(foreach t,$(GATE_TESTS),$(TEST_DIR)/$(t)/result)
+	-@$(MAKE) --no-print-directory -k $(addprefix test-,$(GATE_TESTS))
+	@$(PYTHON) dv/scripts/test_summary.py --dir $(TEST_DIR) --known dv/tests/known_issues.txt $(GATE_TESTS)
+
+# Equivalence
+# equiv proves the netlist of make synth for $(EQ_UNIT) against its RTL, and equiv-pnr proves the
+# routed netlist of make pnr against the synthesized one. Only a proof passes.
+EQ_UNIT ?= $(SYNTH_TOP)
+EQ_DIR := $(BUILD)/equiv/$(EQ_UNIT)
+
+.PHONY: equiv equiv-pnr
+equiv:
+	$(EQ_RUN) rtl $(EQ_UNIT) $(BUILD)/synth/$(EQ_UNIT) $(EQ_DIR)/rtl \
+	  $(if $(filter lm_top,$(EQ_UNIT)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(EQ_UNIT).sv -y rtl)
+
+equiv-pnr:
+	$(EQ_RUN) net $(EQ_UNIT) $(BUILD)/synth/$(EQ_UNIT)/$(EQ_UNIT).v \
+	  $(BUILD)/pnr/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v $(EQ_DIR)/pnr
+
 clean:
-	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(BUILD)/synth
+	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(BUILD)/synth $(BUILD)/pnr $(BUILD)/equiv $(BUILD)/gate

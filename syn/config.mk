@@ -1,13 +1,18 @@
-# OpenROAD-flow-scripts configuration of lm_top on asap7
+# OpenROAD-flow-scripts configuration of Lalitpur-MIMO on asap7
 
 LM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-export DESIGN_NAME = lm_top
-export DESIGN_NICKNAME = lalitpur_mimo
+# One unit or lm_top, laid out from its synthesized netlist
+LM_UNIT ?= lm_top
+LM_NETLIST ?= $(LM_ROOT)/build/synth/$(LM_UNIT)/$(LM_UNIT).v
+
+export DESIGN_NAME = $(LM_UNIT)
+export DESIGN_NICKNAME = $(LM_UNIT)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(LM_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(LM_ROOT)/rtl/lm_top.f))
 export VERILOG_DEFINES = -D LM_MACROS
+export SYNTH_NETLIST_FILES = $(LM_NETLIST)
 export SDC_FILE = $(LM_ROOT)/syn/lm_top.sdc
 
 # RAM macros
@@ -24,6 +29,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
-export SYNTH_HIERARCHICAL = 1
+# Units have thousands of ports, so pins take every track on two layers each way, and the
+# units whose edge is too short for their pins get a lower utilization.
+LM_UTILIZATION_lm_seq = 20
+export CORE_UTILIZATION ?= $(or $(LM_UTILIZATION_$(LM_UNIT)),40)
+export PLACE_DENSITY ?= 0.60
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Reset timing after placement, and the corner summary
+export PRE_CTS_TCL = $(LM_ROOT)/syn/pnr_reset.tcl
+export POST_FINAL_REPORT_TCL = $(LM_ROOT)/syn/pnr_final.tcl
