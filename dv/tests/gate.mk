@@ -1,0 +1,58 @@
+# Gate-level runs of unit netlists in the simulator
+#
+# Each test runs a unit testbench on the netlist of make synth (same BUILD) with the PDK's cell models
+# and our macro models, four-state, so every flop starts at X and one that reset misses shows. They stay
+# out of make test because the netlists are not built there; make gatesim runs them.
+
+GATE_DIR := $(BUILD)/gate
+GATE_LIBS := $(GATE_DIR)/libs.f
+GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*.v))
+
+$(GATE_LIBS): $(MACRO_MODELS)
+	@mkdir -p $(@D)
+	@test -n "$(GATE_CELL_MODELS)" || { echo "no cell models under FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+	@printf -- '-v %s\n' $(GATE_CELL_MODELS) $(MACRO_MODELS) > $@
+
+gate_netlist = $(BUILD)/synth/$(1)/$(1).v
+
+# Units with unpacked array ports get a wrapper with the RTL ports around the flat netlist
+define gate_wrapper_rule
+$(GATE_DIR)/$(1).sv: $(call gate_netlist,$(1)) rtl/$(1).sv dv/scripts/gate_wrapper.py
+	@mkdir -p $$(@D)
+	$(PYTHON) dv/scripts/gate_wrapper.py rtl/$(1).sv $(1) $(call gate_netlist,$(1)) $$@
+endef
+$(foreach u,lm_seq lm_egress,$(eval $(call gate_wrapper_rule,$(u))))
+
+GATE_TESTS := gate_dma gate_gram gate_egress gate_seq
+ifneq ($(filter gatesim $(addprefix test-,$(GATE_TESTS)),$(MAKECMDGOALS)),)
+TESTS += $(GATE_TESTS)
+endif
+$(addprefix test-,$(GATE_TESTS)): $(GATE_LIBS)
+
+gate_dma_KIND := sv
+gate_dma_TOP := tb_lm_dma
+gate_dma_FILES := $(GATE_LIBS) rtl/lm_pkg.sv $(call gate_netlist,lm_dma) dv/tb/tb_lm_dma.sv
+gate_dma_ARGS := $(SIM_GATE_FLAGS) +seed=1 +name=gate_dma
+
+gate_gram_KIND := sv
+gate_gram_TOP := tb_lm_gram
+gate_gram_FILES := $(GATE_LIBS) rtl/lm_pkg.sv $(call gate_netlist,lm_gram) dv/tb/tb_lm_gram.sv
+gate_gram_CSRC := dv/model/lm_model.cpp
+gate_gram_CFLAGS := -Idv/model
+gate_gram_ARGS := $(SIM_GATE_FLAGS) +seed=2 +blocks=20 +name=gate_gram
+gate_gram_TIMEOUT := 3600
+
+gate_egress_KIND := sv
+gate_egress_TOP := tb_lm_egress
+gate_egress_FILES := $(GATE_LIBS) rtl/lm_pkg.sv $(GATE_DIR)/lm_egress.sv dv/tb/tb_lm_egress.sv
+gate_egress_CSRC := dv/model/lm_model.cpp
+gate_egress_CFLAGS := -Idv/model
+gate_egress_ARGS := $(SIM_GATE_FLAGS) +seed=2 +results=500 +name=gate_egress
+gate_egress_TIMEOUT := 3600
+test-gate_egress: $(GATE_DIR)/lm_egress.sv
+
+gate_seq_KIND := sv
+gate_seq_TOP := tb_lm_seq
+gate_seq_FILES := $(GATE_LIBS) rtl/lm_pkg.sv $(GATE_DIR)/lm_seq.sv dv/tb/tb_lm_seq.sv
+gate_seq_ARGS := $(SIM_GATE_FLAGS) +seed=1 +jobs=44 +name=gate_seq
+test-gate_seq: $(GATE_DIR)/lm_seq.sv
