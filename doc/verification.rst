@@ -23,7 +23,7 @@ Make target           What it runs
 ``make mutants``      the mutation rows of the units enabled in
                       ``dv/mutants/units.tsv``
 ``make coverage``     every simulation test again under Verilator with coverage
-``make test-long``    the 10,000-job robustness run
+``make test-long``    the 500-job random-size run
 ====================  ========================================================
 
 Unit tests
@@ -307,6 +307,15 @@ top_sizes           32 jobs of random M, K, nb, nt, nsc, nsym,   case 4, DR-04
                     alternating, random lanes beyond M and K,
                     back-pressure and AXI gaps changing
                     between batches of 8
+top_sizes_100       100 jobs drawing M from 8 to 64 in steps of  case 4
+                    8, K from 1 to min(M, 16), nb from 1 to
+                    16, nt from 1 to 14, direction and
+                    algorithm, with nsc and nsym at random;
+                    memory timing and back-pressure drawn
+                    again for every batch of 10; fails unless
+                    every value of each field and every
+                    direction and algorithm pair is reached
+top_sizes_500       the same with 500 jobs (``make test-long``)  case 4
 top_faults          18 malformed descriptors, a descriptor       case 3,
                     read error with its stream still sent,       DR-08 to
                     SLVERR and DECERR on H beats, zero layer     DR-10, SR-1
@@ -340,12 +349,15 @@ top_short_stream    four jobs whose streams end after 3 of 14    SR-2
 top_errors          SLVERR on a record and a completion write,   errors, IRQ
                     DECERR on an H read, interrupt coalescing
                     by count and timer, TB_READY and PROGRESS
-top_robust          1,200 single-block jobs with the faults of   case 3
-                    the robustness case injected at random;
-                    statuses equal to the model and unfaulted
-                    jobs identical to a fault-free run
-top_robust_10k      the same with 10,000 jobs                    case 3
-                    (``make test-long``)
+top_robust_shardN   1,250 single-block jobs with the faults of   case 3
+                    the robustness case injected at random,
+                    from seeds 1600 + 50N to 1649 + 50N for N
+                    = 0 to 7; statuses equal to the model and
+                    unfaulted jobs identical to a fault-free
+                    run
+top_robust          the eight shards added up; fails if one is   case 3
+                    missing or failed, if two share a seed or
+                    if they do not come to 10,000 jobs
 top_num_ul          uplink blocks at loaded condition numbers    SR-3, SINR
                     up to 10^6, identical, scaled and nearly     and gain
                     equal layers, retried and failed ZF, at
@@ -381,16 +393,19 @@ Each of these is reached by the test named:
   (top_reset_mid);
 * H reads split at a 4 KiB boundary (every test places H off the 4 KiB grid);
 * read latency up to 40 cycles with ready and valid gaps, and output
-  back-pressure (every test but the two throughput tests).
+  back-pressure (every test but the two throughput tests);
+* every value of M, K, nb and nt and every direction and algorithm pair
+  in one run (top_sizes_100, which fails if one is never reached).
 
 Results
 ~~~~~~~
 
 All top-level tests pass on the integrated top with the seeds in the test
-list, except the two numeric tests of the weights read at the ports, which
-are known issues. The table gives the simulated cycles and the CPU time of one run,
-without the build of the top, which takes about seven minutes. Each row
-was measured by ``make test-<name>``.
+list, except the two numeric tests of the weights read at the ports, and
+robustness shard 6 with ``top_robust``, which are known issues. The table
+gives the simulated cycles and the CPU time of one run, without the build
+of the top, which takes about seven minutes. Each row was measured by
+``make test-<name>``.
 
 ==================  ======  ===========  ========  ===========================
 Test                Result  Cycles       CPU (s)   Measured
@@ -417,12 +432,15 @@ top_watchdog        pass    34,099       6.1       timeout 5,068 cycles after
                                                    the last input beat
 top_short_stream    pass    22,560       5.4
 top_errors          pass    27,761       6.1
-top_robust          pass    528,746      108       1,200 jobs
-top_robust_10k      pass    4,411,290    854       10,000 jobs, 9,426 OK and
-                                                   574 MALFORMED, no hang,
-                                                   5,099 unfaulted jobs
-                                                   identical to a fault-free
-                                                   run
+top_sizes_100       pass    228,840      52        every value reached, ZF
+                                                   residual on 188 blocks
+top_sizes_500       pass    991,827      241       ``make test-long``, ZF
+                                                   residual on 742 blocks
+top_robust_shardN   pass    535,746 to   119 to    1,250 jobs each, N = 0 to
+                            546,379      126       5 and 7
+top_robust_shard6   fail    1            0         known issue, see below
+top_robust          fail                           known issue, 8,750 jobs
+                                                   of the 7 shards that pass
 top_num_ul          fail    68,900       17        known issue, see below
 top_num_dl          fail    29,274       9         known issue, see below
 top_accuracy        pass    245,883      128       worst layer -68.0 dB at
@@ -432,6 +450,57 @@ top_accuracy        pass    245,883      128       worst layer -68.0 dB at
 Beyond the fixed seeds, seeds 100 to 115 of top_sizes, top_faults,
 top_ul_dl_mix, top_dl_64x16, top_reset_mid and top_ul_64x16 were run once
 and all passed.
+
+Random sizes
+~~~~~~~~~~~~
+
+``top_sizes_100`` and ``top_sizes_500`` count the jobs that reach each
+value of M, K, nb and nt and each direction and algorithm pair, sampled
+from the descriptors as written to the ring, and print the counts like a
+covergroup report. For each field half of the draws take a legal value that
+no job has reached yet, and the rest are uniform, so 100 jobs reach every
+value while most jobs stay fully random. Each job must also get status OK
+from the model, because a shape that the block refuses would leave its
+outputs unchecked.
+
+Robustness shards
+~~~~~~~~~~~~~~~~~
+
+``make test`` runs all 10,000 jobs of the robustness case in eight shards
+of 1,250 that run in parallel. Batch b of a shard (25 jobs) reseeds the
+random stream with the shard's first seed plus b, so shard N draws from
+seeds 1600 + 50N to 1649 + 50N, and the shards never repeat a batch. Each
+shard prints its jobs per condition and per status code and a total line.
+``top_robust_shardN`` checks that run, and ``top_robust`` checks all eight
+and adds them up. A shard runs in a make rule that always succeeds and
+keeps the exit code, because a failed shard would otherwise keep make from
+running ``top_robust`` at all.
+
+The seven shards that pass gave these totals (``make test-top_robust``):
+
+=====================  ======
+Condition              Jobs
+=====================  ======
+none                   4,318
+rank-deficient H       559
+all-zero layer column  564
+clipped samples        549
+singular ZF Gram       590
+short symbol           554
+overlong symbol        546
+SLVERR on an H fetch   506
+malformed descriptor   564
+=====================  ======
+
+Of the 8,750 jobs, 8,186 completed OK and 564 MALFORMED, none hung, and
+all 4,318 unfaulted jobs were identical to a fault-free run. A shard takes
+119 to 126 s of CPU, so about 985 s for all eight. We measured this with
+``make -j4 test-top_robust`` while other builds loaded the machine (load
+average about 25), which took 8 minutes 17 s of wall time in two rounds of
+four shards, with 185 to 314 s per shard. On 8 free cores the eight shards
+run at once and take about as long as one shard, about 2 minutes, and on 2
+cores about 8 minutes. The 1,200-job test they replace took 108 s, so CI
+grows by about 2 minutes on 8 cores, from about 7 to about 9 minutes.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -693,6 +762,15 @@ Coverage                       ``make coverage`` has not completed a run,
 Layout and equivalence         ``make pnr`` and the equivalence check of
                                routed netlists were not run. Timing figures
                                are synthesis estimates at the slow corner.
+top_robust_shard6 and          Seed 1900 gives the flops start values with
+top_robust (fail)              which a lane RAM of ``lm_chol`` reads and
+                               writes one address on the first clock edge,
+                               before the synchronous reset has taken
+                               effect, and the RAM wrapper's assertion stops
+                               the run at cycle 1. Seeds 40, 54 and 73 of
+                               top_regs (of 1 to 100) stop in the same way,
+                               in ``lm_chol`` and in the egress FIFO.
+                               ``top_robust`` fails with it.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the
                                pivot thresholds (2,048 bits) are flops with
                                several write ports, within the 4,096-bit
