@@ -181,6 +181,7 @@ module lm_chol_lane
       .WIDTH(CPLX_FP_W)
   ) u_kept (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_wen  (i_kept_wen),
       .i_waddr(i_kept_waddr),
       .i_wdata(i_kept_wdata),
@@ -194,6 +195,7 @@ module lm_chol_lane
       .WIDTH(CPLX_FP_W)
   ) u_work (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_wen  (work_wen),
       .i_waddr(write_addr),
       .i_wdata(write_data),
@@ -207,6 +209,7 @@ module lm_chol_lane
       .WIDTH(CPLX_FP_W)
   ) u_obuf (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_wen  (obuf_wen),
       .i_waddr(write_addr[OBUF_ADDR_W-1:0]),
       .i_wdata(write_data),

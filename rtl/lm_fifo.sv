@@ -104,6 +104,7 @@ module lm_fifo #(
         .WIDTH(WIDTH)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_wen  (push),
         .i_waddr(write_pointer_r),
         .i_wdata(i_data),

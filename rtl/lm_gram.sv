@@ -213,6 +213,7 @@ module lm_gram
       .WIDTH(COL_W)
   ) u_columns (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_wen  (col_write),
       .i_waddr(col_waddr),
       .i_wdata(col_wdata),

@@ -10,6 +10,7 @@ module lm_ram_1r1w #(
     localparam int ADDR_WIDTH = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic                  i_clk,
+    input  logic                  i_rst_n,
     input  logic                  i_wen,
     input  logic [ADDR_WIDTH-1:0] i_waddr,
     input  logic [     WIDTH-1:0] i_wdata,
@@ -134,8 +135,10 @@ module lm_ram_1r1w #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // The reset only qualifies this check. While reset is asserted the user's enable flops may
+  // still hold their power-up values, and a collision then is harmless.
   a_no_read_write_same_address :
-  assert property (@(posedge i_clk) i_wen && i_ren |-> i_waddr != i_raddr)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wen && i_ren |-> i_waddr != i_raddr)
   else $error("read and write of address %0d in one cycle", i_raddr);
 `endif
 

@@ -128,6 +128,7 @@ module lm_wbuild
       .WIDTH(OPERAND_W)
   ) u_operand (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_wen  (operand_wen),
       .i_waddr(operand_waddr),
       .i_wdata(operand_wdata),

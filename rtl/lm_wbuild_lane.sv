@@ -111,6 +111,7 @@ module lm_wbuild_lane
       .WIDTH(2 * FP_W)
   ) u_col (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_wen  (i_col_wen),
       .i_waddr(i_col_waddr),
       .i_wdata(i_col_wdata),

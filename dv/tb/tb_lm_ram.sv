@@ -27,6 +27,7 @@ module tb_lm_ram_check #(
         .WIDTH(WIDTH)
     ) u_dut (
         .i_clk  (i_clk),
+        .i_rst_n(1'b1),
         .i_wen  (write),
         .i_waddr(write_address),
         .i_wdata(write_data),
