@@ -19,10 +19,12 @@ Quantity                       Format
 =============================  ==============================================
 Antenna sample, symbol, H      int16 I and Q (I in the low half of a lane)
 Gram after loading             exact signed integer, 40 bits
-Decomposition, gains, SINR     FP32, round to nearest even, flush to zero
+Decomposition, factors, SINR   FP32, round to nearest even, flush to zero
 G^-1 into the array            high and low int16 word per component
 Weights in the store           int16 I and Q, exponent per word or antenna
 Array accumulators             40-bit signed per component
+Filter rows t                  int16 I and Q, shift per layer
+Measurement sums               exact integers, at most 81 bits
 =============================  ==============================================
 
 Helpers used below:
@@ -179,45 +181,34 @@ diagonal and zeros elsewhere because its row was the identity.
 Post-processing
 ---------------
 
-``lm_wbuild`` works per block in the normalized scale and keeps ``s`` for
-the exponents. ``lam`` is the total loading of the attempt that succeeded,
-``lam = cvt(L0) 2^-s`` for ``retries = 0`` and ``add(cvt(L0) 2^-s,
-delta_r)`` otherwise, where ``cvt`` rounds an integer to FP32.
-``sig = cvt(noise_var) 2^-s`` for every algorithm. For each live layer
-``k``, with ``e_j = Ginv[j][k]`` (or its conjugate from the upper
-triangle)::
+``lm_wbuild`` turns G^-1 into the array operands in the normalized scale
+and keeps ``s`` for the exponents. It no longer computes gains or record
+values from G^-1. Terms such as ``1 - lam g`` are small differences of
+large FP32 numbers for nearly dependent layers, and after a retry the
+rounding of the decomposition itself is larger than the retry loading, so
+nothing computed from G^-1 in FP32 predicts ``W H`` there. We measure the
+gains, the SINR and the column powers instead, with exact integers, on the
+rounded rows that are actually stored (see Measurement and factors).
 
-    g    = Ginv[k][k].re
-    q    = +0;  for j = 0 .. K-1:  q = fma(e_j.re, e_j.re, q);  q = fma(e_j.im, e_j.im, q)
-    mu   = fma(-lam, g, 1.0)
-    p    = fma(-lam, q, g)
+A layer ``k`` is live when ``k < K``, it is not dead and the block has
+neither failed nor been poisoned. For each live layer, with ``g =
+Ginv[k][k].re``, which is positive after every successful decomposition:
 
-Uplink. A layer is weak when ``not (mu >= 2^-12)``. For the others::
+Uplink. ``R[k][j] = Ginv[k][j]`` (or its conjugate from the upper
+triangle), each component, ``j < K``. No gain is applied.
 
-    gain = recip(mu)
-    m2   = mul(mu, mu)
-    mm   = fma(-mu, mu, mu)
-    dn   = fma(sig, 1.0, -lam)
-    den  = fma(dn, p, mm)
-    sinr = mul(m2, recip(den))   if den > 0, else +inf
-    R[k][j] = mul(gain, Ginv[k][j])       each component, j < K
+Downlink::
 
-This one SINR formula covers ZF (``lam = 0`` gives ``1/(sig g)``), MMSE
-(``lam = sig`` gives ``mu/(1 - mu)``), RZF and every retried block, because
-it counts the bias that the loading leaves in ``W H``.
-
-Downlink. A layer is weak when ``not (p >= g * 2^-12)``. For the others::
-
-    pp   = mul(p, 2.0) if s is odd, else p
-    dsc  = rsqrt(pp)
+    gg   = mul(g, 2.0) if s is odd, else g
+    dsc  = rsqrt(gg)
     C[j][k] = mul(dsc, Ginv[j][k])        each component, j < K
 
-so that ``P = H C 2^-floor(s/2)`` has unit power in every column.
+Column ``k`` of ``P0 = H C 2^-floor(s/2)`` then has a power of at most 1,
+exactly 1 for an unloaded Gram. The loading takes away the part of the
+column that the channel does not pass.
 
-A dead or weak layer is excluded: its row of R or column of C is zero and
-its record value is 0. The record value of a live layer is ``sinr`` on the
-uplink and ``p`` on the downlink. A failed or poisoned block has all of R
-or C zero and all record values 0.
+The row of R or column of C of a layer that is not live is zero, and so is
+all of R or C of a failed or poisoned block.
 
 Block floating point
 --------------------
@@ -243,32 +234,128 @@ The array forms, per antenna half ``h`` and cell ``(k, m')`` with antenna
 For W, ``x(k, j)`` is R[k][j] and the product is ``x conj(H[a][j])``. For
 P, ``x(k, j)`` is C[j][k] and the product is ``x H[a][j]``. ``H[a][j]`` is
 0 for ``a >= M``. The accumulation is exact in 40 bits. After the high
-pass the accumulator holds ``2^(14 - E_k + s) W[k][a]`` for W and ``2^(14 -
-E_k + floor(s/2)) P[a][k]`` for P, to within the rounding.
+pass the accumulator holds, to within the rounding::
 
-Drain and store words
----------------------
+    acc(k, a) = 2^(14 - E_k + s) W0[k][a]           uplink
+    acc(k, a) = 2^(14 - E_k + floor(s/2)) P0[a][k]  downlink
+
+where ``W0 = 2^-s R H^H`` is ``G^-1 H^H`` with G^-1 in the units of the
+integer Gram, and ``P0 = H C 2^-floor(s/2)`` is the precoder before its
+column factors. We write ``u_k`` for the exponent
+of layer ``k``, ``14 - E_k + s`` on the uplink and ``14 - E_k +
+floor(s/2)`` on the downlink.
+
+Filter rows
+-----------
+
+The drain keeps the raw accumulators of both antenna halves until the
+whole block has been drained, because one shift covers a layer across
+both halves. Accumulators of antennas at or beyond M, of layers at or
+beyond K and of layers that are not live count as zero.
+
+For layer ``k`` (uplink row ``k`` of both halves, downlink lane ``k`` of
+every antenna), ``Z_k = fit(S)`` over every component of the layer at the
+antennas ``a < M``, and::
+
+    t(k, a) = sat16(RHU(acc(k, a), Z_k))  each component
+
+The ``sat16`` only acts when RHU rounds 32767.5 up. ``t(k, a)`` is the
+filter row (uplink) or precoder column (downlink) of layer ``k`` at full
+int16 precision, equal to ``2^(u_k - Z_k) W0[k][a]`` or ``2^(u_k - Z_k)
+P0[a][k]`` to within the rounding. On the downlink we keep the layer first
+in ``t(k, a)`` as well, although the layer is the column of P.
+
+Measurement and factors
+-----------------------
+
+Uplink, for a live layer ``k``, with ``H[a][j]`` the block's H from the H
+store (0 for ``a >= M``)::
+
+    T[k][j] = sum_{a<M} t(k, a) H[a][j]              j < K, no conjugate
+    A_k     = T[k][k].re
+    S_k     = T[k][k].re^2 + T[k][k].im^2
+    I_k     = sum_{j<K, j!=k} ( T[k][j].re^2 + T[k][j].im^2 )
+    N_k     = sum_{a<M} ( t(k, a).re^2 + t(k, a).im^2 )
+
+Downlink, for a live layer ``k``::
+
+    Pw_k    = sum_{a<M} ( t(k, a).re^2 + t(k, a).im^2 )
+
+The sums are exact and their order is free. Each component of ``T`` fits
+in 40 bits signed (``|T| < 2^38``), and the unsigned sums stay below
+``S_k < 2^77``, ``I_k < 2^81`` and ``N_k, Pw_k < 2^37``.
+
+``cvt(x)`` rounds an integer of any width to FP32, nearest even, which is
+exact for ``|x| < 2^24``. With ``nv = cvt(noise_var)`` (the descriptor's
+noise variance, for every algorithm), a live uplink layer is weak when
+``not (A_k > 0)``, and otherwise::
+
+    f_k  = recip(cvt(A_k))
+    den  = fma(nv, cvt(N_k), cvt(I_k))
+    sinr = mul(cvt(S_k), recip(den))      if den > 0, else +inf
+
+Its record value is ``sinr``. ``f_k`` is the unbiasing gain, so that
+``Re (W H)[k][k] = 1`` for the row ``f_k t(k, .)``. ``T``, ``t`` and their
+squares carry the same power of two, which cancels, and ``noise_var`` is
+in the units of G (integer H squared). ``sinr`` is therefore the SINR
+``|(W H)kk|^2 / (sum_{j!=k} |(W H)kj|^2 + noise_var ||w_k||^2)`` of the
+rounded row, evaluated once in FP32 from exact sums.
+
+A live downlink layer is weak when ``Pw_k = 0``, and otherwise::
+
+    f_k   = rsqrt(cvt(Pw_k))
+    value = cvt(Pw_k) 2^(2 (Z_k - u_k))
+
+``f_k`` makes the column unit power. The record value is the measured
+power of column ``k`` of P0, at most 1 up to rounding. The scaling by a
+power of two is exact, and a result below 2^-126 would be flushed to +0.
+
+A weak layer is excluded like a dead one: its weights are zero, its record
+value is 0 and its bit in the weak mask is set. A dead layer sets only its
+dead bit. A failed or poisoned block has every weight and record value 0.
+
+Store words
+-----------
+
+Each factor is split as ``f_k = m_k 2^(x_k - 23)``, with the significand
+``2^23 <= m_k < 2^24`` and ``x_k`` the unbiased exponent. For a layer that
+is excluded, not live or at or beyond K, ``m_k = 0`` and ``x_k = 0``. The
+scaled rows are exact::
+
+    v(k, a) = t(k, a) m_k                 each component, |v| < 2^39
+
+In natural units the filter is ``W[k][a] = v(k, a) 2^(x_k - 23) = f_k
+t(k, a)`` (1 over integer H, so ``W H`` is close to the identity) and the
+precoder is ``P[a][k] = v(k, a) 2^(x_k - 23)`` with unit column power. The
+``2^(u_k - Z_k)`` of ``t`` needs no bookkeeping, because ``f_k`` was
+measured on the same ``t``.
 
 A W word is row-half ``(k, h)``, word index ``2k + h``, lane ``m'`` holds
 antenna ``32h + m'``. Its shift is ``sh = fit(S)`` over the 64 components
-of its 32 accumulators and each component is stored as ``sat16(RHU(acc,
-sh))``. The sideband holds ``base_exp[k] = 14 - E_k + s`` and
-``shift[2k + h] = sh``, and the word's exponent is ``F = base_exp[k] -
-shift[2k + h]``. Unused words (``k >= K`` or ``32h >= M``) are written as
-zero with shift 0.
+of ``v`` in its 32 lanes and each component is stored as
+``sat16(RHU(v, sh))``. The sideband holds ``base_exp[k] = 23 - x_k`` for
+all 16 layers (23 for a zero layer) and ``shift[2k + h] = sh``, and the
+word's exponent is ``F = base_exp[k] - shift[2k + h]``, so a stored value
+``w`` stands for ``w 2^-F``. Unused words (``k >= K`` or ``32h >= M``) are
+written as zero with shift 0.
 
 A P word ``w`` holds antennas ``2w`` (lanes 0 to 15, layer ``k`` in lane
 ``k``) and ``2w + 1`` (lanes 16 to 31). Before rounding, the 16 layers of
-an antenna are brought to the exponent of the largest live layer,
-``Emax = max E_k`` over layers with a non-zero column (0 when there is
-none)::
+an antenna are brought to the largest factor exponent, ``Xmax = max x_k``
+over layers with ``m_k != 0`` (0 when there is none)::
 
-    acc'(k) = RHU(acc(k), Emax - E_k)
+    v'(k) = RHU(v(k, a), Xmax - x_k)
 
 Then ``sh = fit(S)`` over the 32 components of that antenna and each is
-stored as ``sat16(RHU(acc', sh))``. The sideband holds ``base_exp[0] = 14
-- Emax + floor(s/2)`` (other entries 0) and ``shift[a] = sh`` per antenna,
-and the antenna's exponent is ``F = base_exp[0] - shift[a]``.
+stored as ``sat16(RHU(v', sh))``. The sideband holds ``base_exp[0] = 23 -
+Xmax`` (other entries 0) and ``shift[a] = sh`` per antenna, and the
+antenna's exponent is ``F = base_exp[0] - shift[a]``.
+
+The reachable ranges are ``-38 <= x_k <= 0`` on the uplink (``A_k <
+2^38``) and ``-19 <= x_k <= 0`` on the downlink (``Pw_k < 2^37``), so
+``base_exp`` lies in 23 to 61, ``sh`` is at most 24 and ``F`` lies in -1 to
+61. The 8-bit signed ``base_exp`` and 5-bit ``shift`` of the sideband hold
+them.
 
 The sideband word also carries the record values, the dead and weak masks,
 ``retries``, the failure and poison flags and ``s``. Its layout is
