@@ -1,7 +1,7 @@
 // Input stage of lm_wbuild post-processing
 //
 // The 136 beats of a block's G^-1 are written into the lanes' column stores, lane k holding
-// column k of the full Hermitian matrix in one of three banks. A bank is taken with the first
+// column k of the full Hermitian matrix in one of two banks. A bank is taken with the first
 // beat and given back when post-processing has read the block for the last time.
 module lm_wbuild_input
   import lm_pkg::*;
@@ -53,18 +53,14 @@ module lm_wbuild_input
   logic in_first_take;
   logic [KIDX_W-1:0] beat_row, beat_col;
   wb_ctx_t first_ctx;
-  logic in_to_chain;
+  logic in_to_post;
 
-  // The bank field can name a fourth bank, which never exists and always reads as busy
-  logic [(1<<COL_BANK_W)-1:0] col_busy_named;
-
-  assign col_busy_named = {{((1 << COL_BANK_W) - COL_BANKS) {1'b1}}, col_busy_r};
-  assign o_inv_ready = !in_full_r && (in_recv_r || !col_busy_named[in_bank_r]);
+  assign o_inv_ready = !in_full_r && (in_recv_r || !col_busy_r[in_bank_r]);
   assign in_take = i_inv_valid && o_inv_ready;
   assign in_first_take = in_take && !in_recv_r;
   assign beat_row = in_recv_r ? row_r : '0;
   assign beat_col = in_recv_r ? col_r : '0;
-  assign in_to_chain = i_blk_take;
+  assign in_to_post = i_blk_take;
 
   job_cfg_t cfg;
 
@@ -110,7 +106,7 @@ module lm_wbuild_input
           col_r <= beat_col + 1'b1;
         end
       end
-      if (in_to_chain) begin
+      if (in_to_post) begin
         in_full_r <= 1'b0;
         in_bank_r <= next_bank(in_bank_r);
       end

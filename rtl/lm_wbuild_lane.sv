@@ -1,9 +1,10 @@
 // One layer of lm_wbuild post-processing
 //
-// Lane k holds column k of G^-1 for three blocks and owns one FMA. The controller drives every
+// Lane k holds column k of G^-1 for two blocks and owns one FMA. The controller drives every
 // lane with the same operation each cycle, so the lanes run in lockstep and only their data
-// differ. Results of the scaling pass leave through a two-stage conversion to the hi and lo
-// components of the block floating-point operand.
+// differ. Each component of row k of R (uplink) or column k of C (downlink) is formed twice,
+// once to find its largest exponent and once more to convert it to the hi and lo components of
+// the block floating-point operand in two stages.
 module lm_wbuild_lane
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -25,35 +26,21 @@ module lm_wbuild_lane
     // Operation loaded this cycle
     input lane_op_e i_op,
     input logic     i_part,
-    input logic     i_chain_first,
 
     // Block constants
-    input dir_e            i_dir,
-    input logic            i_live,
-    input logic            i_s_odd,
-    input logic [FP_W-1:0] i_lamb,
-    input logic [FP_W-1:0] i_sig,
-    input logic [FP_W-1:0] i_delta,
-    input logic [FP_W-1:0] i_lam,
-    input logic [FP_W-1:0] i_dn,
+    input dir_e i_dir,
+    input logic i_live,
+    input logic i_s_odd,
 
     // Writeback, aligned with the FMA result
     input lane_op_e i_writeback_op,
-    input logic     i_writeback_chain_last,
     input logic     i_post_start,
-    input logic     i_weak_latch,
 
-    // Special function results
-    input logic                i_sfu_wen,
-    input sfu_dst_e            i_sfu_dst,
-    input logic     [FP_W-1:0] i_sfu_y,
+    // Column scale from the SFU
+    input logic            i_sfu_wen,
+    input logic [FP_W-1:0] i_sfu_y,
 
-    output logic [    FP_W-1:0] o_mu,
-    output logic [    FP_W-1:0] o_pp,
-    output logic [    FP_W-1:0] o_den,
-    output logic [    FP_W-1:0] o_result,
-    output logic [    FP_W-1:0] o_value,
-    output logic                o_weak,
+    output logic [    FP_W-1:0] o_diag,
     output logic                o_nonzero,
     output logic [   EXP_W-1:0] o_exp_max,
     output logic [SAMPLE_W-1:0] o_hi,
@@ -66,36 +53,11 @@ module lm_wbuild_lane
   localparam int EXT_W = 2 * V_W - 1;
   localparam int RS_MAX = V_W;
   localparam logic [FP_W-1:0] FP_TWO = 32'h4000_0000;
-  localparam logic [FP_W-1:0] FP_INF = 32'h7f80_0000;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
   localparam logic signed [V_W-1:0] V_LIMIT = V_W'((1 << 30) - 1);
 
   function automatic logic [FP_W-1:0] negate(input logic [FP_W-1:0] value);
     return {!value[FP_W-1], value[FP_W-2:0]};
-  endfunction
-
-  // Exact test x >= y * 2^WEAK_REL_EXP, false on NaN; zero exponents count as zero
-  function automatic logic ge_scaled(input logic [FP_W-1:0] x, input logic [FP_W-1:0] y);
-    logic x_zero, y_zero, x_inf, y_inf, x_nan, y_nan, x_neg, y_neg;
-    logic [EXP_W+1:0] x_exp, y_exp;
-    logic [EXP_W+FRAC_W+1:0] x_key, y_key;
-    x_zero = x[FP_W-2-:EXP_W] == '0;
-    y_zero = y[FP_W-2-:EXP_W] == '0;
-    x_inf  = x[FP_W-2-:EXP_W] == EXP_MAX && x[FRAC_W-1:0] == '0;
-    y_inf  = y[FP_W-2-:EXP_W] == EXP_MAX && y[FRAC_W-1:0] == '0;
-    x_nan  = x[FP_W-2-:EXP_W] == EXP_MAX && x[FRAC_W-1:0] != '0;
-    y_nan  = y[FP_W-2-:EXP_W] == EXP_MAX && y[FRAC_W-1:0] != '0;
-    x_neg  = x[FP_W-1] && !x_zero;
-    y_neg  = y[FP_W-1] && !y_zero;
-    x_exp  = (EXP_W + 2)'(x[FP_W-2-:EXP_W]) + (EXP_W + 2)'(-WEAK_REL_EXP);
-    y_exp  = (EXP_W + 2)'(y[FP_W-2-:EXP_W]);
-    x_key  = x_zero ? '0 : x_inf ? '1 : {x_exp, x[FRAC_W-1:0]};
-    y_key  = y_zero ? '0 : y_inf ? '1 : {y_exp, y[FRAC_W-1:0]};
-    if (x_nan || y_nan) return 1'b0;
-    if (!x_neg && (y_neg || y_zero)) return 1'b1;
-    if (!x_neg) return x_key >= y_key;
-    if (!y_neg) return 1'b0;
-    return x_key <= y_key;
   endfunction
 
   // Column store
@@ -120,21 +82,17 @@ module lm_wbuild_lane
   );
 
   // Lane registers
-  logic [FP_W-1:0] g_r, q_r, mu_r, p_r, m2_r, mm_r, den_r, pp_r, scale_r, rden_r, value_r;
-  logic weak_r;
+  logic [FP_W-1:0] diag_r, scale_r;
   logic nonzero_r;
   logic [EXP_W-1:0] exp_max_r;
-  logic active;
   logic fma_valid;
   logic [FP_W-1:0] fma_result;
-
-  assign active = i_live && !weak_r;
 
   // Operand select
   logic [FP_W-1:0] element;
   logic [FP_W-1:0] element_signed;
   logic op_valid;
-  logic [FP_W-1:0] a_nxt, b_nxt, c_nxt;
+  logic [FP_W-1:0] a_nxt, b_nxt;
 
   assign element = i_part ? col_rdata.im : col_rdata.re;
   assign element_signed = i_part && i_dir == DIR_UL ? negate(col_rdata.im) : element;
@@ -143,54 +101,10 @@ module lm_wbuild_lane
     op_valid = 1'b1;
     a_nxt = '0;
     b_nxt = '0;
-    c_nxt = FP_NEG_ZERO;
     unique case (i_op)
-      OP_CHAIN: begin
-        a_nxt = element;
-        b_nxt = element;
-        c_nxt = i_chain_first ? '0 : fma_result;
-      end
-      OP_LAM: begin
-        a_nxt = i_lamb;
-        b_nxt = FP_ONE;
-        c_nxt = i_delta;
-      end
-      OP_MU: begin
-        a_nxt = negate(i_lam);
-        b_nxt = col_rdata.re;
-        c_nxt = FP_ONE;
-      end
-      OP_P: begin
-        a_nxt = negate(i_lam);
-        b_nxt = q_r;
-        c_nxt = g_r;
-      end
-      OP_DN: begin
-        a_nxt = i_sig;
-        b_nxt = FP_ONE;
-        c_nxt = negate(i_lam);
-      end
-      OP_M2: begin
-        a_nxt = mu_r;
-        b_nxt = mu_r;
-      end
-      OP_MM: begin
-        a_nxt = negate(mu_r);
-        b_nxt = mu_r;
-        c_nxt = mu_r;
-      end
-      OP_DEN: begin
-        a_nxt = i_dn;
-        b_nxt = p_r;
-        c_nxt = mm_r;
-      end
-      OP_PP: begin
-        a_nxt = p_r;
+      OP_DIAG: begin
+        a_nxt = col_rdata.re;
         b_nxt = i_s_odd ? FP_TWO : FP_ONE;
-      end
-      OP_SINR: begin
-        a_nxt = m2_r;
-        b_nxt = rden_r;
       end
       OP_SCAN, OP_SCALE: begin
         a_nxt = scale_r;
@@ -200,8 +114,8 @@ module lm_wbuild_lane
     endcase
   end
 
-  // FMA
-  logic [FP_W-1:0] a_r, b_r, c_r;
+  // FMA, used as a multiply
+  logic [FP_W-1:0] a_r, b_r;
   logic valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -216,7 +130,6 @@ module lm_wbuild_lane
     if (op_valid) begin
       a_r <= a_nxt;
       b_r <= b_nxt;
-      c_r <= c_nxt;
     end
   end
 
@@ -226,72 +139,21 @@ module lm_wbuild_lane
       .i_valid (valid_r),
       .i_a     (a_r),
       .i_b     (b_r),
-      .i_c     (c_r),
+      .i_c     (FP_NEG_ZERO),
       .o_valid (fma_valid),
       .o_result(fma_result)
   );
 
-  // Writeback
-  logic den_positive;
-
-  assign den_positive = !den_r[FP_W-1] && den_r[FP_W-2-:EXP_W] != '0
-      && !(den_r[FP_W-2-:EXP_W] == EXP_MAX && den_r[FRAC_W-1:0] != '0);
-
+  // Writeback. The uplink row is G^-1 itself, so its scale is 1.0 and mul(1.0, x) passes x
+  // through unchanged.
   always_ff @(posedge i_clk) begin
-    if (i_op == OP_MU) begin
-      g_r <= col_rdata.re;
+    if (i_writeback_op == OP_DIAG) begin
+      diag_r <= fma_result;
     end
-    if (i_writeback_op == OP_CHAIN && i_writeback_chain_last) begin
-      q_r <= fma_result;
-    end
-    if (i_writeback_op == OP_MU) begin
-      mu_r <= fma_result;
-    end
-    if (i_writeback_op == OP_P) begin
-      p_r <= fma_result;
-    end
-    if (i_writeback_op == OP_M2) begin
-      m2_r <= fma_result;
-    end
-    if (i_writeback_op == OP_MM) begin
-      mm_r <= fma_result;
-    end
-    if (i_writeback_op == OP_DEN) begin
-      den_r <= fma_result;
-    end
-    if (i_writeback_op == OP_PP) begin
-      pp_r <= fma_result;
-    end
-    if (i_sfu_wen && i_sfu_dst == SFU_DST_SCALE) begin
-      scale_r <= i_sfu_y;
-    end
-    if (i_sfu_wen && i_sfu_dst == SFU_DST_RDEN) begin
-      rden_r <= i_sfu_y;
-    end
-  end
-
-  // Exclusion and record value
-  logic weak_nxt;
-
-  assign weak_nxt = i_live && (i_dir == DIR_UL ? !ge_scaled(mu_r, FP_ONE) : !ge_scaled(p_r, g_r));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      weak_r <= 1'b0;
-    end else if (i_post_start) begin
-      weak_r <= 1'b0;
-    end else if (i_weak_latch) begin
-      weak_r <= weak_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (i_post_start) begin
-      value_r <= '0;
-    end else if (i_weak_latch && i_dir == DIR_DL) begin
-      value_r <= i_live && !weak_nxt ? p_r : '0;
-    end else if (i_writeback_op == OP_SINR) begin
-      value_r <= !active ? '0 : den_positive ? fma_result : FP_INF;
+      scale_r <= FP_ONE;
+    end else if (i_sfu_wen) begin
+      scale_r <= i_sfu_y;
     end
   end
 
@@ -303,7 +165,7 @@ module lm_wbuild_lane
     end else if (i_post_start) begin
       nonzero_r <= 1'b0;
       exp_max_r <= '0;
-    end else if (i_writeback_op == OP_SCAN && active && fma_result[FP_W-2-:EXP_W] != '0) begin
+    end else if (i_writeback_op == OP_SCAN && i_live && fma_result[FP_W-2-:EXP_W] != '0) begin
       nonzero_r <= 1'b1;
       if (fma_result[FP_W-2-:EXP_W] > exp_max_r) begin
         exp_max_r <= fma_result[FP_W-2-:EXP_W];
@@ -332,7 +194,7 @@ module lm_wbuild_lane
   always_ff @(posedge i_clk) begin
     if (convert) begin
       conv_sign_r   <= fma_result[FP_W-1];
-      conv_zero_r   <= !active || fma_result[FP_W-2-:EXP_W] == '0;
+      conv_zero_r   <= !i_live || fma_result[FP_W-2-:EXP_W] == '0;
       conv_limit_r  <= fma_result[FP_W-2-:EXP_W] == EXP_MAX || right_shift_full[EXP_W];
       conv_kept_r   <= aligned[EXT_W-1-:V_W-1];
       conv_guard_r  <= aligned[EXT_W-V_W];
@@ -374,12 +236,7 @@ module lm_wbuild_lane
   end
 
   // Outputs
-  assign o_mu = mu_r;
-  assign o_pp = pp_r;
-  assign o_den = den_r;
-  assign o_result = fma_result;
-  assign o_value = value_r;
-  assign o_weak = weak_r;
+  assign o_diag = diag_r;
   assign o_nonzero = nonzero_r;
   assign o_exp_max = exp_max_r;
   assign o_hi = hi_r;

@@ -1,11 +1,11 @@
 // Post-processing of G^-1 for lm_wbuild
 //
-// A block passes three stages here, each holding one block: input (lm_wbuild_input writes the
-// 136 beats into the lanes' column stores), chain (q, the sum of squares of each column, one FMA
-// step per frame in slot 0) and post (a fixed program in the other frame slots: loading, gains or
-// column scales through the shared SFU, then two passes over the scaled row or column, the first
-// for its largest exponent and the second for the hi and lo operand words). Sixteen lanes run the
-// same operation each cycle, lane k working on output layer k.
+// A block passes two stages here, each holding one block: input (lm_wbuild_input writes the
+// 136 beats into the lanes' column stores) and post, a fixed program in which sixteen lanes run
+// the same operation each cycle, lane k working on output layer k. The uplink row is G^-1 as it
+// is, the downlink column is first scaled by rsqrt of its diagonal through the SFU. Two passes
+// follow over each row or column, the first for its largest exponent and the second for the hi
+// and lo operand words.
 module lm_wbuild_post
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -41,25 +41,7 @@ module lm_wbuild_post
     output logic     o_blk_operand_bank
 );
 
-  localparam int SFU_TAG_W = 2 + KIDX_W;
   localparam int R_COUNT_W = $clog2(2 * R_OPS + 1);
-  localparam int CHAIN_COUNT_W = $clog2(CHAIN_OPS + 1);
-  localparam logic [FRAME_W-1:0] LAST_PHASE = FRAME_W'(FRAME - 1);
-
-  // Frame phase
-  logic [FRAME_W-1:0] phase_r;
-  logic decode_chain_slot;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      phase_r <= '0;
-    end else begin
-      phase_r <= phase_r == LAST_PHASE ? '0 : phase_r + 1'b1;
-    end
-  end
-
-  // Decisions made in the last slot of a frame load in slot 0 of the next one
-  assign decode_chain_slot = phase_r == LAST_PHASE;
 
   // Input stage
   logic [K_MAX-1:0] col_wen;
@@ -68,13 +50,14 @@ module lm_wbuild_post
   logic in_full;
   wb_ctx_t in_ctx;
   logic [COL_BANK_W-1:0] in_bank;
-  logic in_to_chain;
-  logic chain_busy_r;
   logic post_busy_r;
   logic [COL_BANK_W-1:0] post_bank_r;
+  logic post_start;
   logic post_to_build;
+  logic [OPERAND_BANKS-1:0] operand_busy_r;
+  logic post_operand_next_r;
 
-  assign in_to_chain = in_full && !chain_busy_r;
+  assign post_start = in_full && !post_busy_r && !operand_busy_r[post_operand_next_r];
 
   lm_wbuild_input u_input (
       .i_clk            (i_clk),
@@ -93,101 +76,30 @@ module lm_wbuild_post
       .o_col_waddr      (col_waddr),
       .o_col_wdata      (col_wdata),
       .o_blk_valid      (in_full),
-      .i_blk_take       (in_to_chain),
+      .i_blk_take       (post_start),
       .o_blk_ctx        (in_ctx),
       .o_blk_bank       (in_bank),
       .i_bank_free_valid(post_to_build),
       .i_bank_free      (post_bank_r)
   );
 
-  // Chain stage
-  wb_ctx_t chain_ctx_r;
-  logic [COL_BANK_W-1:0] chain_bank_r;
-  logic [CHAIN_COUNT_W-1:0] chain_count_r;
-  logic chain_done_r;
-  logic chain_issue;
-  logic chain_last_writeback;
-  logic chain_to_post;
-  logic [OPERAND_BANKS-1:0] operand_busy_r;
-  logic post_operand_next_r;
-
-  assign chain_issue = chain_busy_r && decode_chain_slot
-      && chain_count_r != CHAIN_COUNT_W'(CHAIN_OPS);
-  assign chain_to_post = chain_done_r && !post_busy_r && !operand_busy_r[post_operand_next_r]
-      && decode_chain_slot;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chain_busy_r  <= 1'b0;
-      chain_done_r  <= 1'b0;
-      chain_count_r <= '0;
-    end else begin
-      if (in_to_chain) begin
-        chain_busy_r  <= 1'b1;
-        chain_count_r <= '0;
-      end else if (chain_to_post) begin
-        chain_busy_r <= 1'b0;
-        chain_done_r <= 1'b0;
-      end else begin
-        if (chain_issue) begin
-          chain_count_r <= chain_count_r + 1'b1;
-        end
-        if (chain_last_writeback) begin
-          chain_done_r <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_to_chain) begin
-      chain_ctx_r  <= in_ctx;
-      chain_bank_r <= in_bank;
-    end
-  end
-
-  // Loading and noise in the normalized scale, converted while the chain runs
-  logic [31:0] loading_raw;
-  logic [FP_W-1:0] chain_lamb, chain_sig;
-
-  always_comb begin
-    unique case (chain_ctx_r.alg)
-      ALG_MMSE: loading_raw = chain_ctx_r.noise_var;
-      ALG_RZF:  loading_raw = chain_ctx_r.reg_term;
-      default:  loading_raw = '0;
-    endcase
-  end
-
-  lm_wbuild_cvt u_cvt_loading (
-      .i_clk  (i_clk),
-      .i_value(loading_raw),
-      .i_shift(chain_ctx_r.info.s),
-      .o_fp   (chain_lamb)
-  );
-
-  lm_wbuild_cvt u_cvt_noise (
-      .i_clk  (i_clk),
-      .i_value(chain_ctx_r.noise_var),
-      .i_shift(chain_ctx_r.info.s),
-      .o_fp   (chain_sig)
-  );
-
   // Post stage
   wb_ctx_t post_ctx_r;
   logic [POST_T_W-1:0] post_t_r;
   logic [POST_T_W-1:0] load_t;
+  logic [POST_T_W-1:0] scan_t;
+  logic [POST_T_W-1:0] end_t;
   logic [R_COUNT_W-1:0] r_count_r;
   logic post_operand_r;
-  logic [FP_W-1:0] lamb_r, sig_r, lam_r, dn_r;
-  logic post_start;
   logic post_done;
-  logic weak_latch;
+  logic uplink;
 
-  assign post_start = chain_to_post;
-  assign post_done = post_busy_r && post_t_r >= POST_T_W'(T_POST_END);
+  assign uplink = post_ctx_r.dir == DIR_UL;
+  assign scan_t = POST_T_W'(uplink ? T_SCAN_UL : T_SCAN_DL);
+  assign end_t = POST_T_W'(uplink ? T_POST_END_UL : T_POST_END_DL);
+  assign post_done = post_busy_r && post_t_r >= end_t;
   assign post_to_build = post_done && i_blk_ready;
   assign load_t = post_t_r + 1'b1;
-  assign weak_latch = post_busy_r && post_t_r == POST_T_W'(T_WEAK);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -217,46 +129,20 @@ module lm_wbuild_post
 
   always_ff @(posedge i_clk) begin
     if (post_start) begin
-      post_ctx_r <= chain_ctx_r;
-      post_bank_r <= chain_bank_r;
+      post_ctx_r <= in_ctx;
+      post_bank_r <= in_bank;
       post_operand_r <= post_operand_next_r;
-      lamb_r <= chain_lamb;
-      sig_r <= chain_sig;
     end
   end
 
   // Program decode, one cycle ahead of the load
-  lane_op_e fixed_op;
-  logic post_slot;
+  logic diag_issue;
   logic r_issue;
   logic r_scan;
-  logic uplink;
 
-  assign uplink = post_ctx_r.dir == DIR_UL;
-  assign post_slot = post_busy_r && !decode_chain_slot;
-
-  always_comb begin
-    fixed_op = OP_NONE;
-    if (post_busy_r) begin
-      if (load_t == POST_T_W'(T_LAM)) fixed_op = OP_LAM;
-      if (load_t == POST_T_W'(T_MU)) fixed_op = OP_MU;
-      if (load_t == POST_T_W'(T_P)) fixed_op = OP_P;
-      if (load_t == POST_T_W'(T_DN)) fixed_op = OP_DN;
-      if (uplink) begin
-        if (load_t == POST_T_W'(T_M2)) fixed_op = OP_M2;
-        if (load_t == POST_T_W'(T_MM)) fixed_op = OP_MM;
-        if (load_t == POST_T_W'(T_DEN)) fixed_op = OP_DEN;
-        if (load_t == POST_T_W'(T_SINR)) fixed_op = OP_SINR;
-      end else begin
-        if (load_t == POST_T_W'(T_PP)) fixed_op = OP_PP;
-      end
-    end
-  end
-
+  assign diag_issue = post_busy_r && !uplink && load_t == POST_T_W'(T_DIAG);
   assign r_scan = r_count_r < R_COUNT_W'(R_OPS);
-  assign r_issue = post_slot && fixed_op == OP_NONE
-      && (r_scan ? load_t >= POST_T_W'(T_SCAN)
-                 : load_t >= POST_T_W'(T_SCALE) && r_count_r < R_COUNT_W'(2 * R_OPS));
+  assign r_issue = post_busy_r && load_t >= scan_t && r_count_r != R_COUNT_W'(2 * R_OPS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,126 +157,60 @@ module lm_wbuild_post
   // Operation and column read for the next cycle
   lane_op_e op_r;
   logic part_r;
-  logic chain_first_r;
-  logic chain_last_r;
   logic [KIDX_W-1:0] index_r;
-  logic col_ren;
-  logic [COL_BANK_W-1:0] col_rbank;
-  logic [KIDX_W-1:0] col_rindex;
-  logic col_rdiag;
   logic [KIDX_W-1:0] r_index;
 
   assign r_index = r_count_r[KIDX_W:1];
 
-  always_comb begin
-    col_ren = 1'b0;
-    col_rbank = post_bank_r;
-    col_rindex = r_index;
-    col_rdiag = 1'b0;
-    if (chain_issue) begin
-      col_ren = 1'b1;
-      col_rbank = chain_bank_r;
-      col_rindex = chain_count_r[KIDX_W:1];
-    end else if (r_issue) begin
-      col_ren = 1'b1;
-    end else if (fixed_op == OP_MU) begin
-      col_ren   = 1'b1;
-      col_rdiag = 1'b1;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       op_r <= OP_NONE;
-    end else if (chain_issue) begin
-      op_r <= OP_CHAIN;
     end else if (r_issue) begin
       op_r <= r_scan ? OP_SCAN : OP_SCALE;
+    end else if (diag_issue) begin
+      op_r <= OP_DIAG;
     end else begin
-      op_r <= fixed_op;
+      op_r <= OP_NONE;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (chain_issue) begin
-      part_r <= chain_count_r[0];
-      chain_first_r <= chain_count_r == '0;
-      chain_last_r <= chain_count_r == CHAIN_COUNT_W'(CHAIN_OPS - 1);
-      index_r <= chain_count_r[KIDX_W:1];
-    end else begin
-      part_r <= r_count_r[0];
-      chain_first_r <= 1'b0;
-      chain_last_r <= 1'b0;
-      index_r <= r_index;
-    end
+    part_r  <= r_count_r[0];
+    index_r <= r_index;
   end
 
-  // Writeback line, FRAME cycles from the load to the FMA result
-  lane_op_e [FRAME-1:0] writeback_op_r;
-  logic [FRAME-1:0] writeback_last_r;
-  logic [FRAME-1:0] writeback_part_r;
-  logic [FRAME-1:0][KIDX_W-1:0] writeback_index_r;
+  // Writeback line, from the load to the FMA result
+  lane_op_e [WRITEBACK_LAT-1:0] writeback_op_r;
+  logic [WRITEBACK_LAT-1:0] writeback_part_r;
+  logic [WRITEBACK_LAT-1:0][KIDX_W-1:0] writeback_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      writeback_op_r <= {FRAME{OP_NONE}};
+      writeback_op_r <= {WRITEBACK_LAT{OP_NONE}};
     end else begin
-      writeback_op_r <= {writeback_op_r[FRAME-2:0], op_r};
+      writeback_op_r <= {writeback_op_r[WRITEBACK_LAT-2:0], op_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    writeback_last_r  <= {writeback_last_r[FRAME-2:0], chain_last_r};
-    writeback_part_r  <= {writeback_part_r[FRAME-2:0], part_r};
-    writeback_index_r <= {writeback_index_r[FRAME-2:0], index_r};
+    writeback_part_r  <= {writeback_part_r[WRITEBACK_LAT-2:0], part_r};
+    writeback_index_r <= {writeback_index_r[WRITEBACK_LAT-2:0], index_r};
   end
 
-  assign chain_last_writeback = writeback_op_r[FRAME-1] == OP_CHAIN && writeback_last_r[FRAME-1];
-
-  // Special function unit, one lane per cycle
+  // Column scales of the downlink, rsqrt of one lane per cycle
   logic sfu_issue;
   logic [KIDX_W-1:0] sfu_lane;
-  sfu_op_e sfu_op;
-  sfu_dst_e sfu_dst;
-  logic [K_MAX-1:0][FP_W-1:0] lane_mu, lane_pp, lane_den, lane_value;
-  logic [FP_W-1:0] sfu_x;
+  logic [K_MAX-1:0][FP_W-1:0] lane_diag;
   logic sfu_valid_r;
-  sfu_op_e sfu_op_r;
   logic [FP_W-1:0] sfu_x_r;
-  logic [SFU_TAG_W-1:0] sfu_tag_r;
+  logic [KIDX_W-1:0] sfu_lane_r;
   logic sfu_out_valid;
   logic [FP_W-1:0] sfu_y;
-  logic [SFU_TAG_W-1:0] sfu_out_tag;
+  logic [KIDX_W-1:0] sfu_out_lane;
 
-  always_comb begin
-    sfu_issue = 1'b0;
-    sfu_lane = '0;
-    sfu_op = SFU_RECIP;
-    sfu_dst = SFU_DST_SCALE;
-    sfu_x = lane_mu[0];
-    if (post_busy_r) begin
-      if (uplink && post_t_r >= POST_T_W'(T_SFU_UL1)
-          && post_t_r < POST_T_W'(T_SFU_UL1 + K_MAX)) begin
-        sfu_issue = 1'b1;
-        sfu_lane = KIDX_W'(post_t_r - POST_T_W'(T_SFU_UL1));
-        sfu_x = lane_mu[sfu_lane];
-      end
-      if (uplink && post_t_r >= POST_T_W'(T_SFU_UL2)
-          && post_t_r < POST_T_W'(T_SFU_UL2 + K_MAX)) begin
-        sfu_issue = 1'b1;
-        sfu_lane = KIDX_W'(post_t_r - POST_T_W'(T_SFU_UL2));
-        sfu_dst = SFU_DST_RDEN;
-        sfu_x = lane_den[sfu_lane];
-      end
-      if (!uplink && post_t_r >= POST_T_W'(T_SFU_DL)
-          && post_t_r < POST_T_W'(T_SFU_DL + K_MAX)) begin
-        sfu_issue = 1'b1;
-        sfu_lane = KIDX_W'(post_t_r - POST_T_W'(T_SFU_DL));
-        sfu_op = SFU_RSQRT;
-        sfu_x = lane_pp[sfu_lane];
-      end
-    end
-  end
+  assign sfu_issue = post_busy_r && !uplink && post_t_r >= POST_T_W'(T_SFU)
+      && post_t_r < POST_T_W'(T_SFU + K_MAX);
+  assign sfu_lane = KIDX_W'(post_t_r - POST_T_W'(T_SFU));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -402,54 +222,28 @@ module lm_wbuild_post
 
   always_ff @(posedge i_clk) begin
     if (sfu_issue) begin
-      sfu_op_r  <= sfu_op;
-      sfu_x_r   <= sfu_x;
-      sfu_tag_r <= {sfu_dst, sfu_lane};
+      sfu_x_r    <= lane_diag[sfu_lane];
+      sfu_lane_r <= sfu_lane;
     end
   end
 
   lm_sfu #(
-      .TAG_W(SFU_TAG_W)
+      .TAG_W(KIDX_W)
   ) u_sfu (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(sfu_valid_r),
-      .i_op   (sfu_op_r),
+      .i_op   (SFU_RSQRT),
       .i_x    (sfu_x_r),
-      .i_tag  (sfu_tag_r),
+      .i_tag  (sfu_lane_r),
       .o_valid(sfu_out_valid),
       .o_y    (sfu_y),
-      .o_tag  (sfu_out_tag)
+      .o_tag  (sfu_out_lane)
   );
-
-  // Loading and noise terms of the attempt that succeeded
-  logic [K_MAX-1:0][FP_W-1:0] lane_result;
-  logic [FP_W-1:0] delta;
-
-  always_comb begin
-    unique case (post_ctx_r.info.retries)
-      2'd1: delta = RETRY1_LOADING;
-      2'd2: delta = RETRY2_LOADING;
-      default: delta = FP_NEG_ZERO;
-    endcase
-  end
-
-  logic unused_lane_result;
-  assign unused_lane_result = ^lane_result[K_MAX-1:1];
-
-  always_ff @(posedge i_clk) begin
-    if (writeback_op_r[FRAME-1] == OP_LAM) begin
-      lam_r <= lane_result[0];
-    end
-    if (writeback_op_r[FRAME-1] == OP_DN) begin
-      dn_r <= lane_result[0];
-    end
-  end
 
   // Lanes
   logic zero_block;
   logic [K_MAX-1:0] lane_live;
-  logic [K_MAX-1:0] lane_weak;
   logic [K_MAX-1:0] lane_nonzero;
   logic [K_MAX-1:0][EXP_W-1:0] lane_exp_max;
   logic [K_MAX-1:0][SAMPLE_W-1:0] lane_hi, lane_lo;
@@ -462,43 +256,29 @@ module lm_wbuild_post
     lm_wbuild_lane #(
         .LANE(n)
     ) u_lane (
-        .i_clk                 (i_clk),
-        .i_rst_n               (i_rst_n),
-        .i_col_wen             (col_wen[n]),
-        .i_col_waddr           (col_waddr[n]),
-        .i_col_wdata           (col_wdata[n]),
-        .i_col_ren             (col_ren),
-        .i_col_rbank           (col_rbank),
-        .i_col_rindex          (col_rindex),
-        .i_col_rdiag           (col_rdiag),
-        .i_op                  (op_r),
-        .i_part                (part_r),
-        .i_chain_first         (chain_first_r),
-        .i_dir                 (post_ctx_r.dir),
-        .i_live                (lane_live[n]),
-        .i_s_odd               (post_ctx_r.info.s[0]),
-        .i_lamb                (lamb_r),
-        .i_sig                 (sig_r),
-        .i_delta               (delta),
-        .i_lam                 (lam_r),
-        .i_dn                  (dn_r),
-        .i_writeback_op        (writeback_op_r[FRAME-1]),
-        .i_writeback_chain_last(writeback_last_r[FRAME-1]),
-        .i_post_start          (post_start),
-        .i_weak_latch          (weak_latch),
-        .i_sfu_wen             (sfu_out_valid && sfu_out_tag[KIDX_W-1:0] == KIDX_W'(n)),
-        .i_sfu_dst             (sfu_dst_e'(sfu_out_tag[SFU_TAG_W-1-:2])),
-        .i_sfu_y               (sfu_y),
-        .o_mu                  (lane_mu[n]),
-        .o_pp                  (lane_pp[n]),
-        .o_den                 (lane_den[n]),
-        .o_result              (lane_result[n]),
-        .o_value               (lane_value[n]),
-        .o_weak                (lane_weak[n]),
-        .o_nonzero             (lane_nonzero[n]),
-        .o_exp_max             (lane_exp_max[n]),
-        .o_hi                  (lane_hi[n]),
-        .o_lo                  (lane_lo[n])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_col_wen     (col_wen[n]),
+        .i_col_waddr   (col_waddr[n]),
+        .i_col_wdata   (col_wdata[n]),
+        .i_col_ren     (r_issue || diag_issue),
+        .i_col_rbank   (post_bank_r),
+        .i_col_rindex  (r_index),
+        .i_col_rdiag   (diag_issue),
+        .i_op          (op_r),
+        .i_part        (part_r),
+        .i_dir         (post_ctx_r.dir),
+        .i_live        (lane_live[n]),
+        .i_s_odd       (post_ctx_r.info.s[0]),
+        .i_writeback_op(writeback_op_r[WRITEBACK_LAT-1]),
+        .i_post_start  (post_start),
+        .i_sfu_wen     (sfu_out_valid && sfu_out_lane == KIDX_W'(n)),
+        .i_sfu_y       (sfu_y),
+        .o_diag        (lane_diag[n]),
+        .o_nonzero     (lane_nonzero[n]),
+        .o_exp_max     (lane_exp_max[n]),
+        .o_hi          (lane_hi[n]),
+        .o_lo          (lane_lo[n])
     );
   end
 
@@ -523,13 +303,13 @@ module lm_wbuild_post
     if (!i_rst_n) begin
       conv_valid_r <= '0;
     end else begin
-      conv_valid_r <= {conv_valid_r[CONV_LAT-2:0], writeback_op_r[FRAME-1] == OP_SCALE};
+      conv_valid_r <= {conv_valid_r[CONV_LAT-2:0], writeback_op_r[WRITEBACK_LAT-1] == OP_SCALE};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    conv_part_r  <= {conv_part_r[CONV_LAT-2:0], writeback_part_r[FRAME-1]};
-    conv_index_r <= {conv_index_r[CONV_LAT-2:0], writeback_index_r[FRAME-1]};
+    conv_part_r  <= {conv_part_r[CONV_LAT-2:0], writeback_part_r[WRITEBACK_LAT-1]};
+    conv_index_r <= {conv_index_r[CONV_LAT-2:0], writeback_index_r[WRITEBACK_LAT-1]};
   end
 
   assign conv_out = conv_valid_r[CONV_LAT-1];
@@ -584,34 +364,29 @@ module lm_wbuild_post
   assign o_blk_valid = post_done;
   assign o_blk_ctx = post_ctx_r;
   assign o_blk_operand_bank = post_operand_r;
-  assign o_blk_post.value = lane_value;
-  assign o_blk_post.weak_mask = lane_weak;
   assign o_blk_post.nonzero = lane_nonzero;
   assign o_blk_post.exp_max = lane_exp_max;
 
   // Assertions
-  if (T_LAM % FRAME == 0 || T_MU % FRAME == 0 || T_P % FRAME == 0 || T_DN % FRAME == 0
-      || T_M2 % FRAME == 0 || T_MM % FRAME == 0 || T_PP % FRAME == 0 || T_DEN % FRAME == 0
-      || T_SINR % FRAME == 0) begin : g_bad_schedule
-    $error("lm_wbuild_post: a fixed operation falls in the chain slot");
+  if (T_DIAG >= T_SCAN_DL || T_SFU + K_MAX - 1 + SFU_USE > T_SCAN_DL) begin : g_bad_schedule
+    $error("lm_wbuild_post: downlink scan starts before its column scales");
   end
 
 `ifndef SYNTHESIS
-  a_fixed_and_scan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(fixed_op != OP_NONE && post_slot && r_count_r != '0 && r_count_r != R_COUNT_W'(2 * R_OPS)
-        && (r_scan ? load_t >= POST_T_W'(T_SCAN) : load_t >= POST_T_W'(T_SCALE))))
-  else $error("lm_wbuild_post: fixed operation inside a scan pass");
-
   a_scan_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       post_done |-> r_count_r == R_COUNT_W'(2 * R_OPS))
   else $error("lm_wbuild_post: post program ended before its scans");
 
-  a_chain_clear_of_post :
+  a_scale_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chain_last_writeback |-> !(post_busy_r && post_t_r <= POST_T_W'(T_P)))
-  else $error("lm_wbuild_post: chain result overwrote q in use");
+      sfu_out_valid |-> !(op_r == OP_SCAN || op_r == OP_SCALE))
+  else $error("lm_wbuild_post: column scale written during a pass");
+
+  a_block_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_blk_valid && !i_blk_ready |=> o_blk_valid && $stable(o_blk_ctx) && $stable(o_blk_post))
+  else $error("lm_wbuild_post: block withdrawn before the build stage took it");
 
   a_operand_free_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
