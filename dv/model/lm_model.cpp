@@ -83,6 +83,39 @@ uint32_t fp_scale(uint32_t x, int exp) {
   return fp_flush(as_bits(std::ldexp(as_float(x), exp)));
 }
 
+// Unsigned integer of any width to FP32, nearest even, rounded once from the integer itself
+uint32_t fp_from_wide(unsigned __int128 mag) {
+  if (mag == 0) return 0;
+  int len = 0;
+  for (unsigned __int128 rest = mag; rest; rest >>= 1) ++len;
+  int exp = len - 1;
+  uint64_t mant;
+  if (len <= 24) {
+    mant = static_cast<uint64_t>(mag) << (24 - len);
+  } else {
+    int n = len - 24;
+    mant = static_cast<uint64_t>(mag >> n);
+    unsigned __int128 rem = mag & ((static_cast<unsigned __int128>(1) << n) - 1);
+    unsigned __int128 half = static_cast<unsigned __int128>(1) << (n - 1);
+    if (rem > half || (rem == half && (mant & 1))) ++mant;
+    if (mant == (1u << 24)) {
+      mant >>= 1;
+      ++exp;
+    }
+  }
+  return (static_cast<uint32_t>(exp + 127) << 23) | (static_cast<uint32_t>(mant) & 0x7fffff);
+}
+
+// Power-of-two scaling by the exponent field: below 2^-126 gives a signed zero, overflow infinity
+uint32_t fp_scale_exact(uint32_t x, int exp) {
+  int biased = static_cast<int>((x >> 23) & 0xff);
+  if (biased == 0 || biased == 0xff) return x;
+  int scaled = biased + exp;
+  if (scaled <= 0) return x & kFpSign;
+  if (scaled >= 0xff) return (x & kFpSign) | kFpInf;
+  return (x & ~(0xffu << 23)) | (static_cast<uint32_t>(scaled) << 23);
+}
+
 // The host must round to nearest and keep subnormals, or fmaf is not the recipe
 static void check_float_environment() {
   bool bad = std::fegetround() != FE_TONEAREST;
@@ -447,10 +480,16 @@ extern "C" void lm_model_chol(const uint32_t a_in[136][2], int k, uint32_t dead_
 
 // Post-processing and block floating point
 
-extern "C" void lm_model_post(const uint32_t ginv[136][2], int k, int dir, int alg, uint32_t noise_var,
-                              uint32_t reg_term, int s, int retries, int failed, int poison,
-                              uint32_t dead_mask, int16_t hi[16][16][2], int16_t lo[16][16][2], int e[16],
-                              uint32_t value[16], uint32_t *weak_mask) {
+extern "C" uint32_t lm_model_live_mask(int k, uint32_t dead_mask, int failed, int poison) {
+  if (failed || poison) return 0;
+  uint32_t live = 0;
+  for (int layer = 0; layer < k && layer < 16; ++layer)
+    if (live_layer(layer, k, dead_mask)) live |= 1u << layer;
+  return live;
+}
+
+extern "C" void lm_model_post(const uint32_t ginv[136][2], int k, int dir, int s, int failed, int poison,
+                              uint32_t dead_mask, int16_t hi[16][16][2], int16_t lo[16][16][2], int e[16]) {
   auto entry = [&](int row, int col) -> Cfp {
     if (row <= col) {
       int idx = tri_index(row, col);
@@ -460,58 +499,25 @@ extern "C" void lm_model_post(const uint32_t ginv[136][2], int k, int dir, int a
     return conj(Cfp{ginv[idx][0], ginv[idx][1]});
   };
 
-  uint32_t lam = fp_scale(fp_from_int(loading_term(alg, noise_var, reg_term)), -s);
-  if (retries > 0 && retries <= 2) lam = fp_add(lam, kRetryLoading[retries]);
-  uint32_t sig = fp_scale(fp_from_int(noise_var), -s);
-
   // Output layer k of R (uplink) or C (downlink), indexed by step j
   Cfp out[16][16];
   for (int i = 0; i < 16; ++i)
     for (int j = 0; j < 16; ++j) out[i][j] = kCzero;
-  uint32_t weak = 0;
-  for (int i = 0; i < 16; ++i) value[i] = 0;
 
-  bool zero_block = failed || poison;
-  for (int layer = 0; layer < k && !zero_block; ++layer) {
-    if (!live_layer(layer, k, dead_mask)) continue;
-
-    uint32_t g = entry(layer, layer).re;
-    uint32_t q = 0;
-    for (int j = 0; j < k; ++j) {
-      Cfp v = entry(j, layer);
-      q = lm_fma(v.re, v.re, q);
-      q = lm_fma(v.im, v.im, q);
-    }
-    uint32_t mu = lm_fma(lam ^ kFpSign, g, kFpOne);
-    uint32_t p = lm_fma(lam ^ kFpSign, q, g);
-
+  uint32_t live = lm_model_live_mask(k, dead_mask, failed, poison);
+  for (int layer = 0; layer < k; ++layer) {
+    if (!((live >> layer) & 1u)) continue;
     if (dir == LM_DIR_UL) {
-      if (!(fp_value(mu) >= std::ldexp(1.0, kWeakRelExp))) {
-        weak |= 1u << layer;
-        continue;
-      }
-      uint32_t gain = lm_recip(mu);
-      uint32_t m2 = fp_mul(mu, mu);
-      uint32_t mm = lm_fma(mu ^ kFpSign, mu, mu);
-      uint32_t dn = lm_fma(sig, kFpOne, lam ^ kFpSign);
-      uint32_t den = lm_fma(dn, p, mm);
-      uint32_t sinr = fp_value(den) > 0.0 ? fp_mul(m2, lm_recip(den)) : kFpInf;
-      for (int j = 0; j < k; ++j) out[layer][j] = scale(entry(layer, j), gain);
-      value[layer] = sinr;
+      for (int j = 0; j < k; ++j) out[layer][j] = entry(layer, j);
     } else {
-      if (!(fp_value(p) >= std::ldexp(fp_value(g), kWeakRelExp))) {
-        weak |= 1u << layer;
-        continue;
-      }
-      uint32_t pp = (s & 1) ? fp_mul(p, kFpTwo) : p;
-      uint32_t dsc = lm_rsqrt(pp);
+      uint32_t g = entry(layer, layer).re;
+      uint32_t gg = (s & 1) ? fp_mul(g, kFpTwo) : g;
+      uint32_t dsc = lm_rsqrt(gg);
       for (int j = 0; j < k; ++j) out[layer][j] = scale(entry(j, layer), dsc);
-      value[layer] = p;
     }
   }
 
   for (int layer = 0; layer < 16; ++layer) to_block_float(out[layer], k, hi[layer], lo[layer], &e[layer]);
-  *weak_mask = weak;
 }
 
 // Raw array build
@@ -545,15 +551,176 @@ extern "C" void lm_model_array_build(int steps, int conj, const int16_t lo[16][1
   pass(hi);
 }
 
-// Build and drain of one block
+// Filter rows
 
-extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
-                               const int16_t h[64][16][2], int m, int k, int dir, const int e[16], int s,
+extern "C" void lm_model_rows(const int64_t acc[2][16][32][2], int m, int k, uint32_t live_mask,
+                              int16_t t[16][64][2], int z[16]) {
+  std::memset(t, 0, sizeof(int16_t) * 16 * 64 * 2);
+  for (int layer = 0; layer < 16; ++layer) {
+    z[layer] = 0;
+    if (layer >= k || !((live_mask >> layer) & 1u)) continue;
+
+    int64_t flat[128];
+    int count = 0;
+    for (int ant = 0; ant < m; ++ant)
+      for (int part = 0; part < 2; ++part) flat[count++] = acc[ant / 32][layer][ant % 32][part];
+    int shift = fit(flat, count);
+    z[layer] = shift;
+
+    for (int ant = 0; ant < m; ++ant)
+      for (int part = 0; part < 2; ++part)
+        t[layer][ant][part] = static_cast<int16_t>(sat16(rhu(acc[ant / 32][layer][ant % 32][part], shift)));
+  }
+}
+
+// Measurement
+
+extern "C" void lm_model_sums(const int16_t t[16][64][2], const int16_t h[64][16][2], int m, int k, int dir,
+                              uint32_t live_mask, int64_t diag[16], uint64_t signal[16][2],
+                              uint64_t interference[16][2], uint64_t power[16]) {
+  for (int layer = 0; layer < 16; ++layer) {
+    diag[layer] = 0;
+    signal[layer][0] = signal[layer][1] = 0;
+    interference[layer][0] = interference[layer][1] = 0;
+    power[layer] = 0;
+    if (layer >= k || !((live_mask >> layer) & 1u)) continue;
+
+    for (int ant = 0; ant < m; ++ant) {
+      int64_t tr = t[layer][ant][0], ti = t[layer][ant][1];
+      power[layer] += static_cast<uint64_t>(tr * tr + ti * ti);
+    }
+    if (dir != LM_DIR_UL) continue;
+
+    unsigned __int128 own = 0, other = 0;
+    for (int j = 0; j < k; ++j) {
+      int64_t re = 0, im = 0;
+      for (int ant = 0; ant < m; ++ant) {
+        int64_t tr = t[layer][ant][0], ti = t[layer][ant][1];
+        int64_t hr = h[ant][j][0], hi = h[ant][j][1];
+        re += tr * hr - ti * hi;
+        im += tr * hi + ti * hr;
+      }
+      unsigned __int128 mag = static_cast<unsigned __int128>(static_cast<__int128>(re) * re) +
+                              static_cast<unsigned __int128>(static_cast<__int128>(im) * im);
+      if (j == layer) {
+        diag[layer] = re;
+        own = mag;
+      } else {
+        other += mag;
+      }
+    }
+    signal[layer][0] = static_cast<uint64_t>(own);
+    signal[layer][1] = static_cast<uint64_t>(own >> 64);
+    interference[layer][0] = static_cast<uint64_t>(other);
+    interference[layer][1] = static_cast<uint64_t>(other >> 64);
+  }
+}
+
+// Factors and record values
+
+extern "C" void lm_model_factors(const int64_t diag[16], const uint64_t signal[16][2],
+                                 const uint64_t interference[16][2], const uint64_t power[16], int k, int dir,
+                                 uint32_t noise_var, uint32_t live_mask, const int z[16], const int e[16], int s,
+                                 uint32_t factor[16], uint32_t value[16], uint32_t *weak_mask) {
+  auto wide = [](const uint64_t words[2]) {
+    return (static_cast<unsigned __int128>(words[1]) << 64) | words[0];
+  };
+
+  uint32_t nv = fp_from_wide(noise_var);
+  uint32_t weak = 0;
+  for (int layer = 0; layer < 16; ++layer) {
+    factor[layer] = 0;
+    value[layer] = 0;
+    if (layer >= k || !((live_mask >> layer) & 1u)) continue;
+
+    if (dir == LM_DIR_UL) {
+      if (!(diag[layer] > 0)) {
+        weak |= 1u << layer;
+        continue;
+      }
+      factor[layer] = lm_recip(fp_from_wide(static_cast<uint64_t>(diag[layer])));
+      uint32_t den = lm_fma(nv, fp_from_wide(power[layer]), fp_from_wide(wide(interference[layer])));
+      value[layer] = fp_value(den) > 0.0 ? fp_mul(fp_from_wide(wide(signal[layer])), lm_recip(den)) : kFpInf;
+    } else {
+      if (power[layer] == 0) {
+        weak |= 1u << layer;
+        continue;
+      }
+      uint32_t measured = fp_from_wide(power[layer]);
+      factor[layer] = lm_rsqrt(measured);
+      int unit = 14 - e[layer] + (s >> 1);
+      value[layer] = fp_scale_exact(measured, 2 * (z[layer] - unit));
+    }
+  }
+  *weak_mask = weak;
+}
+
+// Store words
+
+extern "C" void lm_model_store(const int16_t t[16][64][2], const uint32_t factor[16], int m, int k, int dir,
                                int16_t words[32][32][2], uint8_t shift[64], int8_t base_exp[16]) {
   std::memset(words, 0, sizeof(int16_t) * 32 * 32 * 2);
   std::memset(shift, 0, 64);
   std::memset(base_exp, 0, 16);
 
+  // f_k = m_k 2^(x_k - 23); a zero factor gives m_k = 0, x_k = 0
+  int64_t mant[16];
+  int expo[16];
+  for (int layer = 0; layer < 16; ++layer) {
+    uint32_t f = factor[layer];
+    int biased = static_cast<int>((f >> 23) & 0xff);
+    bool usable = layer < k && biased != 0 && biased != 0xff && !(f & kFpSign);
+    mant[layer] = usable ? static_cast<int64_t>((1u << 23) | (f & 0x7fffff)) : 0;
+    expo[layer] = usable ? biased - 127 : 0;
+  }
+
+  if (dir == LM_DIR_UL) {
+    for (int layer = 0; layer < 16; ++layer) base_exp[layer] = static_cast<int8_t>(23 - expo[layer]);
+    for (int layer = 0; layer < k; ++layer) {
+      for (int half = 0; half < 2; ++half) {
+        if (32 * half >= m) continue;
+        int word = 2 * layer + half;
+        int64_t v[32][2];
+        for (int lane = 0; lane < 32; ++lane)
+          for (int part = 0; part < 2; ++part) v[lane][part] = t[layer][32 * half + lane][part] * mant[layer];
+        int sh = fit(&v[0][0], 64);
+        shift[word] = static_cast<uint8_t>(sh);
+        for (int lane = 0; lane < 32; ++lane)
+          for (int part = 0; part < 2; ++part) words[word][lane][part] = static_cast<int16_t>(sat16(rhu(v[lane][part], sh)));
+      }
+    }
+    return;
+  }
+
+  // Downlink: each antenna's layers are brought to the largest factor exponent
+  int xmax = 0;
+  bool any = false;
+  for (int layer = 0; layer < 16; ++layer) {
+    if (!mant[layer]) continue;
+    if (!any || expo[layer] > xmax) xmax = expo[layer];
+    any = true;
+  }
+  base_exp[0] = static_cast<int8_t>(23 - xmax);
+
+  for (int ant = 0; ant < 64; ++ant) {
+    int64_t aligned[16][2];
+    for (int layer = 0; layer < 16; ++layer)
+      for (int part = 0; part < 2; ++part)
+        aligned[layer][part] = rhu(t[layer][ant][part] * mant[layer], xmax - expo[layer]);
+    int sh = fit(&aligned[0][0], 32);
+    shift[ant] = static_cast<uint8_t>(sh);
+    int word = ant / 2;
+    int base_lane = 16 * (ant % 2);
+    for (int layer = 0; layer < 16; ++layer)
+      for (int part = 0; part < 2; ++part)
+        words[word][base_lane + layer][part] = static_cast<int16_t>(sat16(rhu(aligned[layer][part], sh)));
+  }
+}
+
+// Build, drain, measurement and store of one block
+
+extern "C" void lm_model_block_acc(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
+                                   const int16_t h[64][16][2], int m, int k, int dir, int64_t acc[2][16][32][2]) {
   // Operands by step: row k takes output layer k, column lane takes antenna 32 half + lane
   int16_t lo_step[16][16][2] = {};
   int16_t hi_step[16][16][2] = {};
@@ -566,7 +733,6 @@ extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16]
     }
   }
 
-  int64_t acc[2][16][32][2];
   for (int half = 0; half < 2; ++half) {
     int16_t col[16][32][2] = {};
     for (int j = 0; j < k; ++j) {
@@ -579,52 +745,29 @@ extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16]
     }
     lm_model_array_build(k, dir == LM_DIR_UL, lo_step, hi_step, col, acc[half]);
   }
+}
 
-  if (dir == LM_DIR_UL) {
-    for (int layer = 0; layer < 16; ++layer) base_exp[layer] = static_cast<int8_t>(14 - e[layer] + s);
-    for (int layer = 0; layer < k; ++layer) {
-      for (int half = 0; half < 2; ++half) {
-        if (32 * half >= m) continue;
-        int word = 2 * layer + half;
-        const int64_t *flat = &acc[half][layer][0][0];
-        int sh = fit(flat, 64);
-        shift[word] = static_cast<uint8_t>(sh);
-        for (int lane = 0; lane < 32; ++lane)
-          for (int part = 0; part < 2; ++part)
-            words[word][lane][part] = static_cast<int16_t>(sat16(rhu(acc[half][layer][lane][part], sh)));
-      }
-    }
-    return;
-  }
+extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
+                               const int16_t h[64][16][2], int m, int k, int dir, const int e[16], int s,
+                               uint32_t noise_var, uint32_t live_mask, int16_t words[32][32][2],
+                               uint8_t shift[64], int8_t base_exp[16], uint32_t value[16], uint32_t *weak_mask) {
+  int64_t acc[2][16][32][2];
+  lm_model_block_acc(hi, lo, h, m, k, dir, acc);
 
-  // Downlink: realign each antenna's layers to the largest live exponent
-  int emax = 0;
-  bool any = false;
-  for (int layer = 0; layer < 16; ++layer) {
-    bool nonzero = false;
-    for (int j = 0; j < 16; ++j)
-      if (hi[layer][j][0] || hi[layer][j][1] || lo[layer][j][0] || lo[layer][j][1]) nonzero = true;
-    if (!nonzero) continue;
-    if (!any || e[layer] > emax) emax = e[layer];
-    any = true;
-  }
-  base_exp[0] = static_cast<int8_t>(14 - emax + (s >> 1));
+  int16_t t[16][64][2];
+  int z[16];
+  lm_model_rows(acc, m, k, live_mask, t, z);
 
-  for (int ant = 0; ant < 64; ++ant) {
-    int half = ant / 32;
-    int lane = ant % 32;
-    int64_t aligned[16][2];
-    for (int layer = 0; layer < 16; ++layer)
-      for (int part = 0; part < 2; ++part)
-        aligned[layer][part] = rhu(acc[half][layer][lane][part], emax - e[layer]);
-    int sh = fit(&aligned[0][0], 32);
-    shift[ant] = static_cast<uint8_t>(sh);
-    int word = ant / 2;
-    int base_lane = 16 * (ant % 2);
-    for (int layer = 0; layer < 16; ++layer)
-      for (int part = 0; part < 2; ++part)
-        words[word][base_lane + layer][part] = static_cast<int16_t>(sat16(rhu(aligned[layer][part], sh)));
-  }
+  int64_t diag[16];
+  uint64_t signal[16][2];
+  uint64_t interference[16][2];
+  uint64_t power[16];
+  lm_model_sums(t, h, m, k, dir, live_mask, diag, signal, interference, power);
+
+  uint32_t factor[16];
+  lm_model_factors(diag, signal, interference, power, k, dir, noise_var, live_mask, z, e, s, factor, value,
+                   weak_mask);
+  lm_model_store(t, factor, m, k, dir, words, shift, base_exp);
 }
 
 // Filtering

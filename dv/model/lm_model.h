@@ -30,14 +30,16 @@ void lm_model_chol(const uint32_t a_in[136][2], int k, uint32_t dead_mask,
                    int poison, uint32_t ginv[136][2], int *retries,
                    int *failed);
 
+// Layers that are below K, not dead, in a block that neither failed nor
+// was poisoned, one bit per layer
+uint32_t lm_model_live_mask(int k, uint32_t dead_mask, int failed, int poison);
+
 // Post-processing and block floating point. hi/lo are the build operands
 // of output layer k at step j: row k of R for W, column k of C for P.
-// e[k] is E_k. value[] are the record values.
-void lm_model_post(const uint32_t ginv[136][2], int k, int dir, int alg,
-                   uint32_t noise_var, uint32_t reg_term, int s, int retries,
+// e[k] is E_k.
+void lm_model_post(const uint32_t ginv[136][2], int k, int dir, int s,
                    int failed, int poison, uint32_t dead_mask,
-                   int16_t hi[16][16][2], int16_t lo[16][16][2], int e[16],
-                   uint32_t value[16], uint32_t *weak_mask);
+                   int16_t hi[16][16][2], int16_t lo[16][16][2], int e[16]);
 
 // Raw array build: low pass, RHU by 15, high pass. lo/hi are indexed
 // [step][row], col [step][column]. conj selects x conj(y) (W) or x y (P).
@@ -46,14 +48,46 @@ void lm_model_array_build(int steps, int conj, const int16_t lo[16][16][2],
                           const int16_t col[16][32][2],
                           int64_t acc[16][32][2]);
 
-// Build and drain of one block into 32 store words and the exponent part
-// of the sideband. words[w][lane][re/im]. shift[] per word (uplink) or
-// per antenna (downlink), base_exp[] per layer (uplink) or in [0]
-// (downlink).
+// Both array passes of one block, acc[half][layer][lane][re/im]
+void lm_model_block_acc(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
+                        const int16_t h[64][16][2], int m, int k, int dir,
+                        int64_t acc[2][16][32][2]);
+
+// Filter rows t[layer][antenna] and their shifts z[] (Z_k) from the raw
+// accumulators of both halves
+void lm_model_rows(const int64_t acc[2][16][32][2], int m, int k,
+                   uint32_t live_mask, int16_t t[16][64][2], int z[16]);
+
+// Exact measurement sums per layer. diag is A_k. signal (S_k) and
+// interference (I_k) are 128-bit, [low 64, high 64]. power is N_k on the
+// uplink and Pw_k on the downlink. Uplink-only sums are 0 on the downlink.
+void lm_model_sums(const int16_t t[16][64][2], const int16_t h[64][16][2],
+                   int m, int k, int dir, uint32_t live_mask, int64_t diag[16],
+                   uint64_t signal[16][2], uint64_t interference[16][2],
+                   uint64_t power[16]);
+
+// Factors f_k (0 for an excluded layer), record values and weak mask
+void lm_model_factors(const int64_t diag[16], const uint64_t signal[16][2],
+                      const uint64_t interference[16][2],
+                      const uint64_t power[16], int k, int dir,
+                      uint32_t noise_var, uint32_t live_mask, const int z[16],
+                      const int e[16], int s, uint32_t factor[16],
+                      uint32_t value[16], uint32_t *weak_mask);
+
+// Store words and the exponent part of the sideband from the filter rows
+// and factors. words[w][lane][re/im]. shift[] per word (uplink) or per
+// antenna (downlink), base_exp[] per layer (uplink) or in [0] (downlink).
+void lm_model_store(const int16_t t[16][64][2], const uint32_t factor[16],
+                    int m, int k, int dir, int16_t words[32][32][2],
+                    uint8_t shift[64], int8_t base_exp[16]);
+
+// Build, drain, measurement and store of one block
 void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
                     const int16_t h[64][16][2], int m, int k, int dir,
-                    const int e[16], int s, int16_t words[32][32][2],
-                    uint8_t shift[64], int8_t base_exp[16]);
+                    const int e[16], int s, uint32_t noise_var,
+                    uint32_t live_mask, int16_t words[32][32][2],
+                    uint8_t shift[64], int8_t base_exp[16], uint32_t value[16],
+                    uint32_t *weak_mask);
 
 // Filter one RE. Uplink: x holds M antennas, y[k] and f_r[k] per layer.
 // Downlink: x holds 16 layers, y[a] and f_r[a] per antenna.

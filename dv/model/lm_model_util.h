@@ -20,7 +20,6 @@ constexpr uint32_t kFpInf = 0x7f800000u;
 constexpr uint32_t kFpQnan = 0x7fc00000u;
 constexpr uint32_t kRetryLoading[3] = {0x00000000u, 0x32800000u, 0x34000000u};
 constexpr int kPivotRelExp = -20;
-constexpr int kWeakRelExp = -12;
 
 // Upper-triangle position of (row, column), row <= column
 inline int tri_index(int row, int col) {
@@ -40,6 +39,8 @@ uint32_t fp_mul(uint32_t a, uint32_t b);
 uint32_t fp_add(uint32_t a, uint32_t b);
 uint32_t fp_from_int(int64_t v);
 uint32_t fp_scale(uint32_t x, int exp);
+uint32_t fp_from_wide(unsigned __int128 mag);
+uint32_t fp_scale_exact(uint32_t x, int exp);
 
 // Seed tables, exposed for the self-tests
 float recip_seed(int index);

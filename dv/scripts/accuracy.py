@@ -80,8 +80,9 @@ def run_block(model, rng, target, res):
     # Model chain
     a, s, dead = model.gram(h, M, K, ALG_MMSE, noise_var, 0)
     ginv, retries, failed = model.chol(a, K, dead)
-    op_hi, op_lo, e, value, weak = model.post(ginv, K, DIR_UL, ALG_MMSE, noise_var, 0, s, retries, failed, 0, dead)
-    words, shift, base_exp = model.build(op_hi, op_lo, h, M, K, DIR_UL, e, s)
+    op_hi, op_lo, e = model.post(ginv, K, DIR_UL, s, failed, 0, dead)
+    live = model.live_mask(K, dead, failed)
+    words, shift, base_exp, value, weak = model.build(op_hi, op_lo, h, M, K, DIR_UL, e, s, noise_var, live)
     f_exp = uplink_exponents(shift, base_exp)
     out = np.zeros((K, res), dtype=complex)
     saturated = 0

@@ -380,11 +380,12 @@ def test_zf(model, args):
                 break
         a, s, dead = model.gram(h, m, k, ALG_ZF, 0, 0)
         ginv, retries, failed = model.chol(a, k, dead)
-        op_hi, op_lo, e, value, weak = model.post(ginv, k, DIR_UL, ALG_ZF, 0, 0, s, retries, failed, 0, dead)
+        op_hi, op_lo, e = model.post(ginv, k, DIR_UL, s, failed, 0, dead)
+        live = model.live_mask(k, dead, failed)
+        words, shift, base_exp, value, weak = model.build(op_hi, op_lo, h, m, k, DIR_UL, e, s, 0, live)
         if dead or retries or failed or weak:
             fail(f"trial {trial}: clean ZF block at M={m} K={k} was not clean "
                  f"(dead {dead:x}, retries {retries}, failed {failed}, weak {weak:x})")
-        words, shift, base_exp = model.build(op_hi, op_lo, h, m, k, DIR_UL, e, s)
         w = weights_ul(words, shift, base_exp, m, k)
         residual = np.max(np.abs(w @ hi - np.eye(k)))
         if residual > worst:
@@ -412,10 +413,11 @@ def test_precoder(model, args):
         noise_var, reg_term = (loading, 0) if alg == ALG_MMSE else (int(rng.integers(0, 1 << 20)), loading)
         a, s, dead = model.gram(h, m, k, alg, noise_var, reg_term)
         ginv, retries, failed = model.chol(a, k, dead)
-        op_hi, op_lo, e, value, weak = model.post(ginv, k, DIR_DL, alg, noise_var, reg_term, s, retries, failed, 0, dead)
+        op_hi, op_lo, e = model.post(ginv, k, DIR_DL, s, failed, 0, dead)
+        live = model.live_mask(k, dead, failed)
+        words, shift, base_exp, value, weak = model.build(op_hi, op_lo, h, m, k, DIR_DL, e, s, noise_var, live)
         if dead or retries or failed or weak:
             fail(f"trial {trial}: random downlink block was not clean")
-        words, shift, base_exp = model.build(op_hi, op_lo, h, m, k, DIR_DL, e, s)
         p = np.zeros((m, k), dtype=complex)
         for ant in range(m):
             f = int(base_exp[0]) - int(shift[ant])

@@ -62,15 +62,37 @@ class Model:
         lib.lm_model_gram.restype = None
         lib.lm_model_chol.argtypes = [tri_t, c_int, u32, c_int, tri_t, p_int, p_int]
         lib.lm_model_chol.restype = None
+        lib.lm_model_live_mask.argtypes = [c_int, u32, c_int, c_int]
+        lib.lm_model_live_mask.restype = u32
         lib.lm_model_post.argtypes = [
-            tri_t, c_int, c_int, c_int, u32, u32, c_int, c_int, c_int, c_int, u32,
-            op_t, op_t, _array(np.int32, (16,)), _array(np.uint32, (16,)), p_u32,
+            tri_t, c_int, c_int, c_int, c_int, c_int, u32, op_t, op_t, _array(np.int32, (16,)),
         ]
         lib.lm_model_post.restype = None
-        lib.lm_model_build.argtypes = [
-            op_t, op_t, h_t, c_int, c_int, c_int, _array(np.int32, (16,)), c_int,
-            _array(np.int16, (32, 32, 2)), _array(np.uint8, (64,)), _array(np.int8, (16,)),
+        acc_t = _array(np.int64, (2, 16, 32, 2))
+        rows_t = _array(np.int16, (16, 64, 2))
+        i32_16 = _array(np.int32, (16,))
+        u32_16 = _array(np.uint32, (16,))
+        wide_t = _array(np.uint64, (16, 2))
+        store_t = [_array(np.int16, (32, 32, 2)), _array(np.uint8, (64,)), _array(np.int8, (16,))]
+        lib.lm_model_block_acc.argtypes = [op_t, op_t, h_t, c_int, c_int, c_int, acc_t]
+        lib.lm_model_block_acc.restype = None
+        lib.lm_model_rows.argtypes = [acc_t, c_int, c_int, u32, rows_t, i32_16]
+        lib.lm_model_rows.restype = None
+        lib.lm_model_sums.argtypes = [
+            rows_t, h_t, c_int, c_int, c_int, u32, _array(np.int64, (16,)), wide_t, wide_t,
+            _array(np.uint64, (16,)),
         ]
+        lib.lm_model_sums.restype = None
+        lib.lm_model_factors.argtypes = [
+            _array(np.int64, (16,)), wide_t, wide_t, _array(np.uint64, (16,)), c_int, c_int, u32, u32,
+            i32_16, i32_16, c_int, u32_16, u32_16, p_u32,
+        ]
+        lib.lm_model_factors.restype = None
+        lib.lm_model_store.argtypes = [rows_t, u32_16, c_int, c_int, c_int] + store_t
+        lib.lm_model_store.restype = None
+        lib.lm_model_build.argtypes = [
+            op_t, op_t, h_t, c_int, c_int, c_int, i32_16, c_int, u32, u32,
+        ] + store_t + [u32_16, p_u32]
         lib.lm_model_build.restype = None
         lib.lm_model_filter_ul.argtypes = [
             _array(np.int16, (32, 32, 2)), _array(np.int32, (32,)), c_int, _array(np.int16, (64, 2)),
@@ -107,23 +129,76 @@ class Model:
         self.lib.lm_model_chol(a, k, dead_mask, poison, ginv, ctypes.byref(retries), ctypes.byref(failed))
         return ginv, retries.value, failed.value
 
-    def post(self, ginv, k, direction, alg, noise_var, reg_term, s, retries, failed, poison, dead_mask):
+    def live_mask(self, k, dead_mask, failed=0, poison=0):
+        return self.lib.lm_model_live_mask(k, dead_mask, failed, poison)
+
+    def post(self, ginv, k, direction, s, failed, poison, dead_mask):
         hi = np.zeros((16, 16, 2), dtype=np.int16)
         lo = np.zeros((16, 16, 2), dtype=np.int16)
         e = np.zeros(16, dtype=np.int32)
-        value = np.zeros(16, dtype=np.uint32)
-        weak = ctypes.c_uint32()
-        self.lib.lm_model_post(ginv, k, direction, alg, noise_var, reg_term, s, retries, failed, poison,
-                               dead_mask, hi, lo, e, value, ctypes.byref(weak))
-        return hi, lo, e, value, weak.value
+        self.lib.lm_model_post(ginv, k, direction, s, failed, poison, dead_mask, hi, lo, e)
+        return hi, lo, e
 
-    def build(self, hi, lo, h, m, k, direction, e, s):
+    def build(self, hi, lo, h, m, k, direction, e, s, noise_var, live_mask):
+        """Store words, shifts, base exponents, record values and weak mask of one block."""
         words = np.zeros((32, 32, 2), dtype=np.int16)
         shift = np.zeros(64, dtype=np.uint8)
         base_exp = np.zeros(16, dtype=np.int8)
+        value = np.zeros(16, dtype=np.uint32)
+        weak = ctypes.c_uint32()
         self.lib.lm_model_build(hi, lo, np.ascontiguousarray(h, dtype=np.int16), m, k, direction,
-                                np.ascontiguousarray(e, dtype=np.int32), s, words, shift, base_exp)
+                                np.ascontiguousarray(e, dtype=np.int32), s, noise_var, live_mask, words, shift,
+                                base_exp, value, ctypes.byref(weak))
+        return words, shift, base_exp, value, weak.value
+
+    def block_acc(self, hi, lo, h, m, k, direction):
+        acc = np.zeros((2, 16, 32, 2), dtype=np.int64)
+        self.lib.lm_model_block_acc(hi, lo, np.ascontiguousarray(h, dtype=np.int16), m, k, direction, acc)
+        return acc
+
+    def rows(self, acc, m, k, live_mask):
+        t = np.zeros((16, 64, 2), dtype=np.int16)
+        z = np.zeros(16, dtype=np.int32)
+        self.lib.lm_model_rows(np.ascontiguousarray(acc, dtype=np.int64), m, k, live_mask, t, z)
+        return t, z
+
+    def sums(self, t, h, m, k, direction, live_mask):
+        """A_k, S_k, I_k and N_k (uplink) or Pw_k (downlink) as Python integers."""
+        diag = np.zeros(16, dtype=np.int64)
+        signal = np.zeros((16, 2), dtype=np.uint64)
+        interference = np.zeros((16, 2), dtype=np.uint64)
+        power = np.zeros(16, dtype=np.uint64)
+        self.lib.lm_model_sums(np.ascontiguousarray(t, dtype=np.int16), np.ascontiguousarray(h, dtype=np.int16),
+                               m, k, direction, live_mask, diag, signal, interference, power)
+        return diag, signal, interference, power
+
+    def factors(self, sums, k, direction, noise_var, live_mask, z, e, s):
+        diag, signal, interference, power = sums
+        factor = np.zeros(16, dtype=np.uint32)
+        value = np.zeros(16, dtype=np.uint32)
+        weak = ctypes.c_uint32()
+        self.lib.lm_model_factors(diag, signal, interference, power, k, direction, noise_var, live_mask,
+                                  np.ascontiguousarray(z, dtype=np.int32), np.ascontiguousarray(e, dtype=np.int32),
+                                  s, factor, value, ctypes.byref(weak))
+        return factor, value, weak.value
+
+    def store(self, t, factor, m, k, direction):
+        words = np.zeros((32, 32, 2), dtype=np.int16)
+        shift = np.zeros(64, dtype=np.uint8)
+        base_exp = np.zeros(16, dtype=np.int8)
+        self.lib.lm_model_store(np.ascontiguousarray(t, dtype=np.int16), np.ascontiguousarray(factor, dtype=np.uint32),
+                                m, k, direction, words, shift, base_exp)
         return words, shift, base_exp
+
+    def block(self, h, m, k, direction, alg, noise_var, reg_term, poison=0):
+        """The whole weight path of one block, as a dict."""
+        a, s, dead = self.gram(h, m, k, alg, noise_var, reg_term, poison)
+        ginv, retries, failed = self.chol(a, k, dead, poison)
+        hi, lo, e = self.post(ginv, k, direction, s, failed, poison, dead)
+        live = self.live_mask(k, dead, failed, poison)
+        words, shift, base_exp, value, weak = self.build(hi, lo, h, m, k, direction, e, s, noise_var, live)
+        return dict(a=a, s=s, dead=dead, ginv=ginv, retries=retries, failed=failed, hi=hi, lo=lo, e=e,
+                    live=live, words=words, shift=shift, base_exp=base_exp, value=value, weak=weak)
 
     # Stream path
     def filter_ul(self, words, f_exp, m, x):
@@ -155,3 +230,19 @@ def weights_ul(words, shift, base_exp, m, k):
             value = complex(int(words[word, lane, 0]), int(words[word, lane, 1]))
             w[layer, ant] = value * 2.0 ** (-int(f_exp[word]))
     return w
+
+
+def weights_dl(words, shift, base_exp, m, k):
+    """Downlink precoder P[a][k] in true units, from the store words and their exponents."""
+    p = np.zeros((m, k), dtype=complex)
+    for ant in range(m):
+        f = int(base_exp[0]) - int(shift[ant])
+        for layer in range(k):
+            lane = 16 * (ant % 2) + layer
+            p[ant, layer] = complex(int(words[ant // 2, lane, 0]), int(words[ant // 2, lane, 1])) * 2.0**-f
+    return p
+
+
+def wide_int(words):
+    """A [low, high] pair of uint64 as one Python integer."""
+    return int(words[0]) | (int(words[1]) << 64)

@@ -7,6 +7,7 @@
 
 #include "lm_job_model.h"
 #include "lm_model.h"
+#include "lm_model_util.h"
 
 using namespace lm;
 
@@ -111,9 +112,10 @@ void direct_block(const int16_t h[64][16][2], const JobSpec &spec, int poison, D
   int8_t base_exp[16];
   lm_model_gram(h, spec.m, spec.k, spec.alg, spec.noise_var, spec.reg_term, poison, a, &out.s, &out.dead);
   lm_model_chol(a, spec.k, out.dead, poison, ginv, &out.retries, &out.failed);
-  lm_model_post(ginv, spec.k, spec.dir, spec.alg, spec.noise_var, spec.reg_term, out.s, out.retries, out.failed,
-                poison, out.dead, hi, lo, e, out.value, &out.weak);
-  lm_model_build(hi, lo, h, spec.m, spec.k, spec.dir, e, out.s, out.words, shift, base_exp);
+  lm_model_post(ginv, spec.k, spec.dir, out.s, out.failed, poison, out.dead, hi, lo, e);
+  uint32_t live = lm_model_live_mask(spec.k, out.dead, out.failed, poison);
+  lm_model_build(hi, lo, h, spec.m, spec.k, spec.dir, e, out.s, spec.noise_var, live, out.words, shift, base_exp,
+                 out.value, &out.weak);
   for (int i = 0; i < 64; ++i)
     out.f_exp[i] = spec.dir == LM_DIR_UL ? (i < 32 ? base_exp[i / 2] - shift[i] : 0) : base_exp[0] - shift[i];
 }
@@ -422,6 +424,24 @@ int main(int argc, char **argv) {
     check(result.mlyr[0].beat.user == ((254 << 8) | 1) && result.mlyr[2].beat.user == ((255 << 8) | 1) &&
               result.mlyr[6].beat.user == ((1 << 8) | 1),
           "framing: start of job on the first RE of each job");
+  }
+
+  // Wide integers to FP32, nearest even
+  {
+    const unsigned __int128 one = 1;
+    check(fp_from_wide((one << 24) + 1) == 0x4b800000u, "cvt: 2^24 + 1 rounds to even");
+    check(fp_from_wide((one << 24) + 3) == 0x4b800002u, "cvt: 2^24 + 3 rounds up");
+    check(fp_from_wide((one << 77) + (one << 53)) == 0x66000000u, "cvt: tie at 2^77 rounds to even");
+    check(fp_from_wide((one << 77) + (one << 53) + 1) == 0x66000001u, "cvt: above the tie at 2^77 rounds up");
+    check(fp_from_wide((one << 81) - 1) == 0x68000000u, "cvt: 2^81 - 1 carries into the exponent");
+    Random wide_rng(7);
+    for (int i = 0; i < 100000; ++i) {
+      uint64_t v = (static_cast<uint64_t>(wide_rng.next()) << 32 | wide_rng.next()) >> (i % 64);
+      float ref = static_cast<float>(v);
+      uint32_t ref_bits;
+      std::memcpy(&ref_bits, &ref, sizeof ref_bits);
+      check(fp_from_wide(v) == ref_bits, "cvt: 64-bit value " + std::to_string(v));
+    }
   }
 
   for (const std::string &note : expected.notes) std::printf("note: %s\n", note.c_str());

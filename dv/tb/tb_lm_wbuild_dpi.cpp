@@ -17,15 +17,47 @@ void tb_wb_model_block(const short *h, int m, int k, int dir, int alg, unsigned 
   lm_model_gram(h3, m, k, alg, noise_var, reg_term, poison, a, s, &dead);
   lm_model_chol(a, k, dead, poison, reinterpret_cast<uint32_t(*)[2]>(ginv), retries, failed);
   *dead_mask = dead;
+  lm_model_post(reinterpret_cast<const uint32_t(*)[2]>(ginv), k, dir, *s, *failed, poison, dead,
+                reinterpret_cast<int16_t(*)[16][2]>(hi), reinterpret_cast<int16_t(*)[16][2]>(lo), e);
+  uint32_t live = lm_model_live_mask(k, dead, *failed, poison);
   uint32_t weak = 0;
-  lm_model_post(reinterpret_cast<const uint32_t(*)[2]>(ginv), k, dir, alg, noise_var, reg_term, *s,
-                *retries, *failed, poison, dead, reinterpret_cast<int16_t(*)[16][2]>(hi),
-                reinterpret_cast<int16_t(*)[16][2]>(lo), e, value, &weak);
-  *weak_mask = weak;
   lm_model_build(reinterpret_cast<const int16_t(*)[16][2]>(hi),
-                 reinterpret_cast<const int16_t(*)[16][2]>(lo), h3, m, k, dir, e, *s,
+                 reinterpret_cast<const int16_t(*)[16][2]>(lo), h3, m, k, dir, e, *s, noise_var, live,
                  reinterpret_cast<int16_t(*)[32][2]>(words), shift,
-                 reinterpret_cast<int8_t *>(base_exp));
+                 reinterpret_cast<int8_t *>(base_exp), value, &weak);
+  *weak_mask = weak;
+}
+
+// The same block's filter rows t[layer][antenna], their shifts Z_k and the factors f_k
+void tb_wb_model_rows(const short *h, int m, int k, int dir, int alg, unsigned noise_var, unsigned reg_term,
+                      int poison, short *rows, int *z, unsigned *factor) {
+  const auto *h3 = reinterpret_cast<const int16_t(*)[16][2]>(h);
+  uint32_t a[136][2];
+  uint32_t ginv[136][2];
+  uint32_t dead = 0;
+  int s = 0, retries = 0, failed = 0;
+  lm_model_gram(h3, m, k, alg, noise_var, reg_term, poison, a, &s, &dead);
+  lm_model_chol(a, k, dead, poison, ginv, &retries, &failed);
+
+  int16_t hi[16][16][2];
+  int16_t lo[16][16][2];
+  int e[16];
+  lm_model_post(ginv, k, dir, s, failed, poison, dead, hi, lo, e);
+  uint32_t live = lm_model_live_mask(k, dead, failed, poison);
+
+  int64_t acc[2][16][32][2];
+  lm_model_block_acc(hi, lo, h3, m, k, dir, acc);
+  auto *t = reinterpret_cast<int16_t(*)[64][2]>(rows);
+  lm_model_rows(acc, m, k, live, t, z);
+
+  int64_t diag[16];
+  uint64_t signal[16][2];
+  uint64_t interference[16][2];
+  uint64_t power[16];
+  uint32_t value[16];
+  uint32_t weak = 0;
+  lm_model_sums(t, h3, m, k, dir, live, diag, signal, interference, power);
+  lm_model_factors(diag, signal, interference, power, k, dir, noise_var, live, z, e, s, factor, value, &weak);
 }
 
 }
