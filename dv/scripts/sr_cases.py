@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Directed numeric cases of the second design review, run on the reference model."""
+"""Directed numeric cases of the weight path, run on the reference model against float64."""
 
 import argparse
 import math
@@ -7,12 +7,8 @@ import sys
 
 import numpy as np
 
-from model_lib import ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, tri_index, tri_to_matrix, weights_ul
+from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, tri_to_matrix, weights_dl, weights_ul
 
-RETRY_LOADING = {0: 0.0, 1: 2.0**-26, 2: 2.0**-23}
-WEAK_REL = 2.0**-12
-ONE = 0x3F800000
-SIGN = 0x80000000
 
 
 class Failure(Exception):
@@ -21,36 +17,6 @@ class Failure(Exception):
 
 def complex_h(h, m, k):
     return h[:m, :k, 0].astype(np.float64) + 1j * h[:m, :k, 1].astype(np.float64)
-
-
-def weights_dl(words, shift, base_exp, m, k):
-    p = np.zeros((m, k), dtype=complex)
-    for ant in range(m):
-        f = int(base_exp[0]) - int(shift[ant])
-        for layer in range(k):
-            lane = 16 * (ant % 2) + layer
-            p[ant, layer] = complex(int(words[ant // 2, lane, 0]), int(words[ant // 2, lane, 1])) * 2.0**-f
-    return p
-
-
-def f32_bits(value):
-    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
-
-
-# Column terms g, q and p of the post-processing, in the model's own FP32 order. The loading must be
-# below 2^24 so that its conversion is exact.
-def column_terms(model, ginv, k, loading, s, retries, layer):
-    lam = f32_bits(loading * 2.0**-s)
-    if retries:
-        lam = model.fma(lam, ONE, f32_bits(RETRY_LOADING[retries]))
-    q = 0
-    for j in range(k):
-        entry = ginv[tri_index(min(j, layer), max(j, layer))]
-        q = model.fma(int(entry[0]), int(entry[0]), q)
-        q = model.fma(int(entry[1]), int(entry[1]), q)
-    g = int(ginv[tri_index(layer, layer), 0])
-    p = model.fma(lam ^ SIGN, q, g)
-    return [float(v) for v in bits_to_f64([lam, g, q, p])]
 
 
 def db(x):
@@ -83,25 +49,22 @@ def test_sr3(model, args):
             gram = hc.conj().T @ hc
             noise_var = int(round(1e-5 * np.max(np.real(np.diag(gram)))))
 
-            a, s, dead = model.gram(h, m, k, ALG_ZF, noise_var, 0)
-            ginv, retries, failed = model.chol(a, k, dead)
+            b = model.block(h, m, k, DIR_UL, ALG_ZF, noise_var, 0)
+            s, dead, retries, failed, weak = b["s"], b["dead"], b["retries"], b["failed"], b["weak"]
             if dead or retries != 1 or failed:
                 raise Failure(f"{label}: expected one retry, got dead {dead:x}, retries {retries}, failed {failed}")
-            hi, lo, e, value, weak = model.post(ginv, k, DIR_UL, ALG_ZF, noise_var, 0, s, retries, failed, 0, dead)
-            words, shift, base_exp = model.build(hi, lo, h, m, k, DIR_UL, e, s)
-            w = weights_ul(words, shift, base_exp, m, k)
+            ginv, value = b["ginv"], b["value"]
+            w = weights_ul(b["words"], b["shift"], b["base_exp"], m, k)
             wh = w @ hc
 
             g = np.real(np.diag(tri_to_matrix(ginv, k)))
             sig = noise_var * 2.0**-s
-            lam = RETRY_LOADING[retries]
             record = bits_to_f64(value)
             print(f"sr3 {label}: s {s}, noise_var {noise_var}, retries {retries}, weak mask {weak:x}")
 
             for layer in range(k):
                 zf_db = db(1.0 / (sig * g[layer]))
-                p = column_terms(model, ginv, k, 0, s, retries, layer)[3]
-                head = f"  layer {layer}: mu {1.0 - lam * g[layer]:.4e}, p {p:.4g}"
+                head = f"  layer {layer}: g {g[layer]:.4e}"
                 if (weak >> layer) & 1:
                     print(f"{head}, excluded as weak, record {record[layer]:g}")
                     if record[layer] != 0.0 or w[layer].any():
@@ -155,11 +118,9 @@ def test_sr4(model, args):
         gram = hc.conj().T @ hc
         reg_term = int(round(2e-4 * gram[0, 0].real))
 
-        a, s, dead = model.gram(h, m, k, ALG_RZF, reg_term, reg_term)
-        ginv, retries, failed = model.chol(a, k, dead)
-        hi, lo, e, value, weak = model.post(ginv, k, DIR_DL, ALG_RZF, reg_term, reg_term, s, retries, failed, 0, dead)
-        words, shift, base_exp = model.build(hi, lo, h, m, k, DIR_DL, e, s)
-        p_store = weights_dl(words, shift, base_exp, m, k)
+        b = model.block(h, m, k, DIR_DL, ALG_RZF, reg_term, reg_term)
+        s, retries, failed, weak, value = b["s"], b["retries"], b["failed"], b["weak"], b["value"]
+        p_store = weights_dl(b["words"], b["shift"], b["base_exp"], m, k)
         power = np.sum(np.abs(p_store) ** 2, axis=0)
 
         # Reference in the normalized scale, where the record value lives
@@ -172,13 +133,11 @@ def test_sr4(model, args):
         print(f"sr4 {label}: diagonal {diag:.5f}, lam {lam:.4e}, s {s}, retries {retries}, failed {failed}, "
               f"weak mask {weak:x}")
 
+        g = np.real(np.diag(tri_to_matrix(b["ginv"], k)))
         for layer in range(k):
-            _, g, q, p = column_terms(model, ginv, k, reg_term, s, retries, layer)
-            exact_weak = not p_ref[layer] >= g_ref[layer] * WEAK_REL
-            print(f"  layer {layer}: g {g:.4f} (float64 {g_ref[layer]:.4f}), lam q {lam * q:.4f}, "
-                  f"p {p:.5g} (float64 {p_ref[layer]:.5f}), record {record[layer]:.5g}, "
-                  f"threshold g 2^-12 {g * WEAK_REL:.5f}, weak {(weak >> layer) & 1} "
-                  f"(float64 p gives {int(exact_weak)}), stored column power {power[layer]:.5f}")
+            print(f"  layer {layer}: g {g[layer]:.4f} (float64 {g_ref[layer]:.4f}), "
+                  f"record {record[layer]:.5g} (float64 p/g {p_ref[layer] / g_ref[layer]:.5f}), "
+                  f"weak {(weak >> layer) & 1}, stored column power {power[layer]:.5f}")
             if (weak >> layer) & 1 or record[layer] == 0.0:
                 errors.append(f"{label} layer {layer}: excluded as weak")
             if not abs(power[layer] - 1.0) <= 1e-3:
@@ -188,7 +147,187 @@ def test_sr4(model, args):
     return errors
 
 
-TESTS = {"sr3": test_sr3, "sr4": test_sr4}
+# Directed channels for the measured factors, checked on the weights as stored. The uplink bounds
+# are those of sr3 and the downlink column power is held to 0.1 dB.
+SHAPES = ((64, 16), (8, 2))
+DL_POWER_DB = 0.1
+
+
+def unitary(rng, rows, cols):
+    q, r = np.linalg.qr(rng.normal(size=(rows, cols)) + 1j * rng.normal(size=(rows, cols)))
+    return q * (np.diag(r) / np.abs(np.diag(r)))
+
+
+def to_int16(hc, m, k):
+    h = np.zeros((64, 16, 2), dtype=np.int16)
+    h[:m, :k, 0] = np.round(hc.real)
+    h[:m, :k, 1] = np.round(hc.imag)
+    return h
+
+
+def random_h(rng, m, k, amplitude=20000):
+    h = np.zeros((64, 16, 2), dtype=np.int16)
+    h[:m, :k, :] = rng.integers(-amplitude, amplitude + 1, size=(m, k, 2))
+    return h
+
+
+def largest_diagonal(h, m, k):
+    hc = complex_h(h, m, k)
+    return float(np.max(np.sum(np.abs(hc) ** 2, axis=0)))
+
+
+def check_block(model, label, h, m, k, direction, alg, noise_var, reg_term):
+    """Run one block and check it against float64 on its stored weights; returns the error list."""
+    errors = []
+    b = model.block(h, m, k, direction, alg, noise_var, reg_term)
+    hc = complex_h(h, m, k)
+    record = bits_to_f64(b["value"])
+    weak, live = b["weak"], b["live"]
+    print(f"{label}: s {b['s']}, retries {b['retries']}, failed {b['failed']}, dead {b['dead']:x}, weak {weak:x}")
+
+    if b["failed"]:
+        if b["words"].any() or record.any():
+            errors.append(f"{label}: failed block has weights or record values")
+        return b, errors
+
+    if direction == DIR_UL:
+        w = weights_ul(b["words"], b["shift"], b["base_exp"], m, k)
+        wh = w @ hc
+        for layer in range(k):
+            if not (live >> layer) & 1 or (weak >> layer) & 1:
+                if record[layer] != 0.0 or w[layer].any():
+                    errors.append(f"{label} layer {layer}: excluded layer has a record value or weights")
+                continue
+            if not w[layer].any():
+                errors.append(f"{label} layer {layer}: live layer with all-zero weights reports {db(record[layer]):.2f} dB")
+                continue
+            signal = abs(wh[layer, layer]) ** 2
+            interference = sum(abs(wh[layer, j]) ** 2 for j in range(k) if j != layer)
+            noise = noise_var * np.sum(np.abs(w[layer]) ** 2)
+            true_sinr = signal / (interference + noise)
+            true_db, got_db = db(true_sinr), db(record[layer])
+            limit = min(0.25, 1.0 / math.sqrt(true_sinr))
+            gain_error = abs(wh[layer, layer] - 1.0)
+            if layer < 2 or k <= 4:
+                print(f"  layer {layer}: (WH)kk {wh[layer, layer]:.5f}, SINR true {true_db:.2f} dB, "
+                      f"record {got_db:.2f} dB")
+            if not abs(got_db - true_db) <= 1.0:
+                errors.append(f"{label} layer {layer}: record {got_db:.2f} dB, true SINR {true_db:.2f} dB")
+            if not gain_error <= limit:
+                errors.append(f"{label} layer {layer}: (WH)kk = {wh[layer, layer]:.4f}, limit {limit:.3f}")
+        return b, errors
+
+    p = weights_dl(b["words"], b["shift"], b["base_exp"], m, k)
+    power = np.sum(np.abs(p) ** 2, axis=0)
+    for layer in range(k):
+        if not (live >> layer) & 1:
+            if p[:, layer].any() or record[layer] != 0.0:
+                errors.append(f"{label} layer {layer}: dead layer has a record value or weights")
+            continue
+        power_db = db(power[layer])
+        if layer < 2 or k <= 4:
+            print(f"  layer {layer}: stored column power {power_db:+.4f} dB, record {record[layer]:.5g}")
+        if not abs(power_db) <= DL_POWER_DB:
+            errors.append(f"{label} layer {layer}: stored column power {power_db:+.3f} dB")
+    return b, errors
+
+
+# Two identical layers, uplink MMSE and downlink RZF at 30 dB
+def test_identical(model, args):
+    rng = np.random.default_rng(args.seed)
+    errors = []
+    for m, k in SHAPES:
+        for trial in range(args.count):
+            h = random_h(rng, m, k)
+            h[:, 1, :] = h[:, 0, :]
+            loading = int(round(1e-3 * largest_diagonal(h, m, k)))
+            for direction, alg, name in ((DIR_UL, ALG_MMSE, "uplink MMSE"), (DIR_DL, ALG_RZF, "downlink RZF")):
+                label = f"identical {name} M={m} K={k} block {trial}"
+                errors += check_block(model, label, h, m, k, direction, alg, loading, loading)[1]
+    return errors
+
+
+def loading_for(eigen, target):
+    """Integer loading that puts the condition number of G + L0 I closest to the target."""
+    lo, hi = 0.0, float(eigen[-1])
+    for _ in range(200):
+        mid = 0.5 * (lo + hi)
+        if (eigen[-1] + mid) / (eigen[0] + mid) > target:
+            lo = mid
+        else:
+            hi = mid
+    return int(round(hi))
+
+
+# Loaded condition numbers 1e4, 1e5 and 1e6, uplink MMSE and downlink RZF
+def test_condition(model, args):
+    rng = np.random.default_rng(args.seed)
+    errors = []
+    for target in (1e4, 1e5, 1e6):
+        for m, k in SHAPES:
+            for trial in range(args.count):
+                sv = np.sqrt(np.logspace(0.0, -math.log10(2.0 * target), k))
+                hc = unitary(rng, m, k) @ np.diag(sv) @ unitary(rng, k, k).conj().T
+                hc *= 32000.0 / np.max(np.abs(np.concatenate([hc.real, hc.imag])))
+                h = to_int16(hc, m, k)
+                hq = complex_h(h, m, k)
+                eigen = np.linalg.eigvalsh(hq.conj().T @ hq)
+                loading = loading_for(eigen, target)
+                cond = (eigen[-1] + loading) / (eigen[0] + loading)
+                for direction, alg, name in ((DIR_UL, ALG_MMSE, "uplink MMSE"), (DIR_DL, ALG_RZF, "downlink RZF")):
+                    label = f"condition {cond:.3g} {name} M={m} K={k} block {trial}"
+                    errors += check_block(model, label, h, m, k, direction, alg, loading, loading)[1]
+    return errors
+
+
+# ZF with an exactly singular Gram: layer 1 is layer 0 divided by 16, 4 or 1. The smaller the
+# dependent layer, the smaller the retry loading that rescues it; two equal layers fail.
+def test_zf_singular(model, args):
+    rng = np.random.default_rng(args.seed)
+    errors = []
+    for m, k in SHAPES:
+        for divisor, retries_expected, failed_expected in ((16, 1, 0), (4, 2, 0), (1, 2, 1)):
+            for trial in range(args.count):
+                label = f"singular ZF M={m} K={k} divisor {divisor} block {trial}"
+                h = random_h(rng, m, k)
+                base = rng.integers(-2047, 2048, size=(m, 2)) * 16
+                h[:m, 0, :] = base
+                h[:m, 1, :] = base // divisor
+                noise_var = int(round(1e-5 * largest_diagonal(h, m, k)))
+                b, found = check_block(model, label, h, m, k, DIR_UL, ALG_ZF, noise_var, 0)
+                if (b["retries"], b["failed"]) != (retries_expected, failed_expected):
+                    raise Failure(f"{label}: expected retries {retries_expected} and failed {failed_expected}, "
+                                  f"got {b['retries']} and {b['failed']}")
+                errors += found
+    return errors
+
+
+# Downlink RZF with two nearly dependent columns and a small regularization
+def test_rzf_dependent(model, args):
+    rng = np.random.default_rng(args.seed)
+    errors = []
+    for m, k in SHAPES:
+        for spread in (1e-2, 1e-3):
+            for trial in range(args.count):
+                label = f"dependent RZF M={m} K={k} spread {spread:g} block {trial}"
+                h = random_h(rng, m, k)
+                hc = complex_h(h, m, k)
+                column = hc[:, 0] + spread * 20000.0 * (rng.normal(size=m) + 1j * rng.normal(size=m))
+                hc[:, 1] = column * (30000.0 / np.max(np.abs(np.concatenate([column.real, column.imag]))))
+                h = to_int16(hc, m, k)
+                reg_term = int(round(1e-5 * largest_diagonal(h, m, k)))
+                errors += check_block(model, label, h, m, k, DIR_DL, ALG_RZF, reg_term, reg_term)[1]
+    return errors
+
+
+TESTS = {
+    "sr3": test_sr3,
+    "sr4": test_sr4,
+    "identical": test_identical,
+    "condition": test_condition,
+    "zf_singular": test_zf_singular,
+    "rzf_dependent": test_rzf_dependent,
+}
 
 
 def main():
