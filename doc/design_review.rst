@@ -78,9 +78,11 @@ First review
      - high
      - A weak layer made mu or the column power cancel to zero or a few
        ulps, giving inf or NaN gains and shared exponents.
-     - Layers below the relative threshold are excluded as weak, and every
-       integer conversion saturates.
-     - wbuild_random (one-LSB layer under large loading)
+     - Gains and column powers are measured with exact integers on the
+       rounded filter rows that are stored. An uplink layer with ``A_k <=
+       0`` or a downlink column with zero power is excluded as weak, and
+       every integer conversion saturates.
+     - wbuild_random (one-LSB layer under large loading), model_sr_zf_singular, model_sr_identical_layers
    * - DR-09
      - medium
      - An error response made undefined H data drive checks and statuses
@@ -149,18 +151,20 @@ Second review
      - high
      - A ZF block rescued by a retry reported SINR 1/(sigma^2 g) although
        the loading leaves each output a mix of layers.
-     - One SINR formula for every block, mu^2 / (mu - mu^2 + (sigma^2 -
-       lambda) p), with the unbiasing gain 1/mu. For nearly dependent
-       layers p and mu still cancel in FP32, so the reported SINR can be
-       wrong there. That part is open.
-     - model_sr3_zf_retry_sinr, failing, listed as a known issue
+     - The SINR and the unbiasing gain are measured on the stored row of
+       every block: ``W H`` and the row power are summed exactly, and the
+       SINR is evaluated once in FP32 from those sums. A dependent layer
+       may keep an imaginary ``(W H)kk`` beyond the 0.25 bound (see the
+       verification chapter, Known issues).
+     - model_sr3_zf_retry_sinr, model_sr_zf_singular, model_sr_loaded_condition
    * - SR-4
      - high
      - The downlink column power g - lambda q cancels in FP32 for nearly
        dependent columns, so a valid layer is excluded or mis-scaled.
-     - Not fixed yet. It needs the column power measured from the finished
-       P sums. Listed as a known issue.
-     - model_sr4_dl_column_power, failing, listed as a known issue
+     - The power of every drained precoder column is measured exactly and
+       its factor is its inverse square root, so only a column with no
+       power is weak.
+     - model_sr4_dl_column_power, model_sr_rzf_dependent, model_sr_identical_layers
    * - SR-5
      - medium
      - A job cut off in mid-symbol merges its output with the next job's

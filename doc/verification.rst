@@ -134,10 +134,10 @@ model_sfu              ``lm_recip`` and ``lm_rsqrt`` against the recipe     all 
 model_decomp           500 random loaded Grams: G^-1 A against I in         worst 8.9e-7
                        float64, and the four retry outcomes of a ZF block   outcomes as listed below
                        whose second layer is c times the first
-model_zf_residual      500 clean ZF blocks with a loaded condition          worst 2.8e-4 (2^-11.8),
+model_zf_residual      500 clean ZF blocks with a loaded condition          worst 3.1e-4 (2^-11.7),
                        number up to 10^3: max ``|W H - I|`` from the store   bound 2^-8
                        words and their exponents
-model_precoder         500 MMSE and RZF downlink blocks: column power of    worst 2.7e-4 and 8.5e-5
+model_precoder         500 MMSE and RZF downlink blocks: column power of    worst 4.2e-5 and 3.6e-5
                        P and P against a float64 column-normalized
                        precoder
 model_accuracy         uplink accuracy, below                               passed
@@ -176,11 +176,59 @@ layers at each condition number.
 =========================  ======  ======  ================  ======  ======
 Loaded condition number    Min     Median  90th percentile   Max     Limit
 =========================  ======  ======  ================  ======  ======
-10^3                       -76.5   -74.0   -72.2             -70.3   -40
-10^5                       -68.4   -57.9   -52.2             -48.6   -30
+10^3                       -76.4   -73.4   -70.8             -68.3   -40
+10^5                       -68.2   -57.8   -51.8             -47.2   -30
 =========================  ======  ======  ================  ======  ======
 
 All values are in dB, and the test fails if any layer is above its limit.
+
+Weight-path cases
+-----------------
+
+The block measures its factors, SINRs and column powers on its own rounded
+filter rows. ``dv/scripts/sr_cases.py`` checks them on directed channels
+against float64, evaluated on the weights as stored and scaled by their
+exponents. Every case is held to these bounds:
+
+* uplink, every live layer that is not weak: the record SINR lies within
+  1 dB of the true SINR of the stored row, ``|(W H)kk|^2 / (sum_{j!=k}
+  |(W H)kj|^2 + noise_var ||w_k||^2)``, and ``|(W H)kk - 1| <= min(0.25,
+  1/sqrt(true SINR))``;
+* uplink: a live layer whose stored weights are all zero must be excluded
+  as weak and never given a finite SINR, and an excluded layer has no
+  weights and a record value of 0;
+* downlink: every live column of the stored P has power 1 within 0.1 dB,
+  so the columns are equal within 0.1 dB;
+* a failed block has no weights and every record value 0.
+
+``model_sr4_dl_column_power`` is stricter on its own case. It allows
+neither layer to be weak and holds both columns within 1e-3 of unit power
+and of each other. Each case runs 4 blocks per shape with seed 1.
+
+=========================  ===========================================  ==========================
+Test                       Channels                                     Result
+=========================  ===========================================  ==========================
+model_sr3_zf_retry_sinr    uplink ZF, M = 32, K = 2 and 4, second       passed, 7 of 8 dependent
+                           layer 1/16 of the first (one retry)          layers weak, SINR error
+                                                                        below 0.01 dB
+model_sr4_dl_column_power  downlink RZF, M = 32, K = 2, two equal       passed, powers within
+                           columns, loading 2e-4 of the diagonal        1e-5 of 1
+model_sr_identical_layers  uplink MMSE and downlink RZF, layers 0 and   passed, 144 layers, SINR
+                           1 equal, loading 1e-3 of the largest         error below 0.001 dB,
+                           diagonal, 64x16 and 8x2                      power within 0.0001 dB
+model_sr_loaded_condition  uplink MMSE and downlink RZF, loaded         passed, 432 layers, SINR
+                           condition numbers 1e4, 1e5 and 1e6, 64x16    error 0.006 dB, gain
+                           and 8x2                                      error 0.05 of its bound,
+                                                                        power within 0.0001 dB
+model_sr_zf_singular       uplink ZF, layer 1 equal to layer 0 over     passed, 139 layers, 5
+                           16, 4 and 1 (one retry, two retries,         weak, SINR error below
+                           failure), 64x16 and 8x2                      0.001 dB, gain error 0.77
+                                                                        of its bound
+model_sr_rzf_dependent     downlink RZF, column 1 equal to column 0     passed, 144 layers, power
+                           plus 1e-2 or 1e-3 of its size in noise,      within 0.0001 dB
+                           regularization 1e-5 of the largest
+                           diagonal, 64x16 and 8x2
+=========================  ===========================================  ==========================
 
 Top-level testbench
 -------------------
@@ -524,26 +572,25 @@ hit 92, 7,077 and 5 times.
 Known issues
 ------------
 
-The failing tests below stay in ``make test`` and are listed in
-``dv/tests/known_issues.txt``, so they are reported but do not fail the
-run. The other items are weaknesses or checks that were not run.
+A failing test stays in ``make test`` and is listed in
+``dv/tests/known_issues.txt``, so it is reported but does not fail the
+run. The items below are weaknesses or checks that were not run.
 
 =============================  ===============================================
 Item                           Reason
 =============================  ===============================================
-model_sr4_dl_column_power      The downlink column power ``g - lam q``
-(fails)                        cancels in FP32 when two columns are nearly
-                               dependent (two equal columns, loading 2e-4,
-                               true power 0.25, computed -0.30 to 0.49), so
-                               valid RZF layers are excluded as weak. The
-                               power has to be measured from the finished P
-                               sums, and the weak rule changed with it.
-model_sr3_zf_retry_sinr        The same cancellation breaks the SINR of a
-(fails)                        retried ZF block whose layers are nearly
-                               dependent: ``p`` can come out negative (SINR
-                               reported as +inf) and ``mu`` can cancel. The
-                               one-formula SINR is right where ``p`` and
-                               ``mu`` are accurate.
+Imaginary part of (W H)kk      The factor is real and only sets
+on dependent layers            ``Re (W H)kk = 1``. A layer that a ZF retry
+                               rescues from an exactly dependent pair can
+                               keep an imaginary part beyond the 0.25 bound
+                               at SINRs near -30 dB, although its record SINR
+                               is right. Seed 1 passes (0.77 of the bound),
+                               but seed 3 of ``model_sr3_zf_retry_sinr``
+                               (2.25j) and seeds 2 and 7 of
+                               ``model_sr_zf_singular`` (0.37j and 0.43j)
+                               fail it. Excluding a layer with ``4
+                               |T[k][k].im| > A_k`` as weak would close this,
+                               but that rule is not in the numerics yet.
 Short stream before a job of   A job's stream ends early only at a start of
 the other direction            job on its own input or at a watchdog timeout.
                                An uplink stream cut short and followed by a
