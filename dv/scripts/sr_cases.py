@@ -152,6 +152,9 @@ def test_sr4(model, args):
 SHAPES = ((64, 16), (8, 2))
 DL_POWER_DB = 0.1
 
+# Worst margins seen by check_block, for the summary line
+worst = {"sinr_db": 0.0, "gain_ratio": 0.0, "power_db": 0.0, "layers": 0, "excluded": 0}
+
 
 def unitary(rng, rows, cols):
     q, r = np.linalg.qr(rng.normal(size=(rows, cols)) + 1j * rng.normal(size=(rows, cols)))
@@ -195,6 +198,7 @@ def check_block(model, label, h, m, k, direction, alg, noise_var, reg_term):
         wh = w @ hc
         for layer in range(k):
             if not (live >> layer) & 1 or (weak >> layer) & 1:
+                worst["excluded"] += (weak >> layer) & 1
                 if record[layer] != 0.0 or w[layer].any():
                     errors.append(f"{label} layer {layer}: excluded layer has a record value or weights")
                 continue
@@ -208,6 +212,9 @@ def check_block(model, label, h, m, k, direction, alg, noise_var, reg_term):
             true_db, got_db = db(true_sinr), db(record[layer])
             limit = min(0.25, 1.0 / math.sqrt(true_sinr))
             gain_error = abs(wh[layer, layer] - 1.0)
+            worst["layers"] += 1
+            worst["sinr_db"] = max(worst["sinr_db"], abs(got_db - true_db))
+            worst["gain_ratio"] = max(worst["gain_ratio"], gain_error / limit)
             if layer < 2 or k <= 4:
                 print(f"  layer {layer}: (WH)kk {wh[layer, layer]:.5f}, SINR true {true_db:.2f} dB, "
                       f"record {got_db:.2f} dB")
@@ -225,6 +232,8 @@ def check_block(model, label, h, m, k, direction, alg, noise_var, reg_term):
                 errors.append(f"{label} layer {layer}: dead layer has a record value or weights")
             continue
         power_db = db(power[layer])
+        worst["layers"] += 1
+        worst["power_db"] = max(worst["power_db"], abs(power_db))
         if layer < 2 or k <= 4:
             print(f"  layer {layer}: stored column power {power_db:+.4f} dB, record {record[layer]:.5g}")
         if not abs(power_db) <= DL_POWER_DB:
@@ -344,6 +353,10 @@ def main():
     except Failure as error:
         print(f"FAIL: {error}")
         return 1
+    if worst["layers"]:
+        print(f"{args.check}: {worst['layers']} layers checked, {worst['excluded']} excluded as weak, "
+              f"worst |SINR error| {worst['sinr_db']:.3f} dB, worst |(WH)kk - 1| {worst['gain_ratio']:.3f} "
+              f"of its limit, worst |column power| {worst['power_db']:.4f} dB")
     for error in errors:
         print(f"FAIL: {error}")
     if errors:
