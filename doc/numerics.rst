@@ -182,9 +182,10 @@ Post-processing
 ---------------
 
 ``lm_wbuild`` turns G^-1 into the array operands in the normalized scale
-and keeps ``s`` for the exponents. It no longer computes gains or record
-values from G^-1. Terms such as ``1 - lam g`` are small differences of
-large FP32 numbers for nearly dependent layers, and after a retry the
+and keeps ``s`` for the exponents. It computes no gains or record values
+from G^-1. Terms such as ``1 - lam g``, with ``lam`` the total loading,
+are small differences of large FP32 numbers for nearly dependent layers,
+and after a retry the
 rounding of the decomposition itself is larger than the retry loading, so
 nothing computed from G^-1 in FP32 predicts ``W H`` there. We measure the
 gains, the SINR and the column powers instead, with exact integers, on the
@@ -204,8 +205,7 @@ Downlink::
     C[j][k] = mul(dsc, Ginv[j][k])        each component, j < K
 
 Column ``k`` of ``P0 = H C 2^-floor(s/2)`` then has a power of at most 1,
-exactly 1 for an unloaded Gram. The loading takes away the part of the
-column that the channel does not pass.
+and exactly 1 when the Gram carries no loading.
 
 The row of R or column of C of a layer that is not live is zero, and so is
 all of R or C of a failed or poisoned block.
@@ -241,9 +241,8 @@ pass the accumulator holds, to within the rounding::
 
 where ``W0 = 2^-s R H^H`` is ``G^-1 H^H`` with G^-1 in the units of the
 integer Gram, and ``P0 = H C 2^-floor(s/2)`` is the precoder before its
-column factors. We write ``u_k`` for the exponent
-of layer ``k``, ``14 - E_k + s`` on the uplink and ``14 - E_k +
-floor(s/2)`` on the downlink.
+column factors. We write ``u_k`` for the exponent of layer ``k``, ``14 -
+E_k + s`` on the uplink and ``14 - E_k + floor(s/2)`` on the downlink.
 
 Filter rows
 -----------
@@ -253,9 +252,9 @@ whole block has been drained, because one shift covers a layer across
 both halves. Accumulators of antennas at or beyond M, of layers at or
 beyond K and of layers that are not live count as zero.
 
-For layer ``k`` (uplink row ``k`` of both halves, downlink lane ``k`` of
-every antenna), ``Z_k = fit(S)`` over every component of the layer at the
-antennas ``a < M``, and::
+For layer ``k`` (row ``k`` of the array in both halves, for W and for P),
+``Z_k = fit(S)`` over every component of the layer at the antennas ``a <
+M``, and::
 
     t(k, a) = sat16(RHU(acc(k, a), Z_k))  each component
 
