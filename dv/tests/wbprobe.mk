@@ -1,0 +1,22 @@
+# Exact uplink measurement of the weight build
+
+WBPROBE_RTL := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_gram_tree.sv \
+  rtl/lm_wbuild_probe.sv
+
+TESTS += wbprobe_random
+wbprobe_random_KIND := sv
+wbprobe_random_TOP := tb_lm_wbuild_probe
+wbprobe_random_FILES := $(WBPROBE_RTL) dv/tb/tb_lm_wbuild_probe.sv
+wbprobe_random_ARGS := +seed=1 +name=wbprobe_random
+
+TESTS += wbprobe_macros
+wbprobe_macros_KIND := sv
+wbprobe_macros_TOP := tb_lm_wbuild_probe
+wbprobe_macros_FILES := dv/tb/lm_macros.f $(WBPROBE_RTL) dv/tb/tb_lm_wbuild_probe.sv
+wbprobe_macros_ARGS := +seed=2 +name=wbprobe_macros
+
+TESTS += wbprobe_throughput
+wbprobe_throughput_KIND := sv
+wbprobe_throughput_TOP := tb_lm_wbuild_probe
+wbprobe_throughput_FILES := $(WBPROBE_RTL) dv/tb/tb_lm_wbuild_probe.sv
+wbprobe_throughput_ARGS := +seed=1 +throughput +name=wbprobe_throughput
