@@ -286,8 +286,8 @@ in 40 bits signed (``|T| < 2^38``), and the unsigned sums stay below
 
 ``cvt(x)`` rounds an integer of any width to FP32, nearest even, which is
 exact for ``|x| < 2^24``. With ``nv = cvt(noise_var)`` (the descriptor's
-noise variance, for every algorithm), a live uplink layer is weak when
-``not (A_k > 0)``, and otherwise::
+noise variance, for every algorithm) and ``B_k = T[k][k].im``, a live
+uplink layer is weak when ``not (A_k > 4 |B_k|)``, and otherwise::
 
     f_k  = recip(cvt(A_k))
     den  = fma(nv, cvt(N_k), cvt(I_k))
@@ -298,7 +298,11 @@ Its record value is ``sinr``. ``f_k`` is the unbiasing gain, so that
 squares carry the same power of two, which cancels, and ``noise_var`` is
 in the units of G (integer H squared). ``sinr`` is therefore the SINR
 ``|(W H)kk|^2 / (sum_{j!=k} |(W H)kj|^2 + noise_var ||w_k||^2)`` of the
-rounded row, evaluated once in FP32 from exact sums.
+rounded row, evaluated once in FP32 from exact sums. The factor is real,
+so it leaves ``(W H)[k][k] = 1 + j B_k / A_k``. A layer whose effective
+gain is turned by more than about 14 degrees (an exactly dependent layer
+rescued by a ZF retry can reach 66 degrees) is excluded rather than sent
+on with a gain error above 0.25.
 
 A live downlink layer is weak when ``Pw_k = 0``, and otherwise::
 

@@ -579,18 +579,6 @@ run. The items below are weaknesses or checks that were not run.
 =============================  ===============================================
 Item                           Reason
 =============================  ===============================================
-Imaginary part of (W H)kk      The factor is real and only sets
-on dependent layers            ``Re (W H)kk = 1``. A layer that a ZF retry
-                               rescues from an exactly dependent pair can
-                               keep an imaginary part beyond the 0.25 bound
-                               at SINRs near -30 dB, although its record SINR
-                               is right. Seed 1 passes (0.77 of the bound),
-                               but seed 3 of ``model_sr3_zf_retry_sinr``
-                               (2.25j) and seeds 2 and 7 of
-                               ``model_sr_zf_singular`` (0.37j and 0.43j)
-                               fail it. Excluding a layer with ``4
-                               |T[k][k].im| > A_k`` as weak would close this,
-                               but that rule is not in the numerics yet.
 Short stream before a job of   A job's stream ends early only at a start of
 the other direction            job on its own input or at a watchdog timeout.
                                An uplink stream cut short and followed by a

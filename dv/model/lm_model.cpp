@@ -634,7 +634,9 @@ extern "C" void lm_model_factors(const int64_t diag[16], const uint64_t signal[1
     if (layer >= k || !((live_mask >> layer) & 1u)) continue;
 
     if (dir == LM_DIR_UL) {
-      if (!(diag[layer] > 0)) {
+      // A > 4 |B| with B the imaginary part of T[k][k], from B^2 = S - A^2
+      unsigned __int128 a2 = static_cast<unsigned __int128>(diag[layer] * static_cast<__int128>(diag[layer]));
+      if (!(diag[layer] > 0) || !(17 * a2 > 16 * wide(signal[layer]))) {
         weak |= 1u << layer;
         continue;
       }
