@@ -129,15 +129,16 @@ module lm_wbuild_factor
   // Input registers
   meta_t meta_nxt;
   meta_t meta_in_r;
-  logic  uplink_in;
-  logic  diag_positive;
+  meta_t meta_in;
+  logic diag_positive;
+  logic diag_positive_r;
+  logic diag_dominant;
   logic [MAG_W-1:0] re_mag_r, im_mag_r;
   logic [DIAG_W-2:0] diag_pos_r;
   logic [INTF_W-1:0] intf_r;
   logic [POW_W-1:0] pow_r;
   logic [31:0] noise_var_r;
 
-  assign uplink_in = i_meas_dir == DIR_UL;
   assign diag_positive = !i_meas_diag_re[DIAG_W-1] && i_meas_diag_re != '0;
 
   always_comb begin
@@ -145,13 +146,14 @@ module lm_wbuild_factor
     meta_nxt.layer = i_meas_layer;
     meta_nxt.dir = i_meas_dir;
     meta_nxt.live = i_meas_live;
-    meta_nxt.weak_layer = i_meas_live && (uplink_in ? !diag_positive : i_meas_pow == '0);
+    meta_nxt.weak_layer = 1'b0;
     meta_nxt.value_exp = i_meas_value_exp;
   end
 
   always_ff @(posedge i_clk) begin
     if (in_take) begin
       meta_in_r <= meta_nxt;
+      diag_positive_r <= diag_positive;
       re_mag_r <= i_meas_diag_re[DIAG_W-1] ? MAG_W'(-i_meas_diag_re) : MAG_W'(i_meas_diag_re);
       im_mag_r <= i_meas_diag_im[DIAG_W-1] ? MAG_W'(-i_meas_diag_im) : MAG_W'(i_meas_diag_im);
       diag_pos_r <= diag_positive ? i_meas_diag_re[DIAG_W-2:0] : '0;
@@ -159,6 +161,16 @@ module lm_wbuild_factor
       pow_r <= i_meas_pow;
       noise_var_r <= i_meas_noise_var;
     end
+  end
+
+  // Weak test. The factor is real, so an uplink layer is kept only while A_k > 4 |B_k| holds
+  // the turn of its gain (W H)kk = 1 + j B_k / A_k to about 14 degrees.
+  assign diag_dominant = diag_positive_r && {2'b00, re_mag_r} > {im_mag_r, 2'b00};
+
+  always_comb begin
+    meta_in = meta_in_r;
+    meta_in.weak_layer = meta_in_r.live
+        && (meta_in_r.dir == DIR_UL ? !diag_dominant : pow_r == '0);
   end
 
   // Conversions
@@ -234,7 +246,7 @@ module lm_wbuild_factor
   meta_t meta_line_r[C_IN+1:C_OUT];
 
   always_ff @(posedge i_clk) begin
-    meta_line_r[C_IN+1] <= meta_in_r;
+    meta_line_r[C_IN+1] <= meta_in;
     for (int c = C_IN + 2; c <= C_OUT; c++) begin
       meta_line_r[c] <= meta_line_r[c-1];
     end

@@ -224,10 +224,16 @@ module tb_lm_wbuild_factor;
     beat.diag_im = DIAG_W'(rnd_wide(DIAG_W - 1));
     if ($urandom_range(1) != 0) beat.diag_im = -beat.diag_im;
     beat.diag_re = DIAG_W'(rnd_wide(DIAG_W - 1));
-    pick = $urandom_range(9);
-    if (pick == 0) beat.diag_re = -beat.diag_re;
-    if (pick == 1) beat.diag_re = '0;
-    if (pick == 2) beat.diag_re = {1'b1, {(DIAG_W - 1) {1'b0}}};
+    pick = $urandom_range(11);
+    if (pick < 8) beat.diag_im = beat.diag_im >>> $urandom_range(2, 24);
+    if (pick == 8) beat.diag_re = -beat.diag_re;
+    if (pick == 9) beat.diag_re = $urandom_range(1) != 0 ? '0 : {1'b1, {(DIAG_W - 1) {1'b0}}};
+
+    // A_k = 4 |B_k| is weak, one more is not
+    if (pick >= 10) begin
+      beat.diag_im = beat.diag_im >>> 3;
+      beat.diag_re = 4 * (beat.diag_im < 0 ? -beat.diag_im : beat.diag_im) + DIAG_W'(pick - 10);
+    end
     beat.intf = $urandom_range(5) == 0 ? '0 : INTF_W'(rnd_wide(INTF_W));
     beat.pow  = POW_W'(rnd_wide(POW_W));
 

@@ -65,7 +65,8 @@ void tb_wbf_reference(int dir, int live, unsigned noise_var, int value_exp, long
 
   uint32_t factor;
   if (dir == LM_DIR_UL) {
-    if (diag_re <= 0) {
+    long long im_mag = diag_im < 0 ? -diag_im : diag_im;
+    if (diag_re <= 0 || diag_re <= 4 * im_mag) {
       *weak = 1;
       return;
     }
