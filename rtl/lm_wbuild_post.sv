@@ -385,8 +385,12 @@ module lm_wbuild_post
 
   a_block_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_blk_valid && !i_blk_ready |=> o_blk_valid && $stable(o_blk_ctx) && $stable(o_blk_post))
-  else $error("lm_wbuild_post: block withdrawn before the build stage took it");
+      o_blk_valid && !i_blk_ready |=> o_blk_valid && $stable(
+      o_blk_ctx
+  ) && $stable(
+      o_blk_post
+  ))
+  else $error("lm_wbuild_post: block withdrawn or changed before the build stage took it");
 
   a_operand_free_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
