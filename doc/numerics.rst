@@ -281,8 +281,9 @@ Downlink, for a live layer ``k``::
     Pw_k    = sum_{a<M} ( t(k, a).re^2 + t(k, a).im^2 )
 
 The sums are exact and their order is free. Each component of ``T`` fits
-in 40 bits signed (``|T| < 2^38``), and the unsigned sums stay below
-``S_k < 2^77``, ``I_k < 2^81`` and ``N_k, Pw_k < 2^37``.
+in 40 bits signed (``|T| < 2^38``), and the unsigned sums stay within
+``S_k < 2^77``, ``I_k < 2^81`` and ``N_k, Pw_k <= 2^37`` (equal only when
+every component is -32768).
 
 ``cvt(x)`` rounds an integer of any width to FP32, nearest even, which is
 exact for ``|x| < 2^24``. With ``nv = cvt(noise_var)`` (the descriptor's
@@ -355,7 +356,7 @@ Xmax`` (other entries 0) and ``shift[a] = sh`` per antenna, and the
 antenna's exponent is ``F = base_exp[0] - shift[a]``.
 
 The reachable ranges are ``-38 <= x_k <= 0`` on the uplink (``A_k <
-2^38``) and ``-19 <= x_k <= 0`` on the downlink (``Pw_k < 2^37``), so
+2^38``) and ``-19 <= x_k <= 0`` on the downlink (``Pw_k <= 2^37``), so
 ``base_exp`` lies in 23 to 61, ``sh`` is at most 24 and ``F`` lies in -1 to
 61. The 8-bit signed ``base_exp`` and 5-bit ``shift`` of the sideband hold
 them.
