@@ -36,7 +36,7 @@ module lm_wbuild_factor
     output logic        [KIDX_W-1:0] o_fac_layer,
     output logic        [      23:0] o_fac_mant,
     // x_k lies in -38 to 0 on the uplink (1 <= A_k < 2^38) and in -19 to 0 on the downlink
-    // (1 <= Pw_k < 2^37). Even a full-scale DIAG_W or POW_W input only reaches -39, so ten bits
+    // (1 <= Pw_k <= 2^37). Even a full-scale DIAG_W or POW_W input only reaches -39, so ten bits
     // are plenty.
     output logic signed [       9:0] o_fac_exp,
     output logic                     o_fac_weak,
