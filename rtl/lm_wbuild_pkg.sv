@@ -68,4 +68,39 @@ package lm_wbuild_pkg;
   localparam int T_POST_END_DL = T_SCAN_DL + POST_TAIL;
   localparam int POST_T_W = $clog2(T_POST_END_DL + 2);
 
+  // Hold RAM: raw accumulators of both antenna halves, two blocks
+  localparam int HOLD_SLOTS = 2;
+  localparam int HOLD_ADDR_W = 1 + WORD_W;
+  localparam int HOLD_DEPTH = HOLD_SLOTS * WORDS_PER_BLOCK;
+  localparam int HOLD_W = LANES * 2 * ACC_W;
+
+  // Row shift Z_k, measurement sums and factor exponent
+  localparam int ZSHIFT_W = 5;
+  localparam int DIAG_W = 40;
+  localparam int INTF_W = 82;
+  localparam int POW_W = 38;
+  localparam int FEXP_W = 10;
+  localparam int VEXP_W = 8;
+
+  // Block between the build, measurement and scaling stages
+  typedef struct packed {
+    wb_ctx_t                        ctx;
+    logic                           built;
+    logic                           hold_slot;
+    logic [K_MAX-1:0]               live;
+    logic [K_MAX-1:0][ZSHIFT_W-1:0] z;
+    logic [K_MAX-1:0][EXP_W-1:0]    exp_max;
+  } wb_blk_t;
+
+  // What the factor stage needs of a measured block beyond the probe's sums
+  typedef struct packed {
+    dir_e                         dir;
+    logic [K_W-1:0]               k;
+    logic [HSLOT_W-1:0]           slot;
+    logic [31:0]                  noise_var;
+    logic [K_MAX-1:0]             live;
+    logic [K_MAX-1:0][VEXP_W-1:0] value_exp;
+    logic [K_MAX-1:0][POW_W-1:0]  power;
+  } wb_feed_t;
+
 endpackage
