@@ -1,10 +1,10 @@
-// Rounding of drained accumulators into one store word
+// Rounding of scaled words into one store word
 //
-// A drained word passes six register stages: masking, the downlink realignment of each layer to
-// the antenna exponent (round half up, then shift), the shift that fits the word or antenna in
-// int16, and the final round half up with saturation. On the uplink the realignment shifts by 0
-// and one shift covers all 32 lanes; on the downlink lanes 0 to 15 and 16 to 31 are two antennas
-// with a shift each.
+// A scaled word passes six register stages: masking, the downlink realignment of each layer to
+// the largest factor exponent (round half up, then shift), the shift that fits the word or
+// antenna in int16, and the final round half up with saturation. On the uplink the realignment
+// shifts by 0 and one shift covers all 32 lanes; on the downlink lanes 0 to 15 and 16 to 31 are
+// two antennas with a shift each.
 module lm_wbuild_drain
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -207,7 +207,7 @@ module lm_wbuild_drain
 
   a_word_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##STAGES o_valid)
-  else $error("lm_wbuild_drain: drained word did not come out");
+  else $error("lm_wbuild_drain: scaled word did not come out");
 
   a_words_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_line_r == COUNT_W'($countones(
