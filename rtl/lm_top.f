@@ -35,8 +35,15 @@ rtl/lm_wbuild_cvt.sv
 rtl/lm_wbuild_lane.sv
 rtl/lm_wbuild_input.sv
 rtl/lm_wbuild_post.sv
+rtl/lm_wbuild_factor_cvt.sv
+rtl/lm_wbuild_factor.sv
+rtl/lm_wbuild_probe.sv
+rtl/lm_wbuild_row.sv
 rtl/lm_wbuild_drain.sv
 rtl/lm_wbuild_build.sv
+rtl/lm_wbuild_hold.sv
+rtl/lm_wbuild_measure.sv
+rtl/lm_wbuild_scale.sv
 rtl/lm_wbuild_exit.sv
 rtl/lm_wbuild.sv
 rtl/lm_wstore.sv
