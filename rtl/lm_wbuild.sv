@@ -150,6 +150,8 @@ module lm_wbuild
   cplx_acc_t [LANES-1:0] hold_wdata;
   logic build_slot_free_valid;
   logic [HSLOT_W-1:0] build_slot_free;
+  logic probe_start;
+  logic probe_queue_ready;
   logic built_valid;
   logic built_ready;
   wb_blk_t built_blk;
@@ -195,6 +197,8 @@ module lm_wbuild
       .o_hold_wdata        (hold_wdata),
       .o_slot_free_valid   (build_slot_free_valid),
       .o_slot_free         (build_slot_free),
+      .o_probe_start       (probe_start),
+      .i_probe_room        (probe_queue_ready),
       .o_out_valid         (built_valid),
       .i_out_ready         (built_ready),
       .o_out_blk           (built_blk)
@@ -231,11 +235,17 @@ module lm_wbuild
       .o_rdata        (hold_rdata)
   );
 
-  // Blocks waiting for the measurement
+  // Blocks waiting for the measurement, and probe starts of the built uplink blocks
   logic measure_in_valid;
   logic measure_in_ready;
   wb_blk_t measure_in_blk;
   logic [1:0] measure_in_count;
+  logic [1:0] probe_count;
+  logic probe_valid;
+  logic probe_ready;
+  logic [M_W-1:0] probe_m;
+  logic [K_W-1:0] probe_k;
+  logic [HSLOT_W-1:0] probe_slot;
 
   lm_fifo #(
       .WIDTH  ($bits(wb_blk_t)),
@@ -253,12 +263,24 @@ module lm_wbuild
       .o_count(measure_in_count)
   );
 
+  // The build's block context shows on built_blk while the block is in the build
+  lm_fifo #(
+      .WIDTH  (M_W + K_W + HSLOT_W),
+      .DEPTH  (2),
+      .USE_RAM(1'b0)
+  ) u_probe_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(probe_start),
+      .o_ready(probe_queue_ready),
+      .i_data ({built_blk.ctx.m, built_blk.ctx.k, built_blk.ctx.info.slot}),
+      .o_valid(probe_valid),
+      .i_ready(probe_ready),
+      .o_data ({probe_m, probe_k, probe_slot}),
+      .o_count(probe_count)
+  );
+
   // Measurement
-  logic probe_valid;
-  logic probe_ready;
-  logic [M_W-1:0] probe_m;
-  logic [K_W-1:0] probe_k;
-  logic [HSLOT_W-1:0] probe_slot;
   logic row_valid;
   logic row_ready;
   cplx16_t [LANES-1:0] row_data;
@@ -303,11 +325,6 @@ module lm_wbuild
       .o_hold_raddr     (measure_hold_raddr),
       .i_hold_grant     (measure_hold_grant),
       .i_hold_rdata     (hold_rdata),
-      .o_probe_valid    (probe_valid),
-      .i_probe_ready    (probe_ready),
-      .o_probe_m        (probe_m),
-      .o_probe_k        (probe_k),
-      .o_probe_slot     (probe_slot),
       .o_row_valid      (row_valid),
       .i_row_ready      (row_ready),
       .o_row_data       (row_data),
@@ -546,7 +563,7 @@ module lm_wbuild
   assign o_slot_free = slot_free_r;
 
   logic unused_counts;
-  assign unused_counts = ^{measure_in_count, scale_in_count};
+  assign unused_counts = ^{measure_in_count, probe_count, scale_in_count};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -5,7 +5,7 @@
 // 16 words, masked, into a slot of the hold RAM. While the words go in we keep the largest
 // magnitude of every layer, which gives each layer's row shift Z_k once the block is drained.
 // Failed and poisoned blocks, and blocks whose job is cancelled when they arrive, skip the array
-// and pass on at once.
+// and pass on at once. A built uplink block starts the probe on its way in.
 module lm_wbuild_build
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -63,6 +63,10 @@ module lm_wbuild_build
     // H slot release of blocks that are not measured
     output logic               o_slot_free_valid,
     output logic [HSLOT_W-1:0] o_slot_free,
+
+    // Probe start of a built uplink block
+    output logic o_probe_start,
+    input  logic i_probe_room,
 
     // Block to the measurement stage
     output logic    o_out_valid,
@@ -175,7 +179,7 @@ module lm_wbuild_build
           built_r <= !(cancel_start || zero_block);
           if (cancel_start || zero_block) begin
             state_r <= S_PASS;
-          end else begin
+          end else if (!uplink || i_probe_room) begin
             state_r <= S_PREFETCH;
           end
         end
@@ -234,6 +238,11 @@ module lm_wbuild_build
       endcase
     end
   end
+
+  // A built uplink block starts the probe as it starts here, so that the probe's H reads are done
+  // by the time the block's rows come
+  assign o_probe_start = state_r == S_START && !(cancel_start || zero_block) && uplink
+      && i_probe_room;
 
   // The first drain of a block waits for a hold slot; the array keeps its accumulators meanwhile
   assign o_hold_take = !half_r && i_hold_valid

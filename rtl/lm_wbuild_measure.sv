@@ -23,23 +23,18 @@ module lm_wbuild_measure
     input  logic                        i_hold_grant,
     input  cplx_acc_t [      LANES-1:0] i_hold_rdata,
 
-    // Probe
-    output logic                      o_probe_valid,
-    input  logic                      i_probe_ready,
-    output logic        [    M_W-1:0] o_probe_m,
-    output logic        [    K_W-1:0] o_probe_k,
-    output logic        [HSLOT_W-1:0] o_probe_slot,
-    output logic                      o_row_valid,
-    input  logic                      i_row_ready,
-    output cplx16_t     [  LANES-1:0] o_row_data,
-    input  logic                      i_sum_valid,
-    output logic                      o_sum_ready,
-    input  logic        [ KIDX_W-1:0] i_sum_layer,
-    input  logic                      i_sum_last,
-    input  logic signed [ DIAG_W-1:0] i_sum_diag_re,
-    input  logic signed [ DIAG_W-1:0] i_sum_diag_im,
-    input  logic        [ INTF_W-1:0] i_sum_intf,
-    input  logic        [  POW_W-1:0] i_sum_norm,
+    // Probe rows and sums
+    output logic                     o_row_valid,
+    input  logic                     i_row_ready,
+    output cplx16_t     [ LANES-1:0] o_row_data,
+    input  logic                     i_sum_valid,
+    output logic                     o_sum_ready,
+    input  logic        [KIDX_W-1:0] i_sum_layer,
+    input  logic                     i_sum_last,
+    input  logic signed [DIAG_W-1:0] i_sum_diag_re,
+    input  logic signed [DIAG_W-1:0] i_sum_diag_im,
+    input  logic        [INTF_W-1:0] i_sum_intf,
+    input  logic        [ POW_W-1:0] i_sum_norm,
 
     // Factor stage
     output logic                     o_meas_valid,
@@ -163,7 +158,7 @@ module lm_wbuild_measure
         M_START: begin
           if (!blk_r.built) begin
             state_r <= M_PASS;
-          end else if (!uplink || i_probe_ready && feed_ready) begin
+          end else if (!uplink || feed_ready) begin
             state_r <= M_READ;
           end
         end
@@ -187,13 +182,8 @@ module lm_wbuild_measure
     end
   end
 
-  assign o_probe_valid = state_r == M_START && blk_r.built && uplink && feed_ready;
-  assign o_probe_m = blk_r.ctx.m;
-  assign o_probe_k = blk_r.ctx.k;
-  assign o_probe_slot = blk_r.ctx.info.slot;
-
   assign o_out_valid = state_r == M_PASS;
-  assign o_out_blk = blk_r;
+  assign o_out_blk   = blk_r;
 
   // Rounding to t
   logic [ROW_LAT-1:0] row_valid_r;
@@ -312,7 +302,7 @@ module lm_wbuild_measure
     feed_in.power = uplink ? '0 : power_r;
   end
 
-  assign feed_push = state_r == M_START && blk_r.built && uplink && i_probe_ready && feed_ready
+  assign feed_push = state_r == M_START && blk_r.built && uplink && feed_ready
       || state_r == M_FEED && feed_ready;
 
   lm_fifo #(
