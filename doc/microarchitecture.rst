@@ -40,8 +40,8 @@ path drains and its banks are freed.
 A cancelled job's blocks still flow through the weight path in order, so
 every H slot, matrix context and bank is released exactly once. A unit
 that takes in a block of a cancelled job passes it on without computing.
-``lm_wbuild`` checks the cancel flag until the block's first word goes to
-the store, writes nothing for a cancelled block and releases its slot. ``lm_seq``
+``lm_wbuild`` checks the cancel flag until the block commits to the
+store, writes nothing for a cancelled block and releases its slot. ``lm_seq``
 stops fetching for the job. If the job's last block was not fetched yet,
 ``lm_seq`` sends one more token with ``flush`` and ``last_in_job`` set,
 with an H slot and a read of the job's first block like any other, so
@@ -81,14 +81,228 @@ beats are always sent, with zeros at and beyond K.
 
 A build pass pair is one antenna half: the low pass of ``K`` cycles then
 the high pass of ``K`` cycles. ``lm_wbuild`` raises ``bld_req`` with the
-length ``2K`` once the bank for the block's time block accepts writes and
-its operands are ready. ``lm_seq`` answers with a one-cycle ``bld_grant``
-and treats the array as busy for the next ``2K`` cycles, in which
+length ``2K`` once its operands are ready. ``lm_seq`` answers with a
+one-cycle ``bld_grant`` and treats the array as busy for the next ``2K``
+cycles, in which
 ``lm_wbuild`` drives ``bld_valid`` every cycle. A drain request issued
 more than ``ARRAY_BLD_LAT`` cycles after the last step sees the final
 accumulators. Words are drained one per cycle, each returned
 ``ARRAY_DRAIN_LAT`` cycles after its request. A
 drain can overlap filter work but not another build.
+
+Weight build
+------------
+
+``lm_wbuild`` turns each block's G^-1 into its 32 weight words, the
+sideband word and the record. The rounding, measurement and factors are
+defined in the numerics chapter (Filter rows, Measurement and factors,
+Store words). The work is split into stages that each hold a different
+block, with small queues between them:
+
+=============  ============================  ===============================
+Stage          Modules                       Work per block
+=============  ============================  ===============================
+post           ``lm_wbuild_post``            G^-1 into the column stores,
+                                             then the hi and lo operands
+                                             into the operand store
+build          ``lm_wbuild_build``           array passes of each antenna
+                                             half, raw accumulators into
+                                             the hold RAM, row shifts
+                                             ``Z_k``
+measurement    ``lm_wbuild_measure``,        rows ``t`` from the hold RAM,
+               ``lm_wbuild_probe``           uplink sums in the probe,
+                                             downlink powers ``Pw_k``
+factors        ``lm_wbuild_factor``          ``m_k``, ``x_k``, record value
+                                             and weak bit per layer
+scaling        ``lm_wbuild_scale``,          ``v = t m_k`` rounded into the
+               ``lm_wbuild_drain``           store words, sideband, record
+exit           ``lm_wbuild_exit``            record write and completion
+=============  ============================  ===============================
+
+Build
+~~~~~
+
+The build prefetches the first operands, asks ``lm_seq`` for the array and
+drives the passes as described under Weight path. It no longer waits for
+the weight store bank, because the store words are written by the scaling
+stage much later. Each half's 16 words are drained with antennas at or
+beyond M, layers at or beyond K and layers that are not live masked to
+zero, and written to the hold RAM ``ARRAY_DRAIN_LAT + 2`` cycles after
+the drain request. On the way we OR the magnitudes of every layer's
+components, so the row shifts ``Z_k`` are known as soon as the last word
+is in. The first drain of a block waits for a free hold slot, and the
+array keeps its accumulators meanwhile.
+
+A built uplink block starts the probe as it enters the build, through a
+queue of two starts. The probe then reads the block's H words while the
+array passes run, and the rows find them ready. The build waits at the
+start of an uplink block while that queue is full.
+
+Hold RAM
+~~~~~~~~
+
+The hold RAM (``lm_wbuild_hold``) has two slots of 32 words, each word the
+32 raw accumulators of one drain (2,560 bits). A slot is taken at the
+block's first drain and freed when the scaling stage has issued its last
+read of the block, so the drain of one block overlaps the measurement and
+scaling of the one before. Slots are taken and freed in block order. The
+single read port serves the scaling stage first and the measurement in the
+other cycles, and data comes one cycle after a granted read.
+
+Measurement
+~~~~~~~~~~~
+
+The measurement reads each built block once and rounds every word to the
+rows ``t`` (``lm_wbuild_row``), 3 cycles from the read. On the uplink it
+reads row ``k`` half 0, then half 1 (only when M > 32), for ``k < K``, and
+the rows go to the probe through a queue of four. A read is issued only
+when the queue has room for it beside the reads in flight, so the probe
+sets the pace. On the downlink every word of the halves in use is read at
+full rate, and the squares of ``t`` are summed per layer 4 cycles later.
+
+The factor stage must see the blocks in order, and on the uplink its input
+comes from the probe. We keep a queue of two descriptors (direction, K, H
+slot, noise variance, live layers and, on the downlink, ``Pw_k`` and the
+value exponent). An uplink block pushes its descriptor when its reads
+start, a downlink block when its powers are summed. The head descriptor
+then passes the probe's K sums on to ``lm_wbuild_factor``, or sends the K
+downlink beats itself. The value exponent ``2 (Z_k + E_k - 14 -
+floor(s/2))`` is held to 8 bits, and its reachable range is about -110 to
+46.
+
+Effective-channel probe
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``lm_wbuild_probe`` measures every uplink filter row against the block's
+own H in exact integers. For row ``k`` it forms ``T[k][j]`` for all layers
+``j < K`` and returns the diagonal ``T[k][k]``, the interference ``I_k``
+and the row power ``N_k``. The factor stage squares the diagonal itself to
+get ``S_k``.
+
+When the probe accepts a block start it reads the block's H words from the
+H store, each exactly once. That is ``K`` reads when ``M <= 32`` and ``2K``
+otherwise. The words go into a local copy of four banks, with layer ``j``
+in bank ``j mod 4``, so one address gives the four layers ``4g`` to ``4g +
+3`` of group ``g``. The copy holds two blocks, so the next block's H is
+read while the current block is being measured.
+
+Row words are taken into two row slots, and lanes at or beyond ``M`` are
+cleared on the way in. One step pairs a row word (row ``k``, half ``h``)
+with the four H words of one layer group in the same half. This takes 128
+complex 16 x 16 MACs per cycle (512 real multipliers), and 64 squarers form
+``N_k`` from the same row word. A row takes ``ceil(K/4)`` steps per half,
+with the half as the inner loop, so a 64 x 16 block takes 128 steps.
+
+================  =============  ============================================
+Stage             Cycle          Work
+================  =============  ============================================
+issue             0              read the four banks, select the row word
+products          1              16 x 16 products, registered
+pairs             2              complex products, lane powers
+antenna sums      3 to 7         32-lane adder trees, one level per cycle
+halves            8              add the two halves of each layer group
+magnitudes        9              ``|T|`` per component, diagonal held apart
+pieces            10             19 x 19 products of the magnitude halves
+piece sums        11 to 13       8-term adder trees
+row sums          14             accumulate over the groups of the row
+join              15 and 16      two 44-bit adds give ``I_k``
+push              17             the row's results enter the output FIFO
+================  =============  ============================================
+
+We never square a 38-bit magnitude at once. Each magnitude is split into
+two 19-bit halves, ``|x|^2 = hi^2 2^38 + hi lo 2^20 + lo^2``, and the three
+pieces are summed separately over the row. Two adds at the end join them,
+so no adder in the probe is wider than 44 bits.
+
+The probe starts a row only when its output FIFO (16 rows) has room for it
+beside every row still in flight, so the step pipeline never stops. A
+row's sums show on ``o_sum_valid`` 18 cycles after its last step issues.
+The first step of a row issues at the earliest in the cycle after its last
+word is taken, and never before the block's H words are all in.
+
+Synthesized on its own at the slow corner with ``make synth``, the probe
+has 369,833 cells, 50,253 register bits and 64 ``fakeregfile_64x64``
+macros in 69,788.8 µm², and meets the 2,778 ps clock with 30 ps to spare.
+``make test-wbprobe_throughput`` measures 128.0 cycles per 64 x 16 block
+in steady state against the limit of 160.
+
+Factors
+~~~~~~~
+
+``lm_wbuild_factor`` takes a layer every other cycle, so a block of 16
+layers takes 32 cycles, and its result leaves 49 cycles after the input
+when its output FIFO is empty. A layer that is not live gives a zero
+factor, value and weak bit.
+
+Scaling and store words
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The scaling stage first collects the K factors of a built block. It then
+finds ``Xmax``, each downlink layer's realignment ``Xmax - x_k`` and the
+sideband exponents (``23 - x_k`` per layer on the uplink, ``23 - Xmax`` in
+entry 0 on the downlink). Once the weight store is ready for the block's
+time block, the block commits and the stage walks the 32 word indices in
+order. A built word is read from the hold RAM, rounded to ``t`` again with
+the same ``Z_k``, multiplied by ``m_k`` and rounded into a store word by
+the six stages of ``lm_wbuild_drain``. Every other word (``k >= K`` on the
+uplink, the second half when M <= 32, and every word of a failed or
+poisoned block) goes down the same pipeline as zeros, so the words leave
+in index order. The first word reaches the store 12 cycles after the
+commit, the sideband word follows the last one, and the record goes to the
+exit stage. A bank that is ready for a block stays ready until the block
+has written, so a word out of the pipeline is always taken at once.
+
+H slot release and cancel
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block releases its H slot exactly once. A built downlink block
+releases it when the last step of its last half is loaded into the array,
+as before, and a block that skips the array releases it at once. A built
+uplink block releases it when its last probe sum goes to the factor stage,
+because the probe has read every H word of the block by then. The build
+and the measurement share the release port, and a release that meets one
+from the build waits a cycle.
+
+The H store has one port. The build's reads come at fixed steps of the
+passes and have priority, and the probe's reads wait for a cycle without
+one. ``lm_gram`` serves every read ``HRD_LAT`` cycles later and holds its
+own writes back while reads come. Per 64 x 16 uplink block the port sees
+64 reads of the build, 32 of the probe and the 32 writes of the next
+blocks' H.
+
+A block whose job is cancelled when it enters the build skips the array
+and the measurement, and releases its slot and operand bank at once. A
+later cancel is acted on by the scaling stage, which checks the flag until
+the block commits to the store. A block cancelled after its build still
+runs through the measurement and the factors, so that its probe work and
+slot release happen as for any other block, and then leaves without
+writing.
+
+Throughput and memories
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-wbuild_random`` measures 167.0 cycles per 64 x 16 block in
+steady state, against the requirement of one block per 240 cycles. The
+pace is set by the hold slots. A 64 x 16 uplink block holds its slot from
+its first drain through its second half, the probe, the factors and the
+scaling reads, about 320 cycles, so two slots give one block in about 160
+cycles.
+
+=================  ======================  ================  ===============
+Memory             Module                  Words x bits      Kind
+=================  ======================  ================  ===============
+column stores      ``lm_wbuild_lane``      16 of 32 x 64     ``lm_ram_1r1w``
+operand store      ``lm_wbuild``           64 x 512          ``lm_ram_1r1w``
+hold RAM           ``lm_wbuild_hold``      64 x 2,560        ``lm_ram_1r1w``
+probe H copy       ``lm_wbuild_probe``     4 of 16 x 1,024   ``lm_ram_1r1w``
+row queue          ``lm_wbuild_measure``   4 x 1,024         flops
+factor feed queue  ``lm_wbuild_measure``   2 x 794           flops
+block queues       ``lm_wbuild``           2 of 2 x 412      flops
+probe starts       ``lm_wbuild``           2 x 16            flops
+=================  ======================  ================  ===============
+
+In the macro build the four RAMs take 16, 8, 40 and 64
+``fakeregfile_64x64`` macros.
 
 Stream path
 -----------
