@@ -56,9 +56,6 @@ package lm_pkg;
   localparam logic [FP_W-1:0] RETRY2_LOADING = 32'h3400_0000;  // 2^-23
   localparam int MAX_RETRIES = 2;
 
-  // Weak-layer threshold, relative exponent
-  localparam int WEAK_REL_EXP = -12;
-
   // Fixed latencies that several units rely on
   localparam int FMA_LAT = 5;
   localparam int SFU_LAT = 32;
