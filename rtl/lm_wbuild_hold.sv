@@ -72,6 +72,7 @@ module lm_wbuild_hold
       .WIDTH(HOLD_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_wen  (i_wen),
       .i_waddr(i_waddr),
       .i_wdata(i_wdata),

@@ -390,6 +390,7 @@ module lm_wbuild_probe
         .WIDTH(ANT_DATA_W)
     ) u_hbuf (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_wen  (ret_valid_r[HRD_LAT-1] && hbuf_wbank == BANK_W'(b)),
         .i_waddr(hbuf_waddr),
         .i_wdata(i_hrd_data),
