@@ -30,6 +30,7 @@ All runs use ``syn/lm_top.sdc``, the same file that the layout flow reads.
 Item                  Value
 ===================== ======================================================
 clock ``core_clock``  2,778 ps on ``i_clk``
+clock ``port_clock``  virtual, 2,778 ps, the reference of every port delay
 setup uncertainty     60 ps
 hold uncertainty      20 ps
 input delay (max)     30 % of the period (833.4 ps) on every input
@@ -38,8 +39,17 @@ output delay (max)    30 % of the period on every output
 output delay (min)    -20 ps
 driving cell          ``BUFx2_ASAP7_75t_R`` on every input
 output load           2 fF
-reset ``i_rst_n``     synchronous, timed as an ordinary input
+reset ``i_rst_n``     synchronous, not timed before the clock tree stage of
+                      the layout, then timed with the input budgets
 ===================== ======================================================
+
+``port_clock`` stands for the registers of the neighbouring blocks, which
+sit on the same clock tree. In synthesis it is ideal, like ``core_clock``.
+From the clock tree stage on, the router gives it the latency of the tree,
+so a port path is checked as a path between two registers on that tree.
+Without this, every input bit of a unit missed hold by about the insertion
+delay of its tree (about 140 ps in ``lm_dma``), which the neighbour's
+register would not see.
 
 The port budgets assume that both sides of every port are registered. That
 holds inside ``lm_top`` for most unit ports, but a unit that passes a port
@@ -52,25 +62,28 @@ and clock gates (``ICG*``) are not used.
 Unit results
 ------------
 
-Each row was measured by ``make synth SYNTH_TOP=<unit>``. Area is in µm²
-and includes the macros, whose count is given separately. Register counts
-are flip-flop bits after synthesis removed constant and duplicate bits.
+Each row was measured by ``make synth SYNTH_TOP=<unit>`` with the
+constraints above. The row of ``lm_array`` is older. It was measured when
+the port delays referred to ``core_clock`` and the reset was timed as an
+ordinary input. Area is in µm² and includes the macros, whose count is
+given separately. Register counts are flip-flop bits after synthesis
+removed constant and duplicate bits.
 
 ============== ========= ========== ====== ========== ========
 Unit           Cells     Registers  Macros Area       Slack
 ============== ========= ========== ====== ========== ========
-lm_regs_jobq   41,072    11,330     0      5,934.8    +4 ps
-lm_dma         9,466     2,634      0      1,400.3    +443 ps
-lm_seq         4,172     324        0      538.1      +377 ps
-lm_gram        182,085   26,115     40     56,460.5   +1 ps
-lm_chol        376,860   64,588     48     64,323.0   +69 ps
-lm_sfu         22,098    3,814      0      3,000.5    +38 ps
-lm_fp32_fma    4,222     545        0      562.6      +6 ps
-lm_wbuild      239,957   46,645     24     39,365.8   +93 ps
-lm_wstore      33,571    2,660      216    599,298.1  +504 ps
+lm_regs_jobq   41,165    11,330     0      5,942.5    +18 ps
+lm_dma         9,471     2,634      0      1,400.8    +415 ps
+lm_seq         4,142     324        0      535.6      +375 ps
+lm_gram        182,044   26,115     40     56,510.0   +0 ps
+lm_chol        375,948   64,588     48     64,241.6   +78 ps
+lm_sfu         22,117    3,814      0      2,999.6    +19 ps
+lm_fp32_fma    4,235     545        0      563.8      +2 ps
+lm_wbuild      240,017   46,645     24     39,360.9   +24 ps
+lm_wstore      34,426    2,660      216    599,345.2  +211 ps
 lm_array       see below                                     +2 ps
-lm_ingress     20,372    5,430      17     7,675.7    +250 ps
-lm_egress      56,716    10,177     17     11,447.0   +343 ps
+lm_ingress     20,349    5,430      17     7,674.1    +190 ps
+lm_egress      57,082    10,177     17     11,467.7   +251 ps
 ============== ========= ========== ====== ========== ========
 
 ``lm_array`` was measured before the accumulator change described under
@@ -90,7 +103,7 @@ Unit           Start and end                                Logic
 ============== ============================================ ====================================================
 lm_regs_jobq   ``u_decode.stage2_r`` to                     second half of the unrolled block count division
                ``u_decode.o_done_cfg``                      (``rtl/lm_regs_jobq_decode.sv:263-268``)
-lm_dma         ``i_rst_n`` to ``u_read.u_tags`` entries     reset into the tag FIFO write enables
+lm_dma         ``u_read.h_left_r`` to ``u_read.h_addr_r``   H fetch address update
 lm_seq         ``i_beat_tag`` to ``o_filt_swap``            combinational, FIFO head to the array issue
                                                             (``rtl/lm_seq_filt.sv``, ``use_swap``)
 lm_gram        ``tag_r[0]`` to ``u_mac.re_re_r``            ``tag_r[0].diag`` selects 2,048 bits of column a
@@ -99,10 +112,10 @@ lm_chol        ``u_second_re.product_r`` to                 add stage of an FMA 
                ``u_second_re.magnitude_r``
 lm_sfu         ``u_fma.addend_r`` to ``u_fma.magnitude_r``  add stage of an FMA
 lm_fp32_fma    ``i_a`` to ``part_hi_r``                     operand zero test, then a 24 x 12 partial product
-lm_wbuild      ``u_drain.align_r`` to ``u_drain.biased_r``  ``half_unit`` decode and a 41-bit add
-                                                            (``rtl/lm_wbuild_drain.sv:95``)
-lm_wstore      ``i_load_valid`` to ``wload_data_r``         load request into the enable of the 1,024-bit
-                                                            weight load register (``stage_word``)
+lm_wbuild      ``u_post`` lane 14, ``u_fma.sign_p_2_r`` to    add stage of an FMA
+               ``u_fma.magnitude_r``
+lm_wstore      ``i_load_bank`` to the chip enable of a      bank select into the macro enables
+               ``fakeram7_256x256`` macro
 lm_array       row 9 alignment                              uplink alignment shift of a row sum
 lm_ingress     ``dir_r`` to ``u_ant_skid`` data             take logic into the load enable of the 1,041-bit
                                                             antenna skid buffer
@@ -124,8 +137,9 @@ lm_top, first      2,869,784 422,331    362    1,066,581.5  **-12 ps**
 ================== ========= ========== ====== ============ ========
 
 The final run is on the RTL of this landing, after the array accumulator
-and sequencer changes, and its latest path is the add stage of an FMA in
-``lm_chol`` (lane 15).
+and sequencer changes, but with the earlier constraints (ports on
+``core_clock`` and the reset timed from the start). Its latest path is the
+add stage of an FMA in ``lm_chol`` (lane 15).
 
 The MAC array holds about two thirds of the cells. In the latest run the
 clock is met, and synthesis reports that a build for speed would keep
@@ -172,6 +186,202 @@ would keep 800 ps or more on each of them. If one of them fails after
 layout, the ``lm_gram`` select at ``rtl/lm_gram.sv:515`` is the first to
 look at, because its select has a fan-out of 2,048.
 
+Equivalence
+-----------
+
+``make equiv EQ_UNIT=<unit>`` proves the netlist of ``make synth`` against
+the RTL of the same unit, and ``make equiv-pnr EQ_UNIT=<unit>`` proves the
+routed netlist of ``make pnr`` against the synthesized one. Synthesis
+merges, copies and moves registers, so the checker compares the two
+designs from reset rather than flop by flop. It may not use an X of the
+RTL (the default of a ``unique case``, for example) to simplify the
+netlist, and it compares the RAM macros at their pins. Only a proof is a
+pass. A run that ends without an answer fails.
+
+============== ================== ======== ==========================
+Unit           Netlist vs RTL     Time     Routed vs synthesized
+============== ================== ======== ==========================
+lm_seq         proved             34 s     proved
+lm_dma         proved             22 s     proved
+lm_sfu         proved             63 s     proved
+lm_fp32_fma    proved             11 s     proved
+lm_ingress     proved             42 s     proved, layout not routed
+lm_egress      proved             88 s     proved
+lm_regs_jobq   proved             54 s     proved
+lm_wstore      proved             114 s    not laid out
+lm_gram        proved             419 s    not laid out
+lm_chol        proved             647 s    not laid out
+lm_wbuild      proved             304 s    not laid out
+============== ================== ======== ==========================
+
+Each time is the wall time of ``make equiv`` on a shared machine, and
+``make equiv-pnr`` took under 15 s on every unit. ``lm_array`` and
+``lm_top`` were not checked, because they were not synthesized in this
+round. The routed netlist of ``lm_ingress`` is proved although its layout
+does not route cleanly (see below), because the check reads the netlist
+and not the wires.
+
+Layout
+------
+
+``make pnr PNR_UNIT=<unit>`` lays out the netlist of
+``make synth SYNTH_TOP=<unit>`` from the same build folder with the stock
+OpenROAD-flow-scripts flow on asap7, set up by ``syn/config.mk``. The
+flow's own synthesis step is skipped. Timing is checked at two corners,
+WC (slow) and BC (fast), with the RAM macros' own Liberty files at both.
+At the end, ``syn/pnr_final.tcl`` writes the worst setup and hold paths of
+every corner, the worst reset paths, the area and the cell counts to
+``6_lm_summary.rpt``, and ``syn/pnr_report.py`` prints them with the
+violations left by the detailed router. The script fails if a report or a
+section is missing or a line cannot be read, and it exits 1 when a slack
+is negative or a routing violation is left.
+
+A unit is laid out alone, with its ports spread along the die edge. Units
+have thousands of port bits (5,902 in ``lm_seq``), so pins take every
+track on M4 to M7, and ``lm_seq`` gets a core utilization of 20 % instead
+of 40 % to make room for them on its edge. The port paths of a unit layout
+therefore carry wires to the edge that the same paths inside ``lm_top``
+would not have.
+
+Each row was measured by ``make pnr PNR_UNIT=<unit>``. Slacks are in ps.
+The reset columns give the worst path from ``i_rst_n``.
+
+============== ======== ======= ======== ======= ============= =============
+Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
+                                                 WC / BC       WC / BC
+============== ======== ======= ======== ======= ============= =============
+lm_seq         +521     +37     +795     +17     +1527 / +1719 +50 / +27
+lm_dma         +627     +23     +822     -44     +1048 / +1415 +25 / +46
+lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
+lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
+lm_ingress     -        -       -        -       -             -
+lm_egress      +319     +34     +610     +6      +1451 / +1550 +40 / +71
+lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
+============== ======== ======= ======== ======= ============= =============
+
+============== ========= ====== ========== =========== ========== ========
+Unit           Cells     Macros Area (µm²) Utilization Violations Run time
+============== ========= ====== ========== =========== ========== ========
+lm_seq         7,944     0      835        31 %        0          7 min
+lm_dma         17,724    0      2,061      59 %        0          6 min
+lm_sfu         23,283    0      3,150      42 %        0          5 min
+lm_fp32_fma    4,694     0      612        44 %        0          5 min
+lm_ingress     -         17     -          -           1,333      6 min
+lm_egress      91,203    17     14,620     51 %        0          4 min
+lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
+============== ========= ====== ========== =========== ========== ========
+
+Cells are counted without fillers and tap cells, and include the buffers
+that the flow added. Area is the area of those cells and the macros, and
+utilization is its share of the core. Violations are those that the
+detailed router left. The run time is the wall time of the whole flow on a
+machine shared with other jobs.
+
+``lm_dma`` and ``lm_regs_jobq`` miss hold at the fast corner, by 44 ps
+and 64 ps, on outputs (``o_axi_wdata`` and ``o_job_addr``). There the
+launching register sees a clock latency of 71 ps (110 ps in
+``lm_regs_jobq``), while ``port_clock``, which stands for the register of
+the neighbour, is given the latest arrival of the tree (133 ps and
+196 ps). Hold repair found 2,566 and 8,233 endpoints that missed hold after
+the clock tree, used up its buffer allowance on them and stopped. Inside
+``lm_top`` the neighbour sits on the same tree, so the check there is
+against the real skew between the two registers, which has not been
+measured.
+
+``lm_ingress`` does not route. Its 17 ``fakeregfile_128x64`` macros
+keep their pins on M4, and the detailed router left 1,442 violations
+(spacing, end-of-line and shorts on M4) with a 2 um halo around the
+macros and 1,333 with a 5 um halo, nearly all at the pin edges of the
+macros, where it reports the pins hemmed in by obstructions or supply
+wires. The final timing report then stops, because extraction refuses a
+layout with shorts, so the unit has no timing figures. ``lm_egress``,
+whose macros are the smaller ``fakeregfile_64x64``, routed cleanly with
+the 2 um halo, which the flow uses again. ``lm_chol`` holds 16 of the same
+``fakeregfile_128x64`` macros and will meet the same problem. What blocks the
+router at those pin edges has not been found yet.
+
+``lm_top`` was not laid out, and no attempt was made. It has 2,968,022
+cells after synthesis, about 50 times as many as ``lm_egress``, the
+largest unit that was laid out here in 4 minutes, and its synthesis alone
+needed up to 10.6 GB. ``lm_array`` (about 2 million cells) was skipped for
+the same reason. ``lm_wbuild`` was not laid out because its RTL is being
+redesigned, and ``lm_wstore``, ``lm_gram`` and ``lm_chol`` because time
+ran out.
+
+Reset distribution
+------------------
+
+``i_rst_n`` is a synchronous reset. In ``lm_top`` it reaches about 420,000
+flops, each through the reset term of its next-state logic, and no ideal
+network is declared for it. Before placement its net has no buffers, so
+its timing would mean nothing, and the SDC leaves it untimed. The flow
+distributes it like any other high-fanout net. After global placement,
+``repair_design`` builds a buffer tree for it by the fanout, slew and
+capacitance limits of the library, and later steps resize that tree. At the
+start of the clock tree stage, ``syn/pnr_reset.tcl`` lifts the cut, so
+the timing repair after the tree and every later report check the
+buffered reset with the input budgets of the SDC (arrival at 833.4 ps for
+setup, 40 ps for hold). In ``lm_seq``, for example, the latest reset path
+runs from the input buffer through two inverters that the repair added and
+then through the reset term of ``u_fetch.path_done_r``, and it arrives at
+1,244 ps against a required time of about 2,770 ps at the slow corner.
+
+The reset columns of the layout table show the distributed reset against
+the clock at both corners for every unit that was laid out. For
+``lm_top`` the same check has not been run, because the top was not laid
+out. If its reset tree cannot meet the clock, the fix is a registered
+reset distribution per unit, where each unit retimes ``i_rst_n`` through
+one or two flops of its own before its fanout. That adds a cycle or two
+of reset latency and is an RTL change.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs unit testbenches on the netlists of ``make synth``
+in the simulator, four-state, with the PDK's cell models and our macro
+models. Every flop starts at X, so a flop that the reset misses and that
+matters to the outputs shows as an X that the testbench catches, or as a
+hang. The tests are registered in ``dv/tests/gate.mk`` and stay out of
+``make test``, because CI does not synthesize. A unit whose ports include
+unpacked arrays is wrapped by ``dv/scripts/gate_wrapper.py`` in its RTL
+ports, because synthesis flattens those ports (element 0 in the top bits).
+
+Each row was measured by ``make gatesim``.
+
+============== ================ =========================== ======================================
+Test           Netlist          Testbench run               Result
+============== ================ =========================== ======================================
+gate_dma       ``lm_dma``       ``+seed=1`` (as dma_basic)  pass
+gate_gram      ``lm_gram``      ``+seed=2 +blocks=20``      pass
+gate_egress    ``lm_egress``    ``+seed=2 +results=500``    pass
+gate_seq       ``lm_seq``       ``+seed=1 +jobs=44``        fails (watchdog), a known issue
+============== ================ =========================== ======================================
+
+``gate_seq`` hangs because the testbench drives X on ``i_beat_tag`` until
+the first beat arrives. ``lm_seq_filt`` loads ``head_job_r`` and
+``head_cancel_r`` from the tag every cycle and has no reset on them, so in
+the netlist the X reaches the issue condition of the first beat. The RTL's
+``if`` reads that X as false, but the gates pass it into ``mid_r``,
+``pass_r`` and ``busy_r``, where it stays. In silicon the registers hold
+some defined value, which ``head_known`` only uses when the job number
+matches, and the same netlist passes from a random two-state start. The
+run does show that ``lm_seq`` cannot leave reset cleanly in a gate-level
+simulation while its input tag is unknown. The same will happen in a gate-level run of ``lm_top`` if the
+ingress FIFO head is unknown after reset. Qualifying the two loads with
+``i_beat_valid``, or resetting them, would remove it.
+
+The top-level check (one small uplink and one small downlink test of the
+C++ testbench on the netlist of ``lm_top``) was not run and not attempted.
+``lm_top`` was not synthesized in this round (11 to 13 minutes on 8
+threads, up to 10.6 GB), and we judged a gate-level build of 2,968,022
+cells with their cell models too large for the 23 GB that this machine
+shares. The units above were run instead. ``lm_array``, ``lm_chol``, ``lm_wbuild``,
+``lm_ingress``, ``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and
+``lm_fp32_fma`` were not run at gate level. The testbenches of
+``lm_chol``, ``lm_ingress`` and ``lm_wstore`` read internal signals,
+``lm_regs_jobq`` and ``lm_sfu`` set parameters of the unit, and the FMA
+testbench prints a fixed pass line.
+
 Other findings
 --------------
 
@@ -214,15 +424,16 @@ lm_wbuild      ``i_inv_first``
 What was not run
 ----------------
 
-* Hold timing, and timing after placement and routing.
-* The fast corner.
-* Equivalence between the netlists and the RTL.
+* Synthesis, equivalence, layout and gate-level simulation of ``lm_top``
+  and ``lm_array`` on the current constraints. Their rows above are from
+  the earlier constraints.
+* The two top-level tests on the netlist of ``lm_top``.
 * ``lm_array`` alone on the latest array RTL.
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
   their latest paths were read.
 * Synthesis at a higher effort or for speed.
+* Sign-off checks of the layouts beyond the router's own (DRC by another
+  deck, LVS, IR drop).
 
-Several units were still being changed while these figures were taken,
-``lm_array`` among them. The rows of ``lm_seq``, ``lm_chol``,
-``lm_wbuild`` and ``lm_wstore`` were taken last. Rerun the target to
-refresh a row.
+The unit rows of synthesis, equivalence and layout were all taken on the
+RTL of this landing. Rerun the target to refresh a row.
