@@ -277,6 +277,11 @@ utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow on a
 machine shared with other jobs.
 
+``lm_seq`` was laid out before ``port_clock`` followed the tree, so its
+ports were checked against an ideal clock. Its hold figures are therefore
+pessimistic by about the insertion delay of its tree (about 80 ps), and
+they still meet.
+
 ``lm_dma`` and ``lm_regs_jobq`` miss hold at the fast corner, by 44 ps
 and 64 ps, on outputs (``o_axi_wdata`` and ``o_job_addr``). There the
 launching register sees a clock latency of 71 ps (110 ps in
