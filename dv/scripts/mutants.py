@@ -24,6 +24,7 @@ CLASSES = ["control", "datapath"]
 WINDOW = 5
 ROW_LIMIT = 3600
 TOP = "top"
+TOP_LIMIT = 7200
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 
 # Fault operators: pattern on the code part of a line, and its replacement
@@ -324,8 +325,52 @@ def make_test(copy, test, log):
     return "no result", f"make exit {status}"
 
 
-def run_baseline(copy, test):
+def make_top(copy, log, args):
+    """Build the harness from the copy and run the top-level tests, which stop at the first failure."""
+    query = subprocess.run(["make", "-s", "--no-print-directory", "mutants-top-tests"], cwd=copy,
+                           capture_output=True, text=True)
+    tests = query.stdout.split()
+    if query.returncode != 0 or not tests:
+        return "no result", "no top-level tests listed"
+    command = ["make", "--no-print-directory", "mutants-top-run", f"MUTANT_BUILD_JOBS={args.build_jobs}",
+               f"MUTANT_TEST_JOBS={args.test_jobs}"]
+    venv = ROOT / "build/venv/bin/python"
+    if venv.exists():
+        command.append(f"PYTHON={venv}")
+    status = shell(command, copy, log, TOP_LIMIT)
+    if status is None:
+        return "time-out", "wall-clock limit of the top-level run"
+
+    outcomes = {}
+    for test in tests:
+        folder = copy / "build/test" / test
+        result = (folder / "result").read_text().strip() if (folder / "result").exists() else ""
+        exit_code = (folder / "exit_code").read_text().strip() if (folder / "exit_code").exists() else ""
+        if result == "PASS":
+            outcomes[test] = "passed"
+        elif exit_code == "124":
+            outcomes[test] = "time-out"
+        elif exit_code.isdigit() and int(exit_code) > 128:
+            outcomes[test] = "crashed"
+        elif result == "FAIL":
+            outcomes[test] = "failed"
+    failed = [test for test in tests if outcomes.get(test) == "failed"]
+    if failed:
+        return "failed", f"{' '.join(failed)} failed"
+    for outcome in ("crashed", "time-out"):
+        hit = [test for test in tests if outcomes.get(test) == outcome]
+        if hit:
+            return outcome, " ".join(hit)
+    if all(outcomes.get(test) == "passed" for test in tests):
+        return "passed", f"{len(tests)} top-level tests"
+    return "no result", f"make exit {status}, see {log.name}"
+
+
+def run_baseline(copy, test, args):
     """Run the unmutated test, and keep its sources for the build check if they elaborate."""
+    if test == TOP:
+        outcome, detail = make_top(copy, copy / "make-top.log", args)
+        return test, outcome, detail, None
     sources = test_sources(copy, test)
     if sources and shell(lint_command(copy, sources, ""), copy, copy / f"lint-{test}.log") != 0:
         sources = None
@@ -333,8 +378,8 @@ def run_baseline(copy, test):
     return test, outcome, detail, sources
 
 
-def run_row(row, baseline):
-    copy = ROOT / WORK / row["id"]
+def run_row(row, baseline, args):
+    copy = ROOT / args.work / row["id"]
     copy_repository(copy)
     path = copy / row["file"]
     if not path.exists():
@@ -353,7 +398,10 @@ def run_row(row, baseline):
     if shell(lint, copy, copy / "mutant-lint.log") != 0:
         return "does not build", "see mutant-lint.log"
 
-    outcome, detail = make_test(copy, row["test"], copy / "mutant-make.log")
+    if row["test"] == TOP:
+        outcome, detail = make_top(copy, copy / "mutant-make.log", args)
+    else:
+        outcome, detail = make_test(copy, row["test"], copy / "mutant-make.log")
     outcome = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     return outcome, ", ".join(part for part in (detail, moved) if part)
 
@@ -367,8 +415,10 @@ def run(args):
     waived = [row["id"] for row in rows if row["status"].startswith("waived")]
     if len(waived) > 2:
         sys.exit(f"run: {len(waived)} rows waived, at most 2 allowed: {' '.join(waived)}")
+    # A row against the top-level tests may stay a known survivor, with its reason
     for row in rows:
-        if not re.match(r"(enabled$|(waived|equivalent|removed): \S)", row["status"]):
+        survivor = row["test"] == TOP and re.match(r"survived: \S", row["status"])
+        if not survivor and not re.match(r"(enabled$|(waived|equivalent|removed): \S)", row["status"]):
             sys.exit(f"run: row {row['id']} has status '{row['status']}'")
     unknown = set(args.ids or []) - {row["id"] for row in rows}
     if unknown:
@@ -377,7 +427,8 @@ def run(args):
     # Rows to run: those named, else those of the units enabled in CI. Rows against the top-level
     # tests run only when named or with --top.
     if args.ids or args.units:
-        chosen = [row for row in rows if row["id"] in (args.ids or []) or row["unit"] in (args.units or [])]
+        chosen = [row for row in rows if row["id"] in (args.ids or []) or
+                  (row["unit"] in (args.units or []) and (args.top or row["test"] != TOP))]
     elif args.top:
         chosen = [row for row in rows if row["test"] == TOP]
     else:
@@ -386,15 +437,15 @@ def run(args):
     if not chosen:
         sys.exit("run: no rows selected")
 
-    work = ROOT / WORK
+    work = ROOT / args.work
     work.mkdir(parents=True, exist_ok=True)
     base = work / "base"
     copy_repository(base)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         tests = sorted({row["test"] for row in chosen})
-        baseline = {result[0]: result for result in pool.map(lambda t: run_baseline(base, t), tests)}
+        baseline = {result[0]: result for result in pool.map(lambda t: run_baseline(base, t, args), tests)}
         good = [row for row in chosen if baseline[row["test"]][1] == "passed"]
-        results = dict(zip([row["id"] for row in good], pool.map(lambda r: run_row(r, baseline), good)))
+        results = dict(zip([row["id"] for row in good], pool.map(lambda r: run_row(r, baseline, args), good)))
     for row in chosen:
         if row["id"] not in results:
             results[row["id"]] = ("baseline fails", f"unmutated {row['test']}: {baseline[row['test']][1]}")
@@ -405,7 +456,7 @@ def run(args):
     for row in chosen:
         outcome, note = results[row["id"]]
         bad = outcome not in ("killed", "survived", "line gone", "does not build")
-        bad |= outcome == "survived" and not row["status"].startswith(("waived", "equivalent"))
+        bad |= outcome == "survived" and not row["status"].startswith(("waived", "equivalent", "survived"))
         failing += bad
         lines.append("\t".join([row["id"], row["unit"], row["test"], outcome, row["status"], note]))
     (work / "summary.tsv").write_text("\n".join(lines) + "\n")
@@ -414,7 +465,7 @@ def run(args):
         cells = line.split("\t")
         print("  ".join(cell.ljust(width) for cell, width in zip(cells, widths)) + "  " + cells[5])
     killed = sum(results[row["id"]][0] == "killed" for row in chosen)
-    print(f"mutants: {killed} killed of {len(chosen)}, {failing} failing, summary in {WORK}/summary.tsv")
+    print(f"mutants: {killed} killed of {len(chosen)}, {failing} failing, summary in {args.work}/summary.tsv")
     return 1 if failing else 0
 
 
@@ -432,7 +483,10 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ids", nargs="+")
     run_parser.add_argument("--units", nargs="+")
+    run_parser.add_argument("--work", default=WORK, help="folder of the copies and the summary")
     run_parser.add_argument("--top", action="store_true", help="the rows against the top-level tests")
+    run_parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each harness build")
+    run_parser.add_argument("--test-jobs", type=int, default=2, help="top-level tests run at once per row")
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()))
     args = parser.parse_args()
     if args.command == "draw":

@@ -1,9 +1,36 @@
 # Mutation runs, kept out of make test
 
-.PHONY: mutants
+# The rows of the units enabled in CI against their own tests, then the equivalence proofs of the
+# rows that survive by design
+.PHONY: mutants mutants-equiv mutants-top
 mutants:
-	$(PYTHON) dv/scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) dv/scripts/mutants.py run --work $(BUILD)/mutants --jobs $(JOBS)
+	$(MAKE) --no-print-directory mutants-equiv
+
+mutants-equiv:
+	$(PYTHON) dv/mutants/equiv/prove.py --work $(BUILD)/equiv --jobs $(JOBS)
+
+# The rows against the top-level tests, run by hand. Each row rebuilds the harness from its copy at
+# a lower C++ optimization level, which halves the build and costs little run time.
+MUTANT_ROWS ?= 2
+MUTANT_BUILD_JOBS ?= 0
+MUTANT_TEST_JOBS ?= 2
+mutants-top:
+	$(PYTHON) dv/scripts/mutants.py run --top --work $(BUILD)/mutants-top --jobs $(MUTANT_ROWS) --build-jobs $(MUTANT_BUILD_JOBS) \
+	  --test-jobs $(MUTANT_TEST_JOBS)
 
 # Top module and sources of one test, read by the mutation script for its build check
 mutants-files-%:
 	@echo '$($*_TOP);$(call test_files,$*)'
+
+# The top-level tests of a copy, in the order of the test list so the short ones come first. Make
+# stops starting tests after the first failure.
+.PHONY: mutants-top-tests mutants-top-run
+mutants-top-tests:
+	@echo '$(TOP_TESTS)'
+
+mutants-top-run:
+	@$(MAKE) --no-print-directory -j$(MUTANT_TEST_JOBS) \
+	  HARNESS_OPT="OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
+	  VERILATOR_CXX_FLAGS="$(subst -j 0,-j $(MUTANT_BUILD_JOBS),$(VERILATOR_CXX_FLAGS))" \
+	  $(addprefix test-,$(TOP_TESTS))

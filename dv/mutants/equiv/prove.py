@@ -15,18 +15,24 @@ import mutants  # noqa: E402
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("ids", nargs="+")
+    parser.add_argument("ids", nargs="*", help="rows to prove, by default every row whose status names an eqy proof")
     parser.add_argument("--work", default="build/equiv")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in mutants.read_table(ROOT / mutants.TABLE)}
+    ids = args.ids or [ident for ident, row in rows.items()
+                       if row["status"].startswith("equivalent:") and ".eqy" in row["status"]]
+    if not ids:
+        sys.exit("prove: no row names an eqy proof")
     failing = 0
-    for ident in args.ids:
+    for ident in ids:
         config = Path(__file__).resolve().parent / f"{ident}.eqy"
         if ident not in rows or not config.exists():
             sys.exit(f"prove: no row {ident} or no {config.name}")
         row = rows[ident]
+        if f"dv/mutants/equiv/{ident}.eqy" not in row["status"]:
+            sys.exit(f"prove: the status of {ident} does not name dv/mutants/equiv/{ident}.eqy")
 
         # Gold is rtl/ as it is, gate the same files with the row applied
         work = ROOT / args.work / ident
