@@ -329,6 +329,61 @@ def test_rzf_dependent(model, args):
     return errors
 
 
+# ZF with a faint copy of layer 0 and no noise variance. The probe measures the rows t, but the
+# store words round t m_k once more, and where a row cancels strongly against H that second
+# rounding moves W H by about as much as the first. The record must stay within 1 dB of the SINR
+# of the stored weights and the gain error within 0.25.
+STORE_CASES = ((8, 2, 64), (64, 16, 32))
+
+
+def test_store_rounding(model, args):
+    errors = []
+    for m, k, divisor in STORE_CASES:
+        rng = np.random.default_rng(args.seed)
+        worst_db = worst_gain = worst_measured = 0.0
+        for trial in range(args.count):
+            label = f"faint copy ZF M={m} K={k} divisor {divisor} block {trial}"
+            h = random_h(rng, m, k)
+            base = rng.integers(-2047, 2048, size=(m, 2)) * 16
+            h[:m, 0, :] = base
+            h[:m, 1, :] = base // divisor
+            b = model.block(h, m, k, DIR_UL, ALG_ZF, 0, 0)
+            if b["failed"]:
+                continue
+            hc = complex_h(h, m, k)
+            wh = weights_ul(b["words"], b["shift"], b["base_exp"], m, k) @ hc
+            acc = model.block_acc(b["hi"], b["lo"], h, m, k, DIR_UL)
+            t, _ = model.rows(acc, m, k, b["live"])
+            diag = model.sums(t, h, m, k, DIR_UL, b["live"])[0]
+            th = (t[:k, :m, 0].astype(np.float64) + 1j * t[:k, :m, 1].astype(np.float64)) @ hc
+            record = bits_to_f64(b["value"])
+
+            for layer in range(2):
+                if not (b["live"] >> layer) & 1 or (b["weak"] >> layer) & 1:
+                    continue
+                signal = abs(wh[layer, layer]) ** 2
+                interference = sum(abs(wh[layer, j]) ** 2 for j in range(k) if j != layer)
+                true_db = db(signal / interference) if interference > 0.0 else math.inf
+                got_db = db(record[layer])
+                error_db = abs(got_db - true_db) if math.isfinite(true_db) and math.isfinite(got_db) else 0.0
+                if math.isfinite(true_db) != math.isfinite(got_db):
+                    error_db = math.inf
+                gain = abs(wh[layer, layer] - 1.0)
+                measured = abs(th[layer, layer] / int(diag[layer]) - 1.0)
+                worst_db = max(worst_db, error_db)
+                worst_gain = max(worst_gain, gain)
+                worst_measured = max(worst_measured, measured)
+                if not error_db <= 1.0:
+                    errors.append(f"{label} layer {layer}: record {got_db:.2f} dB, SINR of the stored weights "
+                                  f"{true_db:.2f} dB")
+                if not gain <= 0.25:
+                    errors.append(f"{label} layer {layer}: stored |(WH)kk - 1| = {gain:.4f}, "
+                                  f"measured on t {measured:.4f}")
+        print(f"store_rounding M={m} K={k} divisor {divisor}: worst record error {worst_db:.2f} dB, "
+              f"worst stored |(WH)kk - 1| {worst_gain:.4f}, worst on the measured rows {worst_measured:.4f}")
+    return errors
+
+
 TESTS = {
     "sr3": test_sr3,
     "sr4": test_sr4,
@@ -336,6 +391,7 @@ TESTS = {
     "condition": test_condition,
     "zf_singular": test_zf_singular,
     "rzf_dependent": test_rzf_dependent,
+    "store_rounding": test_store_rounding,
 }
 
 
