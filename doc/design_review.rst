@@ -79,9 +79,9 @@ First review
      - A weak layer made mu or the column power cancel to zero or a few
        ulps, giving inf or NaN gains and shared exponents.
      - Gains and column powers are measured with exact integers on the
-       rounded filter rows that are stored. An uplink layer with ``A_k <=
-       0`` or a downlink column with zero power is excluded as weak, and
-       every integer conversion saturates.
+       rounded filter rows. An uplink layer with ``A_k <= 4 |B_k|`` (gain
+       turned by more than about 14 degrees) or a downlink column with
+       zero power is excluded as weak.
      - wbuild_random (one-LSB layer under large loading), model_sr_zf_singular, model_sr_identical_layers
    * - DR-09
      - medium
@@ -153,9 +153,10 @@ Second review
        the loading leaves each output a mix of layers.
      - The SINR and the unbiasing gain are measured on the stored row of
        every block: ``W H`` and the row power are summed exactly, and the
-       SINR is evaluated once in FP32 from those sums. A dependent layer
-       may keep an imaginary ``(W H)kk`` beyond the 0.25 bound (see the
-       verification chapter, Known issues).
+       SINR is evaluated once in FP32 from those sums. A layer whose
+       measured gain is turned by more than about 14 degrees is excluded,
+       which holds its gain error below 0.25 on the measured row (see
+       SR-6 for the stored row).
      - model_sr3_zf_retry_sinr, model_sr_zf_singular, model_sr_loaded_condition
    * - SR-4
      - high
@@ -172,3 +173,44 @@ Second review
      - Output tuser carries start of job on the first beat of every job,
        which also closes a symbol left open.
      - top_watchdog (job cut off mid-symbol, then start of job on the output), egress_random
+   * - SR-6
+     - medium
+     - ZF uplink at M = 8 and K = 2 with layer 1 equal to layer 0 divided
+       by 64 and a noise variance of 0. The record gives 1.27 dB for a
+       layer whose stored weights reach -4.39 dB, and high-SINR layers
+       are off by up to 12 dB. At 64x16 with a copy divided by 32 a stored
+       gain error reaches 0.2503 while the measured row gives 0.2395. The
+       probe measures the rows t, but the store words round ``t m_k`` a
+       second time, and where a row cancels strongly against H that
+       rounding moves ``W H`` about as much as the first. With a noise
+       variance of at least 10^-8 of the largest diagonal the record
+       stays within 1 dB.
+     - Store the measured row itself. The uplink word holds ``t`` with a
+       shift only, and the egress multiplies each layer's sum by ``m_k``
+       (24 bits) before its rounding, with ``x_k`` added to the exponent.
+       Measuring the store words a second time in the probe would also
+       work but doubles its steps per block. RTL and model change.
+     - open (model_sr_zf_store_rounding fails, see Known issues in the
+       verification chapter)
+   * - SR-7
+     - low
+     - A ZF job whose descriptor leaves the noise variance at 0, because
+       ZF does not load with it, gets +inf for every uplink layer at
+       K = 1 and about 90 to 100 dB at 64x16 from the rounding residual
+       alone. The interface chapter said neither that the SINR uses the
+       noise variance for every algorithm nor that +inf can occur.
+     - Specification clarification, made in the interface chapter under
+       Block record.
+     - wbuild_random (three +inf records against the model)
+
+The measured-factor change to the weight build was reviewed against these
+cases, which showed no fault beyond SR-6 and SR-7: all-zero rows and a
+downlink block with every layer dead, full-scale -32768 H at 64x1 and
+64x16, M = 8 with K = 1, a one-LSB layer beside a strong one, failed and
+poisoned blocks, a block cancelled at the build, after it and while
+waiting for its bank, full probe-start, factor-feed and hold queues,
+out-of-order H slot releases between uplink and downlink blocks, the
+ranges of ``x_k``, ``sh``, ``F`` and the value exponent over 3,000 random
+and extreme model blocks, the bounds of the probe's 44-bit sums, the
+240-cycle weight build (167.0 cycles measured by ``make
+test-wbuild_random``) and the H store port per 64x16 block.

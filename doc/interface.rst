@@ -384,6 +384,12 @@ Bytes    Field
 76-127   0
 =======  ==========================================================
 
+The uplink SINR is measured on the layer's filter row with the
+descriptor's noise variance, whatever the algorithm, so a ZF job must give
+it as well. With a noise variance of 0 the value is the SINR against the
+residual interference of the rounded weights, and a layer that sees none
+(K = 1, for example) reports +inf.
+
 A poisoned block's record has only the DMA error flag and the identifying
 fields set, so its values, masks, retries, downlink bit and ``s`` are 0.
 

@@ -779,6 +779,14 @@ top_num_dl (fails)             The column power cancels for nearly dependent
                                weak or come out at -9.3 dB, retried ZF
                                blocks with a scaled copy at -28 to -67 dB or
                                excluded, and an RZF near copy at +0.19 dB.
+model_sr_zf_store_rounding     The SINR and gain are measured on the rows
+(fails)                        ``t``, and the store words round ``t m_k``
+                               once more. For ZF with a faint copy of a
+                               layer and a noise variance of 0 the record
+                               misses the SINR of the stored weights by up
+                               to 12 dB, and one stored gain error reaches
+                               0.2503. The fix needs the RTL and the model
+                               (design review, SR-6).
 Short stream before a job of   A job's stream ends early only at a start of
 the other direction            job on its own input or at a watchdog timeout.
                                An uplink stream cut short and followed by a
