@@ -305,7 +305,8 @@ gain is turned by more than about 14 degrees (an exactly dependent layer
 rescued by a ZF retry can reach 66 degrees) is excluded rather than sent
 on with a gain error above 0.25.
 
-A live downlink layer is weak when ``Pw_k = 0``, and otherwise::
+A live downlink layer is dead when ``Pw_k = 0``, because nothing of it
+can be transmitted. Otherwise::
 
     f_k   = rsqrt(cvt(Pw_k))
     value = cvt(Pw_k) 2^(2 (Z_k - u_k))
@@ -314,9 +315,12 @@ A live downlink layer is weak when ``Pw_k = 0``, and otherwise::
 power of column ``k`` of P0, at most 1 up to rounding. The scaling by a
 power of two is exact, and a result below 2^-126 would be flushed to +0.
 
-A weak layer is excluded like a dead one: its weights are zero, its record
-value is 0 and its bit in the weak mask is set. A dead layer sets only its
-dead bit. A failed or poisoned block has every weight and record value 0.
+A weak or dead layer is excluded. Its weights are zero and its record
+value is 0. A weak layer sets its bit in the weak mask, which is therefore
+only used on the uplink. A dead layer sets only its dead bit, whether its
+H column is all zero or its downlink column power is zero, and the job
+gets the dead-layer flag in both cases. A failed or poisoned block has
+every weight and record value 0.
 
 Store words
 -----------

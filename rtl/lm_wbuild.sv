@@ -461,6 +461,7 @@ module lm_wbuild
   blk_info_t exit_info;
   logic exit_record;
   logic exit_weak;
+  logic exit_dead;
   logic [AXI_ADDR_W-1:0] exit_addr;
   logic [RECORD_W-1:0] exit_data;
 
@@ -498,6 +499,7 @@ module lm_wbuild
       .o_exit_info      (exit_info),
       .o_exit_record    (exit_record),
       .o_exit_weak      (exit_weak),
+      .o_exit_dead      (exit_dead),
       .o_exit_addr      (exit_addr),
       .o_exit_data      (exit_data)
   );
@@ -511,6 +513,7 @@ module lm_wbuild
       .i_exit_info       (exit_info),
       .i_exit_record     (exit_record),
       .i_exit_weak       (exit_weak),
+      .i_exit_dead       (exit_dead),
       .i_exit_addr       (exit_addr),
       .i_exit_data       (exit_data),
       .o_rwr_valid       (o_rwr_valid),

@@ -16,6 +16,7 @@ module lm_wbuild_exit
     input  blk_info_t                  i_exit_info,
     input  logic                       i_exit_record,
     input  logic                       i_exit_weak,
+    input  logic                       i_exit_dead,
     input  logic      [AXI_ADDR_W-1:0] i_exit_addr,
     input  logic      [  RECORD_W-1:0] i_exit_data,
 
@@ -49,6 +50,7 @@ module lm_wbuild_exit
   blk_info_t exit_info_r;
   logic exit_record_r;
   logic exit_weak_r;
+  logic exit_dead_r;
   logic [AXI_ADDR_W-1:0] exit_addr_r;
   logic [RECORD_W-1:0] exit_data_r;
   logic exit_tracked;
@@ -76,6 +78,7 @@ module lm_wbuild_exit
       exit_info_r   <= i_exit_info;
       exit_record_r <= i_exit_record;
       exit_weak_r   <= i_exit_weak;
+      exit_dead_r   <= i_exit_dead;
       exit_addr_r   <= i_exit_addr;
       exit_data_r   <= i_exit_data;
     end
@@ -163,43 +166,50 @@ module lm_wbuild_exit
   assign o_wpath_done_valid = wpath_done_r;
   assign o_wpath_done_job   = wpath_done_job_r;
 
-  // Status: a record error goes out at once, a weak layer waits a cycle if both meet
-  logic weak_pending_r;
-  logic [JOB_W-1:0] weak_job_r;
+  // Status: a record error goes out at once, a weak or dead layer waits a cycle if both meet.
+  // Weak layers only occur on the uplink and measured dead ones only on the downlink, so one
+  // pending event per block is enough.
+  logic layer_pending_r;
+  logic layer_dead_r;
+  logic [JOB_W-1:0] layer_job_r;
   logic stat_valid_r;
   logic [JOB_W-1:0] stat_job_r;
   stat_flags_t stat_flags_r;
   logic record_error;
   logic weak_new;
+  logic dead_new;
 
   assign record_error = i_rwr_done_valid && i_rwr_done_err;
   assign weak_new = exit_leave && exit_weak_r;
+  assign dead_new = exit_leave && exit_dead_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      weak_pending_r <= 1'b0;
-      stat_valid_r   <= 1'b0;
+      layer_pending_r <= 1'b0;
+      stat_valid_r    <= 1'b0;
     end else begin
-      stat_valid_r <= record_error || weak_pending_r;
-      if (weak_new) begin
-        weak_pending_r <= 1'b1;
+      stat_valid_r <= record_error || layer_pending_r;
+      if (weak_new || dead_new) begin
+        layer_pending_r <= 1'b1;
       end else if (!record_error) begin
-        weak_pending_r <= 1'b0;
+        layer_pending_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (weak_new) begin
-      weak_job_r <= exit_info_r.job;
+    if (weak_new || dead_new) begin
+      layer_job_r  <= exit_info_r.job;
+      layer_dead_r <= dead_new;
     end
     stat_flags_r <= '0;
     if (record_error) begin
       stat_job_r <= i_rwr_done_job;
       stat_flags_r.rec_err <= 1'b1;
     end else begin
-      stat_job_r <= weak_job_r;
-      stat_flags_r.weak_layer <= 1'b1;
+      stat_job_r <= layer_job_r;
+      stat_flags_r.weak_layer <= !layer_dead_r;
+      stat_flags_r.dead_layer <= layer_dead_r;
     end
   end
 
@@ -237,8 +247,17 @@ module lm_wbuild_exit
   else $error("lm_wbuild_exit: record write withdrawn");
 
   a_weak_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) weak_new |-> !weak_pending_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) weak_new |-> !layer_pending_r)
   else $error("lm_wbuild_exit: weak-layer status overrun");
+
+  a_dead_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dead_new |-> !layer_pending_r)
+  else $error("lm_wbuild_exit: dead-layer status overrun");
+
+  a_weak_or_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exit_valid_r |-> !(exit_weak_r && exit_dead_r))
+  else $error("lm_wbuild_exit: block with both weak and measured dead layers");
 
   a_ack_counter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(acks_r == '1 && i_rwr_done_valid))

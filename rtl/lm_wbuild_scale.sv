@@ -54,6 +54,7 @@ module lm_wbuild_scale
     output blk_info_t                  o_exit_info,
     output logic                       o_exit_record,
     output logic                       o_exit_weak,
+    output logic                       o_exit_dead,
     output logic      [AXI_ADDR_W-1:0] o_exit_addr,
     output logic      [  RECORD_W-1:0] o_exit_data
 );
@@ -119,6 +120,13 @@ module lm_wbuild_scale
       value_r[i_fac_layer] <= i_fac_value;
     end
   end
+
+  // A downlink layer without a factor had zero column power, which makes it dead rather than weak
+  logic [K_MAX-1:0] weak_mask;
+  logic [K_MAX-1:0] unpowered_mask;
+
+  assign weak_mask = uplink ? weak_r : '0;
+  assign unpowered_mask = uplink ? '0 : weak_r;
 
   // Exponents: Xmax over the layers with a factor, each layer's realignment to it, base_exp
   logic signed [FEXP_W-1:0] exp_top;
@@ -338,8 +346,8 @@ module lm_wbuild_scale
     sideband.poison = ctx.info.poison;
     sideband.failed = ctx.info.failed && !ctx.info.poison;
     sideband.retries = ctx.info.poison ? '0 : ctx.info.retries;
-    sideband.weak_mask = weak_r;
-    sideband.dead_mask = ctx.info.poison ? '0 : ctx.info.dead_mask;
+    sideband.weak_mask = weak_mask;
+    sideband.dead_mask = ctx.info.poison ? '0 : ctx.info.dead_mask | unpowered_mask;
     sideband.shift = shift_r;
     sideband.base_exp = base_exp_r;
     sideband.value = value_r;
@@ -400,8 +408,8 @@ module lm_wbuild_scale
     record = '0;
     if (!ctx.info.poison) begin
       record.value = value_r;
-      record.dead_mask = ctx.info.dead_mask;
-      record.weak_mask = weak_r;
+      record.dead_mask = ctx.info.dead_mask | unpowered_mask;
+      record.weak_mask = weak_mask;
       record.retries = 8'(ctx.info.retries);
       record.failed = ctx.info.failed;
       record.downlink = ctx.dir == DIR_DL;
@@ -416,7 +424,8 @@ module lm_wbuild_scale
   assign o_exit_valid  = state_r == S_EXIT;
   assign o_exit_info   = ctx.info;
   assign o_exit_record = !cancelled_r;
-  assign o_exit_weak   = !cancelled_r && weak_r != '0;
+  assign o_exit_weak   = !cancelled_r && weak_mask != '0;
+  assign o_exit_dead   = !cancelled_r && unpowered_mask != '0;
   assign o_exit_addr   = ctx.rec_base + (AXI_ADDR_W'(record_block) << 7);
   assign o_exit_data   = record;
 
@@ -452,6 +461,11 @@ module lm_wbuild_scale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fac_take && (i_fac_weak || !blk_r.live[i_fac_layer]) |-> i_fac_mant == '0)
   else $error("lm_wbuild_scale: factor for an excluded layer");
+
+  a_weak_only_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fac_take && i_fac_weak |-> blk_r.live[i_fac_layer])
+  else $error("lm_wbuild_scale: weak bit for a layer that is not live");
 
   a_cancel_leaves_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -142,7 +142,7 @@ struct BlockWeights {
   int8_t base_exp[16] = {};
   int f_exp[64] = {};  // per word (uplink) or per antenna (downlink)
   uint32_t value[16] = {};
-  uint32_t dead_mask = 0;
+  uint32_t dead_mask = 0;  // zero H column, or zero power of a downlink column
   uint32_t weak_mask = 0;
   int retries = 0;
   int failed = 0;

@@ -621,13 +621,15 @@ extern "C" void lm_model_sums(const int16_t t[16][64][2], const int16_t h[64][16
 extern "C" void lm_model_factors(const int64_t diag[16], const uint64_t signal[16][2],
                                  const uint64_t interference[16][2], const uint64_t power[16], int k, int dir,
                                  uint32_t noise_var, uint32_t live_mask, const int z[16], const int e[16], int s,
-                                 uint32_t factor[16], uint32_t value[16], uint32_t *weak_mask) {
+                                 uint32_t factor[16], uint32_t value[16], uint32_t *weak_mask,
+                                 uint32_t *dead_mask) {
   auto wide = [](const uint64_t words[2]) {
     return (static_cast<unsigned __int128>(words[1]) << 64) | words[0];
   };
 
   uint32_t nv = fp_from_wide(noise_var);
   uint32_t weak = 0;
+  uint32_t dead = 0;
   for (int layer = 0; layer < 16; ++layer) {
     factor[layer] = 0;
     value[layer] = 0;
@@ -645,7 +647,7 @@ extern "C" void lm_model_factors(const int64_t diag[16], const uint64_t signal[1
       value[layer] = fp_value(den) > 0.0 ? fp_mul(fp_from_wide(wide(signal[layer])), lm_recip(den)) : kFpInf;
     } else {
       if (power[layer] == 0) {
-        weak |= 1u << layer;
+        dead |= 1u << layer;
         continue;
       }
       uint32_t measured = fp_from_wide(power[layer]);
@@ -655,6 +657,7 @@ extern "C" void lm_model_factors(const int64_t diag[16], const uint64_t signal[1
     }
   }
   *weak_mask = weak;
+  *dead_mask = dead;
 }
 
 // Store words
@@ -752,7 +755,8 @@ extern "C" void lm_model_block_acc(const int16_t hi[16][16][2], const int16_t lo
 extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
                                const int16_t h[64][16][2], int m, int k, int dir, const int e[16], int s,
                                uint32_t noise_var, uint32_t live_mask, int16_t words[32][32][2],
-                               uint8_t shift[64], int8_t base_exp[16], uint32_t value[16], uint32_t *weak_mask) {
+                               uint8_t shift[64], int8_t base_exp[16], uint32_t value[16], uint32_t *weak_mask,
+                               uint32_t *dead_mask) {
   int64_t acc[2][16][32][2];
   lm_model_block_acc(hi, lo, h, m, k, dir, acc);
 
@@ -768,7 +772,7 @@ extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16]
 
   uint32_t factor[16];
   lm_model_factors(diag, signal, interference, power, k, dir, noise_var, live_mask, z, e, s, factor, value,
-                   weak_mask);
+                   weak_mask, dead_mask);
   lm_model_store(t, factor, m, k, dir, words, shift, base_exp);
 }
 

@@ -66,13 +66,15 @@ void lm_model_sums(const int16_t t[16][64][2], const int16_t h[64][16][2],
                    uint64_t signal[16][2], uint64_t interference[16][2],
                    uint64_t power[16]);
 
-// Factors f_k (0 for an excluded layer), record values and weak mask
+// Factors f_k (0 for an excluded layer), record values, weak mask (uplink)
+// and the downlink layers found dead by their zero column power
 void lm_model_factors(const int64_t diag[16], const uint64_t signal[16][2],
                       const uint64_t interference[16][2],
                       const uint64_t power[16], int k, int dir,
                       uint32_t noise_var, uint32_t live_mask, const int z[16],
                       const int e[16], int s, uint32_t factor[16],
-                      uint32_t value[16], uint32_t *weak_mask);
+                      uint32_t value[16], uint32_t *weak_mask,
+                      uint32_t *dead_mask);
 
 // Store words and the exponent part of the sideband from the filter rows
 // and factors. words[w][lane][re/im]. shift[] per word (uplink) or per
@@ -87,7 +89,7 @@ void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
                     const int e[16], int s, uint32_t noise_var,
                     uint32_t live_mask, int16_t words[32][32][2],
                     uint8_t shift[64], int8_t base_exp[16], uint32_t value[16],
-                    uint32_t *weak_mask);
+                    uint32_t *weak_mask, uint32_t *dead_mask);
 
 // Filter one RE. Uplink: x holds M antennas, y[k] and f_r[k] per layer.
 // Downlink: x holds 16 layers, y[a] and f_r[a] per antenna.

@@ -82,7 +82,7 @@ def run_block(model, rng, target, res):
     ginv, retries, failed = model.chol(a, K, dead)
     op_hi, op_lo, e = model.post(ginv, K, DIR_UL, s, failed, 0, dead)
     live = model.live_mask(K, dead, failed)
-    words, shift, base_exp, value, weak = model.build(op_hi, op_lo, h, M, K, DIR_UL, e, s, noise_var, live)
+    words, shift, base_exp, value, weak, _ = model.build(op_hi, op_lo, h, M, K, DIR_UL, e, s, noise_var, live)
     f_exp = uplink_exponents(shift, base_exp)
     out = np.zeros((K, res), dtype=complex)
     saturated = 0

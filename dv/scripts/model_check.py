@@ -382,7 +382,7 @@ def test_zf(model, args):
         ginv, retries, failed = model.chol(a, k, dead)
         op_hi, op_lo, e = model.post(ginv, k, DIR_UL, s, failed, 0, dead)
         live = model.live_mask(k, dead, failed)
-        words, shift, base_exp, value, weak = model.build(op_hi, op_lo, h, m, k, DIR_UL, e, s, 0, live)
+        words, shift, base_exp, value, weak, _ = model.build(op_hi, op_lo, h, m, k, DIR_UL, e, s, 0, live)
         if dead or retries or failed or weak:
             fail(f"trial {trial}: clean ZF block at M={m} K={k} was not clean "
                  f"(dead {dead:x}, retries {retries}, failed {failed}, weak {weak:x})")
@@ -415,8 +415,9 @@ def test_precoder(model, args):
         ginv, retries, failed = model.chol(a, k, dead)
         op_hi, op_lo, e = model.post(ginv, k, DIR_DL, s, failed, 0, dead)
         live = model.live_mask(k, dead, failed)
-        words, shift, base_exp, value, weak = model.build(op_hi, op_lo, h, m, k, DIR_DL, e, s, noise_var, live)
-        if dead or retries or failed or weak:
+        words, shift, base_exp, value, weak, unpowered = model.build(op_hi, op_lo, h, m, k, DIR_DL, e, s, noise_var,
+                                                                     live)
+        if dead or unpowered or retries or failed or weak:
             fail(f"trial {trial}: random downlink block was not clean")
         p = np.zeros((m, k), dtype=complex)
         for ant in range(m):

@@ -85,14 +85,14 @@ class Model:
         lib.lm_model_sums.restype = None
         lib.lm_model_factors.argtypes = [
             _array(np.int64, (16,)), wide_t, wide_t, _array(np.uint64, (16,)), c_int, c_int, u32, u32,
-            i32_16, i32_16, c_int, u32_16, u32_16, p_u32,
+            i32_16, i32_16, c_int, u32_16, u32_16, p_u32, p_u32,
         ]
         lib.lm_model_factors.restype = None
         lib.lm_model_store.argtypes = [rows_t, u32_16, c_int, c_int, c_int] + store_t
         lib.lm_model_store.restype = None
         lib.lm_model_build.argtypes = [
             op_t, op_t, h_t, c_int, c_int, c_int, i32_16, c_int, u32, u32,
-        ] + store_t + [u32_16, p_u32]
+        ] + store_t + [u32_16, p_u32, p_u32]
         lib.lm_model_build.restype = None
         lib.lm_model_filter_ul.argtypes = [
             _array(np.int16, (32, 32, 2)), _array(np.int32, (32,)), c_int, _array(np.int16, (64, 2)),
@@ -140,16 +140,18 @@ class Model:
         return hi, lo, e
 
     def build(self, hi, lo, h, m, k, direction, e, s, noise_var, live_mask):
-        """Store words, shifts, base exponents, record values and weak mask of one block."""
+        """Store words, shifts, base exponents, record values, weak mask and the downlink layers found
+        dead by their zero column power, of one block."""
         words = np.zeros((32, 32, 2), dtype=np.int16)
         shift = np.zeros(64, dtype=np.uint8)
         base_exp = np.zeros(16, dtype=np.int8)
         value = np.zeros(16, dtype=np.uint32)
         weak = ctypes.c_uint32()
+        dead = ctypes.c_uint32()
         self.lib.lm_model_build(hi, lo, np.ascontiguousarray(h, dtype=np.int16), m, k, direction,
                                 np.ascontiguousarray(e, dtype=np.int32), s, noise_var, live_mask, words, shift,
-                                base_exp, value, ctypes.byref(weak))
-        return words, shift, base_exp, value, weak.value
+                                base_exp, value, ctypes.byref(weak), ctypes.byref(dead))
+        return words, shift, base_exp, value, weak.value, dead.value
 
     def block_acc(self, hi, lo, h, m, k, direction):
         acc = np.zeros((2, 16, 32, 2), dtype=np.int64)
@@ -177,10 +179,11 @@ class Model:
         factor = np.zeros(16, dtype=np.uint32)
         value = np.zeros(16, dtype=np.uint32)
         weak = ctypes.c_uint32()
+        dead = ctypes.c_uint32()
         self.lib.lm_model_factors(diag, signal, interference, power, k, direction, noise_var, live_mask,
                                   np.ascontiguousarray(z, dtype=np.int32), np.ascontiguousarray(e, dtype=np.int32),
-                                  s, factor, value, ctypes.byref(weak))
-        return factor, value, weak.value
+                                  s, factor, value, ctypes.byref(weak), ctypes.byref(dead))
+        return factor, value, weak.value, dead.value
 
     def store(self, t, factor, m, k, direction):
         words = np.zeros((32, 32, 2), dtype=np.int16)
@@ -191,13 +194,14 @@ class Model:
         return words, shift, base_exp
 
     def block(self, h, m, k, direction, alg, noise_var, reg_term, poison=0):
-        """The whole weight path of one block, as a dict."""
+        """The whole weight path of one block, as a dict. dead is the record's dead mask, live the
+        layers that went into the build."""
         a, s, dead = self.gram(h, m, k, alg, noise_var, reg_term, poison)
         ginv, retries, failed = self.chol(a, k, dead, poison)
         hi, lo, e = self.post(ginv, k, direction, s, failed, poison, dead)
         live = self.live_mask(k, dead, failed, poison)
-        words, shift, base_exp, value, weak = self.build(hi, lo, h, m, k, direction, e, s, noise_var, live)
-        return dict(a=a, s=s, dead=dead, ginv=ginv, retries=retries, failed=failed, hi=hi, lo=lo, e=e,
+        words, shift, base_exp, value, weak, unpowered = self.build(hi, lo, h, m, k, direction, e, s, noise_var, live)
+        return dict(a=a, s=s, dead=dead | unpowered, ginv=ginv, retries=retries, failed=failed, hi=hi, lo=lo, e=e,
                     live=live, words=words, shift=shift, base_exp=base_exp, value=value, weak=weak)
 
     # Stream path

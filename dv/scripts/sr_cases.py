@@ -119,7 +119,7 @@ def test_sr4(model, args):
         reg_term = int(round(2e-4 * gram[0, 0].real))
 
         b = model.block(h, m, k, DIR_DL, ALG_RZF, reg_term, reg_term)
-        s, retries, failed, weak, value = b["s"], b["retries"], b["failed"], b["weak"], b["value"]
+        s, retries, failed, dead, value = b["s"], b["retries"], b["failed"], b["dead"], b["value"]
         p_store = weights_dl(b["words"], b["shift"], b["base_exp"], m, k)
         power = np.sum(np.abs(p_store) ** 2, axis=0)
 
@@ -131,15 +131,15 @@ def test_sr4(model, args):
         p_ref = 2.0**s * np.sum(np.abs(hc @ loaded_inv) ** 2, axis=0)
         record = bits_to_f64(value)
         print(f"sr4 {label}: diagonal {diag:.5f}, lam {lam:.4e}, s {s}, retries {retries}, failed {failed}, "
-              f"weak mask {weak:x}")
+              f"dead mask {dead:x}")
 
         g = np.real(np.diag(tri_to_matrix(b["ginv"], k)))
         for layer in range(k):
             print(f"  layer {layer}: g {g[layer]:.4f} (float64 {g_ref[layer]:.4f}), "
                   f"record {record[layer]:.5g} (float64 p/g {p_ref[layer] / g_ref[layer]:.5f}), "
-                  f"weak {(weak >> layer) & 1}, stored column power {power[layer]:.5f}")
-            if (weak >> layer) & 1 or record[layer] == 0.0:
-                errors.append(f"{label} layer {layer}: excluded as weak")
+                  f"dead {(dead >> layer) & 1}, stored column power {power[layer]:.5f}")
+            if (dead >> layer) & 1 or record[layer] == 0.0:
+                errors.append(f"{label} layer {layer}: excluded as dead")
             if not abs(power[layer] - 1.0) <= 1e-3:
                 errors.append(f"{label} layer {layer}: stored column power {power[layer]:.5f}")
         if not abs(power[0] - power[1]) <= 1e-3:
@@ -185,8 +185,8 @@ def check_block(model, label, h, m, k, direction, alg, noise_var, reg_term):
     b = model.block(h, m, k, direction, alg, noise_var, reg_term)
     hc = complex_h(h, m, k)
     record = bits_to_f64(b["value"])
-    weak, live = b["weak"], b["live"]
-    print(f"{label}: s {b['s']}, retries {b['retries']}, failed {b['failed']}, dead {b['dead']:x}, weak {weak:x}")
+    weak, dead, live = b["weak"], b["dead"], b["live"]
+    print(f"{label}: s {b['s']}, retries {b['retries']}, failed {b['failed']}, dead {dead:x}, weak {weak:x}")
 
     if b["failed"]:
         if b["words"].any() or record.any():
@@ -227,7 +227,8 @@ def check_block(model, label, h, m, k, direction, alg, noise_var, reg_term):
     p = weights_dl(b["words"], b["shift"], b["base_exp"], m, k)
     power = np.sum(np.abs(p) ** 2, axis=0)
     for layer in range(k):
-        if not (live >> layer) & 1:
+        if not (live >> layer) & 1 or (dead >> layer) & 1:
+            worst["excluded"] += (live & dead) >> layer & 1
             if p[:, layer].any() or record[layer] != 0.0:
                 errors.append(f"{label} layer {layer}: dead layer has a record value or weights")
             continue
@@ -410,7 +411,7 @@ def main():
         print(f"FAIL: {error}")
         return 1
     if worst["layers"]:
-        print(f"{args.check}: {worst['layers']} layers checked, {worst['excluded']} excluded as weak, "
+        print(f"{args.check}: {worst['layers']} layers checked, {worst['excluded']} live layers excluded, "
               f"worst |SINR error| {worst['sinr_db']:.3f} dB, worst |(WH)kk - 1| {worst['gain_ratio']:.3f} "
               f"of its limit, worst |column power| {worst['power_db']:.4f} dB")
     for error in errors:

@@ -34,6 +34,7 @@ module tb_lm_wbuild;
     output int e[K_MAX],
     output int unsigned value[K_MAX],
     output int unsigned weak_mask,
+    output int unsigned unpowered_mask,
     output shortint words[WORD_SIZE],
     output byte unsigned shift[M_MAX],
     output byte base_exp[K_MAX]
@@ -204,6 +205,7 @@ module tb_lm_wbuild;
   shortint blk_lo[MAX_BLOCKS][OPD_SIZE];
   int unsigned blk_value[MAX_BLOCKS][K_MAX];
   int unsigned blk_weak[MAX_BLOCKS];
+  int unsigned blk_unpowered[MAX_BLOCKS];
   shortint blk_words[MAX_BLOCKS][WORD_SIZE];
   byte unsigned blk_shift[MAX_BLOCKS][M_MAX];
   byte blk_base[MAX_BLOCKS][K_MAX];
@@ -242,10 +244,11 @@ module tb_lm_wbuild;
   bit weak_edge_dl;
   shortint fixed_h[H_SIZE];
 
-  // Weak mask and retry count of the model for one H, without adding a block
+  // Layers the measurement excludes (weak or zero column power) and retry count of the model for
+  // one H, without adding a block
   task automatic model_probe(input shortint h[H_SIZE], input int m, input int k, input dir_e dir,
                              input alg_e alg, input int unsigned noise_var,
-                             input int unsigned reg_term, output int unsigned weak_mask,
+                             input int unsigned reg_term, output int unsigned excluded,
                              output int retries, output int failed);
     int unsigned ginv[TRI*2];
     shortint hi[OPD_SIZE];
@@ -256,9 +259,10 @@ module tb_lm_wbuild;
     byte unsigned shift[M_MAX];
     byte base_exp[K_MAX];
     int s;
-    int unsigned dead;
+    int unsigned dead, weak_mask, unpowered;
     tb_wb_model_block(h, m, k, int'(dir), int'(alg), noise_var, reg_term, 0, ginv, s, dead, retries,
-                      failed, hi, lo, e, value, weak_mask, words, shift, base_exp);
+                      failed, hi, lo, e, value, weak_mask, unpowered, words, shift, base_exp);
+    excluded = weak_mask | unpowered;
   endtask
 
   // Random H with the last layer at a small amplitude
@@ -273,26 +277,26 @@ module tb_lm_wbuild;
     end
   endtask
 
-  // Largest loading that keeps the last layer live, by bisection on the model. The measured weak
-  // test may not trip at any loading, and found then stays 0.
+  // Largest loading that keeps the last layer live, by bisection on the model. The measurement may
+  // not exclude the layer at any loading, and found then stays 0.
   task automatic find_weak_edge(input int m, input int k, input dir_e dir, input alg_e alg,
                                 output int unsigned live_load, output int unsigned weak_load,
                                 output bit found);
-    int unsigned low, high, mid, weak_mask;
+    int unsigned low, high, mid, excluded;
     int retries, failed;
     low = 0;
     high = 32'h7fff_ffff;
     live_load = 0;
     weak_load = 0;
     model_probe(fixed_h, m, k, dir, alg, dir == DIR_UL ? high : 32'd1, dir == DIR_UL ? 32'd0 : high,
-                weak_mask, retries, failed);
-    found = weak_mask[k-1] === 1'b1;
+                excluded, retries, failed);
+    found = excluded[k-1] === 1'b1;
     if (!found) return;
     while (high - low > 1) begin
       mid = low + (high - low) / 2;
       model_probe(fixed_h, m, k, dir, alg, dir == DIR_UL ? mid : 32'd1, dir == DIR_UL ? 32'd0 : mid,
-                  weak_mask, retries, failed);
-      if (weak_mask[k-1]) high = mid;
+                  excluded, retries, failed);
+      if (excluded[k-1]) high = mid;
       else low = mid;
     end
     live_load = low;
@@ -306,7 +310,7 @@ module tb_lm_wbuild;
   task automatic find_retry_h(inout shortint h[H_SIZE], input int m, input int k, input dir_e dir,
                               input alg_e alg, input int unsigned noise_var,
                               input int unsigned reg_term, input int target);
-    int unsigned weak_mask;
+    int unsigned excluded;
     int retries, failed;
     for (int trial = 0; trial < 50; trial++) begin
       for (int a = 0; a < m; a++) begin
@@ -321,7 +325,7 @@ module tb_lm_wbuild;
           end
           h[2] = shortint'(int'(h[0]) + x);
           h[(K_MAX+1)*2+1] = shortint'(int'(h[K_MAX*2+1]) + y);
-          model_probe(h, m, k, dir, alg, noise_var, reg_term, weak_mask, retries, failed);
+          model_probe(h, m, k, dir, alg, noise_var, reg_term, excluded, retries, failed);
           if (retries == target && failed == 0) return;
         end
       end
@@ -343,7 +347,7 @@ module tb_lm_wbuild;
     byte unsigned shift[M_MAX];
     byte base_exp[K_MAX];
     int s, retries, failed;
-    int unsigned dead, weak_mask;
+    int unsigned dead, weak_mask, unpowered;
     int b, m, k, amplitude;
 
     b = nblocks;
@@ -407,7 +411,8 @@ module tb_lm_wbuild;
 
     tb_wb_model_block(h, m, k, int'(job_cfg[job].dir), int'(job_cfg[job].alg),
                       job_load[job].noise_var, job_load[job].reg_term, int'(poison), ginv, s, dead,
-                      retries, failed, hi, lo, e, value, weak_mask, words, shift, base_exp);
+                      retries, failed, hi, lo, e, value, weak_mask, unpowered, words, shift,
+                      base_exp);
 
     // A poisoned block's G^-1 is undefined
     if (poison) begin
@@ -443,6 +448,7 @@ module tb_lm_wbuild;
     blk_lo[b] = lo;
     blk_value[b] = value;
     blk_weak[b] = weak_mask;
+    blk_unpowered[b] = unpowered;
     blk_words[b] = words;
     blk_shift[b] = shift;
     blk_base[b] = base_exp;
@@ -498,7 +504,7 @@ module tb_lm_wbuild;
     sb.s = blk_poison[b] ? '0 : NORM_W'(blk_s[b]);
     sb.retries = blk_poison[b] ? '0 : 2'(blk_retries[b]);
     sb.weak_mask = K_MAX'(blk_weak[b]);
-    sb.dead_mask = blk_poison[b] ? '0 : K_MAX'(blk_dead[b]);
+    sb.dead_mask = blk_poison[b] ? '0 : K_MAX'(blk_dead[b] | blk_unpowered[b]);
     for (int a = 0; a < M_MAX; a++) sb.shift[a] = SHIFT_W'(blk_shift[b][a]);
     for (int k = 0; k < K_MAX; k++) begin
       sb.base_exp[k] = EXP_W'(blk_base[b][k]);
@@ -514,7 +520,7 @@ module tb_lm_wbuild;
       r.dma_error = 1'b1;
     end else begin
       for (int k = 0; k < K_MAX; k++) r.value[k] = blk_value[b][k];
-      r.dead_mask = K_MAX'(blk_dead[b]);
+      r.dead_mask = K_MAX'(blk_dead[b] | blk_unpowered[b]);
       r.weak_mask = K_MAX'(blk_weak[b]);
       r.retries = 8'(blk_retries[b]);
       r.failed = blk_failed[b] != 0;
@@ -625,6 +631,8 @@ module tb_lm_wbuild;
               1, 3), $unsigned(rnd_range(1, 300000)), $unsigned(rnd_range(0, 300000)), 0, rnd_range(
               100, 20000), -1, -1, -1, 1'b1);
     end
+    // Downlink ZF with layer 1 = layer 0 / 16: the retry can leave column 1 with zero power
+    add_job(DIR_DL, ALG_ZF, 8, 2, 1, 6, 32'd200000, 32'd0, 9, 20000, -1, -1, -1, 1'b1);
     for (int j = njobs; j < JOBS; j++) begin
       job_cfg[j]  = '0;
       job_load[j] = '0;
@@ -1219,12 +1227,10 @@ module tb_lm_wbuild;
     end
   end
 
-  // Every case of the plan must have happened, or the run proves nothing about it. Downlink weak
-  // layers are counted but not required: a live column is weak only when its measured power is
-  // 0, which no H that the model was tried on gives.
+  // Every case of the plan must have happened, or the run proves nothing about it
   task automatic check_coverage();
     int retried1, retried2, failed, poisoned, cancelled, kept_before_cancel;
-    int weak_ul, weak_dl, dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps;
+    int weak_ul, unpowered_dl, dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps;
     int k1, k16, m8, m64;
     retried1 = 0;
     retried2 = 0;
@@ -1233,7 +1239,7 @@ module tb_lm_wbuild;
     cancelled = 0;
     kept_before_cancel = 0;
     weak_ul = 0;
-    weak_dl = 0;
+    unpowered_dl = 0;
     dead_ul = 0;
     dead_dl = 0;
     sinr_inf = 0;
@@ -1257,7 +1263,7 @@ module tb_lm_wbuild;
       else if (blk_retries[b] == 1) retried1++;
       else if (blk_retries[b] == 2) retried2++;
       if (blk_weak[b] != 0 && uplink) weak_ul++;
-      if (blk_weak[b] != 0 && !uplink) weak_dl++;
+      if (blk_unpowered[b] != 0 && !uplink) unpowered_dl++;
       if (blk_dead[b] != 0 && !blk_poison[b] && uplink) dead_ul++;
       if (blk_dead[b] != 0 && !blk_poison[b] && !uplink) dead_dl++;
       for (int k = 0; k < K_MAX; k++) if (uplink && blk_value[b][k] == 32'h7f80_0000) sinr_inf++;
@@ -1273,15 +1279,15 @@ module tb_lm_wbuild;
       if (job_cfg[blk_job[b]].m == 64) m64++;
     end
     $display(
-        "coverage: retried once %0d, twice %0d, failed %0d, poisoned %0d, cancelled %0d (%0d kept before), weak UL %0d DL %0d, dead UL %0d DL %0d, SINR inf %0d, s odd %0d even %0d (%0d binade steps), K=1 %0d, K=16 %0d, M=8 %0d, M=64 %0d",
-        retried1, retried2, failed, poisoned, cancelled, kept_before_cancel, weak_ul, weak_dl,
+        "coverage: retried once %0d, twice %0d, failed %0d, poisoned %0d, cancelled %0d (%0d kept before), weak UL %0d, zero power DL %0d, dead UL %0d DL %0d, SINR inf %0d, s odd %0d even %0d (%0d binade steps), K=1 %0d, K=16 %0d, M=8 %0d, M=64 %0d",
+        retried1, retried2, failed, poisoned, cancelled, kept_before_cancel, weak_ul, unpowered_dl,
         dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps, k1, k16, m8, m64);
     $display(
         "coverage: cancelled while waiting for the bank, built %0d, failed or poisoned %0d; after the first write, built %0d, failed or poisoned %0d; blocks in the unit at a cancel, kept %0d, dropped %0d",
         wait_cancel_built, wait_cancel_zero, write_cancel_built, write_cancel_zero, pending_kept,
         pending_dropped);
     if (retried1 == 0 || retried2 == 0 || failed == 0 || poisoned == 0 || cancelled == 0
-        || kept_before_cancel == 0 || weak_ul == 0 || dead_ul == 0 || dead_dl == 0
+        || kept_before_cancel == 0 || weak_ul == 0 || unpowered_dl == 0 || dead_ul == 0 || dead_dl == 0
         || sinr_inf == 0 || odd_s == 0 || even_s == 0 || binade_steps == 0 || k1 == 0 || k16 == 0
         || m8 == 0 || m64 == 0 || wait_cancel_built == 0 || wait_cancel_zero < 2
         || write_cancel_built == 0 || write_cancel_zero == 0 || pending_dropped == 0) begin
@@ -1324,6 +1330,7 @@ module tb_lm_wbuild;
       if (blk_pending[b]) $fatal(1, "block %0d of a cancelled job never settled", b);
       if (!blk_cancelled[b]) begin
         if (blk_weak[b] != 0) job_stat[blk_job[b]].weak_layer = 1'b1;
+        if (blk_unpowered[b] != 0) job_stat[blk_job[b]].dead_layer = 1'b1;
         if (blk_rec_err[b]) job_stat[blk_job[b]].rec_err = 1'b1;
       end
     end

@@ -9,7 +9,7 @@ extern "C" {
 void tb_wb_model_block(const short *h, int m, int k, int dir, int alg, unsigned noise_var,
                        unsigned reg_term, int poison, unsigned *ginv, int *s, unsigned *dead_mask,
                        int *retries, int *failed, short *hi, short *lo, int *e, unsigned *value,
-                       unsigned *weak_mask, short *words, unsigned char *shift,
+                       unsigned *weak_mask, unsigned *unpowered_mask, short *words, unsigned char *shift,
                        signed char *base_exp) {
   const auto *h3 = reinterpret_cast<const int16_t(*)[16][2]>(h);
   uint32_t a[136][2];
@@ -21,11 +21,13 @@ void tb_wb_model_block(const short *h, int m, int k, int dir, int alg, unsigned 
                 reinterpret_cast<int16_t(*)[16][2]>(hi), reinterpret_cast<int16_t(*)[16][2]>(lo), e);
   uint32_t live = lm_model_live_mask(k, dead, *failed, poison);
   uint32_t weak = 0;
+  uint32_t unpowered = 0;
   lm_model_build(reinterpret_cast<const int16_t(*)[16][2]>(hi),
                  reinterpret_cast<const int16_t(*)[16][2]>(lo), h3, m, k, dir, e, *s, noise_var, live,
                  reinterpret_cast<int16_t(*)[32][2]>(words), shift,
-                 reinterpret_cast<int8_t *>(base_exp), value, &weak);
+                 reinterpret_cast<int8_t *>(base_exp), value, &weak, &unpowered);
   *weak_mask = weak;
+  *unpowered_mask = unpowered;
 }
 
 // The same block's filter rows t[layer][antenna], their shifts Z_k and the factors f_k
@@ -56,8 +58,10 @@ void tb_wb_model_rows(const short *h, int m, int k, int dir, int alg, unsigned n
   uint64_t power[16];
   uint32_t value[16];
   uint32_t weak = 0;
+  uint32_t unpowered = 0;
   lm_model_sums(t, h3, m, k, dir, live, diag, signal, interference, power);
-  lm_model_factors(diag, signal, interference, power, k, dir, noise_var, live, z, e, s, factor, value, &weak);
+  lm_model_factors(diag, signal, interference, power, k, dir, noise_var, live, z, e, s, factor, value, &weak,
+                   &unpowered);
 }
 
 }
