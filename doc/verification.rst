@@ -222,7 +222,7 @@ exponents. Every case is held to these bounds:
 * a failed block has no weights and every record value 0.
 
 ``model_sr4_dl_column_power`` is stricter on its own case. It allows
-neither layer to be weak and holds both columns within 1e-3 of unit power
+neither layer to be dead and holds both columns within 1e-3 of unit power
 and of each other. Each case runs 4 blocks per shape with seed 1.
 
 =========================  ===========================================  ==========================
@@ -449,8 +449,8 @@ Results
 ~~~~~~~
 
 All top-level tests pass on the integrated top with the seeds in the test
-list, except the two numeric tests of the weights read at the ports, and
-robustness shard 6 with ``top_robust``, which are known issues. The table
+list, except robustness shard 6 with ``top_robust``, which is a known
+issue. The table
 gives the simulated cycles and the CPU time of one run, without the build
 of the top, which takes about seven minutes. Each row was measured by
 ``make test-<name>``.
@@ -489,8 +489,8 @@ top_robust_shardN   pass    535,746 to   119 to    1,250 jobs each, N = 0 to
 top_robust_shard6   fail    1            0         known issue, see below
 top_robust          fail                           known issue, 8,750 jobs
                                                    of the 7 shards that pass
-top_num_ul          fail    68,900       17        known issue, see below
-top_num_dl          fail    29,274       9         known issue, see below
+top_num_ul          pass    55,738       17        see below
+top_num_dl          pass    24,102       6         see below
 top_accuracy        pass    245,883      128       worst layer -68.0 dB at
                                                    10^3, -45.0 dB at 10^5
 ==================  ======  ===========  ========  ===========================
@@ -610,24 +610,19 @@ shape:
 The RZF regularization is 2e-4 of the largest Gram diagonal. A test also
 fails if none of its blocks was retried or none failed.
 
-On this RTL both tests pass the comparison with the model and fail the
-float64 bounds on the bad channels, as listed under Known issues:
+Both tests pass the comparison with the model and the float64 bounds:
 
 ==========  ==============================================================
 Test        Result
 ==========  ==============================================================
-top_num_ul  24 checks fail, all on the retried ZF blocks with a scaled
-            layer copy (SINR off by 1.3 to 23 dB or +inf, ``|(WH)kk - 1|``
-            up to 1.63, a layer with all-zero weights reported at -46 dB)
-            and on 9 layers of the 64x16 ZF block at condition 10^6 (SINR
-            1.1 to 2.4 dB high). The other 26 blocks are within 0.78 dB
-            and at most 0.45 of the gain bound, and the 3 failed blocks
-            are zero.
-top_num_dl  24 checks fail, on the blocks with identical layers
-            (excluded as weak, or -9.3 dB), the retried ZF blocks (-28 to
-            -67 dB, or excluded) and the 64x16 RZF block with a 10^-3 copy
-            (+0.19 dB). The other 20 blocks are within 0.09 dB, and the 4
-            failed blocks are zero.
+top_num_ul  36 blocks, 242 live layers measured, 6 retried and 3 failed
+            blocks. The worst SINR difference is 0.79 dB and the worst
+            ``|(WH)kk - 1|`` is 0.28 of its bound.
+top_num_dl  36 blocks, 238 live layers measured, 5 retried and 4 failed
+            blocks. Every column power lies within -0.0004 to +0.0005 dB.
+            In the 16x4 and 8x2 ZF blocks with layer 1 equal to layer 0
+            over 16, column 1 has zero measured power after the retry and
+            is reported dead.
 ==========  ==============================================================
 
 Both were measured with ``make test-top_num_ul`` and ``make
@@ -766,19 +761,6 @@ run. The items below are weaknesses or checks that were not run.
 =============================  ===============================================
 Item                           Reason
 =============================  ===============================================
-top_num_ul (fails)             On the bad channels the uplink gain and SINR,
-                               computed from G^-1 in FP32, miss the weights
-                               that are applied. Retried ZF blocks with a
-                               scaled layer copy report SINRs 1.3 to 23 dB
-                               off (or +inf) with ``|(WH)kk - 1|`` up to
-                               1.63, ZF at condition 10^6 reports up to
-                               2.4 dB high, and a layer whose stored weights
-                               are all zero is not excluded.
-top_num_dl (fails)             The column power cancels for nearly dependent
-                               columns, so identical layers are excluded as
-                               weak or come out at -9.3 dB, retried ZF
-                               blocks with a scaled copy at -28 to -67 dB or
-                               excluded, and an RZF near copy at +0.19 dB.
 model_sr_zf_store_rounding     The SINR and gain are measured on the rows
 (fails)                        ``t``, and the store words round ``t m_k``
                                once more. For ZF with a faint copy of a
