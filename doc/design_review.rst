@@ -80,9 +80,10 @@ First review
        ulps, giving inf or NaN gains and shared exponents.
      - Gains and column powers are measured with exact integers on the
        rounded filter rows. An uplink layer with ``A_k <= 4 |B_k|`` (gain
-       turned by more than about 14 degrees) or a downlink column with
-       zero power is excluded as weak.
-     - wbuild_random (one-LSB layer under large loading), model_sr_zf_singular, model_sr_identical_layers
+       turned by more than about 14 degrees) is excluded as weak, and a
+       downlink column with zero measured power is excluded and reported
+       dead.
+     - wbuild_random (one-LSB layer under large loading), model_sr_zf_singular, model_sr_identical_layers, top_num_ul, top_num_dl
    * - DR-09
      - medium
      - An error response made undefined H data drive checks and statuses
@@ -164,8 +165,8 @@ Second review
        dependent columns, so a valid layer is excluded or mis-scaled.
      - The power of every drained precoder column is measured exactly and
        its factor is its inverse square root, so only a column with no
-       power is weak.
-     - model_sr4_dl_column_power, model_sr_rzf_dependent, model_sr_identical_layers
+       power is excluded, and it is reported dead.
+     - model_sr4_dl_column_power, model_sr_rzf_dependent, model_sr_identical_layers, top_num_dl
    * - SR-5
      - medium
      - A job cut off in mid-symbol merges its output with the next job's
