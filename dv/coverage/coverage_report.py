@@ -244,9 +244,11 @@ def main():
         problems.append(f"cover points never hit: {' '.join(never)}")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
-    if line_percent < args.min or branch_percent < args.min:
-        problems.append(f"lines {line_percent:.1f}% and branches {branch_percent:.1f}%, "
-                        f"{args.min:g}% of each is required")
+    low = [f"{unit} (lines {percent(row[0], row[1]):.1f}%, branches {percent(row[2], row[3]):.1f}%)"
+           for unit, row in sorted(units.items())
+           if percent(row[0], row[1]) < args.min or percent(row[2], row[3]) < args.min]
+    if low:
+        problems.append(f"{args.min:g}% of lines and of branches is required in every unit: {', '.join(low)}")
     if problems:
         fail("; ".join(problems))
     print(f"coverage passed: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
