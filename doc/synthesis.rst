@@ -208,7 +208,7 @@ lm_fp32_fma    proved             11 s     proved
 lm_ingress     proved             42 s     proved, layout not routed
 lm_egress      proved             88 s     proved
 lm_regs_jobq   proved             54 s     proved
-lm_wstore      proved             114 s    not laid out
+lm_wstore      proved             114 s    proved
 lm_gram        proved             419 s    not laid out
 lm_chol        proved             647 s    not laid out
 lm_wbuild      proved             304 s    not laid out
@@ -257,6 +257,7 @@ lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
 lm_ingress     -        -       -        -       -             -
 lm_egress      +319     +34     +610     +6      +1451 / +1550 +40 / +71
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
+lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
 ============== ======== ======= ======== ======= ============= =============
 
 ============== ========= ====== ========== =========== ========== ========
@@ -269,6 +270,7 @@ lm_fp32_fma    4,694     0      612        44 %        0          5 min
 lm_ingress     -         17     -          -           1,333      6 min
 lm_egress      91,203    17     14,620     51 %        0          4 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
+lm_wstore      163,278   216    624,864    41 %        0          33 min
 ============== ========= ====== ========== =========== ========== ========
 
 Cells are counted without fillers and tap cells, and include the buffers
@@ -281,6 +283,18 @@ machine shared with other jobs.
 ports were checked against an ideal clock. Its hold figures are therefore
 pessimistic by about the insertion delay of its tree (about 80 ps), and
 they still meet.
+
+``lm_wstore`` misses setup at the slow corner by 107 ps and hold at the
+fast corner by 130 ps, both on port paths. Its 216 macros make a die of
+about 1.2 mm a side, and its clock tree arrives between about 530 ps and
+940 ps. ``port_clock`` takes the late arrival at an input and the early
+one at an output, so the combinational path from ``i_wr_job`` to
+``o_wr_ready`` is charged the whole spread of the tree (about 400 ps) on
+top of about 520 ps of wire to the output pin. The hold miss is at
+``o_wload_valid``, launched at 554 ps and captured at 937 ps. Paths between
+registers meet setup by 53 ps and hold by 14 ps. Inside ``lm_top`` the
+store will not sit alone on its own die with its ports at the edge, so
+these port figures say more about the unit layout than about the chip.
 
 ``lm_dma`` and ``lm_regs_jobq`` miss hold at the fast corner, by 44 ps
 and 64 ps, on outputs (``o_axi_wdata`` and ``o_job_addr``). There the
@@ -310,8 +324,8 @@ cells after synthesis, about 50 times as many as ``lm_egress``, the
 largest unit that was laid out here in 4 minutes, and its synthesis alone
 needed up to 10.6 GB. ``lm_array`` (about 2 million cells) was skipped for
 the same reason. ``lm_wbuild`` was not laid out because its RTL is being
-redesigned, and ``lm_wstore``, ``lm_gram`` and ``lm_chol`` because time
-ran out.
+redesigned, and ``lm_gram`` and ``lm_chol`` because time ran out after
+``lm_wstore`` took 33 minutes.
 
 Reset distribution
 ------------------
