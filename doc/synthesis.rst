@@ -345,8 +345,9 @@ runs from the input buffer through two inverters that the repair added and
 then through the reset term of ``u_fetch.path_done_r``, and it arrives at
 1,244 ps against a required time of about 2,770 ps at the slow corner.
 
-The reset columns of the layout table show the distributed reset against
-the clock at both corners for every unit that was laid out. For
+The reset columns of the layout table show that the distributed reset
+meets the clock at both corners in every unit that was laid out, with at
+least 100 ps for setup and 25 ps for hold. For
 ``lm_top`` the same check has not been run, because the top was not laid
 out. If its reset tree cannot meet the clock, the fix is a registered
 reset distribution per unit, where each unit retimes ``i_rst_n`` through
