@@ -159,20 +159,26 @@ module lm_seq_filt
   // for them, and a cancel takes effect one cycle late.
   assign head_cfg = i_job_cfg[i_beat_tag.job];
 
+  // The head registers load only from a valid beat, because the FIFO head's tag is undefined
+  // while it is empty. Between beats the held job's cancel bit is still followed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_seen_r <= 1'b0;
-    end else begin
+    end else if (i_beat_valid) begin
       head_seen_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_job_r <= i_beat_tag.job;
-    head_dir_r <= head_cfg.dir;
-    head_wide_r <= head_cfg.m > M_W'(LANES);
-    head_last_f_r <= head_cfg.nfb - 1'b1;
-    head_cancel_r <= i_job_cancel[i_beat_tag.job];
+    if (i_beat_valid) begin
+      head_job_r <= i_beat_tag.job;
+      head_dir_r <= head_cfg.dir;
+      head_wide_r <= head_cfg.m > M_W'(LANES);
+      head_last_f_r <= head_cfg.nfb - 1'b1;
+      head_cancel_r <= i_job_cancel[i_beat_tag.job];
+    end else begin
+      head_cancel_r <= i_job_cancel[head_job_r];
+    end
   end
 
   // Head RE
