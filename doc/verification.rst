@@ -6,9 +6,9 @@ written in C++ from the interface and numerics chapters without reading the
 RTL. The hardest units have testbenches of their own that call the model's
 unit routines through DPI-C, and a C++ testbench drives the whole top level
 through its ports and compares every result with the model's job-level
-class. Queue ordering and the bank states are also proved formally, 30
-planted faults check that the unit tests catch real bugs, and line and
-branch coverage is measured in Verilator.
+class. Queue ordering and the bank states are also proved formally, 50
+planted faults check that the unit tests and the top-level tests catch real
+bugs, and line and branch coverage is measured in Verilator.
 
 ====================  ========================================================
 Make target           What it runs
@@ -21,7 +21,9 @@ Make target           What it runs
                       undriven and multiply driven nets
 ``make formal``       the two formal proofs
 ``make mutants``      the mutation rows of the units enabled in
-                      ``dv/mutants/units.tsv``
+                      ``dv/mutants/units.tsv``, then the eqy proofs of the
+                      equivalent rows
+``make mutants-top``  the mutation rows against the top-level tests (by hand)
 ``make coverage``     every simulation test again under Verilator with coverage
 ``make test-long``    the 500-job random-size run
 ====================  ========================================================
@@ -664,10 +666,9 @@ lm_wbuild and lm_seq, and ``regs_jobq_sva`` reuses the unit testbench of lm_regs
 Mutation tests
 --------------
 
-We check that the unit tests catch real faults by planting 30 one-line faults in the RTL, 15 in the
-control units and 15 in the datapath units, and running each against its unit's test. The faults
-are deliberate test bugs. They are kept in ``dv/mutants/mutants.tsv`` and applied only to copies of
-the repository, never to ``rtl/``.
+We check that the tests catch real faults by planting one-line faults in the RTL and running each
+against a test that must fail. The faults are deliberate test bugs. They are kept in
+``dv/mutants/mutants.tsv`` and applied only to copies of the repository, never to ``rtl/``.
 
 ``dv/scripts/mutants.py draw`` lists every line of the unit RTL that holds an operator from a fixed
 list (``==``, ``!=``, ``<``, ``>=``, ``&&``, ``||``, ``&``, ``|``, ``+``, ``-``, ``~``, ``1'b0``,
@@ -676,19 +677,24 @@ list (``==``, ``!=``, ``<``, ``>=``, ``&&``, ``||``, ``&``, ``|``, ``+``, ``-``,
 ``shuf`` picks the lines of each class from a random stream made from the seed, so a draw can be
 repeated, and a hash of the seed and the line picks one fault on each. A row holds the file, the
 line number, the old and new text and the test that must catch the fault. Rows are only ever added,
-and a line already in the table is never drawn again.
+and a line already in the table is never drawn again. Three options shape a draw: ``--exclude``
+skips files that match a pattern, ``--every-unit`` first takes one line from each unit of a class
+and draws the rest from the lines left, and ``--test`` names one test for all the new rows.
 
-``make mutants`` runs the rows of the units marked ``yes`` in ``dv/mutants/units.tsv``, and a unit
-is marked in the landing where its own tests first pass. Each row is copied to
-``build/mutants/<id>/``, its old text is looked up within five lines of the recorded line, and the
-mutated sources must elaborate in Verilator before ``make test-<test>`` runs. The unmutated test runs
-first on its own copy and must pass.
+``make mutants`` runs the rows of the units marked ``yes`` in ``dv/mutants/units.tsv`` against their
+unit's own test, and a unit is marked in the landing where its own tests first pass. Each row is
+copied to ``build/mutants/<id>/``, its old text is looked up within five lines of the recorded line,
+and the mutated sources must elaborate in Verilator before ``make test-<test>`` runs. The unmutated
+test runs first on its own copy and must pass. The target then reruns the eqy proof of every row
+whose status names one (``make mutants-equiv``), so a change of the RTL that breaks an equivalence
+fails the target.
 
 ============== ============================================ ==============
 Outcome        Meaning                                      Fails the run
 ============== ============================================ ==============
 killed         the test failed, its cycle watchdog included no
-survived       the test passed                              yes, unless waived or equivalent
+survived       the test passed                              yes, unless waived, equivalent
+                                                            or a listed top-level survivor
 does not build the mutated sources do not elaborate         no, the row is removed
 line gone      the old text is no longer near its line      no, the row is removed
 time-out       the wall-clock limit of the test was reached yes
@@ -699,57 +705,191 @@ A survivor gets a new test or a proof of equivalence by eqy or mcy (status ``equ
 the proof). At most two rows may be ``waived:``, each with a reason, and a row leaves the table only
 as ``removed:`` when it does not build or its line is gone.
 
+Unit rows
+~~~~~~~~~
+
 Every unit's tests pass, so every unit is marked ``yes``. The first draw
 (seed 20261220) gave 30 rows. Two of them (m008 and m022) left as line gone
 because their lines were rewritten after the draw, three (m001, m009 and
 m018) were re-anchored to the lines they had moved to, and a second draw
-(seed 20261221) added m031 and m032. Of the 30 rows that run,
-``make mutants`` reports 27 killed and 3 survivors proved equivalent with
-eqy (m014, m019 and m023, proofs in ``dv/mutants/equiv/``), with no waiver.
-m024, which only changed which context wins the lanes, is killed by the
-decomposition test's check that an older matrix is never passed over.
+(seed 20261221) added m031 and m032. m015 moved with the register read mux
+into ``lm_regs_jobq_apb`` and was re-anchored there with the same text,
+and the three rows of that unit were rerun after the split and are still
+killed. Of
+the 30 rows that run, ``make mutants`` reports 27 killed and 3 survivors
+proved equivalent with eqy (m014, m019 and m023, proofs in
+``dv/mutants/equiv/``), with no waiver. m024, which only changed which
+context wins the lanes, is killed by the decomposition test's check that an
+older matrix is never passed over.
+
+Top-level rows
+~~~~~~~~~~~~~~
+
+The unit rows show that each unit's own test catches its faults. The rows
+whose test is ``top`` ask whether the top-level tests alone would catch
+them too. They came from a third draw (seed 20261222, ``--every-unit
+--exclude 'rtl/lm_wbuild*' --test top``) and are m033 to m052, 10 in
+control and 10 in datapath units, with at least one row in each of the
+eleven units other than lm_wbuild. lm_wbuild is left out because it is
+being redesigned and its lines will not last.
+
+``make mutants-top`` runs them by hand, two rows at a time by default. Each
+copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
+to shorten the build, and runs the top-level tests of ``make test`` in the
+order of the test list. Make starts no further test after the first
+failure, so a killed row usually costs a build and a few short tests. The
+unmutated copy runs first and must pass every test. It is not in CI
+because every row needs its own build of the top.
+
+The unmutated copy passed every top-level test. Every row that ran was
+killed but two, most of them by the first uplink and downlink tests:
+
+=====  =========  ==============================  ========  =====================
+Row    Unit       Line and fault                  Outcome   Failing tests
+=====  =========  ==============================  ========  =====================
+m033   dma        lm_dma_write 105, ``&&`` to     killed    top_ul_small,
+                  ``||``                                    top_ul_64x16
+m034   egress     lm_egress 366, ``1'b0`` to      killed    top_ul_64x16,
+                  ``1'b1``                                  top_dl_small
+m035   ingress    lm_ingress 482, ``||`` to       killed    top_faults
+                  ``&&``
+m036   regs_jobq  lm_regs_jobq 371, ``&&`` to     killed    top_ul_small,
+                  ``||``                                    top_ul_64x16,
+                                                            top_dl_small
+m037   seq        lm_seq_filt 179, ``==`` to      killed    top_ul_small,
+                  ``!=``                                    top_ul_64x16,
+                                                            top_dl_small
+m038   wstore     lm_wstore 298, ``1'b1`` to      killed    top_ul_small,
+                  ``1'b0``                                  top_ul_64x16,
+                                                            top_dl_small
+m039   ingress    lm_ingress 527, ``1'b1`` to     killed    top_ul_small
+                  ``1'b0``
+m040   regs_jobq  lm_regs_jobq 434, ``1'b1`` to   killed    top_ul_small,
+                  ``1'b0``                                  top_ul_64x16,
+                                                            top_dl_small
+m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small,
+                  to ``<=``                                 top_ul_64x16
+m042   ingress    lm_ingress 266, ``1'b0`` to     killed    top_regs,
+                  ``1'b1``                                  top_ul_small,
+                                                            top_ul_64x16
+m043   array      lm_array_cell 136, ``+`` to     killed    top_ul_small,
+                  ``-``                                     top_ul_64x16,
+                                                            top_dl_small
+m044   chol       lm_chol_drain 155, ``==`` to    killed    top_ul_small,
+                  ``!=``                                    top_ul_64x16
+m045   fp32_fma   lm_fp32_fma 201, ``-`` to       killed    top_ul_small,
+                  ``+``                                     top_ul_64x16,
+                                                            top_dl_small
+m046   gram       lm_gram 369, ``||`` to ``&&``   killed    top_faults
+m047   sfu        lm_sfu 57, ``1'b0`` to          survived  none (equivalent)
+                  ``1'b1``
+m048   gram       lm_gram 291, ``1'b1`` to        killed    top_ul_small,
+                  ``1'b0``                                  top_ul_64x16,
+                                                            top_dl_small
+m049   array      lm_array_row 131, ``||`` to     killed    top_ul_small,
+                  ``&&``                                    top_ul_64x16
+m050   chol       lm_chol 220, ``&&`` to ``||``   killed    top_regs,
+                                                            top_ul_small,
+                                                            top_ul_64x16
+m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small,
+                                                            top_ul_64x16
+m052   chol       lm_chol_pivot 126, ``1'b0`` to  survived  none
+                  ``1'b1``
+=====  =========  ==============================  ========  =====================
+
+Make runs up to three tests at once, so a row can fail more than one test
+before it stops. m047 passed all 16 top-level tests and is equivalent to
+the design, by the argument in its row. ``halve()`` in lm_sfu flushes y
+only when its biased exponent is at most 1, but y0 and y1 approximate
+x^-1/2, whose seed exponent stays between 62 and 191 for every FP32 x, so
+the flush branch is never taken. The coverage run also finds its return
+line never hit.
+
+m052 survived all 16 tests and stays listed as a survivor. It lets a
+negative pivot pass against a positive threshold, which happens only when
+rounding takes the pivot of a nearly singular Gram below zero. The
+singular ZF Grams of top_faults have zero layer columns, whose pivots are
+exactly zero, and no other test in that list has nearly dependent layers.
+top_num_ul and top_num_dl drive retried ZF blocks with a scaled layer copy
+and would be the place to catch it, but they run as script tests and are
+not in the list that ``make mutants-top`` runs. m046 and m048 were found
+one line below their recorded lines, which were then re-anchored.
+
+The equivalence proofs of m014, m019 and m023 took 96 minutes at two jobs
+on the shared machine, 83 of them for m014, whose 128 FIFO words each
+make a partition.
 
 Coverage
 --------
 
 Line and branch coverage is measured in Verilator, because the simulator
 counts neither. ``make coverage`` runs every SystemVerilog unit test and
-every top-level test once more with line coverage and user cover points,
-on the seeds they use in ``make test``. It merges the counts and writes a
-summary per module and per unit and annotated sources under
-``build/coverage/``. A top-level test that fails still counts, because its
-counts are saved on every exit. The target fails below 90 % of the RTL's
-lines or branches, and also when a test leaves no data, a module is in no
-build, a cover property is never hit, or an exclusion matches nothing.
-Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line with its
-reason.
+every test of the top-level harness once more with line coverage (which
+includes branches) and user cover points, on the seeds they use in ``make
+test``. It merges the counts and writes a summary per module and per unit
+and annotated sources under ``build/coverage/``. A top-level test that
+fails still counts, because its counts are saved on every exit.
 
-No complete ``make coverage`` run has finished yet. The coverage build of
-the top-level testbench did not finish within the 50 minutes given to one
-run, so ``make coverage`` is not part of CI. The 26 SystemVerilog unit
-tests did run under coverage, and the report over them alone gives:
+The top is built once for all its tests. The array cells, the FMA cores
+and the adder trees of the Gram MAC are instanced hundreds of times, and
+with their counters compiled in the build of the top did not finish in 50
+minutes. ``dv/coverage/lm_coverage_top.vlt`` therefore leaves those three
+files out of the top's build only, and their figures come from the unit
+tests of the array, the Gram, the FMA, the SFU, the decomposition and the
+weight build. The top's C++ is also compiled at ``-O1`` and ``-O0``, which
+roughly doubles the run time of a test. Of the eight robustness shards
+only ``top_robust_shard0`` runs, because the others repeat the same kind of
+job with other seeds. ``COVERAGE_TESTS`` can split the tests over several
+make runs before one ``make coverage-report`` over all of them.
 
-==========  ====================  ====================
-Scope       Lines                 Branches
-==========  ====================  ====================
-array       226 of 226, 100 %     104 of 104, 100 %
-chol        585 of 591, 99.0 %    166 of 166, 100 %
-egress      143 of 147, 97.3 %    42 of 46, 91.3 %
-gram        293 of 293, 100 %     108 of 108, 100 %
-ingress     229 of 230, 99.6 %    61 of 64, 95.3 %
-regs        377 of 377, 100 %     121 of 124, 97.6 %
-seq         259 of 265, 97.7 %    109 of 110, 99.1 %
-sfu         272 of 277, 98.2 %    31 of 34, 91.2 %
-wbuild      832 of 835, 99.6 %    348 of 360, 96.7 %
-wstore      171 of 173, 98.8 %    66 of 66, 100 %
-all RTL     3,661 of 3,688,       1,262 of 1,288,
-            99.3 %                98.0 %
-==========  ====================  ====================
+The target fails when a unit is below 90 % of its lines or of its
+branches, with the unit and top-level tests counted together, and also
+when a test leaves no data, a module is in no build, a cover property is
+never hit, or an exclusion matches nothing. Exclusions are kept in
+``dv/coverage/exclusions.txt``, one a line with its reason, and there are
+none.
 
-``lm_top`` itself is in none of these runs, so the report still fails on
-it, and the figures count only what the unit tests reach. There are no
-exclusions. The three cover properties of the weight-store checker were
-hit 92, 7,077 and 5 times.
+``make coverage`` is run by hand and is not part of CI. It was last run on
+2026-12-20, split over three make runs on a machine shared with other
+builds. The top's coverage build took 14 minutes and its 17 tests 14
+minutes one at a time. The 26 unit builds and runs took about 70 minutes
+with two make runs at once, because each of the three decomposition
+builds took about 20. The RTL changed in places while the runs went on,
+so the figures below are a merge of nearby versions of it, and tests
+added since (the new weight-build tests, and ``top_sizes_sweep`` renamed
+to ``top_sizes_100``) are not in it. A full run has not been timed on an
+idle machine, so it stays out of CI for now. The report step of ``make
+coverage``, given those 43 runs, passed:
+
+==========  ========================  ========================
+Unit        Lines                     Branches
+==========  ========================  ========================
+array       226 of 226, 100 %         104 of 104, 100 %
+chol        612 of 616, 99.4 %        182 of 182, 100 %
+dma         96 of 96, 100 %           30 of 30, 100 %
+egress      143 of 147, 97.3 %        42 of 46, 91.3 %
+fifo        49 of 49, 100 %           38 of 38, 100 %
+fp32        91 of 91, 100 %           30 of 30, 100 %
+gram        311 of 311, 100 %         156 of 156, 100 %
+ingress     230 of 230, 100 %         63 of 64, 98.4 %
+ram         21 of 21, 100 %           16 of 16, 100 %
+regs        374 of 374, 100 %         124 of 126, 98.4 %
+seq         260 of 265, 98.1 %        110 of 110, 100 %
+sfu         272 of 277, 98.2 %        31 of 34, 91.2 %
+skid        23 of 23, 100 %           8 of 8, 100 %
+top         10 of 10, 100 %           8 of 8, 100 %
+wbuild      1,779 of 1,789, 99.4 %    788 of 814, 96.8 %
+wstore      171 of 173, 98.8 %        66 of 66, 100 %
+all RTL     4,668 of 4,698, 99.4 %    1,796 of 1,832, 98.0 %
+==========  ========================  ========================
+
+Every unit is above the bar, so no point needed an exclusion or a new
+test. ``top`` is ``lm_top`` itself, which is mostly wiring. lm_wbuild is
+being redesigned, and its figures will move. The lowest modules are
+``lm_regs_jobq_counters`` and ``lm_wbuild_row`` (3 of 4 and 6 of 8
+branches), and ``lm_egress`` and ``lm_sfu`` have the most branches
+left (4 and 3). The three cover properties of the weight-store checker
+were hit 92, 7,077 and 5 times.
 
 Known issues
 ------------
@@ -779,11 +919,14 @@ Narrow frequency blocks        A block boundary after a block of n REs
                                single-port bank (25 cycles after the 4-RE
                                band edge). The line-rate slot still meets
                                its target.
-Coverage                       ``make coverage`` has not completed a run,
-                               because the coverage build of the top-level
-                               testbench is too slow, so coverage is not in
-                               CI. The unit tests alone reach 99.3 % of lines
-                               and 98.0 % of branches outside ``lm_top``.
+Coverage in CI                 ``make coverage`` has completed by hand but
+                               is not in CI until a run on an idle machine
+                               is timed.
+Mutation row m052              A negative pivot that passes is not caught
+                               by the tests of ``make mutants-top``, which
+                               have no nearly dependent layers. It needs a
+                               sharper top-level test or the script tests
+                               in that list.
 Layout and equivalence         ``make pnr`` and the equivalence check of
                                routed netlists were not run. Timing figures
                                are synthesis estimates at the slow corner.
