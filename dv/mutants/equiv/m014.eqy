@@ -1,15 +1,17 @@
 # m014: push_last keeps its default only when no beat is pushed, and the FIFO RAM writes nothing then
 
-# The FIFO RAM becomes flops, so each word's next value is compared with its write enable in view
+# The FIFO RAM becomes flops, so each word's next value is compared with its write enable in view.
+# The FIFO is 4 entries deep here instead of 128: the mutated line is in the framing logic, whose
+# behaviour does not depend on the depth, and at full depth the proof took over an hour.
 [gold]
 plugin -i slang
-read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress gold/rtl/lm_pkg.sv gold/rtl/lm_ram_1r1w.sv gold/rtl/lm_fifo.sv gold/rtl/lm_skid.sv gold/rtl/lm_ingress.sv
+read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress -G FIFO_DEPTH=4 gold/rtl/lm_pkg.sv gold/rtl/lm_ram_1r1w.sv gold/rtl/lm_fifo.sv gold/rtl/lm_skid.sv gold/rtl/lm_ingress.sv
 prep -top lm_ingress
 memory_map
 
 [gate]
 plugin -i slang
-read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress gate/rtl/lm_pkg.sv gate/rtl/lm_ram_1r1w.sv gate/rtl/lm_fifo.sv gate/rtl/lm_skid.sv gate/rtl/lm_ingress.sv
+read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress -G FIFO_DEPTH=4 gate/rtl/lm_pkg.sv gate/rtl/lm_ram_1r1w.sv gate/rtl/lm_fifo.sv gate/rtl/lm_skid.sv gate/rtl/lm_ingress.sv
 prep -top lm_ingress
 memory_map
 
