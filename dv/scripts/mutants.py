@@ -327,13 +327,14 @@ def make_test(copy, test, log):
 
 def make_top(copy, log, args):
     """Build the harness from the copy and run the top-level tests, which stop at the first failure."""
-    query = subprocess.run(["make", "-s", "--no-print-directory", "mutants-top-tests"], cwd=copy,
+    chosen = [f"MUTANT_TOP_TESTS={' '.join(args.top_tests)}"] if args.top_tests else []
+    query = subprocess.run(["make", "-s", "--no-print-directory", "mutants-top-tests"] + chosen, cwd=copy,
                            capture_output=True, text=True)
     tests = query.stdout.split()
     if query.returncode != 0 or not tests:
         return "no result", "no top-level tests listed"
     command = ["make", "--no-print-directory", "mutants-top-run", f"MUTANT_BUILD_JOBS={args.build_jobs}",
-               f"MUTANT_TEST_JOBS={args.test_jobs}"]
+               f"MUTANT_TEST_JOBS={args.test_jobs}"] + chosen
     venv = ROOT / "build/venv/bin/python"
     if venv.exists():
         command.append(f"PYTHON={venv}")
@@ -487,6 +488,7 @@ def main():
     run_parser.add_argument("--top", action="store_true", help="the rows against the top-level tests")
     run_parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each harness build")
     run_parser.add_argument("--test-jobs", type=int, default=2, help="top-level tests run at once per row")
+    run_parser.add_argument("--top-tests", nargs="+", help="top-level tests to run, instead of the make list")
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()))
     args = parser.parse_args()
     if args.command == "draw":

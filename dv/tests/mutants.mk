@@ -23,14 +23,15 @@ mutants-top:
 mutants-files-%:
 	@echo '$($*_TOP);$(call test_files,$*)'
 
-# The top-level tests of a copy, in the order of the test list so the short ones come first. Make
-# stops starting tests after the first failure.
+# The top-level tests of a copy, in the order of the test list so the short ones come first, then the
+# script tests that run the harness. Make stops starting tests after the first failure.
+MUTANT_TOP_TESTS ?= $(TOP_TESTS) top_num_ul top_num_dl top_accuracy
 .PHONY: mutants-top-tests mutants-top-run
 mutants-top-tests:
-	@echo '$(TOP_TESTS)'
+	@echo '$(MUTANT_TOP_TESTS)'
 
 mutants-top-run:
 	@$(MAKE) --no-print-directory -j$(MUTANT_TEST_JOBS) \
 	  HARNESS_OPT="OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
 	  VERILATOR_CXX_FLAGS="$(subst -j 0,-j $(MUTANT_BUILD_JOBS),$(VERILATOR_CXX_FLAGS))" \
-	  $(addprefix test-,$(TOP_TESTS))
+	  $(addprefix test-,$(MUTANT_TOP_TESTS))
