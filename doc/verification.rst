@@ -736,13 +736,15 @@ being redesigned and its lines will not last.
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
 to shorten the build, and runs the top-level tests of ``make test`` in the
-order of the test list. Make starts no further test after the first
-failure, so a killed row usually costs a build and a few short tests. The
-unmutated copy runs first and must pass every test. It is not in CI
+order of the test list, followed by the script tests top_num_ul, top_num_dl
+and top_accuracy, which run the same harness and compare every job bit for
+bit. ``--top-tests`` runs a subset of them. Make starts no further test
+after the first failure, so a killed row usually costs a build and a few
+short tests. The unmutated copy runs first and must pass every test. It is not in CI
 because every row needs its own build of the top.
 
 The unmutated copy passed every top-level test. Every row that ran was
-killed but two, most of them by the first uplink and downlink tests:
+killed but one, most of them by the first uplink and downlink tests:
 
 =====  =========  ==============================  ========  =====================
 Row    Unit       Line and fault                  Outcome   Failing tests
@@ -793,8 +795,8 @@ m050   chol       lm_chol 220, ``&&`` to ``||``   killed    top_regs,
                                                             top_ul_64x16
 m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small,
                                                             top_ul_64x16
-m052   chol       lm_chol_pivot 126, ``1'b0`` to  survived  none
-                  ``1'b1``
+m052   chol       lm_chol_pivot 126, ``1'b0`` to  killed    top_num_ul,
+                  ``1'b1``                                  top_num_dl
 =====  =========  ==============================  ========  =====================
 
 Make runs up to three tests at once, so a row can fail more than one test
@@ -805,15 +807,22 @@ x^-1/2, whose seed exponent stays between 62 and 191 for every FP32 x, so
 the flush branch is never taken. The coverage run also finds its return
 line never hit.
 
-m052 survived all 16 tests and stays listed as a survivor. It lets a
-negative pivot pass against a positive threshold, which happens only when
-rounding takes the pivot of a nearly singular Gram below zero. The
-singular ZF Grams of top_faults have zero layer columns, whose pivots are
-exactly zero, and no other test in that list has nearly dependent layers.
-top_num_ul and top_num_dl drive retried ZF blocks with a scaled layer copy
-and would be the place to catch it, but they run as script tests and are
-not in the list that ``make mutants-top`` runs. m046 and m048 were found
-one line below their recorded lines, which were then re-anchored.
+m052 lets a negative pivot pass against a positive threshold, which
+happens only when rounding takes the pivot of a nearly singular Gram below
+zero. It passed the 16 tests of ``make test``, because the singular ZF
+Grams of top_faults have zero layer columns, whose pivots are exactly zero,
+and no other test in that list has nearly dependent layers. The script
+tests were then added to the list, and m052 was rerun alone against them
+(``mutants.py run --ids m052 --top-tests top_num_ul top_num_dl
+top_accuracy``). The unmutated copy passed all three. The mutated copy
+failed both numeric tests on the 8x2 ZF block whose layer 1 is layer 0
+divided by 4. The harness reported a completion mismatch in each. In
+top_num_ul the reference retries the block and the design flags the layer
+weak instead (``RETRIED|OUT_SAT`` expected, ``WEAK|OUT_SAT`` read). In
+top_num_dl the reference flags ``RETRIED|PIVOT_FAIL`` and the design
+flags neither. Make then started no further test, so top_accuracy was not
+run on the mutated copy. m046 and m048 were found one line below their recorded
+lines, which were then re-anchored.
 
 The equivalence proofs of m014, m019 and m023 took 96 minutes at two jobs
 on the shared machine, 83 of them for m014, whose 128 FIFO words each
@@ -922,11 +931,6 @@ Narrow frequency blocks        A block boundary after a block of n REs
 Coverage in CI                 ``make coverage`` has completed by hand but
                                is not in CI until a run on an idle machine
                                is timed.
-Mutation row m052              A negative pivot that passes is not caught
-                               by the tests of ``make mutants-top``, which
-                               have no nearly dependent layers. It needs a
-                               sharper top-level test or the script tests
-                               in that list.
 Layout and equivalence         ``make pnr`` and the equivalence check of
                                routed netlists were not run. Timing figures
                                are synthesis estimates at the slow corner.
