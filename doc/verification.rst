@@ -451,9 +451,7 @@ Results
 ~~~~~~~
 
 All top-level tests pass on the integrated top with the seeds in the test
-list, except robustness shard 6 with ``top_robust``, which is a known
-issue. The table
-gives the simulated cycles and the CPU time of one run, without the build
+list. The table gives the simulated cycles and the CPU time of one run, without the build
 of the top, which takes about seven minutes. Each row was measured by
 ``make test-<name>``.
 
@@ -472,7 +470,7 @@ top_sizes           pass    66,053       13.2      ZF residual on 32 blocks,
                                                    249 probe REs
 top_faults          pass    10,685       1.6       9 unfaulted jobs identical
                                                    to the fault-free run
-top_precode_207     pass    53,127       12.5      46,077 cycles to the first
+top_precode_207     pass    52,950       12.5      45,900 cycles to the first
                                                    time block (limit 54,000)
 top_linerate_slot   pass    221,841      46        46,200 REs in 175,559
                                                    cycles, 0 stall cycles
@@ -486,15 +484,14 @@ top_sizes_100       pass    228,840      52        every value reached, ZF
                                                    residual on 188 blocks
 top_sizes_500       pass    991,827      241       ``make test-long``, ZF
                                                    residual on 742 blocks
-top_robust_shardN   pass    535,746 to   119 to    1,250 jobs each, N = 0 to
-                            546,379      126       5 and 7
-top_robust_shard6   fail    1            0         known issue, see below
-top_robust          fail                           known issue, 8,750 jobs
-                                                   of the 7 shards that pass
+top_robust_shardN   pass    461,946 to   124 to    1,250 jobs each, N = 0 to
+                            470,130      130       7
+top_robust          pass                           10,000 jobs of the eight
+                                                   shards
 top_num_ul          pass    55,738       17        see below
 top_num_dl          pass    24,102       6         see below
-top_accuracy        pass    245,883      128       worst layer -68.0 dB at
-                                                   10^3, -45.0 dB at 10^5
+top_accuracy        pass    242,523      128       worst layer -67.5 dB at
+                                                   10^3, -44.6 dB at 10^5
 ==================  ======  ===========  ========  ===========================
 
 Beyond the fixed seeds, seeds 100 to 115 of top_sizes, top_faults,
@@ -526,31 +523,29 @@ and adds them up. A shard runs in a make rule that always succeeds and
 keeps the exit code, because a failed shard would otherwise keep make from
 running ``top_robust`` at all.
 
-The seven shards that pass gave these totals (``make test-top_robust``):
+The eight shards gave these totals (``make test-top_robust``, in a run of
+``.ci/run`` on a clean clone):
 
 =====================  ======
 Condition              Jobs
 =====================  ======
-none                   4,318
-rank-deficient H       559
-all-zero layer column  564
-clipped samples        549
-singular ZF Gram       590
-short symbol           554
-overlong symbol        546
-SLVERR on an H fetch   506
-malformed descriptor   564
+none                   4,936
+rank-deficient H       640
+all-zero layer column  641
+clipped samples        628
+singular ZF Gram       680
+short symbol           633
+overlong symbol        628
+SLVERR on an H fetch   585
+malformed descriptor   629
 =====================  ======
 
-Of the 8,750 jobs, 8,186 completed OK and 564 MALFORMED, none hung, and
-all 4,318 unfaulted jobs were identical to a fault-free run. A shard takes
-119 to 126 s of CPU, so about 985 s for all eight. We measured this with
-``make -j4 test-top_robust`` while other builds loaded the machine (load
-average about 25), which took 8 minutes 17 s of wall time in two rounds of
-four shards, with 185 to 314 s per shard. On 8 free cores the eight shards
-run at once and take about as long as one shard, about 2 minutes, and on 2
-cores about 8 minutes. The 1,200-job test they replace took 108 s, so CI
-grows by about 2 minutes on 8 cores, from about 7 to about 9 minutes.
+Of the 10,000 jobs, 9,371 completed OK and 629 MALFORMED, none hung, every
+status equalled the model's, and all 4,936 unfaulted jobs were identical to
+a fault-free run. A shard takes 124 to 130 s of CPU, about 1,000 s for all
+eight. In that run the eight shards ran at once on 8 cores beside the other
+tests and took 148 to 178 s of wall time each. On 2 cores they take about
+8 minutes.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -931,18 +926,29 @@ Narrow frequency blocks        A block boundary after a block of n REs
 Coverage in CI                 ``make coverage`` has completed by hand but
                                is not in CI until a run on an idle machine
                                is timed.
-Layout and equivalence         ``make pnr`` and the equivalence check of
-                               routed netlists were not run. Timing figures
-                               are synthesis estimates at the slow corner.
-top_robust_shard6 and          Seed 1900 gives the flops start values with
-top_robust (fail)              which a lane RAM of ``lm_chol`` reads and
-                               writes one address on the first clock edge,
-                               before the synchronous reset has taken
-                               effect, and the RAM wrapper's assertion stops
-                               the run at cycle 1. Seeds 40, 54 and 73 of
-                               top_regs (of 1 to 100) stop in the same way,
-                               in ``lm_chol`` and in the egress FIFO.
-                               ``top_robust`` fails with it.
+Downlink direction on          On dependent columns after a ZF or RZF retry
+dependent columns              the shift ``E_k`` is set by the large entries
+                               of C, not by the small column of P0, so a live
+                               layer's ``t`` can keep only about 7 bits. The
+                               column still leaves at unit power, but its
+                               direction is coarse, and a neighbouring layer
+                               whose accumulators are all zero is dropped
+                               as dead. No test checks the precoder's
+                               direction on such blocks.
+Layout                         Units are laid out one at a time at full size
+                               (``doc/synthesis.rst``, section Layout). The
+                               whole top (about 3 million cells) and
+                               ``lm_array`` were not laid out, ``lm_ingress``
+                               does not route (pin access at its register
+                               file macros), and ``lm_wstore``, ``lm_dma``
+                               and ``lm_regs_jobq`` miss port-path setup or
+                               fast-corner hold by 44 to 130 ps.
+Gate-level run of the top      Only unit netlists were run from X
+                               (``make gatesim``). The top's netlist was not
+                               simulated.
+lm_wbuild_probe size           The probe holds about 650 lines of logic
+                               with its assertions, a little past the house
+                               limit of about 600, and is not yet split.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the
                                pivot thresholds (2,048 bits) are flops with
                                several write ports, within the 4,096-bit
