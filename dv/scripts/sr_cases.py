@@ -7,8 +7,8 @@ import sys
 
 import numpy as np
 
+from accuracy import loading_for
 from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, tri_to_matrix, weights_dl, weights_ul
-
 
 
 class Failure(Exception):
@@ -255,18 +255,6 @@ def test_identical(model, args):
                 label = f"identical {name} M={m} K={k} block {trial}"
                 errors += check_block(model, label, h, m, k, direction, alg, loading, loading)[1]
     return errors
-
-
-def loading_for(eigen, target):
-    """Integer loading that puts the condition number of G + L0 I closest to the target."""
-    lo, hi = 0.0, float(eigen[-1])
-    for _ in range(200):
-        mid = 0.5 * (lo + hi)
-        if (eigen[-1] + mid) / (eigen[0] + mid) > target:
-            lo = mid
-        else:
-            hi = mid
-    return int(round(hi))
 
 
 # Loaded condition numbers 1e4, 1e5 and 1e6, uplink MMSE and downlink RZF
