@@ -79,7 +79,7 @@ lm_gram        182,044   26,115     40     56,510.0   +0 ps
 lm_chol        375,948   64,588     48     64,241.6   +78 ps
 lm_sfu         22,117    3,814      0      2,999.6    +19 ps
 lm_fp32_fma    4,235     545        0      563.8      +2 ps
-lm_wbuild      240,017   46,645     24     39,360.9   +24 ps
+lm_wbuild      752,941   121,816    128    140,536.1  +58 ps
 lm_wstore      34,426    2,660      216    599,345.2  +211 ps
 lm_array       see below                                     +2 ps
 lm_ingress     20,349    5,430      17     7,674.1    +190 ps
@@ -91,8 +91,8 @@ paths to fix.
 
 The macros are ``fakeram7_256x256`` (8 in ``lm_gram``, 216 in
 ``lm_wstore``), ``fakeregfile_128x64`` (16 in ``lm_chol``, 17 in
-``lm_ingress``) and ``fakeregfile_64x64`` (the rest). ``lm_wstore`` is
-almost all macro area.
+``lm_ingress``) and ``fakeregfile_64x64`` (the rest, 128 of them in
+``lm_wbuild``). ``lm_wstore`` is almost all macro area.
 
 The latest path of each unit is listed below. Where the clock is met with
 under 100 ps, the path is also the one that a change in the unit will hit
@@ -112,8 +112,9 @@ lm_chol        ``u_second_re.product_r`` to                 add stage of an FMA 
                ``u_second_re.magnitude_r``
 lm_sfu         ``u_fma.addend_r`` to ``u_fma.magnitude_r``  add stage of an FMA
 lm_fp32_fma    ``i_a`` to ``part_hi_r``                     operand zero test, then a 24 x 12 partial product
-lm_wbuild      ``u_post`` lane 14, ``u_fma.sign_p_2_r`` to    add stage of an FMA
-               ``u_fma.magnitude_r``
+lm_wbuild      ``u_scale.feed_word_r`` to                   the layer word selects a mantissa of ``mant_r``
+               ``u_scale.product_r``                        (``rtl/lm_wbuild_scale.sv:288``), then a 16 x 24
+                                                            scaling product
 lm_wstore      ``i_load_bank`` to the chip enable of a      bank select into the macro enables
                ``fakeram7_256x256`` macro
 lm_array       row 9 alignment                              uplink alignment shift of a row sum
@@ -211,15 +212,26 @@ lm_regs_jobq   proved             54 s     proved
 lm_wstore      proved             114 s    proved
 lm_gram        proved             419 s    not laid out
 lm_chol        proved             647 s    not laid out
-lm_wbuild      proved             304 s    not laid out
+lm_wbuild      not run            -        not run
 ============== ================== ======== ==========================
 
 Each time is the wall time of ``make equiv`` on a shared machine, and
 ``make equiv-pnr`` took under 15 s on every unit. ``lm_array`` and
 ``lm_top`` were not checked, because they were not synthesized in this
-round. The routed netlist of ``lm_ingress`` is proved although its layout
-does not route cleanly (see below), because the check reads the netlist
-and not the wires.
+round.
+
+The routed netlist of ``lm_ingress`` is proved although its layout does
+not route cleanly (see below), because the check reads the netlist and
+not the wires.
+
+``lm_wbuild`` has not been checked since its redesign. Both of its runs
+were stopped when the machine passed 18 GB in use, while another job
+synthesized ``lm_top``. The checker alone had reached 11 GB after three
+minutes of ``make equiv`` and was still growing, and ``make equiv-pnr``
+was stopped after 30 s. The routed netlist also holds 97,088 hold buffers
+and 1,256 cones of logic that the router rebuilt, so its check will take
+longer than on the other units. Both checks need most of the machine's
+memory and should run with nothing large beside them.
 
 Layout
 ------
@@ -258,6 +270,7 @@ lm_ingress     -        -       -        -       -             -
 lm_egress      +319     +34     +610     +6      +1451 / +1550 +40 / +71
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
+lm_wbuild      +192     +25     +850     -5      +529 / +1011  +60 / +126
 ============== ======== ======= ======== ======= ============= =============
 
 ============== ========= ====== ========== =========== ========== ========
@@ -271,6 +284,7 @@ lm_ingress     -         17     -          -           1,333      6 min
 lm_egress      91,203    17     14,620     51 %        0          4 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
+lm_wbuild      955,580   128    158,659    45 %        0          48 min
 ============== ========= ====== ========== =========== ========== ========
 
 Cells are counted without fillers and tap cells, and include the buffers
@@ -296,6 +310,18 @@ registers meet setup by 53 ps and hold by 14 ps. Inside ``lm_top`` the
 store will not sit alone on its own die with its ports at the edge, so
 these port figures say more about the unit layout than about the chip.
 
+``lm_wbuild`` routes cleanly and misses hold at the fast corner by 5 ps,
+on a path between registers. ``u_post.operand_wdata_r[361]`` drives bit 41
+of the write data of a ``fakeregfile_64x64`` macro in ``u_operand``
+through one inverter. The register sees the clock at 310 ps and the macro
+at 347 ps, and the macro asks for 50 ps of hold after its clock, so one
+more hold buffer would close it. Hold repair after the clock tree found
+14,875 endpoints that missed hold and inserted 97,088 hold buffers, which
+is why the layout has 955,580 cells against 752,941 after synthesis. Those buffers cost setup at first (from +187 ps to -22 ps on
+``o_hrd_slot``), which the later repair won back. The latest path at the
+slow corner runs from ``u_scale.u_drain.shift_low_r`` to
+``u_scale.u_drain.rounded_r`` with 192 ps to spare.
+
 ``lm_dma`` and ``lm_regs_jobq`` miss hold at the fast corner, by 44 ps
 and 64 ps, on outputs (``o_axi_wdata`` and ``o_job_addr``). There the
 launching register sees a clock latency of 71 ps (110 ps in
@@ -316,16 +342,31 @@ wires. The final timing report then stops, because extraction refuses a
 layout with shorts, so the unit has no timing figures. ``lm_egress``,
 whose macros are the smaller ``fakeregfile_64x64``, routed cleanly with
 the 2 um halo, which the flow uses again. ``lm_chol`` holds 16 of the same
-``fakeregfile_128x64`` macros and will meet the same problem. What blocks the
-router at those pin edges has not been found yet.
+``fakeregfile_128x64`` macros and will meet the same problem.
+
+We think the cause is in the abstract of ``fakeregfile_128x64`` itself, so
+no halo or placement setting can remove it. Its M4 supply rects are 96 nm
+wide and start 24 nm inside the inner edge of the signal pins, and 131 of
+its 210 signal pins lie within 72 nm of one of them. The asap7 rules ask
+for 72 nm between a wire wider than 24 nm and any other M4 wire, so the
+wire that enters such a pin breaks the rule at the pin. Its M4 obstruction
+starts only at 100 nm, which leaves those supply rects open to the router.
+``fakeregfile_64x64`` keeps its supply rects exactly 72 nm from its pins.
+``fakeram7_256x256`` has the same 24 nm gap but an M4 obstruction over the
+whole macro, and ``lm_wstore`` routed cleanly with 216 of them. The
+offending places in the report of ``lm_ingress`` (x = 46.343 um, for
+example) fall on that gap. A corrected abstract for the fake register file,
+with its supply rects 72 nm from the pins, should be tried next. It has not
+been written or run.
 
 ``lm_top`` was not laid out, and no attempt was made. It has 2,968,022
 cells after synthesis, about 50 times as many as ``lm_egress``, the
 largest unit that was laid out here in 4 minutes, and its synthesis alone
 needed up to 10.6 GB. ``lm_array`` (about 2 million cells) was skipped for
-the same reason. ``lm_wbuild`` was not laid out because its RTL is being
-redesigned, and ``lm_gram`` and ``lm_chol`` because time ran out after
-``lm_wstore`` took 33 minutes.
+the same reason. ``lm_gram`` and ``lm_chol`` were not laid out because
+time ran out after ``lm_wbuild``, and they must be laid out one after the
+other, with no equivalence run beside them, to stay within the memory of
+the machine.
 
 Reset distribution
 ------------------
@@ -452,6 +493,10 @@ What was not run
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
   their latest paths were read.
 * Synthesis at a higher effort or for speed.
+* Equivalence of ``lm_wbuild`` since its redesign, and the layouts of
+  ``lm_gram`` and ``lm_chol`` with their routed equivalence.
+* A layout of ``lm_ingress`` with a corrected abstract of
+  ``fakeregfile_128x64``.
 * Sign-off checks of the layouts beyond the router's own (DRC by another
   deck, LVS, IR drop).
 
