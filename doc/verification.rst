@@ -937,12 +937,17 @@ dependent columns              the shift ``E_k`` is set by the large entries
                                direction on such blocks.
 Layout                         Units are laid out one at a time at full size
                                (``doc/synthesis.rst``, section Layout). The
-                               whole top (about 3 million cells) and
-                               ``lm_array`` were not laid out, ``lm_ingress``
-                               does not route (pin access at its register
-                               file macros), and ``lm_wstore``, ``lm_dma``
-                               and ``lm_regs_jobq`` miss port-path setup or
-                               fast-corner hold by 44 to 130 ps.
+                               whole top (about 3 million cells),
+                               ``lm_array``, ``lm_gram`` and ``lm_chol`` were
+                               not laid out, ``lm_ingress`` does not route
+                               (pin access at its register-file macros),
+                               ``lm_wstore``, ``lm_dma`` and ``lm_regs_jobq``
+                               miss port-path setup or fast-corner hold by
+                               44 to 130 ps, and ``lm_wbuild`` misses
+                               fast-corner hold by 5 ps into its operand
+                               RAM. The equivalence checks of
+                               ``lm_wbuild`` ran out of memory on this
+                               machine and gave no answer.
 Gate-level run of the top      Only unit netlists were run from X
                                (``make gatesim``). The top's netlist was not
                                simulated.
