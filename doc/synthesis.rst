@@ -415,21 +415,16 @@ Test           Netlist          Testbench run               Result
 gate_dma       ``lm_dma``       ``+seed=1`` (as dma_basic)  pass
 gate_gram      ``lm_gram``      ``+seed=2 +blocks=20``      pass
 gate_egress    ``lm_egress``    ``+seed=2 +results=500``    pass
-gate_seq       ``lm_seq``       ``+seed=1 +jobs=44``        fails (watchdog), a known issue
+gate_seq       ``lm_seq``       ``+seed=1 +jobs=44``        pass
 ============== ================ =========================== ======================================
 
-``gate_seq`` hangs because the testbench drives X on ``i_beat_tag`` until
-the first beat arrives. ``lm_seq_filt`` loads ``head_job_r`` and
-``head_cancel_r`` from the tag every cycle and has no reset on them, so in
-the netlist the X reaches the issue condition of the first beat. The RTL's
-``if`` reads that X as false, but the gates pass it into ``mid_r``,
-``pass_r`` and ``busy_r``, where it stays. In silicon the registers hold
-some defined value, which ``head_known`` only uses when the job number
-matches, and the same netlist passes from a random two-state start. The
-run does show that ``lm_seq`` cannot leave reset cleanly in a gate-level
-simulation while its input tag is unknown. The same will happen in a gate-level run of ``lm_top`` if the
-ingress FIFO head is unknown after reset. Qualifying the two loads with
-``i_beat_valid``, or resetting them, would remove it.
+``gate_seq`` first hung, because the testbench drives X on ``i_beat_tag``
+until the first beat arrives and ``lm_seq_filt`` loaded ``head_job_r`` and
+``head_cancel_r`` from the tag in every cycle. In the netlist that X reached
+the issue condition of the first beat and stayed in ``mid_r``, ``pass_r``
+and ``busy_r``. The head registers now load only from a valid beat (the
+held job's cancel bit is still followed between beats), and the run
+passes on a netlist of that RTL (``make test-gate_seq``).
 
 The top-level check (one small uplink and one small downlink test of the
 C++ testbench on the netlist of ``lm_top``) was not run and not attempted.
