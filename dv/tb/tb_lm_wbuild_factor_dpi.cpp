@@ -2,6 +2,7 @@
 #include <stdint.h>
 
 #include "lm_model.h"
+#include "lm_model_util.h"
 
 namespace {
 
@@ -9,45 +10,6 @@ const uint32_t kFpNegZero = 0x80000000u;
 const uint32_t kFpInf = 0x7f800000u;
 
 typedef unsigned __int128 u128;
-
-// Nearest even, exact below 2^24; inputs stay far below 2^128
-uint32_t cvt(u128 x) {
-  if (x == 0) return 0;
-  int bits = 0;
-  for (u128 v = x; v != 0; v >>= 1) bits++;
-  int e = bits - 1;
-  uint64_t m;
-  if (bits <= 24) {
-    m = static_cast<uint64_t>(x) << (24 - bits);
-  } else {
-    int shift = bits - 24;
-    u128 rest = x & ((static_cast<u128>(1) << shift) - 1);
-    u128 half = static_cast<u128>(1) << (shift - 1);
-    m = static_cast<uint64_t>(x >> shift);
-    if (rest > half || (rest == half && (m & 1))) m++;
-    if (m == (1u << 24)) {
-      m >>= 1;
-      e++;
-    }
-  }
-  return static_cast<uint32_t>(e + 127) << 23 | static_cast<uint32_t>(m & 0x7fffff);
-}
-
-bool positive(uint32_t x) {
-  uint32_t exp = (x >> 23) & 0xff;
-  bool nan = exp == 0xff && (x & 0x7fffff) != 0;
-  return (x >> 31) == 0 && exp != 0 && !nan;
-}
-
-// Exact scaling by 2^shift, +0 below 2^-126 and +inf from 2^128
-uint32_t scale_pow2(uint32_t x, int shift) {
-  int exp = static_cast<int>((x >> 23) & 0xff);
-  if (exp == 0) return 0;
-  int biased = exp + shift;
-  if (biased <= 0) return 0;
-  if (biased >= 255) return kFpInf;
-  return static_cast<uint32_t>(biased) << 23 | (x & 0x7fffff);
-}
 
 }  // namespace
 
@@ -74,17 +36,17 @@ void tb_wbf_reference(int dir, int live, unsigned noise_var, int value_exp, long
     u128 im = static_cast<u128>(diag_im < 0 ? -diag_im : diag_im);
     u128 signal = re * re + im * im;
     u128 intf = static_cast<u128>(intf_hi) << 64 | intf_lo;
-    factor = lm_recip(cvt(static_cast<u128>(diag_re)));
-    uint32_t den = lm_fma(cvt(noise_var), cvt(pow), cvt(intf));
-    *value = positive(den) ? lm_fma(cvt(signal), lm_recip(den), kFpNegZero) : kFpInf;
+    factor = lm_recip(lm::fp_from_wide(static_cast<u128>(diag_re)));
+    uint32_t den = lm_fma(lm::fp_from_wide(noise_var), lm::fp_from_wide(pow), lm::fp_from_wide(intf));
+    *value = lm::fp_value(den) > 0.0 ? lm_fma(lm::fp_from_wide(signal), lm_recip(den), kFpNegZero) : kFpInf;
   } else {
     if (pow == 0) {
       *weak = 1;
       return;
     }
-    uint32_t power = cvt(pow);
+    uint32_t power = lm::fp_from_wide(pow);
     factor = lm_rsqrt(power);
-    *value = scale_pow2(power, value_exp);
+    *value = lm::fp_scale_exact(power, value_exp);
   }
 
   int factor_exp = static_cast<int>((factor >> 23) & 0xff);
