@@ -21,7 +21,8 @@ Antenna sample, symbol, H      int16 I and Q (I in the low half of a lane)
 Gram after loading             exact signed integer, 40 bits
 Decomposition, factors, SINR   FP32, round to nearest even, flush to zero
 G^-1 into the array            high and low int16 word per component
-Weights in the store           int16 I and Q, exponent per word or antenna
+Weights in the store           int16 I and Q, exponent per word or antenna,
+                               16-bit gain per uplink layer
 Array accumulators             40-bit signed per component
 Filter rows t                  int16 I and Q, shift per layer
 Measurement sums               exact integers, at most 81 bits
@@ -327,25 +328,44 @@ Store words
 
 Each factor is split as ``f_k = m_k 2^(x_k - 23)``, with the significand
 ``2^23 <= m_k < 2^24`` and ``x_k`` the unbiased exponent. For a layer that
-is excluded, not live or at or beyond K, ``m_k = 0`` and ``x_k = 0``. The
-scaled rows are exact::
+is excluded, not live or at or beyond K, ``m_k = 0`` and ``x_k = 0``.
+
+Uplink. The store keeps the measured rows ``t`` themselves, and the factor
+is applied to each layer's sum in the egress, so the weights that filter
+the samples are exactly the rows that were measured. The factor becomes a
+16-bit gain::
+
+    g_k  = RHU(m_k, 8)                    2^15 <= g_k <= 2^16
+    g_k  = 2^15, x'_k = x_k + 1           when g_k = 2^16
+    x'_k = x_k                            otherwise
+
+and ``g_k = 0``, ``x'_k = 0`` for a layer with ``m_k = 0``. In natural
+units the filter is ``W[k][a] = t(k, a) g_k 2^(x'_k - 15)``, which differs
+from ``f_k t(k, a)`` by a relative ``2^-16`` at most, in the same
+direction for the whole row. The gain is a scale of the row and leaves
+its SINR unchanged, so the record value is the SINR of the stored weights.
+Its unbiasing gain ``Re (W H)[k][k]`` is ``1`` to within ``2^-16``, up to
+the turn ``B_k / A_k`` of the measured row.
+
+A W word is row-half ``(k, h)``, word index ``2k + h``, lane ``m'`` holds
+antenna ``32h + m'``::
+
+    word(2k + h)[m'] = t(k, 32h + m')     when g_k != 0, else 0
+
+The sideband holds ``shift[2k + h] = 0``, ``base_exp[k] = 15 - x'_k`` (15
+for a layer with ``g_k = 0``) and ``gain[k] = g_k`` for all 16 layers, so
+the word's exponent is ``F = base_exp[k] - shift[2k + h] = 15 - x'_k`` and
+a stored value ``w`` stands for ``w g_k 2^-F``. Unused words (``k >= K`` or
+``32h >= M``) are written as zero. Because the exponents of both halves of
+a row are equal, the filter adds the two half sums without rounding.
+
+Downlink. The scaled columns are exact::
 
     v(k, a) = t(k, a) m_k                 each component, |v| < 2^39
 
-In natural units the filter is ``W[k][a] = v(k, a) 2^(x_k - 23) = f_k
-t(k, a)`` (1 over integer H, so ``W H`` is close to the identity) and the
-precoder is ``P[a][k] = v(k, a) 2^(x_k - 23)`` with unit column power. The
-``2^(u_k - Z_k)`` of ``t`` needs no bookkeeping, because ``f_k`` was
-measured on the same ``t``.
-
-A W word is row-half ``(k, h)``, word index ``2k + h``, lane ``m'`` holds
-antenna ``32h + m'``. Its shift is ``sh = fit(S)`` over the 64 components
-of ``v`` in its 32 lanes and each component is stored as
-``sat16(RHU(v, sh))``. The sideband holds ``base_exp[k] = 23 - x_k`` for
-all 16 layers (23 for a zero layer) and ``shift[2k + h] = sh``, and the
-word's exponent is ``F = base_exp[k] - shift[2k + h]``, so a stored value
-``w`` stands for ``w 2^-F``. Unused words (``k >= K`` or ``32h >= M``) are
-written as zero with shift 0.
+and ``P[a][k] = v(k, a) 2^(x_k - 23)`` has unit column power. The ``2^(u_k
+- Z_k)`` of ``t`` needs no bookkeeping, because ``f_k`` was measured on the
+same ``t``.
 
 A P word ``w`` holds antennas ``2w`` (lanes 0 to 15, layer ``k`` in lane
 ``k``) and ``2w + 1`` (lanes 16 to 31). Before rounding, the 16 layers of
@@ -356,18 +376,20 @@ over layers with ``m_k != 0`` (0 when there is none)::
 
 Then ``sh = fit(S)`` over the 32 components of that antenna and each is
 stored as ``sat16(RHU(v', sh))``. The sideband holds ``base_exp[0] = 23 -
-Xmax`` (other entries 0) and ``shift[a] = sh`` per antenna, and the
-antenna's exponent is ``F = base_exp[0] - shift[a]``.
+Xmax`` (other entries 0), ``shift[a] = sh`` per antenna and every
+``gain[k] = 0``, and the antenna's exponent is ``F = base_exp[0] -
+shift[a]``.
 
 The reachable ranges are ``-38 <= x_k <= 0`` on the uplink (``A_k <
-2^38``) and ``-19 <= x_k <= 0`` on the downlink (``Pw_k <= 2^37``), so
-``base_exp`` lies in 23 to 61, ``sh`` is at most 24 and ``F`` lies in -1 to
-61. The 8-bit signed ``base_exp`` and 5-bit ``shift`` of the sideband hold
-them.
+2^38``), where ``x'_k <= 0`` as well because ``f_k <= 1``, and ``-19 <=
+x_k <= 0`` on the downlink (``Pw_k <= 2^37``). So ``base_exp`` lies in 15
+to 53 on the uplink and 23 to 42 on the downlink, ``sh`` is at most 24 and
+``F`` lies in -1 to 53. The 8-bit signed ``base_exp`` and 5-bit ``shift``
+of the sideband hold them.
 
-The sideband word also carries the record values, the dead and weak masks,
-``retries``, the failure and poison flags and ``s``. Its layout is
-``sideband_t`` in the package.
+The sideband word also carries the dead and weak masks, ``retries``, the
+failure and poison flags and ``s``. The record values go to the block
+record only. Its layout is ``sideband_t`` in the package.
 
 Filtering
 ---------
@@ -380,6 +402,10 @@ Uplink, per RE and layer row ``k``, with ``x`` the antenna samples of half
     F_r   = min(F_0, F_1)
     y     = RHU(sum_0, F_0 - F_r) + RHU(sum_1, F_1 - F_r)     when M > 32
 
+With the words above ``F_0 = F_1``, so ``y = sum_0 + sum_1`` exactly and
+``|y| < 2^37``. The result of row ``k`` goes on with the gain ``g_k`` of
+its word.
+
 Downlink, per RE and antenna ``a`` of pass ``h``, with layer symbols ``x``::
 
     y = sum_k w_a[k] x[k]                 exact, F_r = F of antenna a
@@ -387,11 +413,16 @@ Downlink, per RE and antenna ``a`` of pass ``h``, with layer symbols ``x``::
 Egress
 ------
 
-Each output component with exponent ``F_r`` becomes, with ``d = F_r -
-out_shift``::
+Each output component with exponent ``F_r`` is first scaled by its gain,
+exactly::
 
-    v = RHU(y, d)         when d > 0
-    v = y * 2^-d          when d <= 0
+    u = y g_k             uplink, layer k, |u| < 2^53
+    u = y                 downlink
+
+and then becomes, with ``d = F_r - out_shift``::
+
+    v = RHU(u, d)         when d > 0
+    v = u * 2^-d          when d <= 0
     out = sat16(v)
 
 An output that saturates counts once per RE and layer (uplink) or per RE

@@ -44,6 +44,7 @@ package lm_pkg;
   localparam int ACC_W = 40;
   localparam int EXP_W = 8;
   localparam int SHIFT_W = 5;
+  localparam int GAIN_W = 16;
   localparam int NORM_W = 6;
   localparam int FP_W = 32;
   localparam logic [FP_W-1:0] FP_ONE = 32'h3f80_0000;
@@ -209,7 +210,7 @@ package lm_pkg;
 
   // Weight store sideband word
   typedef struct packed {
-    logic [21:0]                   reserved;
+    logic [277:0]                  reserved;
     logic [NORM_W-1:0]             s;
     logic                          poison;
     logic                          failed;
@@ -218,7 +219,7 @@ package lm_pkg;
     logic [K_MAX-1:0]              dead_mask;
     logic [M_MAX-1:0][SHIFT_W-1:0] shift;
     logic [K_MAX-1:0][EXP_W-1:0]   base_exp;
-    logic [K_MAX-1:0][FP_W-1:0]    value;
+    logic [K_MAX-1:0][GAIN_W-1:0]  gain;
   } sideband_t;
 
   // Block record in memory, byte 0 in the low bits
