@@ -45,6 +45,7 @@ module lm_wstore
     output logic [    WORD_W-1:0]            o_wload_index,
     output logic [ANT_DATA_W-1:0]            o_wload_data,
     output logic [           1:0][EXP_W-1:0] o_wload_exp,
+    output logic [    GAIN_W-1:0]            o_wload_gain,
     output logic                             o_load_zero_valid,
     output logic                             o_load_zero,
     output logic                             o_load_done,
@@ -133,13 +134,14 @@ module lm_wstore
   logic stage_bank;
   dir_e stage_dir;
   logic [WORD_W-1:0] stage_index;
-  // Only the exponent fields and the zero flags of the sideband are used here
+  // Only the exponents, gains and zero flags of the sideband are used here
   /* verilator lint_off UNUSEDSIGNAL */
   sideband_t sideband;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [K_MAX-1:0][EXP_W-1:0] base_exp_r;
   logic [M_MAX-1:0][SHIFT_W-1:0] shift_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] gain_r;
   logic signed [EXP_W-1:0] word_exp[2];
 
   logic wload_valid_r;
@@ -147,6 +149,7 @@ module lm_wstore
   logic [WORD_W-1:0] wload_index_r;
   logic [ANT_DATA_W-1:0] wload_data_r;
   logic [1:0][EXP_W-1:0] wload_exp_r;
+  logic [GAIN_W-1:0] wload_gain_r;
   logic zero_valid_r;
   logic zero_r;
   logic tb_full_valid_r;
@@ -431,11 +434,12 @@ module lm_wstore
   assign data = rdata[stage_bank];
   assign sideband = sideband_t'(data);
 
-  // Sideband exponents
+  // Sideband exponents and gains
   always_ff @(posedge i_clk) begin
     if (stage_sideband) begin
       base_exp_r <= sideband.base_exp;
       shift_r <= sideband.shift;
+      gain_r <= sideband.gain;
     end
   end
 
@@ -470,6 +474,7 @@ module lm_wstore
       wload_data_r <= data;
       wload_exp_r[0] <= word_exp[0];
       wload_exp_r[1] <= word_exp[1];
+      wload_gain_r <= stage_dir == DIR_UL ? gain_r[stage_index[WORD_W-1:1]] : '0;
     end
     if (stage_sideband) begin
       zero_r <= sideband.failed || sideband.poison;
@@ -484,6 +489,7 @@ module lm_wstore
   assign o_wload_index = wload_index_r;
   assign o_wload_data = wload_data_r;
   assign o_wload_exp = wload_exp_r;
+  assign o_wload_gain = wload_gain_r;
   assign o_load_zero_valid = zero_valid_r;
   assign o_load_zero = zero_r;
   assign o_load_done = wload_valid_r && wload_index_r == WORD_W'(WORDS_PER_BLOCK - 1);

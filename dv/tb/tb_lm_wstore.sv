@@ -49,6 +49,7 @@ module tb_lm_wstore;
   logic [WORD_W-1:0] wload_index;
   logic [ANT_DATA_W-1:0] wload_data;
   logic [1:0][EXP_W-1:0] wload_exp;
+  logic [GAIN_W-1:0] wload_gain;
   logic load_zero_valid;
   logic load_zero;
   logic load_done;
@@ -86,6 +87,7 @@ module tb_lm_wstore;
       .o_wload_index    (wload_index),
       .o_wload_data     (wload_data),
       .o_wload_exp      (wload_exp),
+      .o_wload_gain     (wload_gain),
       .o_load_zero_valid(load_zero_valid),
       .o_load_zero      (load_zero),
       .o_load_done      (load_done),
@@ -249,6 +251,7 @@ module tb_lm_wstore;
   int word_index_at[int];
   int done_at[int];
   int words_checked;
+  int gains_checked;
   int loads_done;
   int failed_loads;
   int poisoned_loads;
@@ -285,6 +288,7 @@ module tb_lm_wstore;
     int i;
     logic [ANT_DATA_W-1:0] word;
     logic [1:0][EXP_W-1:0] e;
+    logic [GAIN_W-1:0] g;
     if (cycle > MAX_CYCLES) begin
       $fatal(1, "watchdog: %0d cycles", cycle);
     end
@@ -326,6 +330,15 @@ module tb_lm_wstore;
                  cycle, l.bank, l.f, i, $signed(wload_exp[0]), $signed(wload_exp[1]),
                  $signed(e[0]), $signed(e[1]));
         end
+
+        // Uplink words carry their layer's gain, downlink words none
+        side = sideband_t'(mem[key(l.bank, l.f, SIDEBAND_WORD)]);
+        g = l.dir == DIR_UL ? side.gain[i/2] : '0;
+        if (wload_gain != g) begin
+          $fatal(1, "cycle %0d: bank %0d block %0d word %0d: gain %h, expected %h", cycle, l.bank,
+                 l.f, i, wload_gain, g);
+        end
+        if (g != '0) gains_checked++;
         words_checked++;
       end
 
@@ -625,10 +638,11 @@ module tb_lm_wstore;
       if (flags_seen != '0) $fatal(1, "rule flags %b in a legal run", flags_seen);
       $display("loads %0d (back to back %0d, read ahead %0d), failed %0d, poisoned %0d", loads_done,
                back_to_back, hits, failed_loads, poisoned_loads);
-      $display("words %0d, full time blocks %0d", words_checked, full_count);
+      $display("words %0d (uplink gains %0d), full time blocks %0d", words_checked, gains_checked,
+               full_count);
       if (loads_done != loads.size() || back_to_back < 10 || hits < 5 || wrap_hits == 0
           || hits == loads.size()
-          || failed_loads == 0 || poisoned_loads == 0
+          || failed_loads == 0 || poisoned_loads == 0 || gains_checked == 0
           || words_checked != WORDS_PER_BLOCK * loads.size()) begin
         $fatal(1, "traffic missed a case");
       end
