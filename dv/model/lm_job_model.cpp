@@ -168,7 +168,7 @@ void compute_block(const int16_t h[64][16][2], const Descriptor &desc, int poiso
   uint32_t live = lm_model_live_mask(desc.k, out->dead_mask, out->failed, poison);
   uint32_t unpowered = 0;
   lm_model_build(hi, lo, h, desc.m, desc.k, desc.dir, e, out->s, desc.noise_var, live, out->words, out->shift,
-                 out->base_exp, out->value, &out->weak_mask, &unpowered);
+                 out->base_exp, out->value, &out->weak_mask, &unpowered, out->gain);
   out->dead_mask |= unpowered;
   out->poison = poison;
   if (desc.dir == LM_DIR_UL) {
@@ -531,9 +531,10 @@ Expected JobModel::run() const {
             int f_r[16];
             lm_model_filter_ul(bw->words, bw->f_exp, d.m, re.lanes, y, f_r);
             for (int k = 0; k < d.k; ++k) {
+              int64_t gain = bw->gain[k];
               int sat_re = 0, sat_im = 0;
-              int16_t vr = lm_model_egress(y[k][0], f_r[k], d.out_shift, &sat_re);
-              int16_t vi = lm_model_egress(y[k][1], f_r[k], d.out_shift, &sat_im);
+              int16_t vr = lm_model_egress(y[k][0] * gain, f_r[k], d.out_shift, &sat_re);
+              int16_t vi = lm_model_egress(y[k][1] * gain, f_r[k], d.out_shift, &sat_im);
               set_lane(beat.beat.data, k, vr, vi);
               if (sat_re || sat_im) {
                 ++target.sat[k];

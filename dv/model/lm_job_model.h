@@ -140,7 +140,8 @@ struct BlockWeights {
   int16_t words[32][32][2] = {};
   uint8_t shift[64] = {};
   int8_t base_exp[16] = {};
-  int f_exp[64] = {};  // per word (uplink) or per antenna (downlink)
+  uint16_t gain[16] = {};  // g_k per layer (uplink), 0 on the downlink
+  int f_exp[64] = {};      // per word (uplink) or per antenna (downlink)
   uint32_t value[16] = {};
   uint32_t dead_mask = 0;  // zero H column, or zero power of a downlink column
   uint32_t weak_mask = 0;

@@ -663,10 +663,12 @@ extern "C" void lm_model_factors(const int64_t diag[16], const uint64_t signal[1
 // Store words
 
 extern "C" void lm_model_store(const int16_t t[16][64][2], const uint32_t factor[16], int m, int k, int dir,
-                               int16_t words[32][32][2], uint8_t shift[64], int8_t base_exp[16]) {
+                               int16_t words[32][32][2], uint8_t shift[64], int8_t base_exp[16],
+                               uint16_t gain[16]) {
   std::memset(words, 0, sizeof(int16_t) * 32 * 32 * 2);
   std::memset(shift, 0, 64);
   std::memset(base_exp, 0, 16);
+  std::memset(gain, 0, sizeof(uint16_t) * 16);
 
   // f_k = m_k 2^(x_k - 23); a zero factor gives m_k = 0, x_k = 0
   int64_t mant[16];
@@ -680,18 +682,25 @@ extern "C" void lm_model_store(const int16_t t[16][64][2], const uint32_t factor
   }
 
   if (dir == LM_DIR_UL) {
-    for (int layer = 0; layer < 16; ++layer) base_exp[layer] = static_cast<int8_t>(23 - expo[layer]);
+    // Gain and exponent per layer; a carry out of the rounding moves into the exponent
+    for (int layer = 0; layer < 16; ++layer) {
+      int64_t g = mant[layer] ? rhu(mant[layer], 8) : 0;
+      int expo_gain = expo[layer];
+      if (g == (1 << 16)) {
+        g = 1 << 15;
+        ++expo_gain;
+      }
+      gain[layer] = static_cast<uint16_t>(g);
+      base_exp[layer] = static_cast<int8_t>(g ? 15 - expo_gain : 15);
+    }
+
+    // Rows as measured, shift 0
     for (int layer = 0; layer < k; ++layer) {
+      if (!gain[layer]) continue;
       for (int half = 0; half < 2; ++half) {
         if (32 * half >= m) continue;
-        int word = 2 * layer + half;
-        int64_t v[32][2];
         for (int lane = 0; lane < 32; ++lane)
-          for (int part = 0; part < 2; ++part) v[lane][part] = t[layer][32 * half + lane][part] * mant[layer];
-        int sh = fit(&v[0][0], 64);
-        shift[word] = static_cast<uint8_t>(sh);
-        for (int lane = 0; lane < 32; ++lane)
-          for (int part = 0; part < 2; ++part) words[word][lane][part] = static_cast<int16_t>(sat16(rhu(v[lane][part], sh)));
+          for (int part = 0; part < 2; ++part) words[2 * layer + half][lane][part] = t[layer][32 * half + lane][part];
       }
     }
     return;
@@ -756,7 +765,7 @@ extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16]
                                const int16_t h[64][16][2], int m, int k, int dir, const int e[16], int s,
                                uint32_t noise_var, uint32_t live_mask, int16_t words[32][32][2],
                                uint8_t shift[64], int8_t base_exp[16], uint32_t value[16], uint32_t *weak_mask,
-                               uint32_t *dead_mask) {
+                               uint32_t *dead_mask, uint16_t gain[16]) {
   int64_t acc[2][16][32][2];
   lm_model_block_acc(hi, lo, h, m, k, dir, acc);
 
@@ -773,7 +782,7 @@ extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16]
   uint32_t factor[16];
   lm_model_factors(diag, signal, interference, power, k, dir, noise_var, live_mask, z, e, s, factor, value,
                    weak_mask, dead_mask);
-  lm_model_store(t, factor, m, k, dir, words, shift, base_exp);
+  lm_model_store(t, factor, m, k, dir, words, shift, base_exp, gain);
 }
 
 // Filtering

@@ -76,12 +76,13 @@ void lm_model_factors(const int64_t diag[16], const uint64_t signal[16][2],
                       uint32_t value[16], uint32_t *weak_mask,
                       uint32_t *dead_mask);
 
-// Store words and the exponent part of the sideband from the filter rows
-// and factors. words[w][lane][re/im]. shift[] per word (uplink) or per
-// antenna (downlink), base_exp[] per layer (uplink) or in [0] (downlink).
+// Store words, exponents and gains of the sideband from the filter rows
+// and factors. words[w][lane][re/im]. shift[] per word (uplink, always 0)
+// or per antenna (downlink), base_exp[] per layer (uplink) or in [0]
+// (downlink), gain[] per layer (uplink g_k, 0 on the downlink).
 void lm_model_store(const int16_t t[16][64][2], const uint32_t factor[16],
                     int m, int k, int dir, int16_t words[32][32][2],
-                    uint8_t shift[64], int8_t base_exp[16]);
+                    uint8_t shift[64], int8_t base_exp[16], uint16_t gain[16]);
 
 // Build, drain, measurement and store of one block
 void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
@@ -89,7 +90,7 @@ void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
                     const int e[16], int s, uint32_t noise_var,
                     uint32_t live_mask, int16_t words[32][32][2],
                     uint8_t shift[64], int8_t base_exp[16], uint32_t value[16],
-                    uint32_t *weak_mask, uint32_t *dead_mask);
+                    uint32_t *weak_mask, uint32_t *dead_mask, uint16_t gain[16]);
 
 // Filter one RE. Uplink: x holds M antennas, y[k] and f_r[k] per layer.
 // Downlink: x holds 16 layers, y[a] and f_r[a] per antenna.
@@ -101,7 +102,9 @@ void lm_model_filter_dl(const int16_t w[32][32][2], const int f_exp[64],
                         int m, const int16_t x[16][2], int64_t y[64][2],
                         int f_r[64]);
 
-// Egress rounding and saturation of one component
+// Egress rounding and saturation of one component. y is the filter sum
+// times the layer's gain on the uplink (|y| < 2^53), the sum itself on the
+// downlink.
 int16_t lm_model_egress(int64_t y, int f_r, int out_shift, int *saturated);
 
 #ifdef __cplusplus

@@ -82,15 +82,15 @@ def run_block(model, rng, target, res):
     ginv, retries, failed = model.chol(a, K, dead)
     op_hi, op_lo, e = model.post(ginv, K, DIR_UL, s, failed, 0, dead)
     live = model.live_mask(K, dead, failed)
-    words, shift, base_exp, value, weak, _ = model.build(op_hi, op_lo, h, M, K, DIR_UL, e, s, noise_var, live)
+    words, shift, base_exp, value, weak, _, gain = model.build(op_hi, op_lo, h, M, K, DIR_UL, e, s, noise_var, live)
     f_exp = uplink_exponents(shift, base_exp)
     out = np.zeros((K, res), dtype=complex)
     saturated = 0
     for n in range(res):
         y, f_r = model.filter_ul(words, f_exp, M, x[:, n, :])
         for layer in range(K):
-            re, sat_re = model.egress(y[layer, 0], f_r[layer], out_shift)
-            im, sat_im = model.egress(y[layer, 1], f_r[layer], out_shift)
+            re, sat_re = model.egress(int(y[layer, 0]) * int(gain[layer]), f_r[layer], out_shift)
+            im, sat_im = model.egress(int(y[layer, 1]) * int(gain[layer]), f_r[layer], out_shift)
             saturated += sat_re or sat_im
             out[layer, n] = complex(re, im)
     out *= 2.0**-out_shift

@@ -382,11 +382,11 @@ def test_zf(model, args):
         ginv, retries, failed = model.chol(a, k, dead)
         op_hi, op_lo, e = model.post(ginv, k, DIR_UL, s, failed, 0, dead)
         live = model.live_mask(k, dead, failed)
-        words, shift, base_exp, value, weak, _ = model.build(op_hi, op_lo, h, m, k, DIR_UL, e, s, 0, live)
+        words, shift, base_exp, value, weak, _, gain = model.build(op_hi, op_lo, h, m, k, DIR_UL, e, s, 0, live)
         if dead or retries or failed or weak:
             fail(f"trial {trial}: clean ZF block at M={m} K={k} was not clean "
                  f"(dead {dead:x}, retries {retries}, failed {failed}, weak {weak:x})")
-        w = weights_ul(words, shift, base_exp, m, k)
+        w = weights_ul(words, shift, base_exp, gain, m, k)
         residual = np.max(np.abs(w @ hi - np.eye(k)))
         if residual > worst:
             worst = residual
@@ -415,8 +415,8 @@ def test_precoder(model, args):
         ginv, retries, failed = model.chol(a, k, dead)
         op_hi, op_lo, e = model.post(ginv, k, DIR_DL, s, failed, 0, dead)
         live = model.live_mask(k, dead, failed)
-        words, shift, base_exp, value, weak, unpowered = model.build(op_hi, op_lo, h, m, k, DIR_DL, e, s, noise_var,
-                                                                     live)
+        words, shift, base_exp, value, weak, unpowered, gain = model.build(op_hi, op_lo, h, m, k, DIR_DL, e, s,
+                                                                           noise_var, live)
         if dead or unpowered or retries or failed or weak:
             fail(f"trial {trial}: random downlink block was not clean")
         p = np.zeros((m, k), dtype=complex)

@@ -88,11 +88,12 @@ class Model:
             i32_16, i32_16, c_int, u32_16, u32_16, p_u32, p_u32,
         ]
         lib.lm_model_factors.restype = None
-        lib.lm_model_store.argtypes = [rows_t, u32_16, c_int, c_int, c_int] + store_t
+        gain_t = _array(np.uint16, (16,))
+        lib.lm_model_store.argtypes = [rows_t, u32_16, c_int, c_int, c_int] + store_t + [gain_t]
         lib.lm_model_store.restype = None
         lib.lm_model_build.argtypes = [
             op_t, op_t, h_t, c_int, c_int, c_int, i32_16, c_int, u32, u32,
-        ] + store_t + [u32_16, p_u32, p_u32]
+        ] + store_t + [u32_16, p_u32, p_u32, gain_t]
         lib.lm_model_build.restype = None
         lib.lm_model_filter_ul.argtypes = [
             _array(np.int16, (32, 32, 2)), _array(np.int32, (32,)), c_int, _array(np.int16, (64, 2)),
@@ -140,18 +141,19 @@ class Model:
         return hi, lo, e
 
     def build(self, hi, lo, h, m, k, direction, e, s, noise_var, live_mask):
-        """Store words, shifts, base exponents, record values, weak mask and the downlink layers found
-        dead by their zero column power, of one block."""
+        """Store words, shifts, base exponents, record values, weak mask, the downlink layers found
+        dead by their zero column power and the uplink gains, of one block."""
         words = np.zeros((32, 32, 2), dtype=np.int16)
         shift = np.zeros(64, dtype=np.uint8)
         base_exp = np.zeros(16, dtype=np.int8)
         value = np.zeros(16, dtype=np.uint32)
+        gain = np.zeros(16, dtype=np.uint16)
         weak = ctypes.c_uint32()
         dead = ctypes.c_uint32()
         self.lib.lm_model_build(hi, lo, np.ascontiguousarray(h, dtype=np.int16), m, k, direction,
                                 np.ascontiguousarray(e, dtype=np.int32), s, noise_var, live_mask, words, shift,
-                                base_exp, value, ctypes.byref(weak), ctypes.byref(dead))
-        return words, shift, base_exp, value, weak.value, dead.value
+                                base_exp, value, ctypes.byref(weak), ctypes.byref(dead), gain)
+        return words, shift, base_exp, value, weak.value, dead.value, gain
 
     def block_acc(self, hi, lo, h, m, k, direction):
         acc = np.zeros((2, 16, 32, 2), dtype=np.int64)
@@ -189,9 +191,10 @@ class Model:
         words = np.zeros((32, 32, 2), dtype=np.int16)
         shift = np.zeros(64, dtype=np.uint8)
         base_exp = np.zeros(16, dtype=np.int8)
+        gain = np.zeros(16, dtype=np.uint16)
         self.lib.lm_model_store(np.ascontiguousarray(t, dtype=np.int16), np.ascontiguousarray(factor, dtype=np.uint32),
-                                m, k, direction, words, shift, base_exp)
-        return words, shift, base_exp
+                                m, k, direction, words, shift, base_exp, gain)
+        return words, shift, base_exp, gain
 
     def block(self, h, m, k, direction, alg, noise_var, reg_term, poison=0):
         """The whole weight path of one block, as a dict. dead is the record's dead mask, live the
@@ -200,9 +203,10 @@ class Model:
         ginv, retries, failed = self.chol(a, k, dead, poison)
         hi, lo, e = self.post(ginv, k, direction, s, failed, poison, dead)
         live = self.live_mask(k, dead, failed, poison)
-        words, shift, base_exp, value, weak, unpowered = self.build(hi, lo, h, m, k, direction, e, s, noise_var, live)
+        words, shift, base_exp, value, weak, unpowered, gain = self.build(hi, lo, h, m, k, direction, e, s,
+                                                                          noise_var, live)
         return dict(a=a, s=s, dead=dead | unpowered, ginv=ginv, retries=retries, failed=failed, hi=hi, lo=lo, e=e,
-                    live=live, words=words, shift=shift, base_exp=base_exp, value=value, weak=weak)
+                    live=live, words=words, shift=shift, base_exp=base_exp, value=value, weak=weak, gain=gain)
 
     # Stream path
     def filter_ul(self, words, f_exp, m, x):
@@ -213,6 +217,7 @@ class Model:
         return y, f_r
 
     def egress(self, y, f_r, out_shift):
+        """Egress of one component. On the uplink y is the filter sum times the layer's gain."""
         saturated = ctypes.c_int()
         out = self.lib.lm_model_egress(int(y), int(f_r), int(out_shift), ctypes.byref(saturated))
         return out, saturated.value
@@ -223,8 +228,8 @@ def uplink_exponents(shift, base_exp):
     return np.array([int(base_exp[w // 2]) - int(shift[w]) for w in range(32)], dtype=np.int32)
 
 
-def weights_ul(words, shift, base_exp, m, k):
-    """Uplink weights W[k][a] in true units, from the store words and their exponents."""
+def weights_ul(words, shift, base_exp, gain, m, k):
+    """Uplink weights W[k][a] = word g_k 2^-F in true units, from the store words, exponents and gains."""
     f_exp = uplink_exponents(shift, base_exp)
     w = np.zeros((k, m), dtype=complex)
     for layer in range(k):
@@ -232,7 +237,7 @@ def weights_ul(words, shift, base_exp, m, k):
             word = 2 * layer + ant // 32
             lane = ant % 32
             value = complex(int(words[word, lane, 0]), int(words[word, lane, 1]))
-            w[layer, ant] = value * 2.0 ** (-int(f_exp[word]))
+            w[layer, ant] = value * int(gain[layer]) * 2.0 ** (-int(f_exp[word]))
     return w
 
 

@@ -54,7 +54,7 @@ def test_sr3(model, args):
             if dead or retries != 1 or failed:
                 raise Failure(f"{label}: expected one retry, got dead {dead:x}, retries {retries}, failed {failed}")
             ginv, value = b["ginv"], b["value"]
-            w = weights_ul(b["words"], b["shift"], b["base_exp"], m, k)
+            w = weights_ul(b["words"], b["shift"], b["base_exp"], b["gain"], m, k)
             wh = w @ hc
 
             g = np.real(np.diag(tri_to_matrix(ginv, k)))
@@ -194,7 +194,7 @@ def check_block(model, label, h, m, k, direction, alg, noise_var, reg_term):
         return b, errors
 
     if direction == DIR_UL:
-        w = weights_ul(b["words"], b["shift"], b["base_exp"], m, k)
+        w = weights_ul(b["words"], b["shift"], b["base_exp"], b["gain"], m, k)
         wh = w @ hc
         for layer in range(k):
             if not (live >> layer) & 1 or (weak >> layer) & 1:
@@ -318,10 +318,10 @@ def test_rzf_dependent(model, args):
     return errors
 
 
-# ZF with a faint copy of layer 0 and no noise variance. The probe measures the rows t, but the
-# store words round t m_k once more, and where a row cancels strongly against H that second
-# rounding moves W H by about as much as the first. The record must stay within 1 dB of the SINR
-# of the stored weights and the gain error within 0.25.
+# ZF with a faint copy of layer 0 and no noise variance. A row here cancels strongly against H, so
+# any rounding of the stored weights beyond the measured rows t would move W H by about as much as
+# the rounding of t itself. The record must stay within 1 dB of the SINR of the stored weights
+# (word g_k 2^-F) and the gain error within 0.25.
 STORE_CASES = ((8, 2, 64), (64, 16, 32))
 
 
@@ -340,7 +340,7 @@ def test_store_rounding(model, args):
             if b["failed"]:
                 continue
             hc = complex_h(h, m, k)
-            wh = weights_ul(b["words"], b["shift"], b["base_exp"], m, k) @ hc
+            wh = weights_ul(b["words"], b["shift"], b["base_exp"], b["gain"], m, k) @ hc
             acc = model.block_acc(b["hi"], b["lo"], h, m, k, DIR_UL)
             t, _ = model.rows(acc, m, k, b["live"])
             diag = model.sums(t, h, m, k, DIR_UL, b["live"])[0]

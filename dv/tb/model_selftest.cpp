@@ -99,6 +99,7 @@ int16_t lane(const std::vector<uint8_t> &data, int n, int part) {
 struct Direct {
   int16_t words[32][32][2];
   int f_exp[64];
+  uint16_t gain[16];
   uint32_t value[16];
   uint32_t dead, weak;
   int s, retries, failed;
@@ -116,7 +117,7 @@ void direct_block(const int16_t h[64][16][2], const JobSpec &spec, int poison, D
   uint32_t live = lm_model_live_mask(spec.k, out.dead, out.failed, poison);
   uint32_t unpowered = 0;
   lm_model_build(hi, lo, h, spec.m, spec.k, spec.dir, e, out.s, spec.noise_var, live, out.words, shift, base_exp,
-                 out.value, &out.weak, &unpowered);
+                 out.value, &out.weak, &unpowered, out.gain);
   out.dead |= unpowered;
   for (int i = 0; i < 64; ++i)
     out.f_exp[i] = spec.dir == LM_DIR_UL ? (i < 32 ? base_exp[i / 2] - shift[i] : 0) : base_exp[0] - shift[i];
@@ -222,8 +223,9 @@ int main(int argc, char **argv) {
         lm_model_filter_ul(w.words, w.f_exp, ul.m, x, y, f_r);
         for (int k = 0; k < 16; ++k) {
           int sat_re = 0, sat_im = 0;
-          int16_t want_re = k < ul.k ? lm_model_egress(y[k][0], f_r[k], ul.out_shift, &sat_re) : 0;
-          int16_t want_im = k < ul.k ? lm_model_egress(y[k][1], f_r[k], ul.out_shift, &sat_im) : 0;
+          int64_t gain = w.gain[k];
+          int16_t want_re = k < ul.k ? lm_model_egress(y[k][0] * gain, f_r[k], ul.out_shift, &sat_re) : 0;
+          int16_t want_im = k < ul.k ? lm_model_egress(y[k][1] * gain, f_r[k], ul.out_shift, &sat_im) : 0;
           if (k < ul.k && (sat_re || sat_im)) {
             ul_saturated = true;
             ++ul_sat_count[k];
