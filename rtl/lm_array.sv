@@ -6,7 +6,8 @@
 // through the same first four stages into the cell accumulators, where a drain issued
 // ARRAY_BLD_LAT cycles after the step finds it. Drains read the accumulators only, so they can run
 // beside filter beats. The active weight set is a single select bit, flipped by a swap, and loads
-// always write the other set.
+// always write the other set. The uplink layer gains are kept outside the rows and picked at the
+// output by the set bit that travels with each beat.
 module lm_array
   import lm_pkg::*;
 (
@@ -14,21 +15,22 @@ module lm_array
     input logic i_rst_n,
 
     // Filter
-    input  logic                                  i_filt_valid,
-    input  dir_e                                  i_filt_dir,
-    input  logic                                  i_filt_half,
-    input  logic                                  i_filt_first,
-    input  logic                                  i_filt_last,
-    input  logic                                  i_filt_swap,
-    input  re_tag_t                               i_filt_tag,
-    input  logic      [ANT_DATA_W-1:0]            i_filt_data,
-    output logic                                  o_res_valid,
-    output dir_e                                  o_res_dir,
-    output logic                                  o_res_half,
-    output logic                                  o_res_last,
-    output re_tag_t                               o_res_tag,
-    output cplx_acc_t [     LANES-1:0]            o_res_data,
-    output logic      [     LANES-1:0][EXP_W-1:0] o_res_exp,
+    input  logic                                   i_filt_valid,
+    input  dir_e                                   i_filt_dir,
+    input  logic                                   i_filt_half,
+    input  logic                                   i_filt_first,
+    input  logic                                   i_filt_last,
+    input  logic                                   i_filt_swap,
+    input  re_tag_t                                i_filt_tag,
+    input  logic      [ANT_DATA_W-1:0]             i_filt_data,
+    output logic                                   o_res_valid,
+    output dir_e                                   o_res_dir,
+    output logic                                   o_res_half,
+    output logic                                   o_res_last,
+    output re_tag_t                                o_res_tag,
+    output cplx_acc_t [     LANES-1:0]             o_res_data,
+    output logic      [     LANES-1:0][ EXP_W-1:0] o_res_exp,
+    output logic      [     K_MAX-1:0][GAIN_W-1:0] o_res_gain,
 
     // Shadow weight load
     input logic                             i_wload_valid,
@@ -36,6 +38,7 @@ module lm_array
     input logic [    WORD_W-1:0]            i_wload_index,
     input logic [ANT_DATA_W-1:0]            i_wload_data,
     input logic [           1:0][EXP_W-1:0] i_wload_exp,
+    input logic [    GAIN_W-1:0]            i_wload_gain,
 
     // Build
     input logic                i_bld_valid,
@@ -62,6 +65,7 @@ module lm_array
 
   typedef struct packed {
     dir_e    dir;
+    logic    set;
     logic    half;
     logic    first;
     logic    last;
@@ -90,9 +94,14 @@ module lm_array
   logic [WORD_W-1:0] load_index_r;
   cplx16_t [LANES-1:0] load_data_r;
   logic [1:0][EXP_W-1:0] load_exp_r;
+  logic [GAIN_W-1:0] load_gain_r;
   logic [KIDX_W-1:0] load_row;
   logic load_reg;
   logic [HALVES-1:0][EXP_W-1:0] load_exp;
+
+  logic swap_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] staged_gain_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] gain_r[2];
 
   logic drain_valid_r;
   logic drain_mode_r;
@@ -116,6 +125,7 @@ module lm_array
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
+      swap_r <= 1'b0;
       load_valid_r <= 1'b0;
       drain_valid_r <= 1'b0;
       drain_out_valid_r <= 1'b0;
@@ -125,6 +135,7 @@ module lm_array
       if (i_filt_valid && i_filt_swap) begin
         active_r <= !active_r;
       end
+      swap_r <= i_filt_valid && i_filt_swap;
       load_valid_r <= i_wload_valid;
       drain_valid_r <= i_drain_valid;
       drain_out_valid_r <= drain_valid_r;
@@ -138,6 +149,7 @@ module lm_array
     if (i_filt_valid) begin
       beat_r[1] <= '{
           dir: i_filt_dir,
+          set: i_filt_swap ? !active_r : active_r,
           half: i_filt_half,
           first: i_filt_first,
           last: i_filt_last,
@@ -180,6 +192,7 @@ module lm_array
       load_index_r <= i_wload_index;
       load_data_r  <= i_wload_data;
       load_exp_r   <= i_wload_exp;
+      load_gain_r  <= i_wload_gain;
     end
   end
 
@@ -193,6 +206,19 @@ module lm_array
       load_row = load_index_r[KIDX_W-1:0];
       load_reg = load_index_r[WORD_W-1];
       load_exp = load_exp_r;
+    end
+  end
+
+  // Layer gains
+  // The gains are read at the output, long after the cells have taken their weights, and a load
+  // may start in the swap cycle. So a load writes a staging copy by row, which goes into the new
+  // active set one cycle after the swap, and the set that earlier beats still use stays intact.
+  always_ff @(posedge i_clk) begin
+    if (load_valid_r) begin
+      staged_gain_r[load_index_r[WORD_W-1:1]] <= load_gain_r;
+    end
+    if (swap_r) begin
+      gain_r[active_r] <= staged_gain_r;
     end
   end
 
@@ -257,6 +283,7 @@ module lm_array
   assign o_res_half = beat_r[STAGES].half;
   assign o_res_last = beat_r[STAGES].last;
   assign o_res_tag = beat_r[STAGES].tag;
+  assign o_res_gain = gain_r[beat_r[STAGES].set];
 
   always_comb begin
     for (int n = 0; n < LANES; n++) begin
@@ -295,6 +322,24 @@ module lm_array
 
   assign o_drain_valid = drain_out_valid_r;
   assign o_drain_data  = drain_data_r;
+
+  // A swap must find the gains of every row staged since the last one
+`ifndef SYNTHESIS
+  logic [K_MAX-1:0] staged_rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staged_rows_r <= '0;
+    end else if (swap_r) begin
+      staged_rows_r <= load_valid_r ? K_MAX'(1) << load_index_r[WORD_W-1:1] : '0;
+    end else if (load_valid_r) begin
+      staged_rows_r[load_index_r[WORD_W-1:1]] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_r |-> &staged_rows_r)
+  else $error("lm_array: swap to a set whose gains are not all staged");
+`endif
 
   // Filter and build share the multipliers
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_filt_valid && i_bld_valid))

@@ -39,13 +39,16 @@ module tb_lm_array;
   );
 
   typedef struct packed {
-    int                          due;
-    dir_e                        dir;
-    logic                        half;
-    logic                        last;
-    re_tag_t                     tag;
-    cplx_acc_t [LANES-1:0]       data;
-    logic [LANES-1:0][EXP_W-1:0] exp;
+    int                           due;
+    dir_e                         dir;
+    logic                         half;
+    logic                         last;
+    re_tag_t                      tag;
+    cplx_acc_t [LANES-1:0]        data;
+    logic [LANES-1:0][EXP_W-1:0]  exp;
+    logic [K_MAX-1:0][GAIN_W-1:0] gain;
+    int                           swaps;
+    int                           load_words;
   } res_t;
 
   typedef struct packed {
@@ -74,11 +77,13 @@ module tb_lm_array;
   re_tag_t res_tag;
   cplx_acc_t [LANES-1:0] res_data;
   logic [LANES-1:0][EXP_W-1:0] res_exp;
+  logic [K_MAX-1:0][GAIN_W-1:0] res_gain;
   logic wload_valid;
   dir_e wload_dir;
   logic [WORD_W-1:0] wload_index;
   cplx16_t [LANES-1:0] wload_data;
   logic [1:0][EXP_W-1:0] wload_exp;
+  logic [GAIN_W-1:0] wload_gain;
   logic bld_valid;
   logic bld_first;
   logic bld_high;
@@ -109,11 +114,13 @@ module tb_lm_array;
       .o_res_tag    (res_tag),
       .o_res_data   (res_data),
       .o_res_exp    (res_exp),
+      .o_res_gain   (res_gain),
       .i_wload_valid(wload_valid),
       .i_wload_dir  (wload_dir),
       .i_wload_index(wload_index),
       .i_wload_data (wload_data),
       .i_wload_exp  (wload_exp),
+      .i_wload_gain (wload_gain),
       .i_bld_valid  (bld_valid),
       .i_bld_first  (bld_first),
       .i_bld_high   (bld_high),
@@ -173,6 +180,7 @@ module tb_lm_array;
   int w_re[2][WORDS][LANES];
   int w_im[2][WORDS][LANES];
   int w_exp[2][WORDS][2];
+  int w_gain[2][ROWS];
   dir_e set_dir[2];
   int active;
   bit have_active;
@@ -187,6 +195,10 @@ module tb_lm_array;
   int model_checks;
   int swaps;
   int loads;
+  int load_words;
+  int gain_checks;
+  int stale_gain_checks;
+  int swap_gain_checks;
   int markers;
   int two_beat_ul;
   int one_beat_ul;
@@ -307,6 +319,8 @@ module tb_lm_array;
   int blk_re[WORDS][LANES];
   int blk_im[WORDS][LANES];
   int blk_exp[WORDS][2];
+  int blk_gain[ROWS];
+  bit re_swapped;
 
   typedef enum {
     B_IDLE,
@@ -335,6 +349,10 @@ module tb_lm_array;
     load_active = 1'b1;
     load_count = 0;
     load_dir = chance(50) ? DIR_UL : DIR_DL;
+    // Uplink gains as the store sends them, zero with downlink words
+    for (int k = 0; k < ROWS; k++) begin
+      blk_gain[k] = load_dir == DIR_UL ? 32768 + int'(draw() % 32768) : 0;
+    end
     for (int i = 0; i < WORDS; i++) begin
       load_order[i] = i;
       blk_exp[i][0] = draw_exp();
@@ -362,6 +380,7 @@ module tb_lm_array;
     end
     w_exp[shadow][i][0] = blk_exp[i][0];
     w_exp[shadow][i][1] = blk_exp[i][1];
+    w_gain[shadow][i/2] = blk_gain[i/2];
     set_dir[shadow] = load_dir;
     wload_valid <= 1'b1;
     wload_dir   <= load_dir;
@@ -372,7 +391,9 @@ module tb_lm_array;
     end
     wload_exp[0] <= EXP_W'(blk_exp[i][0]);
     wload_exp[1] <= EXP_W'(blk_exp[i][1]);
+    wload_gain   <= GAIN_W'(blk_gain[i/2]);
     load_count++;
+    load_words++;
     if (load_count == WORDS) begin
       load_active = 1'b0;
       set_ready   = 1'b1;
@@ -384,6 +405,7 @@ module tb_lm_array;
     logic [31:0] tag_bits;
     re_active = 1'b1;
     re_beat = 0;
+    re_swapped = 1'b0;
     re_dir = set_dir[active];
     re_marker = chance(5);
     tag_bits = draw();
@@ -440,6 +462,9 @@ module tb_lm_array;
     e.half = 1'(h);
     e.last = last;
     e.tag = re_tag;
+    e.swaps = swaps;
+    e.load_words = load_words;
+    if (swap) re_swapped = 1'b1;
 
     if (re_dir == DIR_UL) begin
       ul_sums(active, h, x_re, x_im, s_re, s_im);
@@ -467,7 +492,9 @@ module tb_lm_array;
           e.data[k].re = ACC_W'(y_re[k]);
           e.data[k].im = ACC_W'(y_im[k]);
           e.exp[k] = EXP_W'(f_r[k]);
+          e.gain[k] = GAIN_W'(w_gain[active][k]);
         end
+        if (re_swapped) e.load_words = -1;
         if (!re_marker) begin
           if (re_beats == 1) one_beat_ul++;
           else two_beat_ul++;
@@ -636,6 +663,22 @@ module tb_lm_array;
           $fatal(1, "cycle %0d: dir %0d half %0d last %0d tag %h, expected %0d %0d %0d %h", cycle,
                  res_dir, res_half, res_last, res_tag, e.dir, e.half, e.last, e.tag);
         end
+        // Uplink gains, counting results whose set was swapped out and reloaded while they were in
+        // flight, and results of the RE that swapped in their set
+        if (e.dir == DIR_UL && !e.tag.marker) begin
+          for (int k = 0; k < K_MAX; k++) begin
+            if (res_gain[k] != e.gain[k]) begin
+              $fatal(1, "cycle %0d: uplink lane %0d: gain %0d, expected %0d", cycle, k,
+                     res_gain[k], e.gain[k]);
+            end
+          end
+          gain_checks++;
+          if (e.load_words < 0) begin
+            swap_gain_checks++;
+          end else if (swaps != e.swaps && load_words > e.load_words) begin
+            stale_gain_checks++;
+          end
+        end
         if (!e.tag.marker) begin
           for (int n = 0; n < LANES; n++) begin
             if (res_data[n] != e.data[n] || res_exp[n] != e.exp[n]) begin
@@ -788,6 +831,8 @@ module tb_lm_array;
              res_checked, one_beat_ul, two_beat_ul, dl_passes, markers);
     $display("alignments past the accumulator width %0d", big_shifts);
     $display("swaps %0d, loaded sets %0d", swaps, loads);
+    $display("uplink gain checks %0d (set reloaded in flight %0d, swapping RE %0d)", gain_checks,
+             stale_gain_checks, swap_gain_checks);
     $display("builds %0d (conjugate %0d, with gaps %0d)", BUILD_COUNT, conj_builds, gappy_builds);
     $display("drains %0d (mode 0 %0d, mode 1 %0d, beside a beat %0d)", drain_checked,
              mode_drains[0], mode_drains[1], overlapped_drains);
@@ -795,7 +840,7 @@ module tb_lm_array;
     if (one_beat_ul == 0 || two_beat_ul == 0 || dl_passes == 0 || markers == 0 || swaps < 5
         || mode_drains[0] == 0 || mode_drains[1] == 0 || overlapped_drains == 0 || big_shifts == 0
         || conj_builds == 0 || conj_builds == BUILD_COUNT || gappy_builds == 0
-        || gappy_builds == BUILD_COUNT) begin
+        || gappy_builds == BUILD_COUNT || stale_gain_checks == 0 || swap_gain_checks == 0) begin
       $fatal(1, "traffic missed a case");
     end
     $display("TEST PASSED %s", name);
