@@ -442,7 +442,232 @@ def test_precoder(model, args):
           f"worst |P - P_ref| = {worst_shape:.2e}")
 
 
-TESTS = {"fma": test_fma, "sfu": test_sfu, "decomp": test_decomp, "zf": test_zf, "precoder": test_precoder}
+# Store words, gains and the filter and egress ranges
+FULL = 32768
+
+
+def rhu_int(value, shift):
+    return (value + (1 << (shift - 1))) >> shift if shift > 0 else value
+
+
+def fit_int(values):
+    largest = max((v if v >= 0 else -(v + 1)) for v in values)
+    return max(0, largest.bit_length() - 15)
+
+
+def sat16_int(value):
+    return max(-FULL, min(FULL - 1, value))
+
+
+def split_factor(bits, layer, k):
+    """Significand m_k and exponent x_k of f_k, (0, 0) for an unusable factor."""
+    biased = (int(bits) >> 23) & 0xFF
+    if layer >= k or biased in (0, 0xFF) or int(bits) & SIGN:
+        return 0, 0
+    return (1 << 23) | (int(bits) & 0x7FFFFF), biased - 127
+
+
+def expected_store(t, factor, m, k, direction):
+    """Store words, shifts, base exponents and gains as the Store words section gives them."""
+    words = np.zeros((32, 32, 2), dtype=np.int64)
+    shift = np.zeros(64, dtype=np.int64)
+    base_exp = np.zeros(16, dtype=np.int64)
+    gain = np.zeros(16, dtype=np.int64)
+    parts = [split_factor(factor[layer], layer, k) for layer in range(16)]
+    if direction == DIR_UL:
+        for layer, (mant, expo) in enumerate(parts):
+            g = rhu_int(mant, 8)
+            if g == 1 << 16:
+                g, expo = 1 << 15, expo + 1
+            gain[layer] = g
+            base_exp[layer] = 15 - expo if g else 15
+            if g and layer < k:
+                for ant in range(m):
+                    words[2 * layer + ant // 32, ant % 32] = t[layer, ant]
+        return words, shift, base_exp, gain
+    xmax = max((expo for mant, expo in parts if mant), default=0)
+    base_exp[0] = 23 - xmax
+    for ant in range(64):
+        aligned = [rhu_int(int(t[layer, ant, part]) * mant, xmax - expo)
+                   for layer, (mant, expo) in enumerate(parts) for part in range(2)]
+        sh = fit_int(aligned)
+        shift[ant] = sh
+        for index, value in enumerate(aligned):
+            words[ant // 2, 16 * (ant % 2) + index // 2, index % 2] = sat16_int(rhu_int(value, sh))
+    return words, shift, base_exp, gain
+
+
+def egress_ref(u, f_r, out_shift):
+    d = f_r - out_shift
+    v = rhu_int(u, d) if d > 0 else u << -d
+    return sat16_int(v), int(sat16_int(v) != v)
+
+
+def check_egress(model, u, f_r, out_shift, label):
+    got = model.egress(u, f_r, out_shift)
+    want = egress_ref(u, f_r, out_shift)
+    if tuple(got) != want:
+        fail(f"{label}: egress of u {u}, F_r {f_r}, out_shift {out_shift} is {got}, expected {want}")
+
+
+def extreme_samples(words, m, layer):
+    """The four sample vectors that drive the real and imaginary sums of one row to their extremes."""
+    out = []
+    for part in range(2):
+        for sign in (1, -1):
+            x = np.zeros((64, 2), dtype=np.int16)
+            for ant in range(m):
+                wr, wi = (sign * int(v) for v in words[2 * layer + ant // 32, ant % 32])
+                # real part wr xr - wi xi, imaginary part wr xi + wi xr
+                coeff_r, coeff_i = (wr, -wi) if part == 0 else (wi, wr)
+                x[ant, 0] = FULL - 1 if coeff_r > 0 else -FULL
+                x[ant, 1] = FULL - 1 if coeff_i > 0 else -FULL
+            out.append(x)
+    return out
+
+
+def store_block(model, h, m, k, direction, alg, noise_var, reg_term, label, stats):
+    b = model.block(h, m, k, direction, alg, noise_var, reg_term)
+    acc = model.block_acc(b["hi"], b["lo"], h, m, k, direction)
+    t, z = model.rows(acc, m, k, b["live"])
+    sums = model.sums(t, h, m, k, direction, b["live"])
+    factor = model.factors(sums, k, direction, noise_var, b["live"], z, b["e"], b["s"])[0]
+    want = expected_store(t, factor, m, k, direction)
+    for name, got, expected in zip(("words", "shift", "base_exp", "gain"),
+                                   (b["words"], b["shift"], b["base_exp"], b["gain"]), want):
+        if not np.array_equal(np.asarray(got, dtype=np.int64), expected):
+            fail(f"{label}: {name} differ from the Store words section")
+    if not np.array_equal(model.store(t, factor, m, k, direction)[3], b["gain"]):
+        fail(f"{label}: store() and build() gains differ")
+
+    if direction == DIR_DL:
+        if b["gain"].any():
+            fail(f"{label}: downlink gain is not 0")
+        f_exp = [int(b["base_exp"][0]) - int(b["shift"][ant]) for ant in range(m)]
+        if b["live"] & ~b["dead"]:
+            stats["dl_base"].update([int(b["base_exp"][0])])
+            stats["dl_shift"].update([int(max(b["shift"]))])
+            stats["dl_f"].update(f_exp)
+        return
+
+    live = [layer for layer in range(k) if b["gain"][layer]]
+    for layer in range(16):
+        g, base = int(b["gain"][layer]), int(b["base_exp"][layer])
+        if g == 0:
+            if base != 15 or b["words"][2 * layer:2 * layer + 2].any():
+                fail(f"{label} layer {layer}: a layer without gain has base_exp {base} or words")
+            continue
+        if not (1 << 15 <= g < 1 << 16 and 15 <= base <= 53):
+            fail(f"{label} layer {layer}: gain {g} or base_exp {base} out of range")
+        mant, expo = split_factor(factor[layer], layer, k)
+        error = abs(g * 2.0**-base - mant * 2.0 ** (expo - 23)) / (mant * 2.0 ** (expo - 23))
+        stats["scale_error"] = max(stats["scale_error"], error)
+        if error > 2.0**-16:
+            fail(f"{label} layer {layer}: g 2^(x' - 15) is off f_k by {error:.3e}")
+        stats["base"].update([base])
+    if b["shift"].any():
+        fail(f"{label}: uplink shift is not 0")
+    if not live:
+        return
+
+    # Extreme samples on the row with the largest weights
+    f_exp = np.array([int(b["base_exp"][w // 2]) - int(b["shift"][w]) for w in range(32)], dtype=np.int32)
+    row = max(live, key=lambda layer: np.abs(b["words"][2 * layer:2 * layer + 2].astype(np.int64)).sum())
+    for x in extreme_samples(b["words"], m, row):
+        y, f_r = model.filter_ul(b["words"], f_exp, m, x)
+        for layer in live:
+            for part in range(2):
+                value = int(y[layer, part])
+                u = value * int(b["gain"][layer])
+                stats["y"] = max(stats["y"], abs(value))
+                stats["u"] = max(stats["u"], abs(u))
+                if not (abs(value) <= 1 << 37 and abs(u) < 1 << 53):
+                    fail(f"{label} layer {layer}: y {value}, u {u} out of range")
+                for out_shift in (int(f_r[layer]) - 20, int(f_r[layer]) - 8, int(f_r[layer]) + 1,
+                                  int(f_r[layer]) + 30, -128, 127):
+                    check_egress(model, u, int(f_r[layer]), max(-128, min(127, out_shift)), label)
+
+
+def test_store(model, args):
+    from collections import Counter
+
+    rng = np.random.default_rng(args.seed)
+    stats = dict(scale_error=0.0, y=0, u=0, base=Counter(), carry_base=Counter(), dl_base=Counter(), dl_shift=Counter(), dl_f=Counter())
+
+    # Random blocks over shapes, algorithms, amplitudes and loadings
+    for trial in range(args.count):
+        m = int(rng.choice(range(8, 65, 8)))
+        k = int(rng.integers(1, min(m, 16) + 1))
+        amplitude = int(rng.choice([1, 3, 40, 3000, 32767]))
+        h = random_h(rng, m, k, amplitude)
+        if rng.random() < 0.1:
+            h[:, int(rng.integers(0, k)), :] = 0
+        direction = DIR_UL if trial % 4 else DIR_DL
+        alg = int(rng.choice([ALG_MMSE, ALG_ZF, ALG_RZF]))
+        noise_var = int(rng.choice([0, 1, int(rng.integers(0, 1 << 32))]))
+        reg_term = int(rng.integers(0, 1 << 32))
+        store_block(model, h, m, k, direction, alg, noise_var, reg_term, f"trial {trial}", stats)
+
+    # Directed extremes: full-scale rows of one layer, and equal layers at both ends of the input range
+    for power in range(16):
+        value = min(1 << power, FULL - 1)
+        for m in (8, 64):
+            h = np.zeros((64, 16, 2), dtype=np.int16)
+            h[:m, 0, 0] = -value
+            h[:m, 0, 1] = value
+            store_block(model, h, m, 1, DIR_UL, ALG_ZF, 0, 0, f"constant column 2^{power} M={m}", stats)
+            h[:m, 0, 0] = -FULL
+            h[:m, 0, 1] = -FULL
+            store_block(model, h, m, 1, DIR_UL, ALG_ZF, 0, 0, f"column -2^15 M={m}", stats)
+    for amplitude in (1, 32767):
+        h = random_h(rng, 64, 16, amplitude)
+        for direction in (DIR_UL, DIR_DL):
+            store_block(model, h, 64, 16, direction, ALG_MMSE, (1 << 32) - 1, 0, f"largest loading {amplitude}",
+                        stats)
+
+    # Gain carry: m_k within 2^7 of 2^24 rounds to 2^16, which becomes 2^15 with x'_k = x_k + 1
+    t = np.zeros((16, 64, 2), dtype=np.int16)
+    t[:, :, :] = rng.integers(-FULL, FULL, size=(16, 64, 2))
+    carries = 0
+    for expo in (-38, -20, -1):
+        for frac in (0x7FFFFF, 0x7FFF80, 0x7FFF7F, 0x000000, 0x00007F, 0x000080):
+            factor = np.zeros(16, dtype=np.uint32)
+            factor[:] = ((expo + 127) << 23) | frac
+            factor[15] = ONE
+            words, shift, base_exp, gain = model.store(t, factor, 64, 16, DIR_UL)
+            want = expected_store(t, factor, 64, 16, DIR_UL)
+            for name, got, expected in zip(("words", "shift", "base_exp", "gain"), (words, shift, base_exp, gain),
+                                           want):
+                if not np.array_equal(np.asarray(got, dtype=np.int64), expected):
+                    fail(f"carry case 2^{expo} fraction {frac:06x}: {name} differ from the Store words section")
+            carry = (1 << 23 | frac) >= (1 << 24) - 128
+            if carry:
+                carries += 1
+            if int(gain[0]) != (1 << 15 if carry else rhu_int(1 << 23 | frac, 8)) or \
+                    int(base_exp[0]) != 15 - expo - carry or int(gain[15]) != 1 << 15 or int(base_exp[15]) != 15:
+                fail(f"carry case 2^{expo} fraction {frac:06x}: gain {gain[0]}, base_exp {base_exp[0]}")
+            stats["carry_base"].update([int(base_exp[0])])
+
+    # Egress over the whole range of u, F_r and out_shift
+    for trial in range(args.count * 20):
+        u = int(rng.integers(-(1 << 53) + 1, 1 << 53)) >> int(rng.integers(0, 54))
+        check_egress(model, u, int(rng.integers(-1, 54)), int(rng.integers(-128, 128)), f"egress {trial}")
+    for u in (-(1 << 53) + 1, (1 << 53) - 1, -1, 1, 0):
+        for f_r in (-1, 15, 53):
+            for out_shift in (-128, -1, 0, 14, 15, 16, 52, 53, 54, 127):
+                check_egress(model, u, f_r, out_shift, "egress corner")
+
+    print(f"store: {args.count} random blocks and the directed ones; uplink base_exp {min(stats['base'])} to "
+          f"{max(stats['base'])} on blocks, {min(stats['carry_base'])} to {max(stats['carry_base'])} on the set "
+          f"factors, worst |g 2^(x' - 15) / f_k - 1| = 2^{math.log2(stats['scale_error']):.2f}, "
+          f"largest |y| = {stats['y']} (2^37 = {1 << 37}), largest |u| = 2^{math.log2(stats['u']):.4f}, "
+          f"{carries} carry cases")
+    print(f"store: downlink base_exp {min(stats['dl_base'])} to {max(stats['dl_base'])}, largest shift "
+          f"{max(stats['dl_shift'])}, F {min(stats['dl_f'])} to {max(stats['dl_f'])}")
+
+
+TESTS = {"fma": test_fma, "sfu": test_sfu, "decomp": test_decomp, "zf": test_zf, "precoder": test_precoder,
+         "store": test_store}
 
 
 def main():

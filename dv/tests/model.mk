@@ -11,7 +11,7 @@ $(MODEL_LIB): $(MODEL_SOURCES) $(MODEL_HEADERS)
 	@mkdir -p $(@D)
 	$(CXX) $(MODEL_CXXFLAGS) -fPIC -shared -o $@ $(MODEL_SOURCES)
 
-MODEL_PY_TESTS := model_fma model_sfu model_decomp model_zf_residual model_precoder model_accuracy
+MODEL_PY_TESTS := model_fma model_sfu model_decomp model_zf_residual model_precoder model_accuracy model_store
 $(addprefix test-,$(MODEL_PY_TESTS)): $(MODEL_LIB)
 
 TESTS += model_fma
@@ -38,6 +38,11 @@ TESTS += model_precoder
 model_precoder_KIND := py
 model_precoder_TOP := dv/scripts/model_check.py
 model_precoder_ARGS := precoder --name model_precoder --seed 1 --count 500 --lib $(MODEL_LIB)
+
+TESTS += model_store
+model_store_KIND := py
+model_store_TOP := dv/scripts/model_check.py
+model_store_ARGS := store --name model_store --seed 1 --count 400 --lib $(MODEL_LIB)
 
 TESTS += model_accuracy
 model_accuracy_KIND := py
