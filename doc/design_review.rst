@@ -186,13 +186,15 @@ Second review
        rounding moves ``W H`` about as much as the first. With a noise
        variance of at least 10^-8 of the largest diagonal the record
        stays within 1 dB.
-     - Store the measured row itself. The uplink word holds ``t`` with a
-       shift only, and the egress multiplies each layer's sum by ``m_k``
-       (24 bits) before its rounding, with ``x_k`` added to the exponent.
+     - Store the measured row itself. The uplink word holds ``t`` with
+       shift 0, the sideband carries a 16-bit gain ``g_k = RHU(m_k, 8)``
+       per layer, and the egress multiplies each layer's sum by ``g_k``
+       before its rounding. The stored weights differ from ``f_k t`` by a
+       scale of at most ``2^-16``, which leaves the SINR unchanged.
        Measuring the store words a second time in the probe would also
-       work but doubles its steps per block. RTL and model change.
-     - open (model_sr_zf_store_rounding fails, see Known issues in the
-       verification chapter)
+       work but doubles its steps per block.
+     - fixed in the model: model_sr_zf_store_rounding (record within
+       0.01 dB, stored gain error 0.2395 as measured), model_store
    * - SR-7
      - low
      - A ZF job whose descriptor leaves the noise variance at 0, because

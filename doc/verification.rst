@@ -136,12 +136,18 @@ model_sfu              ``lm_recip`` and ``lm_rsqrt`` against the recipe     all 
 model_decomp           500 random loaded Grams: G^-1 A against I in         worst 8.9e-7
                        float64, and the four retry outcomes of a ZF block   outcomes as listed below
                        whose second layer is c times the first
-model_zf_residual      500 clean ZF blocks with a loaded condition          worst 3.1e-4 (2^-11.7),
+model_zf_residual      500 clean ZF blocks with a loaded condition          worst 2.8e-4 (2^-11.8),
                        number up to 10^3: max ``|W H - I|`` from the store   bound 2^-8
-                       words and their exponents
+                       words, gains and exponents
 model_precoder         500 MMSE and RZF downlink blocks: column power of    worst 4.2e-5 and 3.6e-5
                        P and P against a float64 column-normalized
                        precoder
+model_store            store words, shifts, exponents and gains of 400      all equal, uplink
+                       random and 68 extreme blocks rebuilt from the        ``base_exp`` 29 to 51 and
+                       numerics chapter, with set factors for the gain      ``|y|`` up to 2^37, egress
+                       carry and ``base_exp`` 15 and 53, the largest        exact for ``|u| < 2^53``
+                       ``|y|`` and ``|u|`` under extreme samples, and the
+                       egress against an exact reference
 model_accuracy         uplink accuracy, below                               passed
 model_job              one uplink, one malformed and one downlink job at    passed
                        small M and K against the unit routines, then
@@ -173,13 +179,14 @@ model runs the whole uplink chain for the block and its 256 REs, and the
 result, scaled back by the output shift, is compared with the unbiased
 float64 MMSE of the same integers. The error of each layer is its mean
 error power relative to its mean symbol power, over 16 channels and 16
-layers at each condition number.
+layers at each condition number. These figures were measured by ``make
+test-model_accuracy``.
 
 =========================  ======  ======  ================  ======  ======
 Loaded condition number    Min     Median  90th percentile   Max     Limit
 =========================  ======  ======  ================  ======  ======
-10^3                       -76.4   -73.4   -70.8             -68.3   -40
-10^5                       -68.2   -57.8   -51.8             -47.2   -30
+10^3                       -76.5   -74.0   -71.7             -69.3   -40
+10^5                       -68.8   -58.2   -52.1             -47.5   -30
 =========================  ======  ======  ================  ======  ======
 
 All values are in dB, and the test fails if any layer is above its limit.
@@ -210,7 +217,7 @@ Weight-path cases
 The block measures its factors, SINRs and column powers on its own rounded
 filter rows. ``dv/scripts/sr_cases.py`` checks them on directed channels
 against float64, evaluated on the weights as stored and scaled by their
-exponents. Every case is held to these bounds:
+gains and exponents. Every case is held to these bounds:
 
 * uplink, every live layer that is not weak: the record SINR lies within
   1 dB of the true SINR of the stored row, ``|(W H)kk|^2 / (sum_{j!=k}
@@ -227,30 +234,33 @@ exponents. Every case is held to these bounds:
 neither layer to be dead and holds both columns within 1e-3 of unit power
 and of each other. Each case runs 4 blocks per shape with seed 1.
 
-=========================  ===========================================  ==========================
-Test                       Channels                                     Result
-=========================  ===========================================  ==========================
-model_sr3_zf_retry_sinr    uplink ZF, M = 32, K = 2 and 4, second       passed, 7 of 8 dependent
-                           layer 1/16 of the first (one retry)          layers weak, SINR error
-                                                                        below 0.01 dB
-model_sr4_dl_column_power  downlink RZF, M = 32, K = 2, two equal       passed, powers within
-                           columns, loading 2e-4 of the diagonal        1e-5 of 1
-model_sr_identical_layers  uplink MMSE and downlink RZF, layers 0 and   passed, 144 layers, SINR
-                           1 equal, loading 1e-3 of the largest         error below 0.001 dB,
-                           diagonal, 64x16 and 8x2                      power within 0.0001 dB
-model_sr_loaded_condition  uplink MMSE and downlink RZF, loaded         passed, 432 layers, SINR
-                           condition numbers 1e4, 1e5 and 1e6, 64x16    error 0.006 dB, gain
-                           and 8x2                                      error 0.05 of its bound,
-                                                                        power within 0.0001 dB
-model_sr_zf_singular       uplink ZF, layer 1 equal to layer 0 over     passed, 139 layers, 5
-                           16, 4 and 1 (one retry, two retries,         weak, SINR error below
-                           failure), 64x16 and 8x2                      0.001 dB, gain error 0.77
-                                                                        of its bound
-model_sr_rzf_dependent     downlink RZF, column 1 equal to column 0     passed, 144 layers, power
-                           plus 1e-2 or 1e-3 of its size in noise,      within 0.0001 dB
-                           regularization 1e-5 of the largest
-                           diagonal, 64x16 and 8x2
-=========================  ===========================================  ==========================
+==========================  ===========================================  ==========================
+Test                        Channels                                     Result
+==========================  ===========================================  ==========================
+model_sr3_zf_retry_sinr     uplink ZF, M = 32, K = 2 and 4, second       passed, 7 of 8 dependent
+                            layer 1/16 of the first (one retry)          layers weak, SINR error
+                                                                         below 0.01 dB
+model_sr4_dl_column_power   downlink RZF, M = 32, K = 2, two equal       passed, powers within
+                            columns, loading 2e-4 of the diagonal        1e-5 of 1
+model_sr_identical_layers   uplink MMSE and downlink RZF, layers 0 and   passed, 144 layers, SINR
+                            1 equal, loading 1e-3 of the largest         error below 0.001 dB,
+                            diagonal, 64x16 and 8x2                      power within 0.0001 dB
+model_sr_loaded_condition   uplink MMSE and downlink RZF, loaded         passed, 432 layers, SINR
+                            condition numbers 1e4, 1e5 and 1e6, 64x16    error below 0.001 dB, gain
+                            and 8x2                                      error 0.05 of its bound,
+                                                                         power within 0.0001 dB
+model_sr_zf_singular        uplink ZF, layer 1 equal to layer 0 over     passed, 139 layers, 5
+                            16, 4 and 1 (one retry, two retries,         weak, SINR error below
+                            failure), 64x16 and 8x2                      0.001 dB, gain error 0.77
+                                                                         of its bound
+model_sr_rzf_dependent      downlink RZF, column 1 equal to column 0     passed, 144 layers, power
+                            plus 1e-2 or 1e-3 of its size in noise,      within 0.0001 dB
+                            regularization 1e-5 of the largest
+                            diagonal, 64x16 and 8x2
+model_sr_zf_store_rounding  uplink ZF, noise variance 0, layer 1 equal   passed, SINR error below
+                            to layer 0 over 64 at 8x2 and over 32 at     0.01 dB, stored gain error
+                            64x16, 40 blocks per shape                   0.2395, the measured one
+==========================  ===========================================  ==========================
 
 Top-level testbench
 -------------------
@@ -905,14 +915,6 @@ run. The items below are weaknesses or checks that were not run.
 =============================  ===============================================
 Item                           Reason
 =============================  ===============================================
-model_sr_zf_store_rounding     The SINR and gain are measured on the rows
-(fails)                        ``t``, and the store words round ``t m_k``
-                               once more. For ZF with a faint copy of a
-                               layer and a noise variance of 0 the record
-                               misses the SINR of the stored weights by up
-                               to 12 dB, and one stored gain error reaches
-                               0.2503. The fix needs the RTL and the model
-                               (design review, SR-6).
 Short stream before a job of   A job's stream ends early only at a start of
 the other direction            job on its own input or at a watchdog timeout.
                                An uplink stream cut short and followed by a
