@@ -318,7 +318,19 @@ shows room (``EGRESS_ROOM`` results). REs that will come out as zeros
 While a block filters, ``lm_seq`` has ``lm_wstore`` stream the next
 block's 32 words into the shadow set and swaps the sets on the first beat
 of the next block's first RE. A load reads the sideband word first and
-sends each weight word with its exponent ``F``.
+sends each weight word with its exponent ``F`` and, on the uplink, the
+gain ``g_k`` of its layer (0 with downlink words).
+
+The rows of ``lm_array`` hold two weight sets with their exponents and
+read the active set with the operands, so the exponents travel down the
+pipeline with the beat. The gains are needed only at the output, so we keep them
+beside the rows, two sets of 16, and every beat carries the bit of its set
+to pick them there. A load writes each row's gain into a staging register
+first, which is copied into the newly active set one cycle after the swap.
+The staging is needed because the next load may start in the swap cycle,
+while beats of the old set are still in the pipeline and will read its
+gains. This costs about 790 flip-flops, against about 2,300 if the gains
+travelled with the beat like the exponents.
 
 Bank states
 -----------
@@ -446,8 +458,10 @@ i_filt_*                    in   valid, dir, half, first, last, swap, tag,
                                  ``data`` (1024, layer beats in the low 512)
 o_res_*                     out  valid, dir, half, last, tag, ``data``
                                  (32 lanes of ``cplx_acc_t``), ``exp``
-                                 (32 lanes of signed ``EXP_W``)
-i_wload_*                   in   valid, dir, index, data, ``exp`` (2 lanes)
+                                 (32 lanes of signed ``EXP_W``), ``gain``
+                                 (16 layer lanes of ``GAIN_W``, uplink)
+i_wload_*                   in   valid, dir, index, data, ``exp`` (2
+                                 lanes), ``gain``
 i_bld_*                     in   as driven by ``lm_wbuild``
 i_drain_*, o_drain_*        --   mode 0: row ``index``; mode 1: columns
                                  ``2 index`` (lanes 0 to 15) and
@@ -471,7 +485,8 @@ i_wr_* / o_wr_ready         --   ``lm_wstore`` writes from ``lm_wbuild``
 o_bank_state/job/t          out  ``lm_wstore`` state per bank
 i_rd_open/load/rd_close/    in   ``lm_wstore`` commands from ``lm_seq``
 free_job                    
-o_wload_*                   out  ``lm_wstore`` to ``lm_array``
+o_wload_*                   out  ``lm_wstore`` to ``lm_array``, each word
+                                 with its exponents and its layer's gain
 o_tb_full_valid/job/t       out  ``lm_wstore``: a bank turned full
 i_sant_*, i_slyr_*          in   ``lm_ingress`` stream inputs
 o_beat_*                    out  ``lm_ingress`` FIFO head, data and tag
