@@ -403,7 +403,8 @@ Uplink, per RE and layer row ``k``, with ``x`` the antenna samples of half
     y     = RHU(sum_0, F_0 - F_r) + RHU(sum_1, F_1 - F_r)     when M > 32
 
 With the words above ``F_0 = F_1``, so ``y = sum_0 + sum_1`` exactly and
-``|y| < 2^37``. The result of row ``k`` goes on with the gain ``g_k`` of
+``|y| <= 2^37`` (equal only when every weight and sample is -32768 in both
+components). The result of row ``k`` goes on with the gain ``g_k`` of
 its word.
 
 Downlink, per RE and antenna ``a`` of pass ``h``, with layer symbols ``x``::
@@ -435,5 +436,5 @@ ZF residual bound
 
 For a ZF block with no retry, no dead or weak layer, no failure and no
 DMA error, and with a loaded condition number of at most 10^3, the weights
-in the store, scaled by their exponents, satisfy ``max |(W H - I)[k][j]|
+in the store, scaled by their gains and exponents, satisfy ``max |(W H - I)[k][j]|
 <= 2^-8``. Every other block is checked bit for bit against the model.

@@ -476,7 +476,7 @@ void Env::check_zf_residual() {
           double re = 0.0, im = 0.0;
           for (int a = 0; a < config.m; ++a) {
             int word = 2 * k + a / 32;
-            double scale = std::ldexp(1.0, -weights.f_exp[word]);
+            double scale = weights.gain[k] * std::ldexp(1.0, -weights.f_exp[word]);
             double wr = weights.words[word][a % 32][0] * scale, wi = weights.words[word][a % 32][1] * scale;
             re += wr * h.h[a][j][0] - wi * h.h[a][j][1];
             im += wr * h.h[a][j][1] + wi * h.h[a][j][0];
