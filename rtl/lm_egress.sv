@@ -1,10 +1,12 @@
 // Stream egress: output rounding, saturation and the two output streams
 //
 // Each array result is scaled by d = F_r - out_shift with round half up, saturated to int16 and
-// written into a result FIFO, one uplink beat per RE or one downlink beat per pass. The scaling
-// runs as a single arithmetic right shift of y * 2^16, so a left shift by L is a right shift by
-// 16 - L, and the shifted value is clamped to 18 bits before the final rounding step. End markers
-// go through the FIFO too and report the job's stream done when they reach its head.
+// written into a result FIFO, one uplink beat per RE or one downlink beat per pass. Uplink layer
+// lanes are first multiplied by their layer's 16-bit gain, exactly, while downlink lanes pass
+// through. The scaling runs as a single arithmetic right shift of u * 2^16, so a left shift by L
+// is a right shift by 16 - L, and the shifted value is clamped to 18 bits before the final
+// rounding step. End markers go through the FIFO too and report the job's stream done when they
+// reach its head.
 module lm_egress
   import lm_pkg::*;
 #(
@@ -17,14 +19,15 @@ module lm_egress
     input job_cfg_t i_job_cfg[JOBS],
 
     // Array results
-    input  logic                             i_res_valid,
-    input  dir_e                             i_res_dir,
-    input  logic                             i_res_half,
-    input  logic                             i_res_last,
-    input  re_tag_t                          i_res_tag,
-    input  cplx_acc_t [LANES-1:0]            i_res_data,
-    input  logic      [LANES-1:0][EXP_W-1:0] i_res_exp,
-    output logic                             o_room,
+    input  logic                              i_res_valid,
+    input  dir_e                              i_res_dir,
+    input  logic                              i_res_half,
+    input  logic                              i_res_last,
+    input  re_tag_t                           i_res_tag,
+    input  cplx_acc_t [LANES-1:0]             i_res_data,
+    input  logic      [LANES-1:0][ EXP_W-1:0] i_res_exp,
+    input  logic      [K_MAX-1:0][GAIN_W-1:0] i_res_gain,
+    output logic                              o_room,
 
     // Antenna samples out
     output logic                  o_mant_tvalid,
@@ -52,11 +55,12 @@ module lm_egress
     output logic        [JOB_W-1:0] o_activity_job
 );
 
-  localparam int SHIFT_AMOUNT_W = 6;
+  localparam int SHIFT_AMOUNT_W = 7;
   localparam int D_W = EXP_W + 2;
-  localparam int WIDE_W = ACC_W + SAMPLE_W;
+  localparam int PROD_W = ACC_W + GAIN_W;
+  localparam int WIDE_W = PROD_W + SAMPLE_W;
   localparam int CLAMP_W = SAMPLE_W + 2;
-  localparam int ROUND_MAX = ACC_W;
+  localparam int ROUND_MAX = PROD_W;
   localparam int LEFT_MAX = SAMPLE_W;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
 
@@ -70,6 +74,11 @@ module lm_egress
   } entry_t;
 
   typedef struct packed {
+    logic signed [PROD_W-1:0] im;
+    logic signed [PROD_W-1:0] re;
+  } cplx_prod_t;
+
+  typedef struct packed {
     logic    valid;
     dir_e    dir;
     logic    half;
@@ -81,14 +90,17 @@ module lm_egress
   ctrl_t ctrl1_r;
   cplx_acc_t [LANES-1:0] data1_r;
   logic [LANES-1:0][EXP_W-1:0] exp1_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] gain1_r;
 
-  // Stage 2: shift amounts and lane masks
+  // Stage 2: gains, shift amounts and lane masks
   job_cfg_t cfg1;
   logic [LANES-1:0] live1;
   logic zero_all1;
   logic signed [D_W-1:0] d1[LANES];
+  cplx_prod_t [K_MAX-1:0] scaled1;
   ctrl_t ctrl2_r;
-  cplx_acc_t [LANES-1:0] data2_r;
+  cplx_prod_t [K_MAX-1:0] scaled2_r;
+  cplx_acc_t [LANES-1:K_MAX] upper2_r;
   logic [LANES-1:0][SHIFT_AMOUNT_W-1:0] shift2_r;
   logic [LANES-1:0] round2_r;
   logic [LANES-1:0] zero2_r;
@@ -130,12 +142,22 @@ module lm_egress
   logic dl_count_valid_r;
   logic [LANES-1:0] dl_sat_r;
 
-  // Scaling of one component: y * 2^16 >>> shift, clamped to 18 bits
-  function automatic logic signed [CLAMP_W-1:0] shift_clamp(input logic signed [ACC_W-1:0] y,
+  // Gain of one component, exact
+  function automatic logic signed [PROD_W-1:0] scale(input logic signed [ACC_W-1:0] y,
+                                                     input logic [GAIN_W-1:0] gain);
+    logic signed [  GAIN_W:0] factor;
+    logic signed [PROD_W-1:0] product;
+    factor  = {1'b0, gain};
+    product = y * factor;
+    return product;
+  endfunction
+
+  // Scaling of one component: u * 2^16 >>> shift, clamped to 18 bits
+  function automatic logic signed [CLAMP_W-1:0] shift_clamp(input logic signed [PROD_W-1:0] u,
                                                             input logic [SHIFT_AMOUNT_W-1:0] shift);
     logic signed [WIDE_W-1:0] wide;
     logic signed [WIDE_W-1:0] shifted;
-    wide = {y, SAMPLE_W'(0)};
+    wide = {u, SAMPLE_W'(0)};
     shifted = wide >>> shift;
     if (shifted > WIDE_W'((1 << (CLAMP_W - 1)) - 1)) begin
       return CLAMP_W'((1 << (CLAMP_W - 1)) - 1);
@@ -178,6 +200,7 @@ module lm_egress
       ctrl1_r.tag <= i_res_tag;
       data1_r <= i_res_data;
       exp1_r <= i_res_exp;
+      gain1_r <= i_res_gain;
     end
   end
 
@@ -196,6 +219,19 @@ module lm_egress
     end
   end
 
+  // Downlink lanes below K_MAX bypass the multipliers
+  always_comb begin
+    for (int k = 0; k < K_MAX; k++) begin
+      if (ctrl1_r.dir == DIR_UL) begin
+        scaled1[k].re = scale(data1_r[k].re, gain1_r[k]);
+        scaled1[k].im = scale(data1_r[k].im, gain1_r[k]);
+      end else begin
+        scaled1[k].re = PROD_W'(data1_r[k].re);
+        scaled1[k].im = PROD_W'(data1_r[k].im);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctrl2_r.valid <= 1'b0;
@@ -210,7 +246,8 @@ module lm_egress
       ctrl2_r.half <= ctrl1_r.half;
       ctrl2_r.last <= ctrl1_r.last;
       ctrl2_r.tag <= ctrl1_r.tag;
-      data2_r <= data1_r;
+      scaled2_r <= scaled1;
+      upper2_r <= data1_r[LANES-1:K_MAX];
       for (int n = 0; n < LANES; n++) begin
         zero2_r[n] <= zero_all1 || !live1[n];
         if (d1[n] > 0) begin
@@ -236,9 +273,13 @@ module lm_egress
 
   // Stage 3
   always_comb begin
-    for (int n = 0; n < LANES; n++) begin
-      clamp_re3[n] = shift_clamp(data2_r[n].re, shift2_r[n]);
-      clamp_im3[n] = shift_clamp(data2_r[n].im, shift2_r[n]);
+    for (int n = 0; n < K_MAX; n++) begin
+      clamp_re3[n] = shift_clamp(scaled2_r[n].re, shift2_r[n]);
+      clamp_im3[n] = shift_clamp(scaled2_r[n].im, shift2_r[n]);
+    end
+    for (int n = K_MAX; n < LANES; n++) begin
+      clamp_re3[n] = shift_clamp(PROD_W'(upper2_r[n].re), shift2_r[n]);
+      clamp_im3[n] = shift_clamp(PROD_W'(upper2_r[n].im), shift2_r[n]);
     end
   end
 

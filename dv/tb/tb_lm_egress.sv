@@ -8,7 +8,7 @@ module tb_lm_egress;
   localparam int TEST_JOBS = 8;
   localparam int WARMUP = 40;
   localparam int SIZES[TEST_JOBS] = '{64, 64, 40, 56, 8, 48, 24, 40};
-  localparam int EDGE_D[12] = '{-17, -16, -15, -1, 0, 1, 2, 16, 39, 40, 41, 60};
+  localparam int EDGE_D[16] = '{-17, -16, -15, -1, 0, 1, 2, 16, 40, 41, 53, 54, 55, 56, 57, 60};
 
   import "DPI-C" function shortint lm_model_egress(
     input longint y,
@@ -18,13 +18,14 @@ module tb_lm_egress;
   );
 
   typedef struct {
-    logic                        valid;
-    dir_e                        dir;
-    logic                        half;
-    logic                        last;
-    re_tag_t                     tag;
-    cplx_acc_t [LANES-1:0]       data;
-    logic [LANES-1:0][EXP_W-1:0] exp;
+    logic                         valid;
+    dir_e                         dir;
+    logic                         half;
+    logic                         last;
+    re_tag_t                      tag;
+    cplx_acc_t [LANES-1:0]        data;
+    logic [LANES-1:0][EXP_W-1:0]  exp;
+    logic [K_MAX-1:0][GAIN_W-1:0] gain;
   } result_t;
 
   typedef struct {
@@ -73,6 +74,7 @@ module tb_lm_egress;
       .i_res_tag          (res.tag),
       .i_res_data         (res.data),
       .i_res_exp          (res.exp),
+      .i_res_gain         (res.gain),
       .o_room             (room),
       .o_mant_tvalid      (mant_tvalid),
       .i_mant_tready      (mant_tready),
@@ -146,14 +148,43 @@ module tb_lm_egress;
     ))
       0: value = draw(2) == 0 ? -128 : 127;
       1: value = draw(256) - 128;
-      2, 3, 4: value = out_shift + EDGE_D[draw(12)];
+      2, 3, 4: value = out_shift + EDGE_D[draw(16)];
       default: value = draw(50) - 10;
     endcase
     return value < -128 ? -128 : value > 127 ? 127 : value;
   endfunction
 
+  // Gains, with the ends of the 16-bit range and the [2^15, 2^16) range of a live layer
+  function automatic logic [GAIN_W-1:0] draw_gain();
+    case (draw(
+        8
+    ))
+      0: return '0;
+      1: return GAIN_W'(1 << (GAIN_W - 1));
+      2: return '1;
+      3: return GAIN_W'(1 + draw(4));
+      4, 5: return GAIN_W'((1 << (GAIN_W - 1)) + draw(1 << (GAIN_W - 1)));
+      default: return GAIN_W'(draw(1 << GAIN_W));
+    endcase
+  endfunction
+
   // Jobs
   job_cfg_t cfg[TEST_JOBS];
+
+  // Coverage of the uplink gain path and of the output rails
+  typedef enum int {
+    COVER_UL_RIGHT,
+    COVER_UL_LEFT,
+    COVER_UL_SAT_HIGH,
+    COVER_UL_SAT_LOW,
+    COVER_UL_GAIN_ZERO,
+    COVER_UL_GAIN_HALF,
+    COVER_UL_GAIN_FULL,
+    COVER_DL_SAT_HIGH,
+    COVER_DL_SAT_LOW,
+    COVER_COUNT
+  } cover_e;
+  longint covered[COVER_COUNT];
 
   // Expected beats in FIFO order
   beat_t exp_q[$];
@@ -196,6 +227,11 @@ module tb_lm_egress;
         int sat_im;
         shortint re;
         shortint im;
+        longint u_re;
+        longint u_im;
+        int f_r;
+        cover_e sat_high;
+        cover_e sat_low;
         if (r.dir == DIR_UL) begin
           live = n < int'(c.k);
         end else begin
@@ -204,11 +240,27 @@ module tb_lm_egress;
         if (!live || zero_all) begin
           continue;
         end
-        re = lm_model_egress(longint'(r.data[n].re), int'($signed(r.exp[n])), int'(c.out_shift),
-                             sat_re);
-        im = lm_model_egress(longint'(r.data[n].im), int'($signed(r.exp[n])), int'(c.out_shift),
-                             sat_im);
+        u_re = longint'(r.data[n].re);
+        u_im = longint'(r.data[n].im);
+        if (r.dir == DIR_UL && n < K_MAX) begin
+          u_re = u_re * longint'(r.gain[n]);
+          u_im = u_im * longint'(r.gain[n]);
+        end
+        f_r = int'($signed(r.exp[n]));
+        re = lm_model_egress(u_re, f_r, int'(c.out_shift), sat_re);
+        im = lm_model_egress(u_im, f_r, int'(c.out_shift), sat_im);
         b.data[n*CPLX_W+:CPLX_W] = {im, re};
+        if (r.dir == DIR_UL) begin
+          if (f_r > int'(c.out_shift)) covered[COVER_UL_RIGHT]++;
+          else covered[COVER_UL_LEFT]++;
+          if (r.gain[n] == '0) covered[COVER_UL_GAIN_ZERO]++;
+          if (r.gain[n] == GAIN_W'(1 << (GAIN_W - 1))) covered[COVER_UL_GAIN_HALF]++;
+          if (r.gain[n] == '1) covered[COVER_UL_GAIN_FULL]++;
+        end
+        sat_high = r.dir == DIR_UL ? COVER_UL_SAT_HIGH : COVER_DL_SAT_HIGH;
+        sat_low  = r.dir == DIR_UL ? COVER_UL_SAT_LOW : COVER_DL_SAT_LOW;
+        if (sat_re != 0 && re == 16'sh7fff || sat_im != 0 && im == 16'sh7fff) covered[sat_high]++;
+        if (sat_re != 0 && re == 16'sh8000 || sat_im != 0 && im == 16'sh8000) covered[sat_low]++;
         if (sat_re != 0 || sat_im != 0) begin
           sat_lanes++;
           exp_out_sat[job] = 1'b1;
@@ -246,6 +298,10 @@ module tb_lm_egress;
       r.data[n].re = ACC_W'(at_edge ? draw_edge_acc() : draw_acc());
       r.data[n].im = ACC_W'(at_edge ? draw_edge_acc() : draw_acc());
       r.exp[n] = EXP_W'(draw_exp(int'(cfg[job].out_shift)));
+    end
+    // Downlink results carry gains too, which must be ignored
+    for (int k = 0; k < K_MAX; k++) begin
+      r.gain[k] = draw_gain();
     end
     // Uplink results carry nothing above lane 15, but the lanes must be ignored anyway
     return r;
@@ -345,6 +401,9 @@ module tb_lm_egress;
     end
     exp_dl_sat = 0;
     got_dl_sat = 0;
+    for (int c = 0; c < int'(COVER_COUNT); c++) begin
+      covered[c] = 0;
+    end
     for (int j = 0; j < TEST_JOBS; j++) begin
       exp_out_sat[j] = 1'b0;
       got_out_sat[j] = 1'b0;
@@ -497,6 +556,19 @@ module tb_lm_egress;
     if (room_low_cycles != 0) begin
       $fatal(1, "tb_lm_egress: room low in %0d cycles at full rate", room_low_cycles);
     end
+    for (int c = 0; c < int'(COVER_COUNT); c++) begin
+      cover_e item;
+      item = cover_e'(c);
+      if (covered[c] == 0) begin
+        $fatal(1, "tb_lm_egress: case %0s never reached", item.name());
+      end
+    end
+    $display(
+        "tb_lm_egress: uplink lanes %0d right shift, %0d left shift, saturation %0d high %0d low",
+        covered[COVER_UL_RIGHT], covered[COVER_UL_LEFT], covered[COVER_UL_SAT_HIGH],
+        covered[COVER_UL_SAT_LOW]);
+    $display("tb_lm_egress: uplink gains %0d zero, %0d 2^15, %0d 2^16-1",
+             covered[COVER_UL_GAIN_ZERO], covered[COVER_UL_GAIN_HALF], covered[COVER_UL_GAIN_FULL]);
     $display("tb_lm_egress: %0d REs, %0d beats, %0d markers, %0d downlink saturations", issued,
              beats_out, markers_out, got_dl_sat);
     $display("TEST PASSED %s", name);
