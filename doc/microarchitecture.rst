@@ -332,6 +332,20 @@ while beats of the old set are still in the pipeline and will read its
 gains. This costs about 790 flip-flops, against about 2,300 if the gains
 travelled with the beat like the exponents.
 
+``lm_egress`` takes each result through four register stages into its
+result FIFO. The first registers the result with its exponents and
+gains. The second looks up the job's ``out_shift``, K and M, and
+multiplies each uplink layer lane by its gain ``g_k`` (40 by 16 bits,
+exact in 56 bits). Downlink lanes and lanes 16 to 31 pass through, so
+there are 32 multipliers (16 layers, real and imaginary). The third
+stage shifts ``u 2^16`` right by ``15 + d`` when ``d > 0`` or by ``16 +
+d`` otherwise and clamps it to 18 bits, and the fourth rounds off the
+last bit, saturates to int16 and clears the lanes that are not live. For
+example, with ``d = 3`` a value ``u = 44`` becomes ``44 2^16 >> 18 = 11``
+and then ``(11 + 1) >> 1 = 6``, which is ``RHU(44, 3)``. The room flag
+counts the four stages as taken, so the ``ARRAY_FILT_LAT + 2`` results
+that can still arrive after it drops always fit.
+
 Bank states
 -----------
 
@@ -491,7 +505,8 @@ o_tb_full_valid/job/t       out  ``lm_wstore``: a bank turned full
 i_sant_*, i_slyr_*          in   ``lm_ingress`` stream inputs
 o_beat_*                    out  ``lm_ingress`` FIFO head, data and tag
 o_stream_short_*            out  ``lm_seq``: short job's end marker issued
-i_res_*                     in   ``lm_egress`` results
+i_res_*                     in   ``lm_egress`` results, with
+                                 ``gain`` (``g_k`` per layer lane)
 o_mant_*, o_mlyr_*          out  ``lm_egress`` stream outputs
 o_room                      out  ``lm_egress`` room for ``EGRESS_ROOM``
 o_stream_done_valid/job     out  ``lm_egress``: end marker left
