@@ -602,6 +602,10 @@ module lm_top
       .o_stat_flags      (stat_flags[STAT_WBUILD])
   );
 
+  // Uplink layer gains, from the store through the array to the egress
+  logic [GAIN_W-1:0] wload_gain;
+  logic [K_MAX-1:0][GAIN_W-1:0] res_gain;
+
   lm_wstore u_wstore (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -632,6 +636,7 @@ module lm_top
       .o_wload_index    (wload_index),
       .o_wload_data     (wload_data),
       .o_wload_exp      (wload_exp),
+      .o_wload_gain     (wload_gain),
       .o_load_zero_valid(load_zero_valid),
       .o_load_zero      (load_zero),
       .o_load_done      (load_done),
@@ -658,11 +663,13 @@ module lm_top
       .o_res_tag    (res_tag),
       .o_res_data   (res_data),
       .o_res_exp    (res_exp),
+      .o_res_gain   (res_gain),
       .i_wload_valid(wload_valid),
       .i_wload_dir  (wload_dir),
       .i_wload_index(wload_index),
       .i_wload_data (wload_data),
       .i_wload_exp  (wload_exp),
+      .i_wload_gain (wload_gain),
       .i_bld_valid  (bld_valid),
       .i_bld_first  (bld_first),
       .i_bld_high   (bld_high),
@@ -721,6 +728,7 @@ module lm_top
       .i_res_tag          (res_tag),
       .i_res_data         (res_data),
       .i_res_exp          (res_exp),
+      .i_res_gain         (res_gain),
       .o_room             (egress_room),
       .o_mant_tvalid      (o_mant_tvalid),
       .i_mant_tready      (i_mant_tready),
