@@ -130,8 +130,10 @@ pnr:
 	@mkdir -p $(PNR_RESULTS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp syn/lm_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PYTHON) syn/macro_abstract.py $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef \
+	  $(PNR_DIR)/abstract/fakeregfile_128x64.lef
 	set -o pipefail; $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
-	  LM_UNIT=$(PNR_UNIT) LM_NETLIST=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) $(PNR_ARGS) \
+	  LM_ABSTRACT_DIR=$(PNR_DIR)/abstract LM_UNIT=$(PNR_UNIT) LM_NETLIST=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) $(PNR_ARGS) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish 2>&1 | tee $(PNR_DIR)/flow.log > /dev/null
 	set -o pipefail; $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNIT) | tee $(PNR_DIR)/summary.txt
 

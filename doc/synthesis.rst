@@ -216,7 +216,7 @@ lm_seq         proved             34 s     proved
 lm_dma         proved             22 s     proved
 lm_sfu         proved             63 s     proved
 lm_fp32_fma    proved             11 s     proved
-lm_ingress     proved             42 s     proved, layout not routed
+lm_ingress     proved             30 s     proved
 lm_egress      proved             88 s     proved
 lm_regs_jobq   proved             54 s     proved
 lm_wstore      proved             114 s    proved
@@ -229,10 +229,6 @@ Each time is the wall time of ``make equiv`` on a shared machine, and
 ``make equiv-pnr`` took under 15 s on every unit. ``lm_array`` and
 ``lm_top`` were not checked, because they were not synthesized in this
 round.
-
-The routed netlist of ``lm_ingress`` is proved although its layout does
-not route cleanly (see below), because the check reads the netlist and
-not the wires.
 
 ``lm_wbuild`` has not been checked since its redesign. Both of its runs
 were stopped when the machine passed 18 GB in use, while another job
@@ -276,7 +272,7 @@ lm_seq         +521     +37     +795     +17     +1527 / +1719 +50 / +27
 lm_dma         +627     +23     +822     -44     +1048 / +1415 +25 / +46
 lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
 lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
-lm_ingress     -        -       -        -       -             -
+lm_ingress     +698     +24     +827     +10     +1068 / +1387 +84 / +95
 lm_egress      +319     +34     +610     +6      +1451 / +1550 +40 / +71
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
@@ -290,7 +286,7 @@ lm_seq         7,944     0      835        31 %        0          7 min
 lm_dma         17,724    0      2,061      59 %        0          6 min
 lm_sfu         23,283    0      3,150      42 %        0          5 min
 lm_fp32_fma    4,694     0      612        44 %        0          5 min
-lm_ingress     -         17     -          -           1,333      6 min
+lm_ingress     40,345    17     9,427      49 %        0          6 min
 lm_egress      91,203    17     14,620     51 %        0          4 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
@@ -343,31 +339,38 @@ the clock tree, used up its buffer allowance on them and stopped. Inside
 against the real skew between the two registers, which has not been
 measured.
 
-``lm_ingress`` does not route. Its 17 ``fakeregfile_128x64`` macros
-keep their pins on M4, and the detailed router left 1,442 violations
-(spacing, end-of-line and shorts on M4) with a 2 um halo around the
-macros and 1,333 with a 5 um halo, nearly all at the pin edges of the
-macros, where it reports the pins hemmed in by obstructions or supply
-wires. The final timing report then stops, because extraction refuses a
-layout with shorts, so the unit has no timing figures. ``lm_egress``,
-whose macros are the smaller ``fakeregfile_64x64``, routed cleanly with
-the 2 um halo, which the flow uses again. ``lm_chol`` holds 16 of the same
-``fakeregfile_128x64`` macros and will meet the same problem.
+``lm_ingress`` did not route with the platform's abstract of
+``fakeregfile_128x64``. Its 17 macros keep their pins on M4, and the
+detailed router left 1,442 violations (spacing, end-of-line and shorts on
+M4) with a 2 um halo around the macros and 1,333 with a 5 um halo, nearly
+all at the pin edges of the macros. The cause is in the abstract itself.
+Its M4 supply rects are 96 nm wide and start 24 nm inside the inner edge
+of the signal pins, and 131 of its 210 signal pins lie within 72 nm of
+one of them. The asap7 rules ask for 72 nm between a wire wider than
+24 nm and any other M4 wire, so the wire that enters such a pin breaks the
+rule at the pin, and the M4 obstruction, which starts only at 100 nm,
+leaves those rects open to the router. ``fakeregfile_64x64`` keeps its
+supply rects exactly 72 nm from its pins and routes cleanly.
 
-We think the cause is in the abstract of ``fakeregfile_128x64`` itself, so
-no halo or placement setting can remove it. Its M4 supply rects are 96 nm
-wide and start 24 nm inside the inner edge of the signal pins, and 131 of
-its 210 signal pins lie within 72 nm of one of them. The asap7 rules ask
-for 72 nm between a wire wider than 24 nm and any other M4 wire, so the
-wire that enters such a pin breaks the rule at the pin. Its M4 obstruction
-starts only at 100 nm, which leaves those supply rects open to the router.
-``fakeregfile_64x64`` keeps its supply rects exactly 72 nm from its pins.
-``fakeram7_256x256`` has the same 24 nm gap but an M4 obstruction over the
-whole macro, and ``lm_wstore`` routed cleanly with 216 of them. The
-offending places in the report of ``lm_ingress`` (x = 46.343 um, for
-example) fall on that gap. A corrected abstract for the fake register file,
-with its supply rects 72 nm from the pins, should be tried next. It has not
-been written or run.
+The layout therefore reads a corrected copy of that abstract.
+``make pnr`` writes it into ``abstract/`` of the layout folder with
+``syn/macro_abstract.py``, which pulls the end of every M4 supply rect
+back until it is 72 nm from every signal pin, and ``syn/config.mk``
+passes that copy to the flow in place of the platform's for this macro
+alone. In ``fakeregfile_128x64`` 80 of the 88 supply rects now start at
+96 nm instead of 48 nm, as in ``fakeregfile_64x64``. The pins, the size,
+the obstructions and the Liberty timing are unchanged, and the macro
+grid still connects to the rects from M5. Because the macros are fake (abstract
+and timing only), nothing is drawn that the copy would contradict. A real
+register file would need the same clearance in its own abstract.
+
+With the corrected abstract ``lm_ingress`` routes with no violation and
+meets timing at both corners. Hold repair found 4,183 endpoints that
+missed hold after the clock tree and added 5,993 buffers before it reached
+its limit, and 7,191 more after global routing, so the layout has 40,345
+cells against 20,349 after synthesis. The closest hold path at the fast
+corner runs from ``u_ant_skid.main_data_r[891]`` to the write data of a
+macro in ``u_fifo`` (+10 ps).
 
 ``lm_top`` was not laid out, and no attempt was made. It has 2,968,022
 cells after synthesis, about 50 times as many as ``lm_egress``, the
@@ -500,8 +503,6 @@ What was not run
 * Synthesis at a higher effort or for speed.
 * Equivalence of ``lm_wbuild`` since its redesign, and the layouts of
   ``lm_gram`` and ``lm_chol`` with their routed equivalence.
-* A layout of ``lm_ingress`` with a corrected abstract of
-  ``fakeregfile_128x64``.
 * Sign-off checks of the layouts beyond the router's own (DRC by another
   deck, LVS, IR drop).
 

@@ -16,8 +16,14 @@ export SYNTH_NETLIST_FILES = $(LM_NETLIST)
 export SDC_FILE = $(LM_ROOT)/syn/lm_top.sdc
 
 # RAM macros
+# The abstract of fakeregfile_128x64 is read from a copy that make pnr writes with its M4 supply
+# rects trimmed to 72 nm from the signal pins (syn/macro_abstract.py). The platform's copy puts
+# them 24 nm from the pins, which the detailed router cannot enter without a spacing violation.
 LM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64
-export ADDITIONAL_LEFS = $(foreach m,$(LM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+LM_TRIMMED_MACROS = fakeregfile_128x64
+LM_ABSTRACT_DIR ?= $(error LM_ABSTRACT_DIR must name the folder of the trimmed abstracts)
+lm_lef = $(if $(filter $(1),$(LM_TRIMMED_MACROS)),$(LM_ABSTRACT_DIR),$(PLATFORM_DIR)/lef)/$(1).lef
+export ADDITIONAL_LEFS = $(foreach m,$(LM_MACROS),$(call lm_lef,$(m)))
 export ADDITIONAL_LIBS = $(foreach m,$(LM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
