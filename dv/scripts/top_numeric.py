@@ -21,6 +21,14 @@ USABLE = 30000
 ZERO_TEST = 127
 SINR_TOLERANCE_DB = 1.0
 POWER_TOLERANCE_DB = 0.1
+GAIN_LIMIT = 0.25
+# Extra uplink shifts for the store cases, whose noise variance may be 0, so that the SINR rests on
+# off-diagonal entries of W H far below the resolution of shift 13
+FINE_SHIFTS = (19, 25, 31, 37, 43)
+STORE_SHAPES = ((8, 2, 6), (16, 4, 3), (64, 16, 2))
+STORE_DIVISORS = (16, 32, 64, 128)
+# The harness runs jobs from a file under the names of the first script tests only
+FILE_RUNNER = "top_num_ul"
 
 
 @dataclass
@@ -30,6 +38,7 @@ class Case:
     h: np.ndarray  # (64, 16, 2) int16
     noise_var: int
     reg_term: int
+    divisor: int = 0
 
 
 def complex_h(h, m, k):
@@ -139,6 +148,20 @@ def cases_for(rng, m, k):
     return cases
 
 
+def store_cases(rng):
+    """ZF blocks with a faint copy of layer 0 in layer 1, at noise variance 0 and 1, several per shape and
+    divisor. The layers are those of the store-rounding case of the design review."""
+    cases = []
+    for m, k, count in STORE_SHAPES:
+        for divisor in STORE_DIVISORS:
+            for trial in range(count):
+                h = scaled_copy(rng, m, k, divisor)
+                for noise_var in (0, 1):
+                    name = f"ZF layer 1 = layer 0 / {divisor}, noise {noise_var}, block {trial}"
+                    cases.append((Case(name, ALG_ZF, h, noise_var, 0, divisor), m, k))
+    return cases
+
+
 # Probe jobs. Every case runs as several jobs with the same H, one block each, that differ only in
 # the output shift, so that every entry is read from a copy in which it neither saturates nor
 # loses its low bits.
@@ -149,15 +172,18 @@ def block_shape(res):
     return nb, nt
 
 
-def uplink_shifts(h, m, k):
+def uplink_shifts(h, m, k, fine=False):
     # A row of W has norm at least 1/||h_k||, so at the top shift the largest entry of the
     # smallest possible row comes out near 8192. The three steps below cover rows 2^18 larger.
     norms = np.sqrt(np.sum(np.abs(complex_h(h, m, k)) ** 2, axis=0))
     top = int(math.floor(math.log2(8192.0 * math.sqrt(m) * float(np.max(norms)) / IMPULSE)))
-    return sorted({ZERO_TEST, 13, 7, top, top - 6, top - 12, top - 18}, reverse=True)
+    shifts = {ZERO_TEST, 13, 7, top, top - 6, top - 12, top - 18}
+    if fine:
+        shifts |= set(FINE_SHIFTS)
+    return sorted(shifts, reverse=True)
 
 
-def uplink_jobs(rng, case, m, k):
+def uplink_jobs(rng, case, m, k, fine=False):
     """K REs carrying the columns of H, then M REs with an impulse on one antenna."""
     count = k + m
     nb, nt = block_shape(count)
@@ -169,7 +195,7 @@ def uplink_jobs(rng, case, m, k):
     for a in range(m):
         res[k + a, a] = lanes_of(IMPULSE, 0)
     jobs = []
-    for shift in uplink_shifts(case.h, m, k):
+    for shift in uplink_shifts(case.h, m, k, fine):
         jobs.append(TopJob(DIR_UL, case.algorithm, m, k, nb, nb, nt, nt, case.noise_var, case.reg_term, shift,
                            case.h[None].copy(), res.reshape(nt, nb, lanes).copy(), case.name))
     return jobs
@@ -208,6 +234,12 @@ def db(x):
     return 10.0 * math.log10(x) if math.isfinite(x) else math.inf
 
 
+def db_difference(reported, true):
+    if math.isinf(db(reported)) and db(reported) == db(true):
+        return 0.0
+    return abs(db(reported) - db(true))
+
+
 # Checks
 
 class Tally:
@@ -216,6 +248,7 @@ class Tally:
         self.retried = 0
         self.failed = 0
         self.layers = 0
+        self.faint = 0
 
     def error(self, text):
         self.errors.append(text)
@@ -251,7 +284,7 @@ def failed_block(label, record, results, tally):
             return
 
 
-def check_uplink(case, m, k, jobs, results, tally):
+def check_uplink(case, m, k, jobs, results, tally, tight_gain=True):
     label = f"UL {m}x{k} {case.name}"
     record = common_record(label, results, tally)
     block_head(label, record, tally)
@@ -262,7 +295,7 @@ def check_uplink(case, m, k, jobs, results, tally):
     wh, wh_error = (x.T for x in best_reading(copies, list(range(k)), list(range(k)), 1.0))
     w, w_error = (x.T for x in best_reading(copies, list(range(k, k + m)), list(range(k)), IMPULSE))
     hc = complex_h(case.h, m, k)
-    worst_sinr, worst_gain = 0.0, 0.0
+    worst_sinr, worst_gain, worst_error = 0.0, 0.0, 0.0
     for layer in range(k):
         reported = record.values[layer]
         if (record.dead >> layer) & 1:
@@ -287,13 +320,17 @@ def check_uplink(case, m, k, jobs, results, tally):
         noise = case.noise_var * float(np.sum(np.abs(w[layer]) ** 2))
         true_sinr = signal / (interference + noise)
         gain_error = abs(wh[layer, layer] - 1.0)
-        limit = min(0.25, 1.0 / math.sqrt(true_sinr)) if true_sinr > 0 else 0.25
+        limit = GAIN_LIMIT
+        if tight_gain and true_sinr > 0:
+            limit = min(GAIN_LIMIT, 1.0 / math.sqrt(true_sinr))
         # W H from the impulses and H must agree with the column probes within the rounding of both
         mismatch = np.abs(w[layer] @ hc - wh[layer])
         allowed = w_error[layer] @ np.abs(hc) + wh_error[layer]
-        difference = abs(db(reported) - db(true_sinr))
+        difference = db_difference(reported, true_sinr)
         worst_sinr = max(worst_sinr, difference if math.isfinite(difference) else math.inf)
         worst_gain = max(worst_gain, gain_error / limit)
+        worst_error = max(worst_error, gain_error)
+        tally.faint += layer == 1
         if layer < 2 or difference > SINR_TOLERANCE_DB or gain_error > limit:
             print(f"  layer {layer}: (WH)kk {wh[layer, layer]:.5f}, SINR true {db(true_sinr):.2f} dB, "
                   f"reported {db(reported):.2f} dB, |(WH)kk - 1| {gain_error:.2e} (limit {limit:.2e})")
@@ -306,6 +343,7 @@ def check_uplink(case, m, k, jobs, results, tally):
             tally.error(f"{label} layer {layer}: (W H)[{layer}][{j}] from the impulses is {mismatch[j]:.2e} off "
                         f"the column probe, rounding allows {allowed[j]:.2e}")
     print(f"  worst SINR difference {worst_sinr:.3f} dB, worst |(WH)kk - 1| {worst_gain:.3f} of its limit")
+    return worst_sinr, worst_error
 
 
 def check_downlink(case, m, k, jobs, results, tally):
@@ -344,40 +382,73 @@ def check_downlink(case, m, k, jobs, results, tally):
         print(f"  column powers {db(min(powers)):+.4f} to {db(max(powers)):+.4f} dB")
 
 
+def store_summary(plan, worst, tally):
+    """Worst figures per shape, divisor and noise variance, and the cover of the store cases."""
+    groups = {}
+    for (case, m, k, _, _), figures in zip(plan, worst):
+        key = (m, k, case.divisor, case.noise_var)
+        sinr, gain = groups.get(key, (0.0, 0.0))
+        if figures is not None:
+            sinr, gain = max(sinr, figures[0]), max(gain, figures[1])
+        groups[key] = (sinr, gain)
+    for (m, k, divisor, noise_var), (sinr, gain) in sorted(groups.items()):
+        print(f"UL {m}x{k} divisor {divisor} noise {noise_var}: worst SINR difference {sinr:.2f} dB, "
+              f"worst |(WH)kk - 1| {gain:.4f}")
+    if not tally.retried or not tally.faint:
+        tally.error("cover: the cases gave no retried block or no live faint layer")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("direction", choices=("ul", "dl"))
+    parser.add_argument("direction", choices=("ul", "dl", "store"))
     parser.add_argument("--name", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--harness", required=True)
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    direction = DIR_UL if args.direction == "ul" else DIR_DL
+    direction = DIR_DL if args.direction == "dl" else DIR_UL
     plan = []
     jobs = []
-    for m, k in SHAPES:
-        for case in cases_for(rng, m, k):
-            made = uplink_jobs(rng, case, m, k) if direction == DIR_UL else downlink_jobs(rng, case, m, k)
+    if args.direction == "store":
+        for case, m, k in store_cases(rng):
+            made = uplink_jobs(rng, case, m, k, fine=True)
             plan.append((case, m, k, len(jobs), len(made)))
             jobs.extend(made)
+    else:
+        for m, k in SHAPES:
+            for case in cases_for(rng, m, k):
+                made = uplink_jobs(rng, case, m, k) if direction == DIR_UL else downlink_jobs(rng, case, m, k)
+                plan.append((case, m, k, len(jobs), len(made)))
+                jobs.extend(made)
 
     tally = Tally()
+    runner = FILE_RUNNER if args.direction == "store" else args.name
     try:
-        results = run_testbench(args.harness, args.name, args.seed, jobs, test_folder(args.name))
+        results = run_testbench(args.harness, runner, args.seed, jobs, test_folder(args.name))
     except RuntimeError as error:
         print(f"FAIL: {error}")
         return 1
     print(f"bit for bit against the reference: {len(jobs)} jobs passed")
 
+    worst = []
     for case, m, k, first, count in plan:
-        check = check_uplink if direction == DIR_UL else check_downlink
-        check(case, m, k, jobs[first:first + count], results[first:first + count], tally)
+        block_jobs, block_results = jobs[first:first + count], results[first:first + count]
+        if args.direction == "store":
+            # The turn B_k/A_k of a faint layer's row may exceed 1/sqrt(SINR) at noise 0 or 1, and only
+            # its exclusion above 0.25 is specified
+            worst.append(check_uplink(case, m, k, block_jobs, block_results, tally, tight_gain=False))
+        elif direction == DIR_UL:
+            check_uplink(case, m, k, block_jobs, block_results, tally)
+        else:
+            check_downlink(case, m, k, block_jobs, block_results, tally)
 
     zf_blocks = [case for case, *_ in plan if case.algorithm == ALG_ZF]
     print(f"{len(plan)} blocks ({len(zf_blocks)} ZF), {tally.layers} live layers measured, "
           f"{tally.retried} retried and {tally.failed} failed blocks")
-    if not tally.retried or not tally.failed:
+    if args.direction == "store":
+        store_summary(plan, worst, tally)
+    elif not tally.retried or not tally.failed:
         tally.error("cover: the cases gave no retried or no failed block")
     for error in tally.errors:
         print(f"FAIL: {error}")
