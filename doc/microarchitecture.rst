@@ -110,8 +110,8 @@ build          ``lm_wbuild_build``           array passes of each antenna
                                              the hold RAM, row shifts
                                              ``Z_k``
 measurement    ``lm_wbuild_measure``,        rows ``t`` from the hold RAM,
-               ``lm_wbuild_probe``           uplink sums in the probe,
-                                             downlink powers ``Pw_k``
+               ``lm_wbuild_probe``,          uplink sums in the probe,
+               ``lm_wbuild_probe_sums``      downlink powers ``Pw_k``
 factors        ``lm_wbuild_factor``          ``m_k``, ``x_k``, record value
                                              and weak bit per layer
 scaling        ``lm_wbuild_scale``,          ``v = t m_k`` rounded into the

@@ -1,7 +1,7 @@
 # Exact uplink measurement of the weight build
 
 WBPROBE_RTL := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_gram_tree.sv \
-  rtl/lm_wbuild_probe.sv
+  rtl/lm_wbuild_probe_sums.sv rtl/lm_wbuild_probe.sv
 
 TESTS += wbprobe_random
 wbprobe_random_KIND := sv
