@@ -953,9 +953,6 @@ Layout                         Units are laid out one at a time at full size
 Gate-level run of the top      Only unit netlists were run from X
                                (``make gatesim``). The top's netlist was not
                                simulated.
-lm_wbuild_probe size           The probe holds about 650 lines of logic
-                               with its assertions, a little past the house
-                               limit of about 600, and is not yet split.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the
                                pivot thresholds (2,048 bits) are flops with
                                several write ports, within the 4,096-bit
