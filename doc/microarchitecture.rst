@@ -114,8 +114,10 @@ measurement    ``lm_wbuild_measure``,        rows ``t`` from the hold RAM,
                ``lm_wbuild_probe_sums``      downlink powers ``Pw_k``
 factors        ``lm_wbuild_factor``          ``m_k``, ``x_k``, record value
                                              and weak bit per layer
-scaling        ``lm_wbuild_scale``,          ``v = t m_k`` rounded into the
-               ``lm_wbuild_drain``           store words, sideband, record
+scaling        ``lm_wbuild_scale``,          store words (``t`` on the
+               ``lm_wbuild_drain``           uplink, ``t m_k`` rounded on
+                                             the downlink), sideband,
+                                             record
 exit           ``lm_wbuild_exit``            record write and completion
 =============  ============================  ===============================
 
@@ -238,17 +240,23 @@ Scaling and store words
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The scaling stage first collects the K factors of a built block. It then
-finds ``Xmax``, each downlink layer's realignment ``Xmax - x_k`` and the
-sideband exponents (``23 - x_k`` per layer on the uplink, ``23 - Xmax`` in
-entry 0 on the downlink). Once the weight store is ready for the block's
-time block, the block commits and the stage walks the 32 word indices in
-order. A built word is read from the hold RAM, rounded to ``t`` again with
-the same ``Z_k``, multiplied by ``m_k`` and rounded into a store word by
-the six stages of ``lm_wbuild_drain``. Every other word (``k >= K`` on the
-uplink, the second half when M <= 32, and every word of a failed or
-poisoned block) goes down the same pipeline as zeros, so the words leave
-in index order. The first word reaches the store 12 cycles after the
-commit, the sideband word follows the last one, and the record goes to the
+forms the sideband fields in one cycle. On the uplink these are each
+layer's gain ``g_k``, which rounds the top 16 bits of ``m_k`` and takes a
+carry out as ``2^15`` with the exponent one up, and
+``base_exp = 15 - x'_k``. On the downlink they are ``Xmax``, each layer's
+realignment ``Xmax - x_k`` and ``23 - Xmax`` in entry 0, with every gain 0.
+Once the weight store is ready for the block's time block, the block
+commits and the stage walks the 32 word indices in order. A built word is
+read from the hold RAM, rounded to ``t`` again with the same ``Z_k`` and
+passed through the product and the six stages of ``lm_wbuild_drain``. A
+downlink word is multiplied by ``m_k`` there and fitted per antenna. An
+uplink word is multiplied by 1 (by 0 for a layer with ``g_k = 0``), so it
+leaves as ``t`` with both shifts 0, and its gain is applied to the
+filtered sums in the egress. Every other word (``k >= K`` on the uplink,
+the second half when M <= 32, and every word of a failed or poisoned
+block) goes down the same pipeline as zeros, so the words leave in index
+order. The first word reaches the store 12 cycles after the commit, the
+sideband word follows the last one, and the record goes to the
 exit stage. A bank that is ready for a block stays ready until the block
 has written, so a word out of the pipeline is always taken at once.
 
@@ -281,7 +289,7 @@ writing.
 Throughput and memories
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-wbuild_random`` measures 167.0 cycles per 64 x 16 block in
+``make test-wbuild_random`` measures 167.2 cycles per 64 x 16 block in
 steady state, against the requirement of one block per 240 cycles. The
 pace is set by the hold slots. A 64 x 16 uplink block holds its slot from
 its first drain through its second half, the probe, the factors and the

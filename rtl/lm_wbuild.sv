@@ -4,7 +4,7 @@
 // two-block operand store. lm_wbuild_build runs the array passes of each antenna half and drains
 // the raw accumulators into the hold RAM. lm_wbuild_measure rounds them to the filter rows and
 // measures them (through lm_wbuild_probe on the uplink), lm_wbuild_factor turns the sums into
-// per-layer factors, and lm_wbuild_scale writes the scaled store words, the sideband and the
+// per-layer factors, and lm_wbuild_scale writes the store words, the sideband and the
 // record, which lm_wbuild_exit sends on. Every stage works on a different block.
 module lm_wbuild
   import lm_pkg::*;

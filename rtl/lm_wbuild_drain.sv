@@ -1,10 +1,10 @@
 // Rounding of scaled words into one store word
 //
 // A scaled word passes six register stages: masking, the downlink realignment of each layer to
-// the largest factor exponent (round half up, then shift), the shift that fits the word or
-// antenna in int16, and the final round half up with saturation. On the uplink the realignment
-// shifts by 0 and one shift covers all 32 lanes; on the downlink lanes 0 to 15 and 16 to 31 are
-// two antennas with a shift each.
+// the largest factor exponent (round half up, then shift), the shift that fits each antenna in
+// int16, and the final round half up with saturation. Lanes 0 to 15 and 16 to 31 are two antennas
+// with a shift each. An uplink word arrives as the row t itself, which already fits, so it leaves
+// unchanged with both shifts 0.
 module lm_wbuild_drain
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -31,7 +31,6 @@ module lm_wbuild_drain
   localparam int PARTS = 2 * LANES;
   localparam int LEN_W = $clog2(ACC_W + 1);
   localparam int FIT_BITS = SAMPLE_W - 1;
-  localparam int FIT_STAGE = 2;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
@@ -57,7 +56,6 @@ module lm_wbuild_drain
   // Control line
   logic [STAGES-1:0] valid_r;
   logic [STAGES-1:0][WORD_W-1:0] word_r;
-  logic [FIT_STAGE:0] uplink_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -68,8 +66,7 @@ module lm_wbuild_drain
   end
 
   always_ff @(posedge i_clk) begin
-    word_r   <= {word_r[STAGES-2:0], i_word};
-    uplink_r <= {uplink_r[FIT_STAGE-1:0], i_dir == DIR_UL};
+    word_r <= {word_r[STAGES-2:0], i_word};
   end
 
   // Flattened components, lane n real at 2n and imaginary at 2n + 1
@@ -103,9 +100,9 @@ module lm_wbuild_drain
     end
   end
 
-  // Stage 4: fit, over the word (uplink) or each antenna (downlink)
+  // Stage 4: fit of each antenna
   logic [ACC_W-1:0] magnitude_low, magnitude_high;
-  logic [LEN_W-1:0] length_low, length_high, length_word;
+  logic [LEN_W-1:0] length_low, length_high;
   logic [SHIFT_W-1:0] fit_low, fit_high;
   wide_t fitted_r[PARTS];
   logic [SHIFT_W-1:0] shift_low_r, shift_high_r;
@@ -122,19 +119,10 @@ module lm_wbuild_drain
     end
   end
 
-  assign length_low  = bit_length(magnitude_low);
+  assign length_low = bit_length(magnitude_low);
   assign length_high = bit_length(magnitude_high);
-  assign length_word = length_low > length_high ? length_low : length_high;
-
-  always_comb begin
-    if (uplink_r[FIT_STAGE]) begin
-      fit_low  = length_word > LEN_W'(FIT_BITS) ? SHIFT_W'(length_word - LEN_W'(FIT_BITS)) : '0;
-      fit_high = fit_low;
-    end else begin
-      fit_low  = length_low > LEN_W'(FIT_BITS) ? SHIFT_W'(length_low - LEN_W'(FIT_BITS)) : '0;
-      fit_high = length_high > LEN_W'(FIT_BITS) ? SHIFT_W'(length_high - LEN_W'(FIT_BITS)) : '0;
-    end
-  end
+  assign fit_low = length_low > LEN_W'(FIT_BITS) ? SHIFT_W'(length_low - LEN_W'(FIT_BITS)) : '0;
+  assign fit_high = length_high > LEN_W'(FIT_BITS) ? SHIFT_W'(length_high - LEN_W'(FIT_BITS)) : '0;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < PARTS; i++) begin

@@ -81,6 +81,26 @@ package lm_wbuild_pkg;
   localparam int POW_W = 38;
   localparam int FEXP_W = 10;
   localparam int VEXP_W = 8;
+  localparam int FMANT_W = 24;
+
+  // Uplink gain of a factor significand m_k: RHU(m_k, 8), where a carry out to 2^16 gives 2^15
+  // and one more in the exponent. Only the top 17 bits of m_k (its head) take part, and the carry
+  // comes exactly when they are all ones. A zero head is a layer without a factor.
+  localparam int HEAD_W = GAIN_W + 1;
+
+  function automatic logic [GAIN_W-1:0] gain_of(input logic [HEAD_W-1:0] head);
+    if (&head) return GAIN_W'(1) << (GAIN_W - 1);
+    return head[HEAD_W-1:1] + GAIN_W'(head[0]);
+  endfunction
+
+  // Uplink base_exp = 15 - x'_k, and 15 for a layer without a factor
+  function automatic logic [EXP_W-1:0] gain_base_exp(input logic [HEAD_W-1:0] head,
+                                                     input logic signed [FEXP_W-1:0] exponent);
+    logic [FEXP_W-1:0] base;
+    base = FEXP_W'(GAIN_W - 1);
+    if (head != '0) base = base - exponent - FEXP_W'(&head);
+    return EXP_W'(base);
+  endfunction
 
   // Block between the build, measurement and scaling stages
   typedef struct packed {

@@ -1,8 +1,9 @@
 // Scaling, store words, sideband and record of lm_wbuild
 //
 // A block first collects its K factors from lm_wbuild_factor. Once the weight store is ready for
-// it we walk the 32 word indices in order: a built word is read from the hold RAM, rounded to t
-// again, multiplied by m_k and rounded into a store word by lm_wbuild_drain, and every other word
+// it we walk the 32 word indices in order: a built word is read from the hold RAM and rounded to t
+// again. An uplink word keeps t and its layer's 16-bit gain goes to the sideband, while a downlink
+// word is multiplied by m_k and rounded into a store word by lm_wbuild_drain. Every other word
 // passes the same pipeline as zeros. The sideband word closes the block and the record goes to
 // the exit stage. A block whose job is cancelled before it commits to the store leaves without
 // writing.
@@ -59,7 +60,6 @@ module lm_wbuild_scale
     output logic      [  RECORD_W-1:0] o_exit_data
 );
 
-  localparam int MANT_W = 24;
   localparam int FEED_LAT = 4;
   localparam int FLIGHT_W = $clog2(WORDS_PER_BLOCK + 16);
   localparam int EXP_OFFSET = 23;
@@ -98,7 +98,7 @@ module lm_wbuild_scale
   end
 
   // Factors of the block; layers without one stay zero
-  logic [K_MAX-1:0][MANT_W-1:0] mant_r;
+  logic [K_MAX-1:0][FMANT_W-1:0] mant_r;
   logic signed [K_MAX-1:0][FEXP_W-1:0] exp_r;
   logic [K_MAX-1:0] weak_r;
   logic [K_MAX-1:0][FP_W-1:0] value_r;
@@ -132,6 +132,8 @@ module lm_wbuild_scale
   logic signed [FEXP_W-1:0] exp_top;
   logic [K_MAX-1:0][ALIGN_W-1:0] align_r;
   logic [K_MAX-1:0][EXP_W-1:0] base_exp_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] gain_r;
+  logic [K_MAX-1:0] keep_r;
 
   always_comb begin
     logic any;
@@ -153,10 +155,12 @@ module lm_wbuild_scale
         align_r[k] <= mant_r[k] == '0 || uplink ? '0
             : gap > FEXP_W'(ALIGN_MAX) ? ALIGN_W'(ALIGN_MAX) : ALIGN_W'(gap);
         if (uplink) begin
-          base_exp_r[k] <= EXP_W'(FEXP_W'(EXP_OFFSET) - exp_r[k]);
+          base_exp_r[k] <= gain_base_exp(mant_r[k][FMANT_W-1-:HEAD_W], exp_r[k]);
         end else begin
           base_exp_r[k] <= k == 0 ? EXP_W'(FEXP_W'(EXP_OFFSET) - exp_top) : '0;
         end
+        gain_r[k] <= uplink ? gain_of(mant_r[k][FMANT_W-1-:HEAD_W]) : '0;
+        keep_r[k] <= mant_r[k] != '0;
       end
     end
   end
@@ -245,7 +249,8 @@ module lm_wbuild_scale
       && word_r == LAST_WORD || state_r == S_COMMIT && cancel_now);
   assign o_hold_free_slot = blk_r.hold_slot;
 
-  // Feed line: RAM read, rounding to t (two stages), product
+  // Feed line: RAM read, rounding to t (two stages), product. An uplink row passes the product at
+  // unit scale, or as zeros for a layer without a factor.
   logic [FEED_LAT-1:0] feed_valid_r;
   logic [FEED_LAT-1:0][WORD_W-1:0] feed_word_r;
   logic read_1_r;
@@ -278,14 +283,14 @@ module lm_wbuild_scale
   );
 
   function automatic logic [ACC_W-1:0] scale(input logic signed [SAMPLE_W-1:0] t,
-                                             input logic [MANT_W-1:0] m);
+                                             input logic [FMANT_W-1:0] m);
     return ACC_W'(t * $signed({1'b0, m}));
   endfunction
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < LANES; n++) begin
-      logic [MANT_W-1:0] m;
-      m = uplink ? mant_r[feed_word_r[2][WORD_W-1:1]] : mant_r[n%K_MAX];
+      logic [FMANT_W-1:0] m;
+      m = uplink ? FMANT_W'(keep_r[feed_word_r[2][WORD_W-1:1]]) : mant_r[n%K_MAX];
       product_r[n].re <= scale(row_t[n].re, m);
       product_r[n].im <= scale(row_t[n].im, m);
     end
@@ -321,19 +326,15 @@ module lm_wbuild_scale
     end
   end
 
-  // Word shifts for the sideband
+  // Antenna shifts for the sideband; uplink words keep shift 0
   logic [M_MAX-1:0][SHIFT_W-1:0] shift_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == S_START) begin
       shift_r <= '0;
-    end else if (round_valid) begin
-      if (uplink) begin
-        shift_r[round_word] <= round_shift_low;
-      end else begin
-        shift_r[{round_word, 1'b0}] <= round_shift_low;
-        shift_r[{round_word, 1'b1}] <= round_shift_high;
-      end
+    end else if (round_valid && !uplink) begin
+      shift_r[{round_word, 1'b0}] <= round_shift_low;
+      shift_r[{round_word, 1'b1}] <= round_shift_high;
     end
   end
 
@@ -350,7 +351,7 @@ module lm_wbuild_scale
     sideband.dead_mask = ctx.info.poison ? '0 : ctx.info.dead_mask | unpowered_mask;
     sideband.shift = shift_r;
     sideband.base_exp = base_exp_r;
-    sideband.value = value_r;
+    sideband.gain = gain_r;
   end
 
   // Store writes through one output register; a word out of the pipeline must be taken at once
@@ -466,6 +467,28 @@ module lm_wbuild_scale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fac_take && i_fac_weak |-> blk_r.live[i_fac_layer])
   else $error("lm_wbuild_scale: weak bit for a layer that is not live");
+
+  a_uplink_unit_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      round_valid && uplink |-> round_shift_low == '0 && round_shift_high == '0)
+  else $error("lm_wbuild_scale: uplink word was shifted");
+
+  // An uplink layer with a factor has a gain of 2^15 or more, every other layer a zero gain
+  logic gain_out_of_range;
+
+  always_comb begin
+    gain_out_of_range = 1'b0;
+    for (int k = 0; k < K_MAX; k++) begin
+      if (uplink && keep_r[k] ? !gain_r[k][GAIN_W-1] : gain_r[k] != '0) begin
+        gain_out_of_range = 1'b1;
+      end
+    end
+  end
+
+  a_gain_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_COMMIT |-> !gain_out_of_range)
+  else $error("lm_wbuild_scale: gain out of range for its layer");
 
   a_cancel_leaves_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

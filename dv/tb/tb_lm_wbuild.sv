@@ -37,7 +37,8 @@ module tb_lm_wbuild;
     output int unsigned unpowered_mask,
     output shortint words[WORD_SIZE],
     output byte unsigned shift[M_MAX],
-    output byte base_exp[K_MAX]
+    output byte base_exp[K_MAX],
+    output int unsigned gain[K_MAX]
   );
 
   // Clock, reset, cycle count
@@ -209,6 +210,7 @@ module tb_lm_wbuild;
   shortint blk_words[MAX_BLOCKS][WORD_SIZE];
   byte unsigned blk_shift[MAX_BLOCKS][M_MAX];
   byte blk_base[MAX_BLOCKS][K_MAX];
+  int unsigned blk_gain[MAX_BLOCKS][K_MAX];
 
   // Progress of each block through the unit. A block that was started when its job was cancelled
   // is pending until the unit shows whether it was kept (an H read or a store write) or dropped.
@@ -258,10 +260,11 @@ module tb_lm_wbuild;
     shortint words[WORD_SIZE];
     byte unsigned shift[M_MAX];
     byte base_exp[K_MAX];
+    int unsigned gain[K_MAX];
     int s;
     int unsigned dead, weak_mask, unpowered;
     tb_wb_model_block(h, m, k, int'(dir), int'(alg), noise_var, reg_term, 0, ginv, s, dead, retries,
-                      failed, hi, lo, e, value, weak_mask, unpowered, words, shift, base_exp);
+                      failed, hi, lo, e, value, weak_mask, unpowered, words, shift, base_exp, gain);
     excluded = weak_mask | unpowered;
   endtask
 
@@ -346,6 +349,7 @@ module tb_lm_wbuild;
     shortint words[WORD_SIZE];
     byte unsigned shift[M_MAX];
     byte base_exp[K_MAX];
+    int unsigned gain[K_MAX];
     int s, retries, failed;
     int unsigned dead, weak_mask, unpowered;
     int b, m, k, amplitude;
@@ -412,7 +416,7 @@ module tb_lm_wbuild;
     tb_wb_model_block(h, m, k, int'(job_cfg[job].dir), int'(job_cfg[job].alg),
                       job_load[job].noise_var, job_load[job].reg_term, int'(poison), ginv, s, dead,
                       retries, failed, hi, lo, e, value, weak_mask, unpowered, words, shift,
-                      base_exp);
+                      base_exp, gain);
 
     // A poisoned block's G^-1 is undefined
     if (poison) begin
@@ -452,6 +456,7 @@ module tb_lm_wbuild;
     blk_words[b] = words;
     blk_shift[b] = shift;
     blk_base[b] = base_exp;
+    blk_gain[b] = gain;
     nblocks++;
   endtask
 
@@ -508,7 +513,7 @@ module tb_lm_wbuild;
     for (int a = 0; a < M_MAX; a++) sb.shift[a] = SHIFT_W'(blk_shift[b][a]);
     for (int k = 0; k < K_MAX; k++) begin
       sb.base_exp[k] = EXP_W'(blk_base[b][k]);
-      sb.value[k] = blk_value[b][k];
+      sb.gain[k] = GAIN_W'(blk_gain[b][k]);
     end
     return sb;
   endfunction
@@ -1085,9 +1090,9 @@ module tb_lm_wbuild;
             $display("want s %0d poison %0b failed %0b retries %0d weak %h dead %h", want.s,
                      want.poison, want.failed, want.retries, want.weak_mask, want.dead_mask);
             for (int k = 0; k < K_MAX; k++) begin
-              if (got.value[k] !== want.value[k] || got.base_exp[k] !== want.base_exp[k]) begin
-                $display("  layer %0d value %h base %0d, model %h base %0d", k, got.value[k],
-                         $signed(got.base_exp[k]), want.value[k], $signed(want.base_exp[k]));
+              if (got.gain[k] !== want.gain[k] || got.base_exp[k] !== want.base_exp[k]) begin
+                $display("  layer %0d gain %h base %0d, model %h base %0d", k, got.gain[k],
+                         $signed(got.base_exp[k]), want.gain[k], $signed(want.base_exp[k]));
               end
             end
             for (int a = 0; a < M_MAX; a++) begin

@@ -10,7 +10,7 @@ void tb_wb_model_block(const short *h, int m, int k, int dir, int alg, unsigned 
                        unsigned reg_term, int poison, unsigned *ginv, int *s, unsigned *dead_mask,
                        int *retries, int *failed, short *hi, short *lo, int *e, unsigned *value,
                        unsigned *weak_mask, unsigned *unpowered_mask, short *words, unsigned char *shift,
-                       signed char *base_exp) {
+                       signed char *base_exp, unsigned *gain) {
   const auto *h3 = reinterpret_cast<const int16_t(*)[16][2]>(h);
   uint32_t a[136][2];
   uint32_t dead = 0;
@@ -22,10 +22,12 @@ void tb_wb_model_block(const short *h, int m, int k, int dir, int alg, unsigned 
   uint32_t live = lm_model_live_mask(k, dead, *failed, poison);
   uint32_t weak = 0;
   uint32_t unpowered = 0;
+  uint16_t layer_gain[16];
   lm_model_build(reinterpret_cast<const int16_t(*)[16][2]>(hi),
                  reinterpret_cast<const int16_t(*)[16][2]>(lo), h3, m, k, dir, e, *s, noise_var, live,
                  reinterpret_cast<int16_t(*)[32][2]>(words), shift,
-                 reinterpret_cast<int8_t *>(base_exp), value, &weak, &unpowered);
+                 reinterpret_cast<int8_t *>(base_exp), value, &weak, &unpowered, layer_gain);
+  for (int layer = 0; layer < 16; ++layer) gain[layer] = layer_gain[layer];
   *weak_mask = weak;
   *unpowered_mask = unpowered;
 }
