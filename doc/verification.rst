@@ -428,6 +428,14 @@ top_num_dl          the same blocks on the downlink; column      SR-4, column
 top_accuracy        384 uplink MMSE blocks at 64x16, loaded      accuracy
                     condition numbers 10^3 and 10^5, against a
                     float64 MMSE
+top_gain            uplink MMSE, ZF and RZF blocks at 8x4,       SR-6, egress
+                    40x6 and 64x16 whose layer gains carry to    gains
+                    2^15 or end at 65535, a weak and a dead
+                    layer, output shifts that give d > 0,
+                    d = 0, d < 0 and d past 63, filter sums on
+                    rounding ties and at both rails, and two
+                    downlink jobs. Every output is also
+                    derived from the numerics recipe.
 ==================  ===========================================  ==============
 
 Cover points

@@ -119,3 +119,11 @@ top_accuracy_TOP := dv/scripts/top_accuracy.py
 top_accuracy_ARGS := --name top_accuracy --seed 23 --channels 192 --harness $(HARNESS_BIN)
 top_accuracy_TIMEOUT := 1200
 $(addprefix test-,$(TOP_SCRIPT_TESTS)): $(HARNESS_BIN)
+
+# Uplink layer gains at the edges of the egress multiply and rounding, with a downlink job alongside.
+# The script also derives every expected output from the numerics recipe.
+TESTS += top_gain
+top_gain_KIND := py
+top_gain_TOP := dv/scripts/top_gain.py
+top_gain_ARGS := --name top_gain --seed 31 --harness $(HARNESS_BIN) --lib $(MODEL_LIB)
+test-top_gain: $(HARNESS_BIN) $(MODEL_LIB)
