@@ -510,6 +510,8 @@ top_num_ul          pass    55,738       17        see below
 top_num_dl          pass    24,102       6         see below
 top_accuracy        pass    242,523      128       worst layer -67.5 dB at
                                                    10^3, -44.6 dB at 10^5
+top_gain            pass    47,714       19        58 carried gains, ties and
+                                                   both rails in 154 jobs
 ==================  ======  ===========  ========  ===========================
 
 Beyond the fixed seeds, seeds 100 to 115 of top_sizes, top_faults,
