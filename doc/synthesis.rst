@@ -277,6 +277,7 @@ lm_egress      +319     +34     +610     +6      +1451 / +1550 +40 / +71
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
 lm_wbuild      +192     +25     +850     -5      +529 / +1011  +60 / +126
+lm_chol        +239     +34     +1004    -7      +725 / +1142  +37 / +94
 ============== ======== ======= ======== ======= ============= =============
 
 ============== ========= ====== ========== =========== ========== ========
@@ -291,6 +292,7 @@ lm_egress      91,203    17     14,620     51 %        0          4 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      955,580   128    158,659    45 %        0          48 min
+lm_chol        410,637   48     67,924     42 %        0          21 min
 ============== ========= ====== ========== =========== ========== ========
 
 Cells are counted without fillers and tap cells, and include the buffers
@@ -372,14 +374,28 @@ cells against 20,349 after synthesis. The closest hold path at the fast
 corner runs from ``u_ant_skid.main_data_r[891]`` to the write data of a
 macro in ``u_fifo`` (+10 ps).
 
+``lm_chol`` holds 16 ``fakeregfile_128x64`` macros beside 32
+``fakeregfile_64x64`` and, with the corrected abstract, routes with no
+violation. It misses hold at the fast corner by 7 ps, on the write data
+of a macro. ``u_intake.kept_wdata_r[45]`` drives bit 45 of the write data
+of the ``fakeregfile_128x64`` in ``g_lane[12].u_lane.u_kept`` through one
+inverter, 80 ps in all. The register sees the clock at 233 ps and the
+macro at 252 ps, and the macro asks for 50 ps of hold after its clock on
+top of the 20 ps of uncertainty. Hold repair found 1,315 endpoints that
+missed hold after the clock tree and 31 after global routing, added 5,537
+and 5,246 buffers and did not reach its limit. We think the miss comes
+from the difference between the wires that global routing estimates and
+those that the final extraction sees. Setup is met at the slow
+corner by 239 ps, inside the FMA of lane 0
+(``u_first_im.sign_p_2_r`` to ``u_first_im.magnitude_r[64]``).
+
 ``lm_top`` was not laid out, and no attempt was made. It has 2,968,022
 cells after synthesis, about 50 times as many as ``lm_egress``, the
 largest unit that was laid out here in 4 minutes, and its synthesis alone
 needed up to 10.6 GB. ``lm_array`` (about 2 million cells) was skipped for
-the same reason. ``lm_gram`` and ``lm_chol`` were not laid out because
-time ran out after ``lm_wbuild``, and they must be laid out one after the
-other, with no equivalence run beside them, to stay within the memory of
-the machine.
+the same reason. ``lm_gram`` has not been laid out yet. The layout of
+``lm_chol`` peaked at 6.2 GB (in detailed routing), so the large units
+are laid out one after the other, with no equivalence run beside them.
 
 Reset distribution
 ------------------
@@ -501,8 +517,8 @@ What was not run
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
   their latest paths were read.
 * Synthesis at a higher effort or for speed.
-* Equivalence of ``lm_wbuild`` since its redesign, and the layouts of
-  ``lm_gram`` and ``lm_chol`` with their routed equivalence.
+* Equivalence of ``lm_wbuild`` since its redesign, the layout of
+  ``lm_gram`` and the routed equivalence of ``lm_chol``.
 * Sign-off checks of the layouts beyond the router's own (DRC by another
   deck, LVS, IR drop).
 
