@@ -249,6 +249,7 @@ class Tally:
         self.failed = 0
         self.layers = 0
         self.faint = 0
+        self.excluded = 0
 
     def error(self, text):
         self.errors.append(text)
@@ -308,6 +309,7 @@ def check_uplink(case, m, k, jobs, results, tally, tight_gain=True):
             continue
         if (record.weak >> layer) & 1:
             print(f"  layer {layer}: excluded as weak")
+            tally.excluded += 1
             if reported != 0.0 or (w[layer] != 0).any():
                 tally.error(f"{label} layer {layer}: excluded layer with record value {reported:g} or weights")
             continue
@@ -394,8 +396,8 @@ def store_summary(plan, worst, tally):
     for (m, k, divisor, noise_var), (sinr, gain) in sorted(groups.items()):
         print(f"UL {m}x{k} divisor {divisor} noise {noise_var}: worst SINR difference {sinr:.2f} dB, "
               f"worst |(WH)kk - 1| {gain:.4f}")
-    if not tally.retried or not tally.faint:
-        tally.error("cover: the cases gave no retried block or no live faint layer")
+    if not tally.retried or not tally.faint or not tally.excluded:
+        tally.error("cover: the cases gave no retried block, no live faint layer or no excluded layer")
 
 
 def main():

@@ -106,11 +106,14 @@ test-long:
 
 # Numeric checks whose jobs a script writes. The script runs the harness, which compares every job
 # with the reference, and then judges the outputs and records in float64.
-TOP_SCRIPT_TESTS := top_num_ul top_num_dl top_accuracy
+TOP_SCRIPT_TESTS := top_num_ul top_num_store top_num_dl top_accuracy
 TESTS += $(TOP_SCRIPT_TESTS)
 top_num_ul_KIND := py
 top_num_ul_TOP := dv/scripts/top_numeric.py
 top_num_ul_ARGS := ul --name top_num_ul --seed 21 --harness $(HARNESS_BIN)
+top_num_store_KIND := py
+top_num_store_TOP := dv/scripts/top_numeric.py
+top_num_store_ARGS := store --name top_num_store --seed 24 --harness $(HARNESS_BIN)
 top_num_dl_KIND := py
 top_num_dl_TOP := dv/scripts/top_numeric.py
 top_num_dl_ARGS := dl --name top_num_dl --seed 22 --harness $(HARNESS_BIN)
