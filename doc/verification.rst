@@ -423,6 +423,10 @@ top_num_ul          uplink blocks at loaded condition numbers    SR-3, SINR
                     equal layers, retried and failed ZF, at
                     64x16, 16x4 and 8x2, weights read at the
                     ports and judged in float64
+top_num_store       uplink ZF blocks whose layer 1 is layer 0    SR-6, SINR
+                    divided by 16 to 128, at noise variance 0    and gain of
+                    and 1, at 64x16, 16x4 and 8x2, weights       the stored
+                    read at the ports and judged in float64      rows
 top_num_dl          the same blocks on the downlink; column      SR-4, column
                     powers read at the ports                     power
 top_accuracy        384 uplink MMSE blocks at 64x16, loaded      accuracy
@@ -507,6 +511,7 @@ top_robust_shardN   pass    461,946 to   124 to    1,250 jobs each, N = 0 to
 top_robust          pass                           10,000 jobs of the eight
                                                    shards
 top_num_ul          pass    55,738       17        see below
+top_num_store       pass    200,694      49        see below
 top_num_dl          pass    24,102       6         see below
 top_accuracy        pass    242,523      128       worst layer -67.5 dB at
                                                    10^3, -44.6 dB at 10^5
@@ -627,23 +632,41 @@ shape:
 The RZF regularization is 2e-4 of the largest Gram diagonal. A test also
 fails if none of its blocks was retried or none failed.
 
-Both tests pass the comparison with the model and the float64 bounds:
+``top_num_store`` runs the faint copies of the design review's SR-6: ZF
+with layer 1 equal to layer 0 divided by 16, 32, 64 or 128, each channel
+at a noise variance of 0 and of 1. There are six channels per divisor at
+8x2, three at 16x4 and two at 64x16, 88 blocks in all. Without noise the
+SINR rests on off-diagonal entries of ``W H`` far below the step of shift
+13, so these jobs add the output shifts 19, 25, 31, 37 and 43. The checks
+are those of the table above, except that ``|(WH)kk - 1|`` is only held to
+0.25. A faint layer's row keeps the turn ``B_k / A_k`` of its measured
+row, which can exceed ``1/sqrt(SINR)`` at such low noise, and the
+numerics chapter only excludes a layer above 0.25. The test fails if no
+block was retried, no faint layer was measured or no layer was excluded.
 
-==========  ==============================================================
-Test        Result
-==========  ==============================================================
-top_num_ul  36 blocks, 242 live layers measured, 6 retried and 3 failed
-            blocks. The worst SINR difference is 0.79 dB and the worst
-            ``|(WH)kk - 1|`` is 0.28 of its bound.
-top_num_dl  36 blocks, 238 live layers measured, 5 retried and 4 failed
-            blocks. Every column power lies within -0.0004 to +0.0005 dB.
-            In the 16x4 and 8x2 ZF blocks with layer 1 equal to layer 0
-            over 16, column 1 has zero measured power after the retry and
-            is reported dead.
-==========  ==============================================================
+All three tests pass the comparison with the model and the float64 bounds:
 
-Both were measured with ``make test-top_num_ul`` and ``make
-test-top_num_dl``.
+=============  ==============================================================
+Test           Result
+=============  ==============================================================
+top_num_ul     36 blocks, 242 live layers measured, 6 retried and 3 failed
+               blocks. The worst SINR difference is 0.004 dB and the worst
+               ``|(WH)kk - 1|`` is 0.44 of its bound.
+top_num_store  88 blocks, 448 live layers measured, 44 retried blocks and
+               12 faint layers excluded. The worst SINR difference is
+               0.01 dB and the worst ``|(WH)kk - 1|`` is 0.096. On the RTL
+               before the stored-row fix the test failed 21 checks at 8x2 and
+               16x4, with a record of 90.0 dB for weights of 77.7 dB at its
+               worst (8x2, divisor 64, noise 0).
+top_num_dl     36 blocks, 238 live layers measured, 5 retried and 4 failed
+               blocks. Every column power lies within -0.0004 to +0.0005 dB.
+               In the 16x4 and 8x2 ZF blocks with layer 1 equal to layer 0
+               over 16, column 1 has zero measured power after the retry and
+               is reported dead.
+=============  ==============================================================
+
+They were measured with ``make test-top_num_ul``, ``make
+test-top_num_store`` and ``make test-top_num_dl``.
 
 Formal proofs
 -------------
@@ -751,9 +774,9 @@ being redesigned and its lines will not last.
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
 to shorten the build, and runs the top-level tests of ``make test`` in the
-order of the test list, followed by the script tests top_num_ul, top_num_dl
-and top_accuracy, which run the same harness and compare every job bit for
-bit. ``--top-tests`` runs a subset of them. Make starts no further test
+order of the test list, followed by the script tests top_num_ul,
+top_num_store, top_num_dl and top_accuracy, which run the same harness and
+compare every job bit for bit. ``--top-tests`` runs a subset of them. Make starts no further test
 after the first failure, so a killed row usually costs a build and a few
 short tests. The unmutated copy runs first and must pass every test. It is not in CI
 because every row needs its own build of the top.
