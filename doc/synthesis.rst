@@ -128,26 +128,33 @@ Whole design
 
 ``make synth SYNTH_TOP=lm_top`` synthesizes the full-size design in 11 to
 13 minutes on 8 threads and needs about 20 GB of memory. It was run three
-times as the array RTL changed, and once more on the measured-factor
-weight build.
+times as the array RTL changed, once on the measured-factor weight build
+and once on the stored uplink rows.
 
 ================== ========= ========== ====== ============ ========
 Run                Cells     Registers  Macros Area         Slack
 ================== ========= ========== ====== ============ ========
-lm_top, current    3,471,239 497,541    466    1,174,759.8  +35 ps
+lm_top, current    3,534,703 499,685    466    1,182,449.6  +15 ps
+lm_top, measured   3,471,239 497,541    466    1,174,759.8  +35 ps
 lm_top, final      2,968,022 422,079    362    1,074,313.5  +82 ps
 lm_top, second     2,952,173 422,087    362    1,072,248.0  +20 ps
 lm_top, first      2,869,784 422,331    362    1,066,581.5  **-12 ps**
 ================== ========= ========== ====== ============ ========
 
-The current run is on the RTL with the measured-factor weight build and
-the present constraints. The weight build's probe, factor stage and hold
+The current run is on the RTL that stores the measured uplink rows with a
+gain per layer and multiplies by it in the egress, with the present
+constraints. It took 11 minutes and peaked at about 20.7 GB. Its latest
+path is the accumulator loop of one array cell
+(``u_array.g_row[2].u_row.g_group[3].g_cell[0].u_cell.acc_r``, bit 40 to
+bit 70 of the packed pair). The row marked measured is the run before
+that change, on the RTL with the measured-factor weight build and the
+present constraints. The weight build's probe, factor stage and hold
 RAM add about 500,000 cells, 75,000 registers and 104 register-file
 macros (224 ``fakeram7_256x256``, 33 ``fakeregfile_128x64`` and 209
 ``fakeregfile_64x64`` in all). Its latest path lies inside the array, from
 the alignment shift of row 8 into that row's result register.
 
-The run marked final was on the RTL before that change, after the array
+The run marked final was on the RTL before the measured factors, after the array
 accumulator and sequencer changes, but with the earlier constraints (ports
 on ``core_clock`` and the reset timed from the start). Its latest path is
 the add stage of an FMA in ``lm_chol`` (lane 15).
