@@ -1,4 +1,4 @@
-# Gate-level runs of unit netlists in the simulator
+# Gate-level runs of unit and top-level netlists in the simulator
 #
 # Each test runs a unit testbench on the netlist of make synth (same BUILD) with the PDK's cell models
 # and our macro models, four-state, so every flop starts at X and one that reset misses shows. They stay
@@ -56,3 +56,43 @@ gate_seq_TOP := tb_lm_seq
 gate_seq_FILES := $(GATE_LIBS) rtl/lm_pkg.sv $(GATE_DIR)/lm_seq.sv dv/tb/tb_lm_seq.sv
 gate_seq_ARGS := $(SIM_GATE_FLAGS) +seed=1 +jobs=44 +name=gate_seq
 test-gate_seq: $(GATE_DIR)/lm_seq.sv
+
+# Top-level replays: the C++ testbench runs one small job on the RTL and writes every port in every cycle,
+# and the netlist of lm_top is then driven with those inputs and compared with those outputs from X. The
+# trace is written again on every run, so it always follows the RTL and model of the working tree. The
+# netlist is large (about 10 GB in the simulator), so run one replay at a time.
+GATE_TOP_NETLIST ?= $(call gate_netlist,lm_top)
+GATE_TOP_TESTS := gate_top_ul gate_top_dl
+gate_top_ul_SOURCE := top_ul_small
+gate_top_dl_SOURCE := top_dl_small
+
+.PHONY: gatesim-top
+gatesim-top:
+	@rm -f $(foreach t,$(GATE_TOP_TESTS),$(TEST_DIR)/$(t)/result)
+	-@$(MAKE) --no-print-directory -k $(addprefix test-,$(GATE_TOP_TESTS))
+	@$(PYTHON) dv/scripts/test_summary.py --dir $(TEST_DIR) --known dv/tests/known_issues.txt $(GATE_TOP_TESTS)
+
+ifneq ($(filter gatesim-top $(addprefix test-,$(GATE_TOP_TESTS)),$(MAKECMDGOALS)),)
+TESTS += $(GATE_TOP_TESTS)
+endif
+
+# The harness rule comes later, from top.mk, so the trace rules name its phony target
+define gate_top_rule
+$(GATE_DIR)/$(1).trace: harness
+	@mkdir -p $(GATE_DIR)/$(1).rtl
+	@echo "port trace of $($(1)_SOURCE) for $(1)"
+	@LM_TEST_DIR=$(GATE_DIR)/$(1).rtl $$(HARNESS_BIN) --test $($(1)_SOURCE) --seed $$($($(1)_SOURCE)_SEED) \
+	  --port-trace $$@.part </dev/null > $(GATE_DIR)/$(1).rtl/log 2>&1 \
+	  && grep -qx 'TEST PASSED $($(1)_SOURCE)' $(GATE_DIR)/$(1).rtl/log \
+	  || { tail -n 20 $(GATE_DIR)/$(1).rtl/log; echo "$($(1)_SOURCE) failed on the RTL, no trace for $(1)"; \
+	       rm -f $$@.part; exit 1; }
+	@mv $$@.part $$@
+
+$(1)_KIND := sv
+$(1)_TOP := tb_lm_top_gate
+$(1)_FILES := $(GATE_LIBS) $(GATE_TOP_NETLIST) dv/tb/tb_lm_top_gate.sv
+$(1)_ARGS := $(SIM_GATE_FLAGS) +trace=$(GATE_DIR)/$(1).trace +name=$(1)
+$(1)_TIMEOUT := 7200
+test-$(1): $(GATE_LIBS) $(GATE_DIR)/$(1).trace
+endef
+$(foreach t,$(GATE_TOP_TESTS),$(eval $(call gate_top_rule,$(t))))
