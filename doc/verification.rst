@@ -668,6 +668,57 @@ top_num_dl     36 blocks, 238 live layers measured, 5 retried and 4 failed
 They were measured with ``make test-top_num_ul``, ``make
 test-top_num_store`` and ``make test-top_num_dl``.
 
+Gate-level replay
+~~~~~~~~~~~~~~~~~
+
+The C++ testbench runs on a two-state build, so it cannot show an X. We
+check the netlist of ``lm_top`` instead by replaying top-level tests on
+it. ``make test-gate_top_ul`` and ``make test-gate_top_dl`` first run
+top_ul_small and top_dl_small, with their seeds of ``make test``, on the
+RTL with ``--port-trace``, and the harness writes every input and output
+port once a cycle, just before the rising edge. The testbench
+``tb_lm_top_gate`` then drives the netlist with those inputs in the
+simulator, four-state, with the PDK's cell models and our macro models,
+so every flop and RAM word starts at X. From the first reset edge on it
+compares the valid and ready signals of AXI and the streams,
+``o_pready`` and ``o_irq`` in every cycle, and the AXI, APB read and
+stream payloads whenever the trace asserts their valid. An X where a bit
+is compared fails. The RTL run was checked against the reference model
+bit for bit, so a clean replay means the netlist's outputs match the
+model too.
+
+The replay does not react to the outputs. AXI latencies and back-pressure
+come from the trace, so a netlist that is correct but a cycle later than
+the RTL fails as well. ``make gatesim-top`` runs both tests one after the
+other, because each needs about 10 GB, and ``GATE_TOP_NETLIST`` can name
+a netlist in another build folder.
+
+Both pass on the netlist of the release RTL (3,534,703 cells, 499,685 of
+them registers). The figures were measured with ``make gatesim-top``. The
+wall time includes reading the netlist, and the memory is the peak
+proportional set size of the simulator, sampled every 5 s.
+
+===========  ====================  ======  =========  =======  ======
+Test         Run on the RTL        Cycles  Wall time  Memory   Result
+===========  ====================  ======  =========  =======  ======
+gate_top_ul  top_ul_small, seed 2  2,217   112 s      10.6 GB  pass
+gate_top_dl  top_dl_small, seed 4  1,883   98 s       10.4 GB  pass
+===========  ====================  ======  =========  =======  ======
+
+No handshake or interrupt output was X after the first reset edge. The
+AXI address, length and write data and the data, tlast and tuser of both
+output streams were X in 39 to 1,155 cycles where their valid was low,
+which the interfaces allow. To see that the replay catches a register
+that reset misses, the interrupt status bit ``u_irq.status_r[0]`` of a
+copy of the netlist was made to hold its start value. gate_top_dl then
+failed with ``o_irq`` at X from cycle 32, once the driver had enabled the
+interrupt.
+
+The routed netlist, timing (the cells run without their specify blocks),
+the other top-level tests and other seeds were not run at gate level. A
+register that reset misses is found only if its X reaches a compared
+output within these two short jobs.
+
 Formal proofs
 -------------
 
@@ -983,9 +1034,11 @@ Layout                         Units are laid out one at a time at full size
                                RAM. The equivalence checks of
                                ``lm_wbuild`` ran out of memory on this
                                machine and gave no answer.
-Gate-level run of the top      Only unit netlists were run from X
-                               (``make gatesim``). The top's netlist was not
-                               simulated.
+Gate-level run of the top      Only one small uplink and one small downlink
+                               job were replayed on the top's synthesized
+                               netlist from X (``make gatesim-top``). The
+                               routed netlist, timing and the other
+                               top-level tests were not run at gate level.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the
                                pivot thresholds (2,048 bits) are flops with
                                several write ports, within the 4,096-bit
