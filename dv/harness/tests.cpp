@@ -1693,6 +1693,8 @@ const TestCase kTests[] = {
     {"top_sizes_500", test_sizes_sweep, 1000000},
     {"top_num_ul", test_jobs_from_file, 20000000},
     {"top_num_dl", test_jobs_from_file, 20000000},
+    {"top_num_store", test_jobs_from_file, 20000000},
+    {"top_gain", test_jobs_from_file, 20000000},
     {"top_accuracy", test_jobs_from_file, 20000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);

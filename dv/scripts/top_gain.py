@@ -470,7 +470,7 @@ def main():
     parser.add_argument("--name", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--harness", required=True)
-    parser.add_argument("--bench-test", default="top_num_ul", help="the harness's test that runs a job file")
+    parser.add_argument("--bench-test", default="top_gain", help="the harness's test that runs a job file")
     parser.add_argument("--lib", default=None)
     parser.add_argument("--sweep", type=int, default=SWEEP)
     args = parser.parse_args()

@@ -27,8 +27,6 @@ GAIN_LIMIT = 0.25
 FINE_SHIFTS = (19, 25, 31, 37, 43)
 STORE_SHAPES = ((8, 2, 6), (16, 4, 3), (64, 16, 2))
 STORE_DIVISORS = (16, 32, 64, 128)
-# The harness runs jobs from a file under the names of the first script tests only
-FILE_RUNNER = "top_num_ul"
 
 
 @dataclass
@@ -425,7 +423,7 @@ def main():
                 jobs.extend(made)
 
     tally = Tally()
-    runner = FILE_RUNNER if args.direction == "store" else args.name
+    runner = args.name
     try:
         results = run_testbench(args.harness, runner, args.seed, jobs, test_folder(args.name))
     except RuntimeError as error:
