@@ -227,13 +227,13 @@ lm_ingress     proved             30 s     proved
 lm_egress      proved             88 s     proved
 lm_regs_jobq   proved             54 s     proved
 lm_wstore      proved             114 s    proved
-lm_gram        proved             419 s    not laid out
-lm_chol        proved             647 s    not laid out
+lm_gram        proved             419 s    proved
+lm_chol        proved             647 s    proved
 lm_wbuild      not run            -        not run
 ============== ================== ======== ==========================
 
 Each time is the wall time of ``make equiv`` on a shared machine, and
-``make equiv-pnr`` took under 15 s on every unit. ``lm_array`` and
+``make equiv-pnr`` took under 20 s on every unit. ``lm_array`` and
 ``lm_top`` were not checked, because they were not synthesized in this
 round.
 
@@ -285,6 +285,7 @@ lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
 lm_wbuild      +192     +25     +850     -5      +529 / +1011  +60 / +126
 lm_chol        +239     +34     +1004    -7      +725 / +1142  +37 / +94
+lm_gram        +341     +23     +971     +7      +1135 / +1353 +88 / +120
 ============== ======== ======= ======== ======= ============= =============
 
 ============== ========= ====== ========== =========== ========== ========
@@ -300,6 +301,7 @@ lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      955,580   128    158,659    45 %        0          48 min
 lm_chol        410,637   48     67,924     42 %        0          21 min
+lm_gram        224,649   40     61,192     43 %        0          12 min
 ============== ========= ====== ========== =========== ========== ========
 
 Cells are counted without fillers and tap cells, and include the buffers
@@ -400,9 +402,18 @@ corner by 239 ps, inside the FMA of lane 0
 cells after synthesis, about 50 times as many as ``lm_egress``, the
 largest unit that was laid out here in 4 minutes, and its synthesis alone
 needed up to 10.6 GB. ``lm_array`` (about 2 million cells) was skipped for
-the same reason. ``lm_gram`` has not been laid out yet. The layout of
-``lm_chol`` peaked at 6.2 GB (in detailed routing), so the large units
-are laid out one after the other, with no equivalence run beside them.
+the same reason. The layout of ``lm_chol`` peaked at 6.2 GB (in detailed
+routing) and that of ``lm_gram`` at 3.8 GB, so the large units are laid
+out one after the other, with no equivalence run beside them.
+
+``lm_gram`` routes with no violation and meets timing at both corners.
+Its latest path at the slow corner is in the adder tree of ``u_mac``
+(``g_level[5].sum_r`` to ``g_level[6].sum_r``, +341 ps), not the select
+of ``tag_r[0].diag`` that was the latest path after synthesis. Hold repair
+added 16,939 buffers after the clock tree and 6,801 after global routing,
+which is why the layout has 224,649 cells against 182,044 after synthesis.
+The closest hold path at the fast corner runs from ``tag_r[0]`` to
+``tag_r[1]`` (+7 ps).
 
 Reset distribution
 ------------------
@@ -524,8 +535,7 @@ What was not run
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
   their latest paths were read.
 * Synthesis at a higher effort or for speed.
-* Equivalence of ``lm_wbuild`` since its redesign, the layout of
-  ``lm_gram`` and the routed equivalence of ``lm_chol``.
+* Equivalence of ``lm_wbuild`` since its redesign.
 * Sign-off checks of the layouts beyond the router's own (DRC by another
   deck, LVS, IR drop).
 
