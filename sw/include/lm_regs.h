@@ -1,4 +1,4 @@
-/* Lalitpur-MIMO registers, descriptor and completion record */
+/* Lalitpur-MIMO registers, descriptor, completion and block records */
 #ifndef LM_REGS_H
 #define LM_REGS_H
 
@@ -124,6 +124,24 @@ struct lm_cpl {
 #define LM_CPL_CODE(s)   (((s) >> 8) & 0xFu)
 #define LM_CPL_FLAGS(s)  (((s) >> 16) & 0xFFFFu)
 
+/* Block record, 128 bytes at record_base + 128 (t nfb + f), little endian */
+struct lm_rec {
+  float value[16];       /* bytes 0-63: uplink SINR or downlink column power of layer k */
+  uint16_t dead_mask;    /* bytes 64-65 */
+  uint16_t weak_mask;    /* bytes 66-67 */
+  uint8_t retries;       /* byte 68 */
+  uint8_t flags;         /* byte 69: LM_REC_* */
+  uint8_t s;             /* byte 70: normalization exponent */
+  uint8_t jobnum;        /* byte 71 */
+  uint16_t t;            /* bytes 72-73: time block */
+  uint16_t f;            /* bytes 74-75: frequency block */
+  uint8_t reserved[52];
+};
+
+#define LM_REC_FAILED    (1u << 0)
+#define LM_REC_DMA_ERR   (1u << 1)
+#define LM_REC_DOWNLINK  (1u << 2)
+
 /* Status codes */
 enum lm_status_code {
   LM_ST_OK = 0,
@@ -153,9 +171,11 @@ enum lm_status_code {
 #ifdef __cplusplus
 static_assert(sizeof(struct lm_desc) == 64, "descriptor is 64 bytes");
 static_assert(sizeof(struct lm_cpl) == 32, "completion record is 32 bytes");
+static_assert(sizeof(struct lm_rec) == 128, "block record is 128 bytes");
 #else
 _Static_assert(sizeof(struct lm_desc) == 64, "descriptor is 64 bytes");
 _Static_assert(sizeof(struct lm_cpl) == 32, "completion record is 32 bytes");
+_Static_assert(sizeof(struct lm_rec) == 128, "block record is 128 bytes");
 #endif
 
 #endif
