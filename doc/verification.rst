@@ -60,6 +60,23 @@ wbuild_random          G^-1 from the model into words, sideband and records,
                        all algorithms and directions, weak, dead, failed,
                        poisoned and cancelled blocks, at most 240 cycles per
                        64x16 block
+wbpost_random          ``lm_wbuild_post`` on G^-1 from the model, 60 random
+                       blocks with dead and nearly dependent layers, then 16
+                       back to back: operand words and exponents, at most
+                       240 cycles per block
+wbfactor_random        ``lm_wbuild_factor`` on 20,000 random layer sums with
+                       rounding ties, the weak boundary ``A_k = 4 |B_k|`` and
+                       flushed downlink values, then 12 blocks back to back:
+                       factors, weak bits and record values against the model
+wbgain_random          the uplink gain and ``base_exp`` of every significand
+                       from 2^23 to 2^24 - 1 at random exponents, and zero
+                       factors, against the model's store, which must
+                       include all 128 gain carries
+wbprobe_random,        ``lm_wbuild_probe`` against exact sums formed in the
+wbprobe_macros         testbench, 200 blocks with the corner shapes first,
+                       garbage beyond M and K, output stalls
+wbprobe_throughput     steady-state cycles per 64x16 uplink block, at most
+                       160
 array_random           all three modes, exponent alignment, both build
                        passes, drains beside filter beats, swaps with loads
 wstore_normal,         bank sequences including the early open at a time
