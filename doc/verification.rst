@@ -26,6 +26,11 @@ Make target           What it runs
 ``make mutants-top``  the mutation rows against the top-level tests (by hand)
 ``make coverage``     every simulation test again under Verilator with coverage
 ``make test-long``    the 500-job random-size run
+``make gatesim``      gate_dma, gate_gram, gate_egress and gate_seq on unit
+                      netlists (Synthesis, section Gate-level simulation), by
+                      hand
+``make gatesim-top``  gate_top_ul and gate_top_dl on the netlist of
+                      ``lm_top`` (Gate-level replay, below), by hand
 ====================  ========================================================
 
 Unit tests
