@@ -977,7 +977,10 @@ with two make runs at once, because each of the three decomposition
 builds took about 20. The RTL changed in places while the runs went on,
 so the figures below are a merge of nearby versions of it, and tests
 added since (the new weight-build tests, and ``top_sizes_sweep`` renamed
-to ``top_sizes_100``) are not in it. A full run has not been timed on an
+to ``top_sizes_100``) are not in it. The run also predates the uplink
+layer gains and the stored uplink rows, which changed ``lm_wstore``,
+``lm_array``, ``lm_egress``, ``lm_wbuild`` and ``lm_top``, so the figures
+of those units are of the RTL before that change. A full run has not been timed on an
 idle machine, so it stays out of CI for now. The report step of ``make
 coverage``, given those 43 runs, passed:
 
@@ -1004,8 +1007,7 @@ all RTL     4,668 of 4,698, 99.4 %    1,796 of 1,832, 98.0 %
 ==========  ========================  ========================
 
 Every unit is above the bar, so no point needed an exclusion or a new
-test. ``top`` is ``lm_top`` itself, which is mostly wiring. lm_wbuild is
-being redesigned, and its figures will move. The lowest modules are
+test. ``top`` is ``lm_top`` itself, which is mostly wiring. The lowest modules are
 ``lm_regs_jobq_counters`` and ``lm_wbuild_row`` (3 of 4 and 6 of 8
 branches), and ``lm_egress`` and ``lm_sfu`` have the most branches
 left (4 and 3). The three cover properties of the weight-store checker
