@@ -862,17 +862,17 @@ Row    Unit       Line and fault                  Outcome   Failing tests
 =====  =========  ==============================  ========  =====================
 m033   dma        lm_dma_write 105, ``&&`` to     killed    top_ul_small,
                   ``||``                                    top_ul_64x16
-m034   egress     lm_egress 366, ``1'b0`` to      killed    top_ul_64x16,
+m034   egress     lm_egress 407, ``1'b0`` to      killed    top_ul_64x16,
                   ``1'b1``                                  top_dl_small
 m035   ingress    lm_ingress 482, ``||`` to       killed    top_faults
                   ``&&``
 m036   regs_jobq  lm_regs_jobq 371, ``&&`` to     killed    top_ul_small,
                   ``||``                                    top_ul_64x16,
                                                             top_dl_small
-m037   seq        lm_seq_filt 179, ``==`` to      killed    top_ul_small,
+m037   seq        lm_seq_filt 185, ``==`` to      killed    top_ul_small,
                   ``!=``                                    top_ul_64x16,
                                                             top_dl_small
-m038   wstore     lm_wstore 298, ``1'b1`` to      killed    top_ul_small,
+m038   wstore     lm_wstore 301, ``1'b1`` to      killed    top_ul_small,
                   ``1'b0``                                  top_ul_64x16,
                                                             top_dl_small
 m039   ingress    lm_ingress 527, ``1'b1`` to     killed    top_ul_small
@@ -933,7 +933,8 @@ weak instead (``RETRIED|OUT_SAT`` expected, ``WEAK|OUT_SAT`` read). In
 top_num_dl the reference flags ``RETRIED|PIVOT_FAIL`` and the design
 flags neither. Make then started no further test, so top_accuracy was not
 run on the mutated copy. m046 and m048 were found one line below their recorded
-lines, which were then re-anchored.
+lines, which were then re-anchored. m034, m037 and m038 were re-anchored
+later to the lines that their text moved to, which the table gives.
 
 The equivalence proofs of m014, m019 and m023 took 96 minutes at two jobs
 on the shared machine, 83 of them for m014, whose 128 FIFO words each
