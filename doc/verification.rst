@@ -1047,18 +1047,21 @@ dependent columns              the shift ``E_k`` is set by the large entries
                                as dead. No test checks the precoder's
                                direction on such blocks.
 Layout                         Units are laid out one at a time at full size
-                               (``doc/synthesis.rst``, section Layout). The
-                               whole top (about 3 million cells),
-                               ``lm_array``, ``lm_gram`` and ``lm_chol`` were
-                               not laid out, ``lm_ingress`` does not route
-                               (pin access at its register-file macros),
+                               (Synthesis chapter, section Layout). The
+                               whole top (about 3.5 million cells) and
+                               ``lm_array`` were not laid out.
                                ``lm_wstore``, ``lm_dma`` and ``lm_regs_jobq``
                                miss port-path setup or fast-corner hold by
-                               44 to 130 ps, and ``lm_wbuild`` misses
-                               fast-corner hold by 5 ps into its operand
-                               RAM. The equivalence checks of
-                               ``lm_wbuild`` ran out of memory on this
-                               machine and gave no answer.
+                               44 to 130 ps, and ``lm_wbuild`` and
+                               ``lm_chol`` miss fast-corner hold by 5 and
+                               7 ps into the write data of a register-file
+                               macro. ``lm_ingress`` routes only with a
+                               corrected abstract of ``fakeregfile_128x64``,
+                               which ``lm_chol`` reads as well. The
+                               equivalence checks of ``lm_wbuild`` ran out
+                               of memory on this machine and gave no
+                               answer, and ``lm_array`` and ``lm_top`` were
+                               not checked.
 Gate-level run of the top      Only one small uplink and one small downlink
                                job were replayed on the top's synthesized
                                netlist from X (``make gatesim-top``). The
