@@ -193,8 +193,10 @@ Second review
        scale of at most ``2^-16``, which leaves the SINR unchanged.
        Measuring the store words a second time in the probe would also
        work but doubles its steps per block.
-     - fixed in the model: model_sr_zf_store_rounding (record within
-       0.01 dB, stored gain error 0.2395 as measured), model_store
+     - model_sr_zf_store_rounding (record within 0.01 dB, stored gain
+       error 0.2395 as measured), model_store, wbgain_random,
+       egress_random, array_random, top_num_store (the RTL before the
+       change missed by up to 12.3 dB at 8x2), top_gain
    * - SR-7
      - low
      - A ZF job whose descriptor leaves the noise variance at 0, because
