@@ -1046,6 +1046,13 @@ dependent columns              the shift ``E_k`` is set by the large entries
                                whose accumulators are all zero is dropped
                                as dead. No test checks the precoder's
                                direction on such blocks.
+Uplink gains in the array     The array copies the staged layer gains into
+                               the new weight set one cycle after the swap,
+                               so the next block's first load word must not
+                               reach it before the swap cycle. The sequencer
+                               keeps to this today, but no assertion checks
+                               it, because the array cannot tell an early
+                               load from a restarted one.
 Layout                         Units are laid out one at a time at full size
                                (Synthesis chapter, section Layout). The
                                whole top (about 3.5 million cells) and
