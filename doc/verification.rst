@@ -111,7 +111,8 @@ chapters alone. It has two levels. The unit routines in
 ``dv/model/lm_model.h`` follow the numerics recipe step by step (Gram,
 decomposition, post-processing, block floating point, array build, drain,
 filter and egress) and are called through DPI-C by the unit testbenches of
-``lm_gram``, ``lm_chol``, ``lm_wbuild`` and ``lm_array``. The job model in
+``lm_gram``, ``lm_chol``, ``lm_wbuild`` and three of its stages,
+``lm_array`` and ``lm_egress``. The job model in
 ``dv/model/lm_job_model.h`` is a class that the top-level harness fills
 with the memory image, the descriptor ring, the injected error responses
 and the input beats. It returns every expected output beat, block record,
