@@ -1047,7 +1047,7 @@ dependent columns              the shift ``E_k`` is set by the large entries
                                whose accumulators are all zero is dropped
                                as dead. No test checks the precoder's
                                direction on such blocks.
-Uplink gains in the array     The array copies the staged layer gains into
+Uplink gains in the array      The array copies the staged layer gains into
                                the new weight set one cycle after the swap,
                                so the next block's first load word must not
                                reach it before the swap cycle. The sequencer
