@@ -227,11 +227,11 @@ takes about two minutes. These figures were measured on this RTL by
 =========================  ======  ======  ================  ======  ======
 Loaded condition number    Layers  Median  99th percentile   Max     Limit
 =========================  ======  ======  ================  ======  ======
-10^3                       3,072   -73.7   -70.7             -68.0   -40
-10^5                       3,072   -57.7   -48.3             -45.0   -30
+10^3                       3,072   -73.7   -70.3             -68.3   -40
+10^5                       3,072   -58.0   -48.6             -45.2   -30
 =========================  ======  ======  ================  ======  ======
 
-At 10^5 the errors spread from -70 to -45 dB, and 98 of the 3,072 layers
+At 10^5 the errors spread from -75 to -45 dB, and 86 of the 3,072 layers
 lie above -50 dB.
 
 Weight-path cases
@@ -536,8 +536,8 @@ top_robust          pass                           10,000 jobs of the eight
 top_num_ul          pass    55,738       17        see below
 top_num_store       pass    200,694      49        see below
 top_num_dl          pass    24,102       6         see below
-top_accuracy        pass    242,523      128       worst layer -67.5 dB at
-                                                   10^3, -44.6 dB at 10^5
+top_accuracy        pass    242,523      128       worst layer -68.3 dB at
+                                                   10^3, -45.2 dB at 10^5
 top_gain            pass    47,714       19        58 carried gains, ties and
                                                    both rails in 154 jobs
 ==================  ======  ===========  ========  ===========================
