@@ -229,22 +229,20 @@ lm_regs_jobq   proved             54 s     proved
 lm_wstore      proved             114 s    proved
 lm_gram        proved             419 s    proved
 lm_chol        proved             647 s    proved
-lm_wbuild      not run            -        not run
+lm_wbuild      proved             661 s    not run
 ============== ================== ======== ==========================
 
 Each time is the wall time of ``make equiv`` on a shared machine, and
 ``make equiv-pnr`` took under 20 s on every unit. ``lm_array`` and
-``lm_top`` were not checked, because they were not synthesized in this
-round.
+``lm_top`` were not checked. The array was not synthesized alone on the
+current RTL, and the whole top (3.5 million cells, most of them in the
+array) is far past the largest unit checked here.
 
-``lm_wbuild`` has not been checked since its redesign. Both of its runs
-were stopped when the machine passed 18 GB in use, while another job
-synthesized ``lm_top``. The checker alone had reached 11 GB after three
-minutes of ``make equiv`` and was still growing, and ``make equiv-pnr``
-was stopped after 30 s. The routed netlist also holds 97,088 hold buffers
-and 1,256 cones of logic that the router rebuilt, so its check will take
-longer than on the other units. Both checks need most of the machine's
-memory and should run with nothing large beside them.
+``make equiv EQ_UNIT=lm_wbuild`` proved the netlist of the final RTL
+(751,659 cells, the stored uplink rows and the split probe) in 11 minutes,
+with the checker seen at about 10.6 GB of memory and nothing else large
+on the machine. Two earlier runs on the previous RTL were stopped at 18 GB
+in use while ``lm_top`` was being synthesized beside them.
 
 Layout
 ------
