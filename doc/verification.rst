@@ -517,7 +517,7 @@ top_faults          pass    10,685       1.6       9 unfaulted jobs identical
                                                    to the fault-free run
 top_precode_207     pass    52,950       12.5      45,900 cycles to the first
                                                    time block (limit 54,000)
-top_linerate_slot   pass    221,841      46        46,200 REs in 175,559
+top_linerate_slot   pass    221,925      65        46,200 REs in 175,559
                                                    cycles, 0 stall cycles
 top_abort_switch    pass    17,365       4.2       4 followers identical to a
                                                    fault-free run
@@ -525,8 +525,8 @@ top_watchdog        pass    34,099       6.1       timeout 5,068 cycles after
                                                    the last input beat
 top_short_stream    pass    22,560       5.4
 top_errors          pass    27,761       6.1
-top_sizes_100       pass    228,840      52        every value reached, ZF
-                                                   residual on 188 blocks
+top_sizes_100       pass    155,347      40        every value reached, ZF
+                                                   residual on 118 blocks
 top_sizes_500       pass    991,827      241       ``make test-long``, ZF
                                                    residual on 742 blocks
 top_robust_shardN   pass    461,946 to   124 to    1,250 jobs each, N = 0 to
