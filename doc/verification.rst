@@ -1065,11 +1065,10 @@ Layout                         Units are laid out one at a time at full size
                                7 ps into the write data of a register-file
                                macro. ``lm_ingress`` routes only with a
                                corrected abstract of ``fakeregfile_128x64``,
-                               which ``lm_chol`` reads as well. The
-                               equivalence checks of ``lm_wbuild`` ran out
-                               of memory on this machine and gave no
-                               answer, and ``lm_array`` and ``lm_top`` were
-                               not checked.
+                               which ``lm_chol`` reads as well. The routed
+                               netlist of ``lm_wbuild`` was not checked for
+                               equivalence, and ``lm_array`` and ``lm_top``
+                               were not checked at all.
 Gate-level run of the top      Only one small uplink and one small downlink
                                job were replayed on the top's synthesized
                                netlist from X (``make gatesim-top``). The
