@@ -223,11 +223,11 @@ The first step of a row issues at the earliest in the cycle after its last
 word is taken, and never before the block's H words are all in.
 
 Synthesized on its own at the slow corner with ``make synth
-SYNTH_TOP=lm_wbuild_probe``, the probe had 369,833 cells, 50,253 register
-bits and 64 ``fakeregfile_64x64`` macros in 69,788.8 µm², and met the
-2,778 ps clock with 30 ps to spare. That run predates the reset of its RAM
-wrappers and the split into ``lm_wbuild_probe`` and
-``lm_wbuild_probe_sums``, and has not been repeated since.
+SYNTH_TOP=lm_wbuild_probe``, the probe (both modules) has 369,124 cells,
+50,253 register bits and 64 ``fakeregfile_64x64`` macros in 69,719.6 µm²,
+and meets the 2,778 ps clock with 0 ps to spare. Its latest path runs from
+the row select of an H bank into a product register of
+``lm_wbuild_probe_sums``.
 ``make test-wbprobe_throughput`` measures 128.0 cycles per 64 x 16 block
 in steady state against the limit of 160.
 
