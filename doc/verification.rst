@@ -498,33 +498,35 @@ Results
 All top-level tests pass on the integrated top with the seeds in the test
 list. The table gives the simulated cycles and the CPU time of one run, without the build
 of the top, which takes about seven minutes. Each row was measured by
-``make test-<name>``.
+``make test-<name>``, on a machine shared with other jobs. The rows of
+``top_sizes_500`` and of the robustness shards are from runs before the
+uplink layer gains, and every other row is from the RTL with them.
 
 ==================  ======  ===========  ========  ===========================
 Test                Result  Cycles       CPU (s)   Measured
 ==================  ======  ===========  ========  ===========================
 top_regs            pass    1,307        0.3
-top_ul_small        pass    3,011        0.7
-top_ul_64x16        pass    5,956        1.5
-top_dl_small        pass    2,350        0.5
-top_dl_64x16        pass    4,542        1.1
-top_ul_dl_mix       pass    12,388       2.5       ZF residual on 3 blocks,
+top_ul_small        pass    2,217        0.7
+top_ul_64x16        pass    6,002        1.8
+top_dl_small        pass    1,883        0.6
+top_dl_64x16        pass    4,430        1.3
+top_ul_dl_mix       pass    12,288       3.7       ZF residual on 3 blocks,
                                                    24 probe REs
-top_reset_mid       pass    5,629        0.9
-top_sizes           pass    66,053       13.2      ZF residual on 32 blocks,
-                                                   249 probe REs
-top_faults          pass    10,685       1.6       9 unfaulted jobs identical
+top_reset_mid       pass    4,840        1.3
+top_sizes           pass    42,078       11.1      ZF residual on 2 blocks,
+                                                   20 probe REs
+top_faults          pass    9,329        2.5       9 unfaulted jobs identical
                                                    to the fault-free run
 top_precode_207     pass    52,950       12.5      45,900 cycles to the first
                                                    time block (limit 54,000)
 top_linerate_slot   pass    221,925      65        46,200 REs in 175,559
                                                    cycles, 0 stall cycles
-top_abort_switch    pass    17,365       4.2       4 followers identical to a
+top_abort_switch    pass    15,113       3.9       4 followers identical to a
                                                    fault-free run
-top_watchdog        pass    34,099       6.1       timeout 5,068 cycles after
+top_watchdog        pass    32,842       7.2       timeout 4,734 cycles after
                                                    the last input beat
-top_short_stream    pass    22,560       5.4
-top_errors          pass    27,761       6.1
+top_short_stream    pass    19,473       5.7
+top_errors          pass    24,381       4.8
 top_sizes_100       pass    155,347      40        every value reached, ZF
                                                    residual on 118 blocks
 top_sizes_500       pass    991,827      241       ``make test-long``, ZF
