@@ -83,7 +83,7 @@ lm_wbuild      752,941   121,816    128    140,536.1  +58 ps
 lm_wstore      34,426    2,660      216    599,345.2  +211 ps
 lm_array       see below                                     +2 ps
 lm_ingress     20,349    5,430      17     7,674.1    +190 ps
-lm_egress      57,082    10,177     17     11,467.7   +251 ps
+lm_egress      97,293    10,977     17     17,117.0   +31 ps
 ============== ========= ========== ====== ========== ========
 
 ``lm_array`` was measured before the accumulator change described under
@@ -120,7 +120,8 @@ lm_wstore      ``i_load_bank`` to the chip enable of a      bank select into the
 lm_array       row 9 alignment                              uplink alignment shift of a row sum
 lm_ingress     ``dir_r`` to ``u_ant_skid`` data             take logic into the load enable of the 1,041-bit
                                                             antenna skid buffer
-lm_egress      ``i_mlyr_tready`` to ``u_fifo`` head         output ready into the FIFO head enable
+lm_egress      ``data1_r[1120]`` to ``scaled2_r[1623]``     40 x 17 gain product of the real part of lane 14
+                                                            (``rtl/lm_egress.sv:226``)
 ============== ============================================ ====================================================
 
 Whole design
@@ -224,7 +225,7 @@ lm_dma         proved             22 s     proved
 lm_sfu         proved             63 s     proved
 lm_fp32_fma    proved             11 s     proved
 lm_ingress     proved             30 s     proved
-lm_egress      proved             88 s     proved
+lm_egress      proved             46 s     proved
 lm_regs_jobq   proved             54 s     proved
 lm_wstore      proved             114 s    proved
 lm_gram        proved             419 s    proved
@@ -278,7 +279,7 @@ lm_dma         +627     +23     +822     -44     +1048 / +1415 +25 / +46
 lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
 lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
 lm_ingress     +698     +24     +827     +10     +1068 / +1387 +84 / +95
-lm_egress      +319     +34     +610     +6      +1451 / +1550 +40 / +71
+lm_egress      +250     +33     +706     +7      +1326 / +1502 +53 / +74
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
 lm_wbuild      +192     +25     +850     -5      +529 / +1011  +60 / +126
@@ -294,7 +295,7 @@ lm_dma         17,724    0      2,061      59 %        0          6 min
 lm_sfu         23,283    0      3,150      42 %        0          5 min
 lm_fp32_fma    4,694     0      612        44 %        0          5 min
 lm_ingress     40,345    17     9,427      49 %        0          6 min
-lm_egress      91,203    17     14,620     51 %        0          4 min
+lm_egress      137,332   17     20,657     48 %        0          5 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      955,580   128    158,659    45 %        0          48 min
@@ -396,9 +397,19 @@ those that the final extraction sees. Setup is met at the slow
 corner by 239 ps, inside the FMA of lane 0
 (``u_first_im.sign_p_2_r`` to ``u_first_im.magnitude_r[64]``).
 
+``lm_egress`` routes with no violation and meets timing at both corners.
+Its latest path at the slow corner is the gain product of stage 2
+(``gain1_r[226]`` to ``scaled2_r[1623]``, +250 ps), the same multiply
+that holds the latest path after synthesis. Hold repair found 4,706
+endpoints that missed hold after the clock tree and added 23,587 buffers
+before it reached its limit, and 2,213 more after global routing, so the
+layout has 137,332 cells against 97,293 after synthesis. The closest hold path at the fast
+corner runs from ``out4_r[698]`` to the write data of a macro in
+``u_fifo`` (+7 ps).
+
 ``lm_top`` was not laid out, and no attempt was made. It has 2,968,022
-cells after synthesis, about 50 times as many as ``lm_egress``, the
-largest unit that was laid out here in 4 minutes, and its synthesis alone
+cells after synthesis, about 30 times as many as ``lm_egress``, which
+was laid out here in 5 minutes, and its synthesis alone
 needed up to 10.6 GB. ``lm_array`` (about 2 million cells) was skipped for
 the same reason. The layout of ``lm_chol`` peaked at 6.2 GB (in detailed
 routing) and that of ``lm_gram`` at 3.8 GB, so the large units are laid
