@@ -499,8 +499,8 @@ All top-level tests pass on the integrated top with the seeds in the test
 list. The table gives the simulated cycles and the CPU time of one run, without the build
 of the top, which takes about seven minutes. Each row was measured by
 ``make test-<name>``, on a machine shared with other jobs. The rows of
-``top_sizes_500`` and of the robustness shards are from runs before the
-uplink layer gains, and every other row is from the RTL with them.
+the robustness shards are from runs before the uplink layer gains, and
+every other row is from the RTL with them.
 
 ==================  ======  ===========  ========  ===========================
 Test                Result  Cycles       CPU (s)   Measured
@@ -529,8 +529,8 @@ top_short_stream    pass    19,473       5.7
 top_errors          pass    24,381       4.8
 top_sizes_100       pass    155,347      40        every value reached, ZF
                                                    residual on 118 blocks
-top_sizes_500       pass    991,827      241       ``make test-long``, ZF
-                                                   residual on 742 blocks
+top_sizes_500       pass    759,498      194       ``make test-long``, ZF
+                                                   residual on 575 blocks
 top_robust_shardN   pass    461,946 to   124 to    1,250 jobs each, N = 0 to
                             470,130      130       7
 top_robust          pass                           10,000 jobs of the eight
