@@ -498,9 +498,8 @@ Results
 All top-level tests pass on the integrated top with the seeds in the test
 list. The table gives the simulated cycles and the CPU time of one run, without the build
 of the top, which takes about seven minutes. Each row was measured by
-``make test-<name>``, on a machine shared with other jobs. The rows of
-the robustness shards are from runs before the uplink layer gains, and
-every other row is from the RTL with them.
+``make test-<name>``, on a machine shared with other jobs, on the RTL
+with the uplink layer gains.
 
 ==================  ======  ===========  ========  ===========================
 Test                Result  Cycles       CPU (s)   Measured
@@ -531,8 +530,8 @@ top_sizes_100       pass    155,347      40        every value reached, ZF
                                                    residual on 118 blocks
 top_sizes_500       pass    759,498      194       ``make test-long``, ZF
                                                    residual on 575 blocks
-top_robust_shardN   pass    461,946 to   124 to    1,250 jobs each, N = 0 to
-                            470,130      130       7
+top_robust_shardN   pass    461,946 to   102 to    1,250 jobs each, N = 0 to
+                            470,130      118       7
 top_robust          pass                           10,000 jobs of the eight
                                                    shards
 top_num_ul          pass    55,738       17        see below
@@ -573,8 +572,8 @@ and adds them up. A shard runs in a make rule that always succeeds and
 keeps the exit code, because a failed shard would otherwise keep make from
 running ``top_robust`` at all.
 
-The eight shards gave these totals (``make test-top_robust``, in a run of
-``.ci/run`` on a clean clone):
+The eight shards gave these totals (``make test-top_robust`` on the RTL
+with the uplink layer gains, four shards at a time):
 
 =====================  ======
 Condition              Jobs
@@ -592,10 +591,10 @@ malformed descriptor   629
 
 Of the 10,000 jobs, 9,371 completed OK and 629 MALFORMED, none hung, every
 status equalled the model's, and all 4,936 unfaulted jobs were identical to
-a fault-free run. A shard takes 124 to 130 s of CPU, about 1,000 s for all
-eight. In that run the eight shards ran at once on 8 cores beside the other
-tests and took 148 to 178 s of wall time each. On 2 cores they take about
-8 minutes.
+a fault-free run. A shard took 102 to 118 s of CPU, 867 s for all eight,
+and at most 119 s of wall time. In an earlier run of ``.ci/run``, where
+the eight shards ran at once on 8 cores beside the other tests, they took
+148 to 178 s of wall time each. On 2 cores they take about 8 minutes.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
