@@ -79,7 +79,7 @@ lm_gram        182,044   26,115     40     56,510.0   +0 ps
 lm_chol        375,948   64,588     48     64,241.6   +78 ps
 lm_sfu         22,117    3,814      0      2,999.6    +19 ps
 lm_fp32_fma    4,235     545        0      563.8      +2 ps
-lm_wbuild      752,941   121,816    128    140,536.1  +58 ps
+lm_wbuild      751,659   122,093    128    140,244.3  +14 ps
 lm_wstore      34,426    2,660      216    599,345.2  +211 ps
 lm_array       see below                                     +2 ps
 lm_ingress     20,349    5,430      17     7,674.1    +190 ps
@@ -112,9 +112,8 @@ lm_chol        ``u_second_re.product_r`` to                 add stage of an FMA 
                ``u_second_re.magnitude_r``
 lm_sfu         ``u_fma.addend_r`` to ``u_fma.magnitude_r``  add stage of an FMA
 lm_fp32_fma    ``i_a`` to ``part_hi_r``                     operand zero test, then a 24 x 12 partial product
-lm_wbuild      ``u_scale.feed_word_r`` to                   the layer word selects a mantissa of ``mant_r``
-               ``u_scale.product_r``                        (``rtl/lm_wbuild_scale.sv:288``), then a 16 x 24
-                                                            scaling product
+lm_wbuild      ``u_factor.u_fma.addend_r`` to               add stage of the factor stage's FMA
+               ``u_factor.u_fma.magnitude_r``
 lm_wstore      ``i_load_bank`` to the chip enable of a      bank select into the macro enables
                ``fakeram7_256x256`` macro
 lm_array       row 9 alignment                              uplink alignment shift of a row sum
@@ -407,12 +406,14 @@ layout has 137,332 cells against 97,293 after synthesis. The closest hold path a
 corner runs from ``out4_r[698]`` to the write data of a macro in
 ``u_fifo`` (+7 ps).
 
-``lm_top`` was not laid out, and no attempt was made. It has 2,968,022
-cells after synthesis, about 30 times as many as ``lm_egress``, which
+``lm_top`` was not laid out, and no attempt was made. It has 3,534,703
+cells after synthesis, about 35 times as many as ``lm_egress``, which
 was laid out here in 5 minutes, and its synthesis alone
-needed up to 10.6 GB. ``lm_array`` (about 2 million cells) was skipped for
+needed up to 20.7 GB. ``lm_array`` (about 2 million cells) was skipped for
 the same reason. The layout of ``lm_chol`` peaked at 6.2 GB (in detailed
-routing) and that of ``lm_gram`` at 3.8 GB, so the large units are laid
+routing) and that of ``lm_gram`` at 3.8 GB, so a flat layout of the top at
+the same memory per cell would need several times the 23 GB of this
+machine. The large units are laid
 out one after the other, with no equivalence run beside them.
 
 ``lm_gram`` routes with no violation and meets timing at both corners.
@@ -482,12 +483,11 @@ and ``busy_r``. The head registers now load only from a valid beat (the
 held job's cancel bit is still followed between beats), and the run
 passes on a netlist of that RTL (``make test-gate_seq``).
 
-The top-level check (one small uplink and one small downlink test of the
-C++ testbench on the netlist of ``lm_top``) was not run and not attempted.
-``lm_top`` was not synthesized in this round (11 to 13 minutes on 8
-threads, up to 10.6 GB), and we judged a gate-level build of 2,968,022
-cells with their cell models too large for the 23 GB that this machine
-shares. The units above were run instead. ``lm_array``, ``lm_chol``, ``lm_wbuild``,
+The whole ``lm_top`` netlist of ``make synth SYNTH_TOP=lm_top`` runs a
+small uplink and a small downlink job from X in ``make gatesim-top``,
+which replays the ports of a top-level test on the RTL and compares the
+outputs cycle by cycle. Both pass (verification chapter, section
+Gate-level replay). Of the units, ``lm_array``, ``lm_chol``, ``lm_wbuild``,
 ``lm_ingress``, ``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and
 ``lm_fp32_fma`` were not run at gate level. The testbenches of
 ``lm_chol``, ``lm_ingress`` and ``lm_wstore`` read internal signals,
@@ -536,17 +536,16 @@ lm_wbuild      ``i_inv_first``
 What was not run
 ----------------
 
-* Synthesis, equivalence, layout and gate-level simulation of ``lm_top``
-  and ``lm_array`` on the current constraints. Their rows above are from
-  the earlier constraints.
-* The two top-level tests on the netlist of ``lm_top``.
-* ``lm_array`` alone on the latest array RTL.
+* Equivalence and layout of ``lm_top``, and synthesis, equivalence and
+  layout of ``lm_array`` alone on the current RTL and constraints.
+* The top-level gate-level runs on a routed netlist, or with more than
+  one small job per direction.
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
   their latest paths were read.
 * Synthesis at a higher effort or for speed.
-* Equivalence of ``lm_wbuild`` since its redesign.
 * Sign-off checks of the layouts beyond the router's own (DRC by another
   deck, LVS, IR drop).
 
-The unit rows of synthesis, equivalence and layout were all taken on the
-RTL of this landing. Rerun the target to refresh a row.
+The unit rows of synthesis, equivalence and layout were taken on the RTL
+of this landing, except the row of ``lm_array`` and any row whose text
+says otherwise. Rerun the target to refresh a row.
