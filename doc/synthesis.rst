@@ -233,7 +233,7 @@ lm_wbuild      proved             661 s    not run
 ============== ================== ======== ==========================
 
 Each time is the wall time of ``make equiv`` on a shared machine, and
-``make equiv-pnr`` took under 20 s on every unit. ``lm_array`` and
+``make equiv-pnr`` took under 30 s on every unit. ``lm_array`` and
 ``lm_top`` were not checked. The array was not synthesized alone on the
 current RTL, and the whole top (3.5 million cells, most of them in the
 array) is far past the largest unit checked here.
@@ -282,7 +282,7 @@ lm_egress      +250     +33     +706     +7      +1326 / +1502 +53 / +74
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
 lm_wbuild      +192     +25     +850     -5      +529 / +1011  +60 / +126
-lm_chol        +239     +34     +1004    -7      +725 / +1142  +37 / +94
+lm_chol        +239     +37     +1015    +9      +714 / +1135  +37 / +96
 lm_gram        +341     +23     +971     +7      +1135 / +1353 +88 / +120
 ============== ======== ======= ======== ======= ============= =============
 
@@ -298,7 +298,7 @@ lm_egress      137,332   17     20,657     48 %        0          5 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      955,580   128    158,659    45 %        0          48 min
-lm_chol        410,637   48     67,924     42 %        0          21 min
+lm_chol        423,321   48     68,979     43 %        0          19 min
 lm_gram        224,649   40     61,192     43 %        0          12 min
 ============== ========= ====== ========== =========== ========== ========
 
@@ -383,18 +383,27 @@ macro in ``u_fifo`` (+10 ps).
 
 ``lm_chol`` holds 16 ``fakeregfile_128x64`` macros beside 32
 ``fakeregfile_64x64`` and, with the corrected abstract, routes with no
-violation. It misses hold at the fast corner by 7 ps, on the write data
-of a macro. ``u_intake.kept_wdata_r[45]`` drives bit 45 of the write data
-of the ``fakeregfile_128x64`` in ``g_lane[12].u_lane.u_kept`` through one
-inverter, 80 ps in all. The register sees the clock at 233 ps and the
-macro at 252 ps, and the macro asks for 50 ps of hold after its clock on
-top of the 20 ps of uncertainty. Hold repair found 1,315 endpoints that
-missed hold after the clock tree and 31 after global routing, added 5,537
-and 5,246 buffers and did not reach its limit. We think the miss comes
-from the difference between the wires that global routing estimates and
-those that the final extraction sees. Setup is met at the slow
-corner by 239 ps, inside the FMA of lane 0
-(``u_first_im.sign_p_2_r`` to ``u_first_im.magnitude_r[64]``).
+violation. Its first layout missed hold at the fast corner by 7 ps, on the
+write data of a macro. ``u_intake.kept_wdata_r[45]`` drives bit 45 of the
+write data of the ``fakeregfile_128x64`` in ``g_lane[12].u_lane.u_kept``
+through one inverter, 80 ps in all. The register sees the clock at 233 ps
+and the macro at 252 ps, and the macro asks for 50 ps of hold after its
+clock on top of the 20 ps of uncertainty. Hold repair had found 1,315
+endpoints that missed hold after the clock tree and 31 after global
+routing, added 5,537 and 5,246 buffers and not reached its limit. We
+think the miss comes from the difference between the wires that global
+routing estimates and those that the final extraction sees.
+
+``syn/config.mk`` therefore has hold repair aim 20 ps above zero in
+``lm_chol`` (``HOLD_SLACK_MARGIN``), and the row above is from that
+layout. It meets timing at both corners. The repair now found 19,219
+endpoints after the clock tree and 1,185 after global routing and added
+21,764 and 1,708 buffers, 12,684 cells more than the first layout, and
+setup at the slow corner did not move (+239 ps, inside the FMA of lane 0,
+``u_first_im.sign_p_2_r`` to ``u_first_im.magnitude_r[64]``). The closest
+hold path at the fast corner now runs from ``u_second_re.result_r[28]`` of
+lane 3 into a ``fakeregfile_64x64`` of ``u_obuf`` (+9 ps). The other units
+keep a margin of zero.
 
 ``lm_egress`` routes with no violation and meets timing at both corners.
 Its latest path at the slow corner is the gain product of stage 2

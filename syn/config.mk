@@ -44,6 +44,13 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Hold repair aims this far above zero in the units whose final extraction found a hold miss
+# that the repair after global routing did not see
+LM_HOLD_MARGIN_lm_chol = 20
+ifneq ($(LM_HOLD_MARGIN_$(LM_UNIT)),)
+export HOLD_SLACK_MARGIN ?= $(LM_HOLD_MARGIN_$(LM_UNIT))
+endif
+
 # Reset timing after placement, and the corner summary
 export PRE_CTS_TCL = $(LM_ROOT)/syn/pnr_reset.tcl
 export POST_FINAL_REPORT_TCL = $(LM_ROOT)/syn/pnr_final.tcl
