@@ -305,7 +305,8 @@ def lint_command(copy, sources, file):
 
 
 def make_test(copy, test, log):
-    command = ["make", "--no-print-directory", f"test-{test}"]
+    # The copy builds in its own build folder, whatever BUILD the calling make passed down
+    command = ["make", "--no-print-directory", f"test-{test}", "BUILD=build"]
     venv = ROOT / "build/venv/bin/python"
     if venv.exists():
         command.append(f"PYTHON={venv}")
@@ -328,13 +329,14 @@ def make_test(copy, test, log):
 def make_top(copy, log, args):
     """Build the harness from the copy and run the top-level tests, which stop at the first failure."""
     chosen = [f"MUTANT_TOP_TESTS={' '.join(args.top_tests)}"] if args.top_tests else []
-    query = subprocess.run(["make", "-s", "--no-print-directory", "mutants-top-tests"] + chosen, cwd=copy,
+    query = subprocess.run(["make", "-s", "--no-print-directory", "mutants-top-tests", "BUILD=build"] + chosen,
+                           cwd=copy,
                            capture_output=True, text=True)
     tests = query.stdout.split()
     if query.returncode != 0 or not tests:
         return "no result", "no top-level tests listed"
-    command = ["make", "--no-print-directory", "mutants-top-run", f"MUTANT_BUILD_JOBS={args.build_jobs}",
-               f"MUTANT_TEST_JOBS={args.test_jobs}"] + chosen
+    command = ["make", "--no-print-directory", "mutants-top-run", "BUILD=build",
+               f"MUTANT_BUILD_JOBS={args.build_jobs}", f"MUTANT_TEST_JOBS={args.test_jobs}"] + chosen
     venv = ROOT / "build/venv/bin/python"
     if venv.exists():
         command.append(f"PYTHON={venv}")
