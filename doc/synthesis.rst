@@ -80,7 +80,7 @@ lm_chol        375,948   64,588     48     64,241.6   +78 ps
 lm_sfu         22,117    3,814      0      2,999.6    +19 ps
 lm_fp32_fma    4,235     545        0      563.8      +2 ps
 lm_wbuild      751,659   122,093    128    140,244.3  +14 ps
-lm_wstore      34,426    2,660      216    599,345.2  +211 ps
+lm_wstore      34,338    2,932      216    599,483.8  +227 ps
 lm_array       see below                                     +2 ps
 lm_ingress     20,349    5,430      17     7,674.1    +190 ps
 lm_egress      97,293    10,977     17     17,117.0   +31 ps
@@ -226,7 +226,7 @@ lm_fp32_fma    proved             11 s     proved
 lm_ingress     proved             30 s     proved
 lm_egress      proved             46 s     proved
 lm_regs_jobq   proved             54 s     proved
-lm_wstore      proved             114 s    proved
+lm_wstore      proved             23 s     not run
 lm_gram        proved             419 s    proved
 lm_chol        proved             647 s    proved
 lm_wbuild      proved             661 s    proved
@@ -234,6 +234,8 @@ lm_wbuild      proved             661 s    proved
 
 Each time is the wall time of ``make equiv`` on a shared machine, and
 ``make equiv-pnr`` took under 30 s on every unit but ``lm_wbuild``.
+It was not run on ``lm_wstore``, whose layout on the current RTL did not
+finish.
 ``lm_array`` and ``lm_top`` were not checked. The array was not
 synthesized alone on the current RTL, and the whole top (3.5 million
 cells, most of them in the array) is far past the largest unit checked here.
@@ -272,7 +274,9 @@ therefore carry wires to the edge that the same paths inside ``lm_top``
 would not have.
 
 Each row was measured by ``make pnr PNR_UNIT=<unit>``. Slacks are in ps.
-The reset columns give the worst path from ``i_rst_n``.
+The reset columns give the worst path from ``i_rst_n``. The rows of
+``lm_wstore`` are older and come from the RTL before the store sent the
+layer gains, because its layout on the current RTL did not finish.
 
 ============== ======== ======= ======== ======= ============= =============
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
@@ -318,10 +322,21 @@ ports were checked against an ideal clock. Its hold figures are therefore
 pessimistic by about the insertion delay of its tree (about 80 ps), and
 they still meet.
 
-``lm_wstore`` misses setup at the slow corner by 107 ps and hold at the
-fast corner by 130 ps, both on port paths. Its 216 macros make a die of
-about 1.2 mm a side, and its clock tree arrives between about 530 ps and
-940 ps. ``port_clock`` takes the late arrival at an input and the early
+``lm_wstore`` has not been laid out since it started to send the gain of
+each loaded word (16 more output pins and 272 more registers). On the
+current RTL ``make pnr PNR_UNIT=lm_wstore`` was stopped after 54 minutes,
+still in global placement, because it could not have finished in the
+time that was left. By then the timing repair inside the placer had added
+about 35,000 µm² of cells to the 5,191 µm² that it started with, and it
+still reported a worst slack of about -20 ns. Two other layouts shared
+the machine for the first half of that run. The earlier layout took
+33 minutes for the whole flow, so the run should be repeated with the
+machine to itself.
+
+The earlier layout of ``lm_wstore`` missed setup at the slow corner by
+107 ps and hold at the fast corner by 130 ps, both on port paths. Its 216
+macros make a die of about 1.2 mm a side, and its clock tree arrives
+between about 530 ps and 940 ps. ``port_clock`` takes the late arrival at an input and the early
 one at an output, so the combinational path from ``i_wr_job`` to
 ``o_wr_ready`` is charged the whole spread of the tree (about 400 ps) on
 top of about 520 ps of wire to the output pin. The hold miss is at
