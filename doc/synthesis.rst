@@ -329,9 +329,12 @@ still in global placement, because it could not have finished in the
 time that was left. By then the timing repair inside the placer had added
 about 35,000 µm² of cells to the 5,191 µm² that it started with, and it
 still reported a worst slack of about -20 ns. Two other layouts shared
-the machine for the first half of that run. The earlier layout took
-33 minutes for the whole flow, so the run should be repeated with the
-machine to itself.
+the machine for the first half of that run. A second run, with no other
+layout beside it, reached the same state of the placer (the same repair
+and worst slack, at iteration 706) after 15 minutes and was stopped
+there. The earlier layout took 33 minutes for the whole flow, so the
+placement of the current store takes far longer, and the cause has not
+been looked into.
 
 The earlier layout of ``lm_wstore`` missed setup at the slow corner by
 107 ps and hold at the fast corner by 130 ps, both on port paths. Its 216
