@@ -515,7 +515,7 @@ Test           Netlist          Testbench run               Result
 ============== ================ =========================== ======================================
 gate_dma       ``lm_dma``       ``+seed=1`` (as dma_basic)  pass
 gate_gram      ``lm_gram``      ``+seed=2 +blocks=20``      pass
-gate_egress    ``lm_egress``    ``+seed=2 +results=500``    pass
+gate_egress    ``lm_egress``    ``+seed=2 +results=500``    pass, on the netlist with the gains
 gate_seq       ``lm_seq``       ``+seed=1 +jobs=44``        pass
 ============== ================ =========================== ======================================
 
