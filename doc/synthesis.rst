@@ -245,9 +245,10 @@ cells, most of them in the array) is far past the largest unit checked here.
 with the checker seen at about 10.6 GB of memory and nothing else large
 on the machine. Two earlier runs on the previous RTL were stopped at 18 GB
 in use while ``lm_top`` was being synthesized beside them.
-``make equiv-pnr EQ_UNIT=lm_wbuild`` then proved the routed netlist of
-its layout (926,238 cells, with the 95,108 hold buffers that the layout
-inserted) against that netlist in 52 s. The one memory sample taken
+``make equiv-pnr EQ_UNIT=lm_wbuild`` then proved the routed netlists of
+both of its layouts (926,238 and 948,999 cells, most of the difference
+from synthesis being hold buffers) against that netlist, the first in
+52 s and the second in under a minute. The one memory sample taken
 during the run saw the checker's two processes at 2.5 GB together, and
 the peak was not recorded.
 
@@ -290,7 +291,7 @@ lm_ingress     +698     +24     +827     +10     +1068 / +1387 +84 / +95
 lm_egress      +250     +33     +706     +7      +1326 / +1502 +53 / +74
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
-lm_wbuild      +243     +16     +863     -4      +500 / +1008  +110 / +143
+lm_wbuild      +190     +47     +882     +13     +526 / +1023  +119 / +149
 lm_chol        +239     +37     +1015    +9      +714 / +1135  +37 / +96
 lm_gram        +341     +23     +971     +7      +1135 / +1353 +88 / +120
 ============== ======== ======= ======== ======= ============= =============
@@ -306,7 +307,7 @@ lm_ingress     40,345    17     9,427      49 %        0          6 min
 lm_egress      137,332   17     20,657     48 %        0          5 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
-lm_wbuild      926,238   128    156,683    45 %        0          46 min
+lm_wbuild      948,999   128    158,331    45 %        0          23 min
 lm_chol        423,321   48     68,979     43 %        0          19 min
 lm_gram        224,649   40     61,192     43 %        0          12 min
 ============== ========= ====== ========== =========== ========== ========
@@ -348,29 +349,27 @@ registers meet setup by 53 ps and hold by 14 ps. Inside ``lm_top`` the
 store will not sit alone on its own die with its ports at the edge, so
 these port figures say more about the unit layout than about the chip.
 
-``lm_wbuild`` was laid out again from the netlist of the final RTL
-(``make pnr PNR_UNIT=lm_wbuild``). It routes with no violation and
-misses hold at the fast corner on two endpoints, by 3.6 ps and 0.7 ps
-(4.3 ps in all). The worse one runs between registers. ``u_build.masked_r[1091]`` drives bit 3 of the write
-data of the ``fakeregfile_64x64`` in ``u_hold.u_ram.g_row[0].g_column[17]``
-through one inverter. The register sees the clock at 300 ps and the macro
-at 331 ps, and the macro asks for 50 ps of hold after its clock on top of
-the 20 ps of uncertainty. The other is the output ``o_wr_data[301]``,
-driven from ``u_scale.wr_data_r[301]`` through 11 hold buffers and
-captured by ``port_clock`` at 518 ps. Hold repair found 13,517 endpoints that missed hold after the clock tree and 1,930
-after global routing, inserted 84,480 and 10,628 hold buffers and did not
-reach its limit, which is why the layout has 926,238 cells against 751,659
-after synthesis. The unit was laid out with a hold margin of zero. The
-20 ps margin that closed hold in ``lm_chol`` has not been tried on it.
-
-Setup is met at the slow corner by 243 ps, on the rounding bias add of the
-drain (``u_scale.u_drain.align_r[35]`` to
-``u_scale.u_drain.biased_r[43][39]``), not in the factor stage's FMA that
-holds the latest path after synthesis. The layout took 46 minutes, partly
-beside two other layouts, and peaked at 10.7 GB in detailed routing. The
-layout of the RTL before the change had 955,580 cells, met setup by
-192 ps and missed hold at the fast corner by 5 ps on one path into a
-macro of ``u_operand``.
+``lm_wbuild`` was laid out twice from the netlist of the final RTL
+(``make pnr PNR_UNIT=lm_wbuild``). The row above is the second layout,
+which routes with no violation and meets setup and hold at both corners.
+It differs from the first only in a hold-repair margin of 20 ps, as in
+``lm_chol`` (``LM_HOLD_MARGIN_lm_wbuild`` in ``syn/config.mk``), and it
+took 23 minutes with the machine to itself. Setup is met at the slow
+corner by 190 ps, and the margin added about 23,000 cells of hold buffers.
+The first layout, with no margin, met setup by 243 ps on the rounding
+bias add of the drain (``u_scale.u_drain.align_r[35]`` to
+``u_scale.u_drain.biased_r[43][39]``) and missed hold at the fast corner
+on two endpoints, by 3.6 ps and 0.7 ps. The worse one ran from
+``u_build.masked_r[1091]`` through one inverter into bit 3 of the write
+data of the ``fakeregfile_64x64`` in ``u_hold.u_ram.g_row[0].g_column[17]``,
+whose clock arrives 31 ps after the register's and which asks for 50 ps
+of hold. The other was the output ``o_wr_data[301]``. Hold repair found
+13,517 endpoints that missed hold after the clock tree and 1,930 after
+global routing, and inserted 95,108 hold buffers in all, which is why the
+layouts have about 200,000 cells more than synthesis. The first layout
+took 46 minutes beside two other layouts and peaked at 10.7 GB in
+detailed routing. The layout of the RTL before the change had 955,580
+cells, met setup by 192 ps and missed hold at the fast corner by 5 ps.
 
 ``lm_dma`` and ``lm_regs_jobq`` miss hold at the fast corner, by 44 ps
 and 64 ps, on outputs (``o_axi_wdata`` and ``o_job_addr``). There the

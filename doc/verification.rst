@@ -1058,18 +1058,22 @@ Uplink gains in the array      The array copies the staged layer gains into
 Layout                         Units are laid out one at a time at full size
                                (Synthesis chapter, section Layout). The
                                whole top (about 3.5 million cells) and
-                               ``lm_array`` were not laid out.
-                               ``lm_wstore``, ``lm_dma`` and ``lm_regs_jobq``
-                               miss port-path setup or fast-corner hold by
-                               44 to 130 ps, and ``lm_wbuild`` and
-                               ``lm_chol`` miss fast-corner hold by 5 and
-                               7 ps into the write data of a register-file
-                               macro. ``lm_ingress`` routes only with a
-                               corrected abstract of ``fakeregfile_128x64``,
-                               which ``lm_chol`` reads as well. The routed
-                               netlist of ``lm_wbuild`` was not checked for
-                               equivalence, and ``lm_array`` and ``lm_top``
-                               were not checked at all.
+                               ``lm_array`` were not laid out, and no
+                               attempt was made. ``lm_wstore`` on the
+                               current RTL stopped twice in global
+                               placement, and its listed layout, which
+                               misses setup by 107 ps and fast-corner hold
+                               by 130 ps on port paths, is of the RTL
+                               before the layer gains. ``lm_dma`` and
+                               ``lm_regs_jobq`` miss fast-corner hold on
+                               port paths by 44 and 64 ps.
+                               ``lm_wbuild`` meets setup and hold at both
+                               corners with a 20 ps hold-repair margin. Its
+                               first layout missed fast-corner hold by 4 ps.
+                               ``lm_ingress`` and ``lm_chol`` route only
+                               with a corrected abstract of
+                               ``fakeregfile_128x64``. ``lm_array`` and
+                               ``lm_top`` were not checked for equivalence.
 Gate-level run of the top      Only one small uplink and one small downlink
                                job were replayed on the top's synthesized
                                netlist from X (``make gatesim-top``). The

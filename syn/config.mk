@@ -47,6 +47,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Hold repair aims this far above zero in the units whose final extraction found a hold miss
 # that the repair after global routing did not see
 LM_HOLD_MARGIN_lm_chol = 20
+LM_HOLD_MARGIN_lm_wbuild = 20
 ifneq ($(LM_HOLD_MARGIN_$(LM_UNIT)),)
 export HOLD_SLACK_MARGIN ?= $(LM_HOLD_MARGIN_$(LM_UNIT))
 endif
