@@ -10,7 +10,8 @@ import sys
 import numpy as np
 import softfloatpy as sf
 
-from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, tri_index, tri_to_matrix, weights_ul
+from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, egress_recipe, rhu, tri_index, \
+    tri_to_matrix, uplink_gain, weights_ul
 
 QNAN = 0x7FC00000
 ONE = 0x3F800000
@@ -446,10 +447,6 @@ def test_precoder(model, args):
 FULL = 32768
 
 
-def rhu_int(value, shift):
-    return (value + (1 << (shift - 1))) >> shift if shift > 0 else value
-
-
 def fit_int(values):
     largest = max((v if v >= 0 else -(v + 1)) for v in values)
     return max(0, largest.bit_length() - 15)
@@ -476,9 +473,7 @@ def expected_store(t, factor, m, k, direction):
     parts = [split_factor(factor[layer], layer, k) for layer in range(16)]
     if direction == DIR_UL:
         for layer, (mant, expo) in enumerate(parts):
-            g = rhu_int(mant, 8)
-            if g == 1 << 16:
-                g, expo = 1 << 15, expo + 1
+            g, expo = uplink_gain(mant, expo)
             gain[layer] = g
             base_exp[layer] = 15 - expo if g else 15
             if g and layer < k:
@@ -488,19 +483,18 @@ def expected_store(t, factor, m, k, direction):
     xmax = max((expo for mant, expo in parts if mant), default=0)
     base_exp[0] = 23 - xmax
     for ant in range(64):
-        aligned = [rhu_int(int(t[layer, ant, part]) * mant, xmax - expo)
+        aligned = [rhu(int(t[layer, ant, part]) * mant, xmax - expo)
                    for layer, (mant, expo) in enumerate(parts) for part in range(2)]
         sh = fit_int(aligned)
         shift[ant] = sh
         for index, value in enumerate(aligned):
-            words[ant // 2, 16 * (ant % 2) + index // 2, index % 2] = sat16_int(rhu_int(value, sh))
+            words[ant // 2, 16 * (ant % 2) + index // 2, index % 2] = sat16_int(rhu(value, sh))
     return words, shift, base_exp, gain
 
 
 def egress_ref(u, f_r, out_shift):
-    d = f_r - out_shift
-    v = rhu_int(u, d) if d > 0 else u << -d
-    return sat16_int(v), int(sat16_int(v) != v)
+    out, saturated = egress_recipe(u, f_r - out_shift)
+    return out, int(saturated)
 
 
 def check_egress(model, u, f_r, out_shift, label):
@@ -643,7 +637,7 @@ def test_store(model, args):
             carry = (1 << 23 | frac) >= (1 << 24) - 128
             if carry:
                 carries += 1
-            if int(gain[0]) != (1 << 15 if carry else rhu_int(1 << 23 | frac, 8)) or \
+            if int(gain[0]) != (1 << 15 if carry else rhu(1 << 23 | frac, 8)) or \
                     int(base_exp[0]) != 15 - expo - carry or int(gain[15]) != 1 << 15 or int(base_exp[15]) != 15:
                 fail(f"carry case 2^{expo} fraction {frac:06x}: gain {gain[0]}, base_exp {base_exp[0]}")
             stats["carry_base"].update([int(base_exp[0])])

@@ -223,6 +223,31 @@ class Model:
         return out, saturated.value
 
 
+def rhu(value, shift):
+    """RHU of the numerics chapter on a Python integer, with the shift clamped to 63."""
+    if shift <= 0:
+        return value
+    shift = min(shift, 63)
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def uplink_gain(mantissa, exponent):
+    """g_k and x'_k of a factor significand m_k and exponent x_k, (0, 0) for a layer without one."""
+    if mantissa == 0:
+        return 0, 0
+    gain = rhu(mantissa, 8)
+    if gain == 1 << 16:
+        return 1 << 15, exponent + 1
+    return gain, exponent
+
+
+def egress_recipe(u, d):
+    """Output of one component u at d = F_r - out_shift, and whether it saturated."""
+    v = rhu(u, d) if d > 0 else u << -d
+    out = max(-32768, min(32767, v))
+    return out, out != v
+
+
 def uplink_exponents(shift, base_exp):
     """Word exponent F = base_exp[k] - shift[2k + h] of the 32 uplink words."""
     return np.array([int(base_exp[w // 2]) - int(shift[w]) for w in range(32)], dtype=np.int32)

@@ -9,14 +9,14 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from model_lib import DIR_DL, DIR_UL, Model
+from model_lib import DIR_DL, DIR_UL, Model, egress_recipe, rhu, uplink_gain
 from top_jobs import ALG_MMSE, ALG_RZF, ALG_ZF, ALGORITHMS, USER_ZERO_BLOCK, TopJob, lanes_of, run_testbench, \
     test_folder
+from top_numeric import random_h
 
 SHAPES = ((8, 4), (40, 6), (64, 16))
 # Candidate channels per case, the one with most carried gains is kept
 SWEEP = 24
-AMPLITUDE = 20000
 # One block per job of at most 16 x 14 REs
 NB = 16
 MAX_SYMBOLS = 14
@@ -51,26 +51,6 @@ class Case:
     carried: int = 0
 
 
-def rhu(value, shift):
-    if shift <= 0:
-        return value
-    shift = min(shift, 63)
-    return (value + (1 << (shift - 1))) >> shift
-
-
-def egress(u, d):
-    """Egress of one component u with d = F_r - out_shift. Returns the output and whether it saturated."""
-    v = rhu(u, d) if d > 0 else u << -d
-    out = max(-32768, min(32767, v))
-    return out, out != v
-
-
-def random_h(rng, m, k, amplitude=AMPLITUDE):
-    h = np.zeros((64, 16, 2), dtype=np.int16)
-    h[:m, :k, :] = rng.integers(-amplitude, amplitude + 1, size=(m, k, 2))
-    return h
-
-
 def largest_diagonal(h, m, k):
     hc = h[:m, :k, 0].astype(np.float64) + 1j * h[:m, :k, 1].astype(np.float64)
     return float(np.max(np.sum(np.abs(hc) ** 2, axis=0)))
@@ -84,16 +64,6 @@ def significand(bits):
     if bits & 0x7FFFFFFF == 0:
         return 0, 0
     return (bits & 0x7FFFFF) | 0x800000, ((bits >> 23) & 0xFF) - 127
-
-
-def layer_gain(mantissa, exponent):
-    """g_k and x'_k."""
-    if mantissa == 0:
-        return 0, 0
-    gain = rhu(mantissa, 8)
-    if gain == 1 << 16:
-        return GAIN_CARRY, exponent + 1
-    return gain, exponent
 
 
 def prepare(model, case, errors):
@@ -114,7 +84,7 @@ def prepare(model, case, errors):
     for layer in range(16):
         usable = layer < case.k and (block["live"] >> layer) & 1 and not (weak >> layer) & 1
         mantissa, exponent = significand(factor[layer]) if usable else (0, 0)
-        gain, shifted = layer_gain(mantissa, exponent)
+        gain, shifted = uplink_gain(mantissa, exponent)
         case.carried += mantissa != 0 and rhu(mantissa, 8) == 1 << 16
         case.gain.append(gain)
         case.exponent.append(15 - shifted)
@@ -357,7 +327,7 @@ def expected_uplink(case, job, coverage):
             pair, hit = [], False
             for y in (int(yr[layer]), int(yi[layer])):
                 u = y * gain
-                out, saturated = egress(u, d)
+                out, saturated = egress_recipe(u, d)
                 pair.append(out)
                 hit = hit or saturated
                 coverage.note(gain, d, u, out, saturated)
@@ -381,7 +351,7 @@ def expected_downlink(case, job):
             yr = int(w[:, 0] @ xr - w[:, 1] @ xi)
             yi = int(w[:, 0] @ xi + w[:, 1] @ xr)
             d = int(block["base_exp"][0]) - int(block["shift"][ant]) - job.out_shift
-            (re, sat_re), (im, sat_im) = egress(yr, d), egress(yi, d)
+            (re, sat_re), (im, sat_im) = egress_recipe(yr, d), egress_recipe(yi, d)
             lanes[ant] = (re, im)
             saturated_antennas += sat_re or sat_im
         outputs.append(lanes)
