@@ -6,6 +6,7 @@
 #   make elab            synthesis reads the design and refuses latches, loops, undriven and multiply driven nets
 #   make synth           synthesis of $(SYNTH_TOP) (not run in CI)
 #   make pnr             layout of $(PNR_UNIT) from its synthesized netlist (not run in CI)
+#   make pnr-abstract    its block abstract (LEF and a timing model per corner), after make pnr
 #   make equiv           equivalence of the netlist of $(EQ_UNIT) with its RTL; equiv-pnr, of the routed one
 #   make gatesim         unit testbenches on synthesized netlists, from X (dv/tests/gate.mk)
 #
@@ -123,6 +124,11 @@ PNR_DIR := $(abspath $(BUILD))/pnr/$(PNR_UNIT)
 PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 PNR_CORES ?= 4
 PNR_ARGS ?=
+# A stage of the flow to stop after, for trials; the report needs the whole flow
+PNR_STAGE ?= finish
+PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+  LM_ABSTRACT_DIR=$(PNR_DIR)/abstract LM_UNIT=$(PNR_UNIT) LM_NETLIST=$(abspath $(PNR_NETLIST)) \
+  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) $(PNR_ARGS)
 
 pnr:
 	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make synth SYNTH_TOP=$(PNR_UNIT)"; exit 1; }
@@ -132,10 +138,24 @@ pnr:
 	cp syn/lm_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PYTHON) syn/macro_abstract.py $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef \
 	  $(PNR_DIR)/abstract/fakeregfile_128x64.lef
-	set -o pipefail; $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
-	  LM_ABSTRACT_DIR=$(PNR_DIR)/abstract LM_UNIT=$(PNR_UNIT) LM_NETLIST=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) $(PNR_ARGS) \
-	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish 2>&1 | tee $(PNR_DIR)/flow.log > /dev/null
-	set -o pipefail; $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNIT) | tee $(PNR_DIR)/summary.txt
+	set -o pipefail; $(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) 2>&1 \
+	  | tee $(PNR_DIR)/flow.log > /dev/null
+	$(if $(filter finish,$(PNR_STAGE)),set -o pipefail; $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNIT) | tee $(PNR_DIR)/summary.txt,@echo "pnr: stopped after $(PNR_STAGE), no report")
+
+# The abstract of a laid-out unit, for a layout that holds the unit as a block: its LEF and one
+# timing model per corner, written from the routed design and copied to $(BLOCK_DIR)
+PNR_ABSTRACT_FILES := $(addprefix $(PNR_RESULTS)/$(PNR_UNIT),.lef _WC.lib _BC.lib)
+BLOCK_DIR ?= $(BUILD)/blocks
+
+.PHONY: pnr-abstract
+pnr-abstract:
+	@test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr-abstract: no layout of $(PNR_UNIT), run make pnr"; exit 1; }
+	@rm -f $(PNR_ABSTRACT_FILES)
+	set -o pipefail; $(PNR_FLOW) do-generate_abstract 2>&1 | tee $(PNR_DIR)/abstract.log > /dev/null
+	@for f in $(PNR_ABSTRACT_FILES); do \
+	  test -s $$f || { echo "pnr-abstract: $$f was not written"; exit 1; }; done
+	@mkdir -p $(BLOCK_DIR)
+	cp $(PNR_ABSTRACT_FILES) $(BLOCK_DIR)/
 
 # Gate-level simulation of unit netlists (dv/tests/gate.mk)
 .PHONY: gatesim

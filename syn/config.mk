@@ -55,3 +55,6 @@ endif
 # Reset timing after placement, and the corner summary
 export PRE_CTS_TCL = $(LM_ROOT)/syn/pnr_reset.tcl
 export POST_FINAL_REPORT_TCL = $(LM_ROOT)/syn/pnr_final.tcl
+
+# Settings of one unit, where it has its own
+-include $(LM_ROOT)/syn/unit_$(LM_UNIT).mk
