@@ -1,0 +1,345 @@
+#!/usr/bin/env python3
+"""Direction of downlink precoder columns on dependent layers after a retry, on the model or on lm_top."""
+
+import argparse
+import math
+import sys
+from dataclasses import dataclass
+
+import numpy as np
+
+from model_lib import ALG_RZF, ALG_ZF, DIR_DL, Model, tri_to_matrix, weights_dl
+from top_jobs import DIR_DL as JOB_DL, TopJob, lane_values, lanes_of, run_testbench, test_folder
+
+SHAPES = ((64, 16), (32, 8), (16, 4), (8, 2))
+ALGORITHMS = ((ALG_ZF, "ZF"), (ALG_RZF, "RZF"))
+# Layer 1 is layer 0 over the divisor plus integer noise up to the given size. Divisor 16 is
+# rescued by one retry, divisor 4 by two (Numerics, section Decomposition).
+CHANNELS = (("exact /16", 16, 0), ("exact /4", 4, 0), ("near /16", 16, 1), ("near /4", 4, 4))
+TRIALS = 2
+# RZF regularization relative to the largest Gram diagonal, far below the pivot threshold, so
+# that RZF retries like ZF
+RZF_LOADING = 2.0**-32
+RETRY_LOADING = (0.0, 2.0**-26, 2.0**-23)
+POWER_TOLERANCE_DB = 0.1
+# Direction bound of a live column, 1 - |cos| <= M 2^(1 - 2 BITS) (Numerics, section Filter rows)
+BITS = 7
+BOUND_SHIFT = 2 * BITS - 1
+BIN_DB = 10
+FLOOR_DB = -120.0
+
+
+@dataclass
+class Case:
+    label: str
+    algorithm: int
+    m: int
+    k: int
+    h: np.ndarray  # (64, 16, 2) int16
+    reg_term: int
+
+
+def complex_h(h, m, k):
+    return h[:m, :k, 0].astype(np.float64) + 1j * h[:m, :k, 1].astype(np.float64)
+
+
+def make_cases(seed):
+    rng = np.random.default_rng(seed)
+    cases = []
+    for m, k in SHAPES:
+        for algorithm, name in ALGORITHMS:
+            for channel, divisor, noise in CHANNELS:
+                for trial in range(TRIALS):
+                    h = np.zeros((64, 16, 2), dtype=np.int16)
+                    h[:m, :k, :] = rng.integers(-20000, 20001, size=(m, k, 2))
+                    base = rng.integers(-2047, 2048, size=(m, 2)) * 16
+                    h[:m, 0, :] = base
+                    h[:m, 1, :] = base // divisor + rng.integers(-noise, noise + 1, size=(m, 2))
+                    reg_term = 0
+                    if algorithm == ALG_RZF:
+                        largest = float(np.max(np.sum(np.abs(complex_h(h, m, k)) ** 2, axis=0)))
+                        reg_term = max(1, int(round(RZF_LOADING * largest)))
+                    cases.append(Case(f"{name} {m}x{k} {channel} block {trial}", algorithm, m, k, h, reg_term))
+    return cases
+
+
+def bound(m):
+    return m * 2.0**-BOUND_SHIFT
+
+
+def db(x):
+    return 10.0 * math.log10(x) if x > 0.0 else -math.inf
+
+
+def direction_error(p, ref):
+    """1 - |<p, ref>| / (|p| |ref|), floored at 2^-60 to stay printable."""
+    scale = np.linalg.norm(p) * np.linalg.norm(ref)
+    if scale == 0.0:
+        return 1.0
+    return max(1.0 - abs(np.vdot(ref, p)) / scale, 2.0**-60)
+
+
+def reference(case, block):
+    """Columns of the float64 precoder H (G + lambda I)^-1 of the integer Gram with the loading of the
+    attempt that succeeded, L0 plus delta_r 2^s on every layer whose H column is not zero."""
+    hc = complex_h(case.h, case.m, case.k)
+    gram = hc.conj().T @ hc
+    present = [j for j in range(case.k) if gram[j, j].real > 0.0]
+    loading = case.reg_term + RETRY_LOADING[min(block["retries"], 2)] * 2.0 ** block["s"]
+    ref = np.zeros((case.m, case.k), dtype=complex)
+    if present:
+        sub = gram[np.ix_(present, present)] + loading * np.eye(len(present))
+        ref[:, present] = hc[:, present] @ np.linalg.inv(sub)
+    return ref
+
+
+def operand_precoder(case, block):
+    """H C in float64 from the block-floating-point operands of C, before the array and the drain."""
+    hi = block["hi"].astype(np.int64)
+    lo = block["lo"].astype(np.int64)
+    v = (hi * 2**15 + lo).astype(np.float64)
+    c = np.zeros((case.k, case.k), dtype=complex)
+    for layer in range(case.k):
+        scale = 2.0 ** (int(block["e"][layer]) - 29)
+        c[:, layer] = (v[layer, :case.k, 0] + 1j * v[layer, :case.k, 1]) * scale
+    return complex_h(case.h, case.m, case.k) @ c
+
+
+@dataclass
+class Column:
+    m: int
+    layer: int
+    error: float
+    retries: int
+    exact: bool
+    bits: int = None
+    inverse_error: float = None
+    operand_error: float = None
+
+    @property
+    def pair(self):
+        return self.layer < 2
+
+
+class Tally:
+    def __init__(self):
+        self.errors = []
+        self.columns = []
+        self.blocks = {}
+        self.dropped = 0
+        self.worst_power = 0.0
+
+    def error(self, text):
+        self.errors.append(text)
+        print(f"  ERROR {text}")
+
+
+def check_block(case, block, p, tally, stages=None):
+    """Column power and direction of every live column of the precoder p (m x k, true units)."""
+    retries, failed = block["retries"], block["failed"]
+    key = (case.m, case.k, case.algorithm)
+    tally.blocks.setdefault(key, set()).add(-1 if failed else retries)
+    print(f"{case.label}: s {block['s']}, retries {retries}, failed {failed}, dead {block['dead']:04x}")
+    if failed:
+        if p.any():
+            tally.error(f"{case.label}: failed block with precoder words")
+        return
+    ref = reference(case, block)
+    limit = bound(case.m)
+    for layer in range(case.k):
+        if not (block["live"] >> layer) & 1 or (block["dead"] >> layer) & 1:
+            if p[:, layer].any():
+                tally.error(f"{case.label} layer {layer}: dead layer with precoder words")
+            if np.linalg.norm(ref[:, layer]) > 0.0:
+                tally.dropped += 1
+                print(f"  layer {layer}: dropped as dead, float64 column norm {np.linalg.norm(ref[:, layer]):.3e}")
+            continue
+        power = float(np.sum(np.abs(p[:, layer]) ** 2))
+        tally.worst_power = max(tally.worst_power, abs(db(power)) if power > 0.0 else math.inf)
+        column = Column(case.m, layer, direction_error(p[:, layer], ref[:, layer]), retries, "exact" in case.label)
+        text = f"  layer {layer}: power {db(power):+.4f} dB, direction {db(column.error):.1f} dB"
+        if stages is not None:
+            column.bits, column.inverse_error, column.operand_error, rounding_error = stages[layer]
+            text += (f" (H G^-1 {db(column.inverse_error):.1f} dB, H C {db(column.operand_error):.1f} dB, "
+                     f"t against H C {db(rounding_error):.1f} dB, t keeps {column.bits} bits)")
+        tally.columns.append(column)
+        if layer < 2 or not column.error <= limit or not abs(db(power)) <= POWER_TOLERANCE_DB:
+            print(text)
+        if not abs(db(power)) <= POWER_TOLERANCE_DB:
+            tally.error(f"{case.label} layer {layer}: column power {db(power):+.3f} dB")
+        if not column.error <= limit:
+            tally.error(f"{case.label} layer {layer}: direction error {db(column.error):.1f} dB, "
+                        f"bound {db(limit):.1f} dB")
+
+
+def model_stages(model, case, block):
+    """Per live layer: bits kept by t, direction errors of H G^-1 and H C against float64, and of t
+    against H C."""
+    acc = model.block_acc(block["hi"], block["lo"], case.h, case.m, case.k, DIR_DL)
+    t, _ = model.rows(acc, case.m, case.k, block["live"])
+    rows = t[:case.k, :case.m, 0].astype(np.float64) + 1j * t[:case.k, :case.m, 1].astype(np.float64)
+    inverse = complex_h(case.h, case.m, case.k) @ tri_to_matrix(block["ginv"], case.k)
+    operand = operand_precoder(case, block)
+    ref = reference(case, block)
+    stages = {}
+    for layer in range(case.k):
+        largest = int(np.max(np.abs(t[layer, :case.m, :].astype(np.int64))))
+        stages[layer] = (largest.bit_length(), direction_error(inverse[:, layer], ref[:, layer]),
+                         direction_error(operand[:, layer], ref[:, layer]),
+                         direction_error(rows[layer], operand[:, layer]))
+    return stages
+
+
+def summary(tally):
+    """Direction errors as percentiles and a histogram per group of columns."""
+    print(f"direction error 1 - |cos| of {len(tally.columns)} live columns against float64, in dB")
+    groups = [(f"layers 0 and 1, {kind} copy, {count} retr{'y' if count == 1 else 'ies'}",
+               lambda c, e=(kind == "exact"), r=count: c.pair and c.exact == e and c.retries == r)
+              for kind in ("exact", "near") for count in (1, 2)]
+    groups.append(("other layers", lambda c: not c.pair))
+    edges = np.arange(FLOOR_DB, BIN_DB / 2, BIN_DB)
+    for title, pick in groups:
+        chosen = [c for c in tally.columns if pick(c)]
+        if not chosen:
+            continue
+        values = np.array([db(c.error) for c in chosen])
+        low, median, high, top = np.percentile(values, [0, 50, 90, 100])
+        print(f"  {title}: {len(values)} columns, min {low:.1f}, median {median:.1f}, 90th percentile "
+              f"{high:.1f}, max {top:.1f}")
+        counts, _ = np.histogram(np.clip(values, FLOOR_DB, -1e-9), bins=edges)
+        print("    " + ", ".join(f"[{edges[i]:.0f}, {edges[i + 1]:.0f}) {counts[i]}"
+                                  for i in range(len(counts)) if counts[i]))
+        bits = [c.bits for c in chosen if c.bits is not None]
+        if bits:
+            print(f"    t keeps {min(bits)} to {max(bits)} bits, median {int(np.median(bits))}")
+    over = [c for c in tally.columns if not c.error <= bound(c.m)]
+    print(f"  {len(over)} columns above the bound M 2^-{BOUND_SHIFT} ({db(bound(64)):.1f} dB at M = 64, "
+          f"{db(bound(8)):.1f} dB at M = 8), {tally.dropped} layers dropped as dead, worst |column power| "
+          f"{tally.worst_power:.4f} dB")
+    staged = [c for c in over if c.operand_error is not None]
+    if staged:
+        inverse = sum(not c.inverse_error <= bound(c.m) for c in staged)
+        operand = sum(not c.operand_error <= bound(c.m) for c in staged)
+        print(f"  of those, {inverse} are above it already in H G^-1 (decomposition), {operand} in H C from the "
+              f"array operands (downlink scaling and block floating point) and {len(staged) - operand} only "
+              f"after the rounding of t")
+
+
+def cover(tally):
+    for (m, k, algorithm), seen in sorted(tally.blocks.items()):
+        name = dict(ALGORITHMS)[algorithm]
+        if not {1, 2} <= seen:
+            tally.error(f"cover: {name} {m}x{k} gave no block with one or no block with two retries")
+
+
+def run_model(model, cases, tally):
+    for case in cases:
+        block = model.block(case.h, case.m, case.k, DIR_DL, case.algorithm, 0, case.reg_term)
+        p = weights_dl(block["words"], block["shift"], block["base_exp"], case.m, case.k)
+        stages = None if block["failed"] else model_stages(model, case, block)
+        check_block(case, block, p, tally, stages)
+
+
+# On lm_top a symbol of 1 on layer j gives y = w_a[j] at antenna a, which comes out unchanged at an
+# output shift equal to the antenna's exponent F. One job per exponent in the block reads every
+# precoder word exactly.
+
+def antenna_exponents(block, m):
+    return [int(block["base_exp"][0]) - int(block["shift"][a]) for a in range(m)]
+
+
+def probe_jobs(case, block):
+    res = np.zeros((case.k, 16), dtype=np.uint32)
+    for layer in range(case.k):
+        res[layer, layer] = lanes_of(1, 0)
+    shifts = sorted(set(antenna_exponents(block, case.m)))
+    return [TopJob(JOB_DL, case.algorithm, case.m, case.k, case.k, case.k, 1, 1, 0, case.reg_term, shift,
+                   case.h[None].copy(), res.reshape(1, case.k, 16).copy(), case.label) for shift in shifts]
+
+
+def read_precoder(case, block, jobs, results, tally):
+    """Words read at the ports against the model's, then P in true units."""
+    by_shift = {job.out_shift: result for job, result in zip(jobs, results)}
+    p = np.zeros((case.m, case.k), dtype=complex)
+    words = block["words"]
+    mismatches = 0
+    for a, f in enumerate(antenna_exponents(block, case.m)):
+        read = lane_values(by_shift[f].outputs[:case.k, a])
+        expected = np.array([complex(int(words[a // 2, 16 * (a % 2) + j, 0]), int(words[a // 2, 16 * (a % 2) + j, 1]))
+                             for j in range(case.k)])
+        mismatches += int(np.sum(read != expected))
+        p[a, :] = read * 2.0**-f
+    if mismatches:
+        tally.error(f"{case.label}: {mismatches} precoder words read at the ports differ from the model")
+    return p
+
+
+def check_record(case, block, results, tally):
+    for result in results:
+        record = result.records[0]
+        want_flags = 4 | int(block["failed"])
+        got = (record.dead, record.weak, record.retries, record.flags, record.s)
+        want = (block["dead"], block["weak"], block["retries"], want_flags, block["s"])
+        if result.code != 0 or got != want or (record.value_bits != block["value"]).any():
+            tally.error(f"{case.label}: completion code {result.code}, record (dead, weak, retries, flags, s) "
+                        f"{got}, model {want}, values equal {bool((record.value_bits == block['value']).all())}")
+            return
+
+
+def run_top(model, cases, args, tally):
+    blocks = [model.block(case.h, case.m, case.k, DIR_DL, case.algorithm, 0, case.reg_term) for case in cases]
+    plan, jobs = [], []
+    for case, block in zip(cases, blocks):
+        made = probe_jobs(case, block)
+        plan.append((len(jobs), len(made)))
+        jobs.extend(made)
+    results = run_testbench(args.harness, args.runner, args.seed, jobs, test_folder(args.name))
+    print(f"bit for bit against the reference: {len(jobs)} jobs passed")
+    for case, block, (first, count) in zip(cases, blocks, plan):
+        block_jobs, block_results = jobs[first:first + count], results[first:first + count]
+        check_record(case, block, block_results, tally)
+        check_block(case, block, read_precoder(case, block, block_jobs, block_results, tally), tally)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("target", choices=("model", "top"))
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lib", required=True)
+    parser.add_argument("--harness")
+    parser.add_argument("--runner", default="top_num_dl", help="harness test that runs a job file")
+    parser.add_argument("--only", help="run only the cases whose label contains this text")
+    args = parser.parse_args()
+
+    tally = Tally()
+    cases = [case for case in make_cases(args.seed) if not args.only or args.only in case.label]
+    if not cases:
+        print(f"FAIL: no case matches {args.only!r}")
+        return 1
+    try:
+        model = Model(args.lib)
+        if args.target == "model":
+            run_model(model, cases, tally)
+        else:
+            if not args.harness:
+                raise RuntimeError("--harness is required on the top")
+            run_top(model, cases, args, tally)
+    except (RuntimeError, FileNotFoundError) as error:
+        print(f"FAIL: {error}")
+        return 1
+
+    summary(tally)
+    if not args.only:
+        cover(tally)
+    for error in tally.errors:
+        print(f"FAIL: {error}")
+    if tally.errors:
+        print(f"{len(tally.errors)} checks failed")
+        return 1
+    print(f"TEST PASSED {args.name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
