@@ -25,7 +25,7 @@ mutants-files-%:
 
 # The top-level tests of a copy, in the order of the test list so the short ones come first, then the
 # script tests that run the harness. Make stops starting tests after the first failure.
-MUTANT_TOP_TESTS ?= $(TOP_TESTS) top_num_ul top_num_store top_num_dl top_accuracy
+MUTANT_TOP_TESTS ?= $(TOP_TESTS) top_num_ul top_num_store top_num_dl top_accuracy top_gain
 .PHONY: mutants-top-tests mutants-top-run
 mutants-top-tests:
 	@echo '$(MUTANT_TOP_TESTS)'
