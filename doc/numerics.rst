@@ -265,6 +265,19 @@ int16 precision, equal to ``2^(u_k - Z_k) W0[k][a]`` or ``2^(u_k - Z_k)
 P0[a][k]`` to within the rounding. On the downlink we keep the layer first
 in ``t(k, a)`` as well, although the layer is the column of P.
 
+The precision of a downlink column is set by ``t``. When the largest
+component of ``t(k, .)`` is at least ``2^(b-1)``, and every component is off
+by at most 1/2, the rounding turns the column by an angle ``theta`` with
+``1 - |cos theta| <= sin^2 theta <= M 2^(1-2b)``. After a retry on
+dependent columns ``E_k`` is set by the large entries of C rather than by
+the small column of P0, and we take ``b = 7`` for such a column. Every
+live column should therefore keep ``1 - |cos theta| <= M 2^-13`` (-21 dB at
+M = 64, -30 dB at M = 8) against the float64 precoder ``H (G + lam I)^-1``
+of the integer Gram, where ``lam`` is ``L0`` plus the retry loading
+``delta_r 2^s``. This is a property of the recipe, not a requirement. On
+exactly dependent columns the recipe does not keep it (Verification,
+section Known issues).
+
 Measurement and factors
 -----------------------
 

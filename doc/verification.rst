@@ -283,7 +283,23 @@ model_sr_rzf_dependent      downlink RZF, column 1 equal to column 0     passed,
 model_sr_zf_store_rounding  uplink ZF, noise variance 0, layer 1 equal   passed, SINR error below
                             to layer 0 over 64 at 8x2 and over 32 at     0.01 dB, stored gain error
                             64x16, 40 blocks per shape                   0.2395, the measured one
+model_dl_direction          downlink ZF and RZF (regularization 2^-32    fails (known issue), 25 of
+                            of the largest diagonal), layer 1 equal to   476 live columns above the
+                            layer 0 over 16 or 4, exactly or plus        direction bound, power
+                            integer noise up to 1 or 4, at 64x16, 32x8,  within 0.0003 dB
+                            16x4 and 8x2, 2 blocks each; column power
+                            and direction against float64
 ==========================  ===========================================  ==========================
+
+``model_dl_direction`` also holds every live column to the direction bound
+of the numerics chapter (section Filter rows), ``1 - |cos| <= M 2^-13``
+against the float64 precoder ``H (G + lam I)^-1`` of the integer Gram with
+the loading of the attempt that succeeded. For each column it prints the
+same error for ``H G^-1`` and for ``H C`` rebuilt from the array operands,
+and the bits that ``t`` keeps, so a failure can be placed in the
+decomposition, the downlink scaling and block floating point, or the
+rounding of ``t``. The test fails if a shape and algorithm gives no block
+with one retry or none with two.
 
 Top-level testbench
 -------------------
@@ -452,6 +468,11 @@ top_num_store       uplink ZF blocks whose layer 1 is layer 0    SR-6, SINR
                     read at the ports and judged in float64      rows
 top_num_dl          the same blocks on the downlink; column      SR-4, column
                     powers read at the ports                     power
+top_dl_direction    the 64 blocks of model_dl_direction as       SR-4,
+                    downlink jobs that read every precoder       precoder
+                    word exactly; words and records against      direction
+                    the model, column power and direction
+                    against float64
 top_accuracy        384 uplink MMSE blocks at 64x16, loaded      accuracy
                     condition numbers 10^3 and 10^5, against a
                     float64 MMSE
@@ -537,6 +558,8 @@ top_robust          pass                           10,000 jobs of the eight
 top_num_ul          pass    55,738       17        see below
 top_num_store       pass    200,694      49        see below
 top_num_dl          pass    24,102       6         see below
+top_dl_direction    fail    32,906       10        148 jobs, see Known
+                                                   issues
 top_accuracy        pass    242,523      128       worst layer -68.3 dB at
                                                    10^3, -45.2 dB at 10^5
 top_gain            pass    47,714       19        58 carried gains, ties and
@@ -691,6 +714,16 @@ top_num_dl     36 blocks, 238 live layers measured, 5 retried and 4 failed
 
 They were measured with ``make test-top_num_ul``, ``make
 test-top_num_store`` and ``make test-top_num_dl``.
+
+``top_dl_direction`` reads the precoder words themselves. A symbol of 1 on
+layer ``k`` gives ``y = w_a[k]`` at antenna ``a``, which leaves the egress
+unchanged when the output shift equals the antenna's exponent ``F``. Each
+block therefore runs as one job per exponent that occurs among its
+antennas, with the exponents taken from the model, and every word is read
+from the job whose shift matches. The words, the block record and the
+completion code must equal the model's, and the precoder in true units is
+then judged like ``model_dl_direction``. The harness runs the job file
+under its file-driven test ``top_num_dl``.
 
 Gate-level replay
 ~~~~~~~~~~~~~~~~~
@@ -1039,15 +1072,27 @@ Narrow frequency blocks        A block boundary after a block of n REs
 Coverage in CI                 ``make coverage`` has completed by hand but
                                is not in CI until a run on an idle machine
                                is timed.
-Downlink direction on          On dependent columns after a ZF or RZF retry
-dependent columns              the shift ``E_k`` is set by the large entries
-                               of C, not by the small column of P0, so a live
-                               layer's ``t`` can keep only about 7 bits. The
-                               column still leaves at unit power, but its
-                               direction is coarse, and a neighbouring layer
-                               whose accumulators are all zero is dropped
-                               as dead. No test checks the precoder's
-                               direction on such blocks.
+Downlink direction on          After a ZF or RZF retry on exactly dependent
+dependent columns              columns the dependent layer's precoder column
+                               leaves at unit power but can point the wrong
+                               way. ``make test-model_dl_direction`` and
+                               ``make test-top_dl_direction``, whose RTL
+                               words and records equal the model's, find
+                               25 of 476 live columns in 64 blocks above
+                               the direction bound of the numerics chapter,
+                               the worst at -0.1 dB (``|cos|`` of 0.02). In
+                               23 of them the direction is already lost in
+                               the FP32 G^-1, whose rounding exceeds the
+                               retry loading, so a wider ``t`` would not
+                               help. In the other 2 (8x2 RZF, layer 1 equal
+                               to layer 0 over 16) G^-1 is exact but ``t``
+                               keeps 3 bits, at -21.7 and -22.6 dB against
+                               a bound of -30.1 dB. On the dependent pair
+                               ``t`` keeps 1 to 10 bits rather than the 7
+                               assumed, and in four 8x2 ZF blocks layer 1
+                               is dropped as dead. Nearly dependent columns
+                               keep 15 bits and stay below -69 dB. Both
+                               tests are listed as known failures.
 Uplink gains in the array      The array copies the staged layer gains into
                                the new weight set one cycle after the swap,
                                so the next block's first load word must not
