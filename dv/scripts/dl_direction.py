@@ -213,7 +213,7 @@ def summary(tally):
         if bits:
             print(f"    t keeps {min(bits)} to {max(bits)} bits, median {int(np.median(bits))}")
     over = [c for c in tally.columns if not c.error <= bound(c.m)]
-    print(f"  {len(over)} columns above the bound M 2^-{BOUND_SHIFT} ({db(bound(64)):.1f} dB at M = 64, "
+    print(f"  {len(over)} column{'' if len(over) == 1 else 's'} above the bound M 2^-{BOUND_SHIFT} ({db(bound(64)):.1f} dB at M = 64, "
           f"{db(bound(8)):.1f} dB at M = 8), {tally.dropped} layers dropped as dead, worst |column power| "
           f"{tally.worst_power:.4f} dB")
     staged = [c for c in over if c.operand_error is not None]
