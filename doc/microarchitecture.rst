@@ -343,6 +343,16 @@ while beats of the old set are still in the pipeline and will read its
 gains. This costs about 790 flip-flops, against about 2,300 if the gains
 travelled with the beat like the exponents.
 
+The copy sets one rule for the loads. The next block's first word may
+reach the array in the swap cycle but not before it, or it would overwrite
+a staged gain before the copy. ``lm_seq`` starts that load in the swap
+cycle, and its first word arrives one cycle later at the earliest (a load
+of the read-ahead slot), so the margin is one cycle. The array cannot tell
+an early load from a restarted one, so the check sits in ``lm_top``, which
+sees the load requests, the words into the array and the swaps. At every
+swap it asserts that the last load into the array is whole and is the
+block being swapped in.
+
 ``lm_egress`` takes each result through four register stages into its
 result FIFO. The first registers the result with its exponents and
 gains. The second looks up the job's ``out_shift``, K and M, and

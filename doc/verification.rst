@@ -1096,10 +1096,18 @@ dependent columns              columns the dependent layer's precoder column
 Uplink gains in the array      The array copies the staged layer gains into
                                the new weight set one cycle after the swap,
                                so the next block's first load word must not
-                               reach it before the swap cycle. The sequencer
-                               keeps to this today, but no assertion checks
-                               it, because the array cannot tell an early
-                               load from a restarted one.
+                               reach it before the swap cycle. The array
+                               cannot tell an early load from a restarted
+                               one, so ``lm_top`` checks it with
+                               ``a_swap_whole_load``: at every swap, the
+                               last load into the array must be whole and
+                               of the block being swapped in. This catches
+                               an early next load, a swap before the last
+                               word and a load of the wrong block. The
+                               check runs only in simulation, in the
+                               top-level tests, and the margin is one cycle
+                               (Microarchitecture chapter, section Stream
+                               path).
 Layout                         Units are laid out one at a time at full size
                                (Synthesis chapter, section Layout). The
                                whole top (about 3.5 million cells) and

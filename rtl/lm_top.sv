@@ -768,4 +768,52 @@ module lm_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(filt_valid && bld_valid))
   else $error("lm_top: filter and build share a cycle");
 
+  // A swap must find the shadow set holding exactly the whole load of the block it swaps in. The
+  // array copies the staged layer gains one cycle after the swap, so the next load's first word
+  // may arrive in the swap cycle but not before it. The array alone cannot tell an early load from
+  // a restarted one, so we follow each load's block from its request to its words here.
+`ifndef SYNTHESIS
+  localparam int BLOCK_W = JOB_W + TB_W + FB_W;
+
+  logic load_accept;
+  logic [BLOCK_W-1:0] load_block;
+  logic [BLOCK_W-1:0] load_block_r;
+  logic [BLOCK_W-1:0] array_block_r;
+  logic array_load_open_r;
+
+  assign load_accept = load_valid && load_ready;
+  assign load_block  = {bank_job[load_bank], bank_t[load_bank], load_f};
+
+  // Word 0 of a read-ahead reaches the array in the cycle its load is accepted
+  always_ff @(posedge i_clk) begin
+    if (load_accept) begin
+      load_block_r <= load_block;
+    end
+    if (wload_valid && wload_index == '0) begin
+      array_block_r <= load_accept ? load_block : load_block_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      array_load_open_r <= 1'b0;
+    end else if (wload_valid) begin
+      array_load_open_r <= wload_index != WORD_W'(WORDS_PER_BLOCK - 1);
+    end
+  end
+
+  a_swap_whole_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      filt_valid && filt_swap |-> !array_load_open_r
+      && array_block_r == {filt_tag.job, filt_tag.t, filt_tag.f})
+  else
+    $error(
+        "lm_top: swap to job %0d block (%0d, %0d) while the array holds %s",
+        filt_tag.job,
+        filt_tag.t,
+        filt_tag.f,
+        array_load_open_r ? "part of a load" : "another block"
+    );
+`endif
+
 endmodule
