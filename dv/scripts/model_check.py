@@ -10,8 +10,8 @@ import sys
 import numpy as np
 import softfloatpy as sf
 
-from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, egress_recipe, rhu, tri_index, \
-    tri_to_matrix, uplink_gain, weights_ul
+from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, egress_recipe, random_h, rhu, \
+    tri_index, tri_to_matrix, uplink_gain, weights_ul
 
 QNAN = 0x7FC00000
 ONE = 0x3F800000
@@ -253,12 +253,6 @@ def test_sfu(model, args):
 
 
 # Decomposition
-def random_h(rng, m, k, amplitude=20000):
-    h = np.zeros((64, 16, 2), dtype=np.int16)
-    h[:m, :k, :] = rng.integers(-amplitude, amplitude + 1, size=(m, k, 2))
-    return h
-
-
 def complex_h(h, m, k):
     return h[:m, :k, 0].astype(np.float64) + 1j * h[:m, :k, 1].astype(np.float64)
 

@@ -39,6 +39,13 @@ def tri_to_matrix(tri, k):
     return out
 
 
+def random_h(rng, m, k, amplitude=20000):
+    """Uniform random int16 H of M antennas by K layers, zero outside them."""
+    h = np.zeros((64, 16, 2), dtype=np.int16)
+    h[:m, :k, :] = rng.integers(-amplitude, amplitude + 1, size=(m, k, 2))
+    return h
+
+
 class Model:
     def __init__(self, path=None):
         path = path or os.environ.get("LM_MODEL_LIB", DEFAULT_LIB)

@@ -8,7 +8,8 @@ import sys
 import numpy as np
 
 from accuracy import loading_for
-from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, tri_to_matrix, weights_dl, weights_ul
+from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, random_h, tri_to_matrix, weights_dl, \
+    weights_ul
 
 
 class Failure(Exception):
@@ -165,12 +166,6 @@ def to_int16(hc, m, k):
     h = np.zeros((64, 16, 2), dtype=np.int16)
     h[:m, :k, 0] = np.round(hc.real)
     h[:m, :k, 1] = np.round(hc.imag)
-    return h
-
-
-def random_h(rng, m, k, amplitude=20000):
-    h = np.zeros((64, 16, 2), dtype=np.int16)
-    h[:m, :k, :] = rng.integers(-amplitude, amplitude + 1, size=(m, k, 2))
     return h
 
 

@@ -8,6 +8,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from model_lib import random_h
 from top_jobs import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, USER_ZERO_BLOCK, TopJob, lanes_of, \
     lanes_saturated, lane_values, run_testbench, test_folder
 
@@ -58,12 +59,6 @@ def gram_of(h, m, k):
 def unitary(rng, rows, cols):
     q, r = np.linalg.qr(rng.normal(size=(rows, cols)) + 1j * rng.normal(size=(rows, cols)))
     return q * (np.diag(r) / np.abs(np.diag(r)))
-
-
-def random_h(rng, m, k, amplitude=20000):
-    h = np.zeros((64, 16, 2), dtype=np.int16)
-    h[:m, :k, :] = rng.integers(-amplitude, amplitude + 1, size=(m, k, 2))
-    return h
 
 
 # Channels
