@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist: equiv.sh rtl TOP SYNTH_DIR WORK_DIR SOURCES..
-#                          or equiv.sh net TOP GOLDEN.v CANDIDATE.v WORK_DIR
+#                          or equiv.sh net TOP GOLDEN.v CANDIDATE.v WORK_DIR [SOURCES..]
+# EQ_BLOCKS names child modules kept as black boxes in both designs (net needs SOURCES then)
 set -euo pipefail
 
 kind=$1
@@ -26,12 +27,43 @@ for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   ref_libs+=(--lib "$lib")
 done
 
+quote_list() {
+  local out="" item
+  for item in "$@"; do out+="${out:+, }'$item'"; done
+  echo "[$out]"
+}
+
+# Blocks: the reference keeps each as a box, and both designs read its ports from ref's
+# .boxes file, so the checker compares the blocks at their pins
+read -r -a blocks <<< "${EQ_BLOCKS:-}"
+box_args=()
+for block in "${blocks[@]}"; do
+  box_args+=(--blackbox "$block")
+done
+[ "$kind" = rtl ] || [ ${#blocks[@]} -eq 0 ] || [ $# -gt 0 ] \
+  || { echo "equiv: net with blocks needs the RTL sources for their ports" >&2; exit 5; }
+
+write_reference() {
+  gatesyn ref --top "$top" "${ref_libs[@]}" "${box_args[@]}" -DLM_MACROS -o "$work/in/golden.v" \
+    --findings "$work/in/findings.txt" "$@" > "$work/ref.log" 2>&1 \
+    || { cat "$work/ref.log"; echo "equiv: the reference of $top was not written" >&2; exit 4; }
+}
+
+# Every block named must be a box of the reference, and there must be no other box
+check_boxes() {
+  local found
+  found=$(sed -n 's/^module \([A-Za-z0-9_$]*\).*/\1/p' "$work/in/golden.v.boxes" | sort | tr '\n' ' ')
+  if [ "$found" != "$(printf '%s\n' "${blocks[@]}" | sed '/^$/d' | sort | tr '\n' ' ')" ]; then
+    echo "equiv: the boxes of the reference ($found) are not the blocks named (${blocks[*]})" >&2
+    exit 4
+  fi
+}
+
 if [ "$kind" = rtl ]; then
   [ -d "$golden_from/stages" ] || { echo "equiv: no stages folder in $golden_from" >&2; exit 5; }
   cp -r "$golden_from/stages" "$work/in/stages"
-  gatesyn ref --top "$top" "${ref_libs[@]}" -DLM_MACROS -o "$work/in/golden.v" \
-    --findings "$work/in/findings.txt" "$@" > "$work/ref.log" 2>&1 \
-    || { cat "$work/ref.log"; echo "equiv: the reference of $top was not written" >&2; exit 4; }
+  write_reference "$@"
+  check_boxes
 
   # Under golden_x: free an x of the reference (a pmux default, an undriven bit) must not be
   # used by the netlist, which is the stricter claim, so only these findings stop the check
@@ -43,18 +75,21 @@ if [ "$kind" = rtl ]; then
   candidate_entry="['in/candidate.v', 'in/golden.v.boxes']"
   extra="coarse_cells: true
 hints: ['in/stages']"
+elif [ ${#blocks[@]} -gt 0 ]; then
+  # Only the .boxes file of the reference is used here, and the golden is the netlist
+  mkdir -p "$work/ports"
+  (work=$work/ports && mkdir -p "$work/in" && write_reference "$@" && check_boxes)
+  cp "$work/ports/in/golden.v.boxes" "$work/in/blocks.v"
+  cp "$golden_from" "$work/in/golden.v"
+  golden_entry="['in/golden.v', 'in/blocks.v']"
+  candidate_entry="['in/candidate.v', 'in/blocks.v']"
+  extra=""
 else
   cp "$golden_from" "$work/in/golden.v"
   golden_entry="'in/golden.v'"
   candidate_entry="'in/candidate.v'"
   extra=""
 fi
-
-quote_list() {
-  local out="" item
-  for item in "$@"; do out+="${out:+, }'$item'"; done
-  echo "[$out]"
-}
 
 cat > "$work/job.yaml" <<JOB
 input_paths:
