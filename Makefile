@@ -107,12 +107,16 @@ endef
 $(foreach m,$(ELAB_TOPS),$(eval $(call elab_rule,$(m))))
 
 # Synthesis
+# Modules in $(SYNTH_BLOCKS) stay single cells of the netlist, timed by the model of the slow corner
+# that make pnr-abstract left in $(BLOCK_DIR).
 SYNTH_TOP ?= lm_top
 SYNTH_DIR := $(BUILD)/synth/$(SYNTH_TOP)
+SYNTH_BLOCKS ?=
+BLOCK_DIR ?= $(BUILD)/blocks
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	$(SYN_RUN) $(SYNTH_TOP) $(SYNTH_DIR) \
+	SYNTH_BLOCKS="$(SYNTH_BLOCKS)" BLOCK_DIR=$(abspath $(BLOCK_DIR)) $(SYN_RUN) $(SYNTH_TOP) $(SYNTH_DIR) \
 	  $(if $(filter lm_top,$(SYNTH_TOP)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(SYNTH_TOP).sv -y rtl)
 
 # Layout
@@ -126,13 +130,19 @@ PNR_CORES ?= 4
 PNR_ARGS ?=
 # A stage of the flow to stop after, for trials; the report needs the whole flow
 PNR_STAGE ?= finish
+# Units laid out before, placed as hard blocks from their abstracts in $(BLOCK_DIR)
+PNR_BLOCKS ?=
+PNR_BLOCK_FILES := $(foreach b,$(PNR_BLOCKS),$(addprefix $(abspath $(BLOCK_DIR))/$(b),.lef _WC.lib _BC.lib))
 PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
   LM_ABSTRACT_DIR=$(PNR_DIR)/abstract LM_UNIT=$(PNR_UNIT) LM_NETLIST=$(abspath $(PNR_NETLIST)) \
+  LM_BLOCKS="$(PNR_BLOCKS)" LM_BLOCK_DIR=$(abspath $(BLOCK_DIR)) \
   NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) $(PNR_ARGS)
 
 pnr:
 	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make synth SYNTH_TOP=$(PNR_UNIT)"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	@for f in $(PNR_BLOCK_FILES); do \
+	  test -s $$f || { echo "pnr: no block abstract $$f, run make pnr-abstract for its unit"; exit 1; }; done
 	@mkdir -p $(PNR_RESULTS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp syn/lm_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
@@ -140,12 +150,11 @@ pnr:
 	  $(PNR_DIR)/abstract/fakeregfile_128x64.lef
 	set -o pipefail; $(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) 2>&1 \
 	  | tee $(PNR_DIR)/flow.log > /dev/null
-	$(if $(filter finish,$(PNR_STAGE)),set -o pipefail; $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNIT) | tee $(PNR_DIR)/summary.txt,@echo "pnr: stopped after $(PNR_STAGE), no report")
+	$(if $(filter finish,$(PNR_STAGE)),set -o pipefail; $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNIT) $(PNR_BLOCKS) | tee $(PNR_DIR)/summary.txt,@echo "pnr: stopped after $(PNR_STAGE), no report")
 
 # The abstract of a laid-out unit, for a layout that holds the unit as a block: its LEF and one
 # timing model per corner, written from the routed design and copied to $(BLOCK_DIR)
 PNR_ABSTRACT_FILES := $(addprefix $(PNR_RESULTS)/$(PNR_UNIT),.lef _WC.lib _BC.lib)
-BLOCK_DIR ?= $(BUILD)/blocks
 
 .PHONY: pnr-abstract
 pnr-abstract:

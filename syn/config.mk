@@ -23,16 +23,27 @@ LM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeregfile_128x64 
 LM_TRIMMED_MACROS = fakeregfile_128x64
 LM_ABSTRACT_DIR ?= $(error LM_ABSTRACT_DIR must name the folder of the trimmed abstracts)
 lm_lef = $(if $(filter $(1),$(LM_TRIMMED_MACROS)),$(LM_ABSTRACT_DIR),$(PLATFORM_DIR)/lef)/$(1).lef
-export ADDITIONAL_LEFS = $(foreach m,$(LM_MACROS),$(call lm_lef,$(m)))
+export ADDITIONAL_LEFS = $(foreach m,$(LM_MACROS),$(call lm_lef,$(m))) $(LM_BLOCK_LEFS)
 export ADDITIONAL_LIBS = $(foreach m,$(LM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Blocks
+# Units laid out before and read from their abstracts (make pnr-abstract): a LEF and one timing
+# model per corner each. They take the supply grid of syn/block_pdn.tcl unless the unit has its own.
+export LM_BLOCKS ?=
+LM_BLOCK_DIR ?= $(LM_ROOT)/build/blocks
+LM_BLOCK_LEFS = $(foreach b,$(LM_BLOCKS),$(LM_BLOCK_DIR)/$(b).lef)
+lm_block_libs = $(foreach b,$(LM_BLOCKS),$(LM_BLOCK_DIR)/$(b)_$(1).lib)
+ifneq ($(strip $(LM_BLOCKS)),)
+export PDN_TCL = $(LM_ROOT)/syn/block_pdn.tcl
+endif
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call lm_block_libs,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call lm_block_libs,BC)
 
 # Floorplan and placement
 # Units have thousands of ports, so pins take every track on two layers each way, and the
@@ -40,8 +51,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 LM_UTILIZATION_lm_seq = 20
 export CORE_UTILIZATION ?= $(or $(LM_UTILIZATION_$(LM_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
-export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M5 M7
+# Units route on M2 to M6 and take their pins there, so that a parent holding one as a block can
+# run its own supply straps and wires over it from M7 up. A parent sets its own top layer.
+export MAX_ROUTING_LAYER ?= M6
+export IO_PLACER_H ?= M4 M6
+export IO_PLACER_V ?= M5
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold repair aims this far above zero in the units whose final extraction found a hold miss

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print the layout figures of one flow run: pnr_report.py WORK_DIR UNIT."""
+"""Print the layout figures of one flow run: pnr_report.py WORK_DIR UNIT [BLOCK..]."""
 
 import re
 import sys
@@ -44,11 +44,12 @@ def slack(lines, name):
 
 
 def main():
-    if len(sys.argv) != 3:
-        raise ReportError("usage: pnr_report.py WORK_DIR UNIT")
-    work, unit = Path(sys.argv[1]), sys.argv[2]
+    if len(sys.argv) < 3:
+        raise ReportError("usage: pnr_report.py WORK_DIR UNIT [BLOCK..]")
+    work, unit, blocks = Path(sys.argv[1]), sys.argv[2], sys.argv[3:]
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
+    results = work / "results" / "asap7" / unit / "base"
 
     # Corner timing, area and cells from the summary of the final report
     summary = sections(read(reports / "6_lm_summary.rpt"))
@@ -91,12 +92,24 @@ def main():
         raise ReportError("no violation count in the detailed route log")
     read(reports / "5_route_drc.rpt")
 
+    # Instances of each block in the routed netlist
+    block_counts = {}
+    if blocks:
+        netlist = read(results / "6_final.v")
+        for block in blocks:
+            count = len(re.findall(rf"^\s*{re.escape(block)}\s+\S+\s*\(", netlist, re.MULTILINE))
+            if count == 0:
+                raise ReportError(f"no instance of block {block} in the routed netlist")
+            block_counts[block] = count
+
     print(f"layout of {unit}")
     print(f"{'corner':<8}{'check':<8}{'worst slack':>14}{'reset slack':>14}")
     for corner, check, worst, reset in rows:
         print(f"{corner:<8}{check:<8}{worst:>11.1f} ps{reset:>11.1f} ps")
     print(f"area {float(area_match.group(1)):.0f} um2, utilization {area_match.group(2)} %")
     print(f"cells {placed} without fillers and taps, macros {macros}")
+    for block, count in block_counts.items():
+        print(f"block {block} {count}")
     print(f"routing violations {counts[-1]}")
     failed = [row for row in rows if min(row[2], row[3]) < 0] or int(counts[-1]) > 0
     print("layout " + ("MISSES" if failed else "MEETS") + " timing and routing")
