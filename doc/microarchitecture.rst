@@ -455,6 +455,7 @@ i_bank_state/job/t          in   ``[BANKS]`` from ``lm_wstore``
 o_rd_open_valid/bank        out  FULL to READING
 o_load_valid/ready          out  load block: ``bank``, ``f``, ``dir``
 i_load_zero_valid/zero      in   loaded block failed or poisoned
+i_load_done                 in   last word of the load sent to the array
 o_rd_close_valid/bank       out  READING to FREE
 o_free_job_valid/job        out  free a cancelled job's banks
 ==========================  ===  ==========================================
