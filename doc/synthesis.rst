@@ -74,7 +74,7 @@ Unit           Cells     Registers  Macros Area       Slack
 ============== ========= ========== ====== ========== ========
 lm_regs_jobq   41,165    11,330     0      5,942.5    +18 ps
 lm_dma         9,471     2,634      0      1,400.8    +415 ps
-lm_seq         4,142     324        0      535.6      +375 ps
+lm_seq         4,228     329        0      546.6      +229 ps
 lm_gram        182,044   26,115     40     56,510.0   +0 ps
 lm_chol        375,948   64,588     48     64,241.6   +78 ps
 lm_sfu         22,117    3,814      0      2,999.6    +19 ps
@@ -219,13 +219,13 @@ pass. A run that ends without an answer fails.
 ============== ================== ======== ==========================
 Unit           Netlist vs RTL     Time     Routed vs synthesized
 ============== ================== ======== ==========================
-lm_seq         proved             34 s     proved
-lm_dma         proved             22 s     proved
+lm_seq         proved             37 s     proved
+lm_dma         proved             27 s     proved
 lm_sfu         proved             63 s     proved
 lm_fp32_fma    proved             11 s     proved
-lm_ingress     proved             30 s     proved
+lm_ingress     proved             87 s     proved
 lm_egress      proved             46 s     proved
-lm_regs_jobq   proved             54 s     proved
+lm_regs_jobq   proved             92 s     proved
 lm_wstore      proved             23 s     not run
 lm_gram        proved             419 s    proved
 lm_chol        proved             647 s    proved
@@ -283,11 +283,11 @@ layer gains, because its layout on the current RTL did not finish.
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
                                                  WC / BC       WC / BC
 ============== ======== ======= ======== ======= ============= =============
-lm_seq         +521     +37     +795     +17     +1527 / +1719 +50 / +27
-lm_dma         +627     +23     +822     -44     +1048 / +1415 +25 / +46
+lm_seq         +389     +22     +715     +9      +1458 / +1632 +28 / +40
+lm_dma         +572     +14     +816     +15     +1050 / +1416 +14 / +42
 lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
 lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
-lm_ingress     +698     +24     +827     +10     +1068 / +1387 +84 / +95
+lm_ingress     +698     +24     +827     +11     +1068 / +1387 +84 / +95
 lm_egress      +250     +33     +706     +7      +1326 / +1502 +53 / +74
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
@@ -299,13 +299,13 @@ lm_gram        +341     +23     +971     +7      +1135 / +1353 +88 / +120
 ============== ========= ====== ========== =========== ========== ========
 Unit           Cells     Macros Area (µm²) Utilization Violations Run time
 ============== ========= ====== ========== =========== ========== ========
-lm_seq         7,944     0      835        31 %        0          7 min
-lm_dma         17,724    0      2,061      59 %        0          6 min
+lm_seq         8,208     0      862        32 %        0          6 min
+lm_dma         17,777    0      2,081      60 %        0          5 min
 lm_sfu         23,283    0      3,150      42 %        0          5 min
 lm_fp32_fma    4,694     0      612        44 %        0          5 min
-lm_ingress     40,345    17     9,427      49 %        0          6 min
+lm_ingress     40,345    17     9,427      49 %        0          11 min
 lm_egress      137,332   17     20,657     48 %        0          5 min
-lm_regs_jobq   74,830    0      8,841      60 %        0          5 min
+lm_regs_jobq   74,830    0      8,841      60 %        0          13 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      948,999   128    158,331    45 %        0          23 min
 lm_chol        423,321   48     68,979     43 %        0          19 min
@@ -318,10 +318,11 @@ utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow on a
 machine shared with other jobs.
 
-``lm_seq`` was laid out before ``port_clock`` followed the tree, so its
-ports were checked against an ideal clock. Its hold figures are therefore
-pessimistic by about the insertion delay of its tree (about 80 ps), and
-they still meet.
+``lm_seq`` meets timing at both corners with ``port_clock`` following its
+tree. Its closest hold path at the fast corner is the combinational path
+from ``i_beat_tag[5]`` to ``o_filt_tag[5]`` (+9 ps), and paths that end at
+a register meet hold there by 16 ps. Hold repair added 303 buffers after
+the clock tree and 69 after global routing.
 
 ``lm_wstore`` has not been laid out since it started to send the gain of
 each loaded word (16 more output pins and 272 more registers). On the
@@ -371,16 +372,53 @@ took 46 minutes beside two other layouts and peaked at 10.7 GB in
 detailed routing. The layout of the RTL before the change had 955,580
 cells, met setup by 192 ps and missed hold at the fast corner by 5 ps.
 
-``lm_dma`` and ``lm_regs_jobq`` miss hold at the fast corner, by 44 ps
-and 64 ps, on outputs (``o_axi_wdata`` and ``o_job_addr``). There the
-launching register sees a clock latency of 71 ps (110 ps in
-``lm_regs_jobq``), while ``port_clock``, which stands for the register of
-the neighbour, is given the latest arrival of the tree (133 ps and
-196 ps). Hold repair found 2,566 and 8,233 endpoints that missed hold after
-the clock tree, used up its buffer allowance on them and stopped. Inside
-``lm_top`` the neighbour sits on the same tree, so the check there is
-against the real skew between the two registers, which has not been
-measured.
+With the stock settings ``lm_dma`` and ``lm_regs_jobq`` miss hold at the
+fast corner on outputs, by 44 ps and 64 ps (``o_axi_wdata`` and
+``o_job_addr``). The tree itself is well balanced. In ``lm_dma`` it
+reaches every register between 67 ps and 82 ps at the fast corner and
+between 125 ps and 144 ps at the slow one. ``port_clock`` gets one early
+and one late latency over both corners, though, so at the fast corner an
+output launched by a register at 71 ps is captured at 133 ps, which is an
+arrival of the slow corner. In ``lm_regs_jobq`` the same figures
+are 110 ps and 196 ps. Every output bit then needs about 60 ps of hold
+buffers. Hold repair found 2,566 and 8,233 endpoints that missed hold after
+the clock tree and stopped at its limit of new buffers (20 % of the
+instances, 2,553 and 10,643).
+
+We tried a second hold repair right after the first in both units, with
+a limit of 50 % (``syn/pnr_hold.tcl`` as the post-CTS hook). In
+``lm_dma`` it added 3,029 buffers and left no hold miss, so
+``syn/unit_lm_dma.mk`` keeps it and the row above is that layout. It has
+only 53 cells more than the stock layout, because there the repair after
+global routing added almost as many buffers, but too late and too few. In
+``lm_regs_jobq`` the second repair reached its own limit at 31,928
+buffers with the worst output still 69 ps short, and the flow stops with
+an error at that limit. At the rate of that repair (about 10 ps of the
+total miss per buffer) the unit would need some 11,000 buffers more on top
+of the 42,571 that the two repairs had added. ``lm_regs_jobq`` therefore
+keeps the stock settings, and its row above is the stock layout, which
+still misses by 64 ps.
+
+The table gives each layout as the flow checks it. For ``lm_top`` a
+different figure counts. The outputs of a unit end at the registers of a
+neighbour on the same tree, at the same corner. We read it from the routed
+designs of ``make pnr`` by giving ``port_clock`` the fast corner's own
+arrivals (the earliest and the latest register of the unit) and checking
+hold there again. The stock layouts then meet hold on outputs by 7 ps in
+``lm_dma`` and 10 ps in ``lm_regs_jobq``, and the padded ``lm_dma`` by
+70 ps. Paths that end at a register, which include the input ports, meet
+hold at the fast corner by 15 ps in both ``lm_dma`` layouts and by 15 ps in
+``lm_regs_jobq``. The padding of ``lm_dma`` is therefore spent on a
+mismatch of corners that the top does not have, and ``lm_top`` checks the
+real skew between the blocks. A ``port_clock`` latency for each corner would
+remove the miss from every unit layout without buffers.
+
+``make pnr-abstract PNR_UNIT=<unit> BLOCK_DIR=build/blocks`` wrote the
+abstracts of ``lm_seq``, ``lm_dma``, ``lm_ingress`` and ``lm_regs_jobq``
+from the layouts in the table. It took 6 to 10 minutes per unit on the
+shared machine, nearly all of it in writing the two timing models. The
+abstract of ``lm_regs_jobq`` comes from the stock layout with the hold
+miss above.
 
 ``lm_ingress`` did not route with the platform's abstract of
 ``fakeregfile_128x64``. Its 17 macros keep their pins on M4, and the
@@ -412,8 +450,10 @@ meets timing at both corners. Hold repair found 4,183 endpoints that
 missed hold after the clock tree and added 5,993 buffers before it reached
 its limit, and 7,191 more after global routing, so the layout has 40,345
 cells against 20,349 after synthesis. The closest hold path at the fast
-corner runs from ``u_ant_skid.main_data_r[891]`` to the write data of a
-macro in ``u_fifo`` (+10 ps).
+corner runs from ``u_fifo.g_ram.head_r[1018]`` to ``o_beat_data[989]``
+(+11 ps), and the closest one that ends at a register or a macro from
+``u_ant_skid.main_data_r[891]`` to the write data of a macro in ``u_fifo``
+(+14 ps).
 
 ``lm_chol`` holds 16 ``fakeregfile_128x64`` macros beside 32
 ``fakeregfile_64x64`` and, with the corrected abstract, routes with no
@@ -482,13 +522,14 @@ start of the clock tree stage, ``syn/pnr_reset.tcl`` lifts the cut, so
 the timing repair after the tree and every later report check the
 buffered reset with the input budgets of the SDC (arrival at 833.4 ps for
 setup, 40 ps for hold). In ``lm_seq``, for example, the latest reset path
-runs from the input buffer through two inverters that the repair added and
-then through the reset term of ``u_fetch.path_done_r``, and it arrives at
-1,244 ps against a required time of about 2,770 ps at the slow corner.
+runs from the input buffer through four inverters, three of them added by
+the repair, and then through the reset term of ``u_fetch.freed_r[17]``,
+and it arrives at 1,340 ps against a required time of about 2,798 ps at
+the slow corner.
 
 The reset columns of the layout table show that the distributed reset
 meets the clock at both corners in every unit that was laid out, with at
-least 100 ps for setup and 25 ps for hold. For
+least 100 ps for setup and 14 ps for hold. For
 ``lm_top`` the same check has not been run, because the top was not laid
 out. If its reset tree cannot meet the clock, the fix is a registered
 reset distribution per unit, where each unit retimes ``i_rst_n`` through
