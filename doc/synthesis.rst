@@ -508,6 +508,129 @@ which is why the layout has 224,649 cells against 182,044 after synthesis.
 The closest hold path at the fast corner runs from ``tag_r[0]`` to
 ``tag_r[1]`` (+7 ps).
 
+Hierarchical layout
+-------------------
+
+``lm_array`` (about 2 million cells) and ``lm_top`` (3.5 million) are too
+large for a flat layout on our 23 GB machine, where the 949,000 cells of
+``lm_wbuild`` already took 10.7 GB. We therefore lay out a unit once on
+its own, reduce the result to a block, and place copies of that block in
+the parent, which then lays out only its own logic between them.
+
+A block is made in two steps. ``make pnr PNR_UNIT=<unit>`` lays the unit
+out as in section Layout, and ``make pnr-abstract PNR_UNIT=<unit>`` writes
+its abstract from the routed and extracted design into ``BLOCK_DIR``
+(``build/blocks`` unless given):
+
+======================= ==================================================
+File                    Content
+======================= ==================================================
+``<unit>.lef``          Outline, signal pins, supply pins (the M6 straps
+                        of the unit's grid) and an obstruction over the
+                        whole outline on every layer that the unit uses
+``<unit>_WC.lib``       Timing model at the slow corner: setup and hold
+                        at each input and delay to each output, measured
+                        from the clock pin with the unit's clock tree
+                        inside, and the pin loads
+``<unit>_BC.lib``       The same at the fast corner
+======================= ==================================================
+
+Because the obstruction covers every layer that a block uses, the parent
+cannot cross a block below the block's top layer. Units therefore route
+on M2 to M6 (the default in ``syn/config.mk``) and keep their pins on M4
+to M6, which leaves M7 to the parent. The supply grid of a parent
+(``syn/block_pdn.tcl``) has the platform's rails and M5 and M6 straps in
+the channels between the blocks and M7 straps over the whole die, which
+take the M6 supply straps of every block through a via wherever they
+cross. The parent's own wires run in the channels and on M7 over the
+blocks.
+
+Where a block keeps its pins decides how long the parent's wires get.
+``syn/block_pins.tcl`` puts all inputs on one edge and all outputs on
+another, as set by ``LM_INPUT_EDGE`` and ``LM_OUTPUT_EDGE`` in the unit's
+settings file (``syn/unit_<unit>.mk``).
+
+The parent is synthesized with its blocks as black boxes, for example
+``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row``. Each block
+instance is one cell of the netlist, with the bus pins of the abstract,
+and synthesis times the paths to and from it by the slow-corner model.
+It stops if a model is missing, so a block is never timed by a guess. The
+netlist stays in ``build/synth/<parent>/``, where the equivalence targets
+find it, and the file ``blocks`` beside it names the black boxes. Then
+``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_row`` reads the LEF and
+both models of every block. The parent's settings file must give:
+
+======================== =================================================
+Setting                  Value
+======================== =================================================
+``DIE_AREA``,            The die, with ``CORE_UTILIZATION`` left empty
+``CORE_AREA``
+``MACRO_PLACEMENT_TCL``  A script that places every block as fixed, so
+                         that the macro placer leaves them
+``MAX_ROUTING_LAYER``    M7 (the units' default is M6)
+``IO_PLACER_V``          M5 and M7
+======================== =================================================
+
+Blocks should be placed on multiples of 1.728 µm across and 8.64 µm up,
+the least steps that keep their pins on the routing tracks and their
+edges on the sites and rows. The layout report adds the number of
+instances of each block and fails if a block has none. The abstract of a
+parent needs the same ``PNR_BLOCKS`` as its layout.
+
+Array row and array
+~~~~~~~~~~~~~~~~~~~
+
+``lm_array_row`` has 5,881 pins: the shared operands ``i_x``, ``i_col``
+and ``i_load_data`` (1,024 bits each) and the controls come in, and the
+accumulators ``o_acc`` (2,560 bits) and the results go out. Its layout
+has an aspect ratio of 0.5 (``syn/unit_lm_array_row.mk``), which gives
+300.36 µm by 151.18 µm, with the inputs on the left edge and the outputs
+on the right, about half of the M4 and M6 tracks of each edge.
+
+In ``lm_array`` the 16 rows stand in one column, row 0 at the bottom,
+155.52 µm apart (``syn/array_place.tcl``). The input registers, which
+drive all 16 rows, fill a 120 µm channel on the left, and the drain and
+result select, which read all 16 rows, a 155 µm channel on the right.
+The array's own inputs enter on the left edge and its outputs leave on
+the right. The die is 578.88 µm by 2,552 µm (``syn/unit_lm_array.mk``).
+
+Slacks are in ps.
+
+============== ================================ ======== ======= ======== ======= ============= =============
+Unit           Measured by                      WC setup WC hold BC setup BC hold Reset setup   Reset hold
+                                                                                  WC / BC       WC / BC
+============== ================================ ======== ======= ======== ======= ============= =============
+lm_array_row   ``make pnr PNR_UNIT=             +129     -10     +973     -1      +1250 / +1444 +52 / +94
+               lm_array_row``
+============== ================================ ======== ======= ======== ======= ============= =============
+
+============== ========= ====== ========== =========== ========== ======== ===========
+Unit           Cells     Blocks Area (µm²) Utilization Violations Run time Peak memory
+============== ========= ====== ========== =========== ========== ======== ===========
+lm_array_row   169,807   0      21,549     48 %        0          35 min   3.1 GB
+============== ========= ====== ========== =========== ========== ======== ===========
+
+Cells and area are those of the unit itself, with the buffers that the
+flow added and without fillers and tap cells. The run time is the wall
+time of the whole flow on a machine shared with other layouts, and
+the peak memory is the largest resident size of one step
+(``/usr/bin/time -v``). ``make pnr-abstract PNR_UNIT=lm_array_row`` took
+6 minutes and 1.5 GB.
+
+The row misses hold by 10 ps at the slow corner and by 1 ps at the fast
+corner, both on port paths of the unit layout. At the slow corner,
+``i_load_exp[12]`` is launched by ``port_clock`` at its early latency
+(171 ps) plus the 40 ps input delay and reaches ``exp_r[1][4]`` after
+152 ps, whose clock arrives at 329 ps. At the fast corner, ``o_acc[2252]``
+leaves ``g_group[7].g_cell[0].u_cell.acc_r[12]`` at 188 ps and is
+captured by ``port_clock`` at its late latency (336 ps). Register to
+register paths meet hold at both corners (+2 ps at the fast corner). The
+port checks stand for the neighbours that the SDC assumes, and in
+``lm_array`` they are replaced by the array's own paths through the
+row's timing model, which carries these delays. Hold repair found 4,898
+endpoints that missed hold after the clock tree and added 21,575 buffers,
+most of them on ``o_acc``, and 1,398 more after global routing.
+
 Reset distribution
 ------------------
 
