@@ -224,7 +224,7 @@ lm_dma         proved             27 s     proved
 lm_sfu         proved             63 s     proved
 lm_fp32_fma    proved             11 s     proved
 lm_ingress     proved             87 s     proved
-lm_egress      proved             46 s     proved
+lm_egress      proved             398 s    proved
 lm_regs_jobq   proved             92 s     proved
 lm_wstore      proved             23 s     not run
 lm_gram        proved             419 s    proved
@@ -235,7 +235,9 @@ lm_wbuild      proved             661 s    proved
 Each time is the wall time of ``make equiv`` on a shared machine, and
 ``make equiv-pnr`` took under 30 s on every unit but ``lm_wbuild``.
 It was not run on ``lm_wstore``, whose layout on the current RTL did not
-finish.
+finish. ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress`` and
+``lm_regs_jobq`` were checked with two threads (``EQ_THREADS=2``) beside
+several layouts, which is why their times are longer than before.
 ``lm_array`` and ``lm_top`` were not checked. The array was not
 synthesized alone on the current RTL, and the whole top (3.5 million
 cells, most of them in the array) is far past the largest unit checked here.
@@ -304,7 +306,7 @@ lm_dma         17,777    0      2,081      60 %        0          5 min
 lm_sfu         23,283    0      3,150      42 %        0          5 min
 lm_fp32_fma    4,694     0      612        44 %        0          5 min
 lm_ingress     40,345    17     9,427      49 %        0          11 min
-lm_egress      137,332   17     20,657     48 %        0          5 min
+lm_egress      137,332   17     20,657     48 %        0          20 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          13 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      948,999   128    158,331    45 %        0          23 min
@@ -414,11 +416,11 @@ real skew between the blocks. A ``port_clock`` latency for each corner would
 remove the miss from every unit layout without buffers.
 
 ``make pnr-abstract PNR_UNIT=<unit> BLOCK_DIR=build/blocks`` wrote the
-abstracts of ``lm_seq``, ``lm_dma``, ``lm_ingress`` and ``lm_regs_jobq``
-from the layouts in the table. It took 6 to 10 minutes per unit on the
-shared machine, nearly all of it in writing the two timing models. The
-abstract of ``lm_regs_jobq`` comes from the stock layout with the hold
-miss above.
+abstracts of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_regs_jobq`` and
+``lm_egress`` from the layouts in the table. It took 2 to 10 minutes per
+unit on the shared machine, nearly all of it in writing the two timing
+models. The abstract of ``lm_regs_jobq`` comes from the stock layout with
+the hold miss above.
 
 ``lm_ingress`` did not route with the platform's abstract of
 ``fakeregfile_128x64``. Its 17 macros keep their pins on M4, and the
@@ -491,7 +493,7 @@ corner runs from ``out4_r[698]`` to the write data of a macro in
 
 ``lm_top`` was not laid out, and no attempt was made. It has 3,534,703
 cells after synthesis, about 35 times as many as ``lm_egress``, which
-was laid out here in 5 minutes, and its synthesis alone
+was laid out here in 5 to 20 minutes, and its synthesis alone
 needed up to 20.7 GB. ``lm_array`` (about 2 million cells) was skipped for
 the same reason. The layout of ``lm_chol`` peaked at 6.2 GB (in detailed
 routing) and that of ``lm_gram`` at 3.8 GB, so a flat layout of the top at
