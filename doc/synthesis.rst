@@ -311,7 +311,7 @@ lm_regs_jobq   74,830    0      8,841      60 %        0          13 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      948,999   128    158,331    45 %        0          23 min
 lm_chol        423,321   48     68,979     43 %        0          19 min
-lm_gram        224,649   40     61,192     43 %        0          12 min
+lm_gram        224,649   40     61,192     43 %        0          53 min
 ============== ========= ====== ========== =========== ========== ========
 
 Cells are counted without fillers and tap cells, and include the buffers
@@ -508,7 +508,13 @@ of ``tag_r[0].diag`` that was the latest path after synthesis. Hold repair
 added 16,939 buffers after the clock tree and 6,801 after global routing,
 which is why the layout has 224,649 cells against 182,044 after synthesis.
 The closest hold path at the fast corner runs from ``tag_r[0]`` to
-``tag_r[1]`` (+7 ps).
+``tag_r[1]`` (+7 ps). Neither its RTL nor the package has changed since
+its netlist was made, so that netlist was laid out again for the block
+abstract of the top. The second layout gave the same slacks, cells and area
+as the first, which took 12 minutes. It took 53 minutes with the machine
+at a load of about 30, and peaked at 3.9 GB. ``make pnr-abstract
+PNR_UNIT=lm_gram`` then wrote its abstract in 7 minutes, and
+``make equiv-pnr EQ_UNIT=lm_gram`` proved its routed netlist in 47 s.
 
 Hierarchical layout
 -------------------
