@@ -177,18 +177,20 @@ gatesim:
 # equiv proves the netlist of make synth for $(EQ_UNIT) against its RTL, and equiv-pnr proves the
 # routed netlist of make pnr against the synthesized one. Only a proof passes. The modules in
 # $(EQ_BLOCKS) stay black boxes in both designs and are compared at their pins, so each of them
-# needs a proof of its own.
+# needs a proof of its own. The pins of their abstracts in $(BLOCK_DIR) are checked against the
+# RTL ports.
 EQ_UNIT ?= $(SYNTH_TOP)
 EQ_BLOCKS ?= $(SYNTH_BLOCKS)
 EQ_DIR := $(BUILD)/equiv/$(EQ_UNIT)
+EQ_ENV = EQ_BLOCKS="$(EQ_BLOCKS)" EQ_BLOCK_DIR=$(abspath $(BLOCK_DIR)) PYTHON=$(PYTHON)
 EQ_SOURCES := $(if $(filter lm_top,$(EQ_UNIT)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(EQ_UNIT).sv -y rtl)
 
 .PHONY: equiv equiv-pnr
 equiv:
-	EQ_BLOCKS="$(EQ_BLOCKS)" $(EQ_RUN) rtl $(EQ_UNIT) $(BUILD)/synth/$(EQ_UNIT) $(EQ_DIR)/rtl $(EQ_SOURCES)
+	$(EQ_ENV) $(EQ_RUN) rtl $(EQ_UNIT) $(BUILD)/synth/$(EQ_UNIT) $(EQ_DIR)/rtl $(EQ_SOURCES)
 
 equiv-pnr:
-	EQ_BLOCKS="$(EQ_BLOCKS)" $(EQ_RUN) net $(EQ_UNIT) $(BUILD)/synth/$(EQ_UNIT)/$(EQ_UNIT).v \
+	$(EQ_ENV) $(EQ_RUN) net $(EQ_UNIT) $(BUILD)/synth/$(EQ_UNIT)/$(EQ_UNIT).v \
 	  $(BUILD)/pnr/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v $(EQ_DIR)/pnr \
 	  $(if $(strip $(EQ_BLOCKS)),$(EQ_SOURCES))
 
