@@ -59,11 +59,25 @@ check_boxes() {
   fi
 }
 
+# The pins of each block's abstract must be its module's port bits, which the proof takes on trust
+check_pins() {
+  local block lef
+  for block in "${blocks[@]}"; do
+    lef=${EQ_BLOCK_DIR:-}/$block.lef
+    if [ -n "${EQ_BLOCK_DIR:-}" ] && [ -f "$lef" ]; then
+      "${PYTHON:-python3}" "$(dirname "$0")/../syn/block_ports.py" "$lef" "$1" "$block" || exit 4
+    else
+      echo "equiv: the pins of $block were not checked, there is no abstract $lef"
+    fi
+  done
+}
+
 if [ "$kind" = rtl ]; then
   [ -d "$golden_from/stages" ] || { echo "equiv: no stages folder in $golden_from" >&2; exit 5; }
   cp -r "$golden_from/stages" "$work/in/stages"
   write_reference "$@"
   check_boxes
+  check_pins "$work/in/golden.v.boxes"
 
   # Under golden_x: free an x of the reference (a pmux default, an undriven bit) must not be
   # used by the netlist, which is the stricter claim, so only these findings stop the check
@@ -80,6 +94,7 @@ elif [ ${#blocks[@]} -gt 0 ]; then
   mkdir -p "$work/ports"
   (work=$work/ports && mkdir -p "$work/in" && write_reference "$@" && check_boxes)
   cp "$work/ports/in/golden.v.boxes" "$work/in/blocks.v"
+  check_pins "$work/in/blocks.v"
   cp "$golden_from" "$work/in/golden.v"
   golden_entry="['in/golden.v', 'in/blocks.v']"
   candidate_entry="['in/candidate.v', 'in/blocks.v']"
