@@ -230,6 +230,10 @@ lm_wstore      proved             23 s     not run
 lm_gram        proved             419 s    proved
 lm_chol        proved             647 s    proved
 lm_wbuild      proved             661 s    proved
+lm_array_row   no answer          929 s    proved
+lm_array       proved, rows as    808 s    not run
+               blocks
+lm_top         not run                     not run
 ============== ================== ======== ==========================
 
 Each time is the wall time of ``make equiv`` on a shared machine, and
@@ -238,9 +242,61 @@ It was not run on ``lm_wstore``, whose layout on the current RTL did not
 finish. ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress`` and
 ``lm_regs_jobq`` were checked with two threads (``EQ_THREADS=2``) beside
 several layouts, which is why their times are longer than before.
-``lm_array`` and ``lm_top`` were not checked. The array was not
-synthesized alone on the current RTL, and the whole top (3.5 million
-cells, most of them in the array) is far past the largest unit checked here.
+
+The array and the top are too large to check flat (2 and 3.5 million
+cells), so we check them in pieces, the same way they are laid out
+(section Hierarchical layout). The parent is synthesized with its children
+as blocks, and ``make equiv EQ_UNIT=<parent> EQ_BLOCKS="<child> .."`` keeps
+the same children as black boxes in the RTL. Both designs take the ports
+of a box from its RTL module, and the checker compares the parent's logic
+up to the pins of every block, as it does at the RAM macros. Each child is
+proved on its own with ``make equiv EQ_UNIT=<child>`` and
+``make equiv-pnr EQ_UNIT=<child>``. The proofs together cover the chip only
+if the block placed in the parent's layout has exactly the ports of its
+module and holds the routed netlist that was proved for that child. The
+checker cannot see either. For the first, both targets run
+``syn/block_ports.py``, which compares the pins of each abstract in
+``BLOCK_DIR`` with the port bits of the module by name and direction, and
+fails on any difference. A block without an abstract is reported as not
+checked. The second is taken from the layout flow.
+
+The ``lm_array`` row is the netlist of
+``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row`` (59,626 cells
+and 16 row blocks), the one that the array layout reads. The proof
+compared 50,320 block pins, with a peak of 1.4 GB. The 5,881 signal pins of
+the row abstract match the ports of ``lm_array_row``. The routed row
+(169,807 cells, from the layout whose abstract the array reads) was proved
+against the row netlist by ``make equiv-pnr EQ_UNIT=lm_array_row`` in 34 s.
+
+To show that the block pins are really compared, we synthesized the array
+with the rows as black boxes (59,130 cells) and made two copies of the
+netlist. In one, two bits of the ``i_row`` input of row 3 were swapped,
+and in the other two bits of the ``o_res`` output of row 5. The unchanged
+netlist was proved in 212 s. Both copies failed with a difference, at
+``g_row[3].u_row.i_row[1]`` and at ``o_res_data[958]``, after about
+42 minutes each on a loaded machine. Checked against the unchanged netlist
+in the mode of ``make equiv-pnr``, they failed at the same two points in
+under two minutes.
+
+The array as a whole is not proved, because the row netlist is not.
+``make equiv EQ_UNIT=lm_array_row`` (124,963 cells) ended after 929 s with
+no answer. The checker found no relation between the registers of the two
+designs, and the stage-by-stage search that the synthesis stages guide ran
+out of its budget with 104,122 points open. Naming the synchronous reset
+(held for two cycles) did not help. That run also ended with no answer,
+after 3,086 s. The routed array has not been checked, because its layout
+had not finished.
+
+``lm_top`` was not checked, because its netlist with the units as blocks
+did not exist in time. As a test of the method we synthesized the top with
+all ten units as black boxes, which leaves 154 cells of glue logic, and
+``make equiv EQ_UNIT=lm_top`` with the same ten blocks proved it in 30 s.
+The abstracts of seven units were in ``BLOCK_DIR`` then, and their pins
+matched the ports. Synthesis wrote the parameter of ``u_regs_jobq`` on its
+black box (``NSTAT``, equal to its default), which the checker refuses, so
+it was taken off a copy of that test netlist. A netlist synthesized with
+the abstracts' timing models names the block by its cell and carries no
+parameter.
 
 ``make equiv EQ_UNIT=lm_wbuild`` proved the netlist of the final RTL
 (751,659 cells, the stored uplink rows and the split probe) in 11 minutes,
