@@ -226,7 +226,7 @@ lm_fp32_fma    proved             11 s     proved
 lm_ingress     proved             87 s     proved
 lm_egress      proved             398 s    proved
 lm_regs_jobq   proved             92 s     proved
-lm_wstore      proved             23 s     not run
+lm_wstore      proved             189 s    not run
 lm_gram        proved             419 s    proved
 lm_chol        proved             647 s    proved
 lm_wbuild      proved             661 s    proved
@@ -239,9 +239,11 @@ lm_top         not run                     not run
 Each time is the wall time of ``make equiv`` on a shared machine, and
 ``make equiv-pnr`` took under 30 s on every unit but ``lm_wbuild``.
 It was not run on ``lm_wstore``, whose layout on the current RTL did not
-finish. ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress`` and
-``lm_regs_jobq`` were checked with two threads (``EQ_THREADS=2``) beside
-several layouts, which is why their times are longer than before.
+finish. ``make equiv EQ_UNIT=lm_wstore`` took 23 s before and 189 s in its
+latest run, on a machine at a load of about 30. ``lm_seq``, ``lm_dma``,
+``lm_ingress``, ``lm_egress`` and ``lm_regs_jobq`` were checked with two
+threads (``EQ_THREADS=2``) beside several layouts, which is why their times
+are longer than before.
 
 The array and the top are too large to check flat (2 and 3.5 million
 cells), so we check them in pieces, the same way they are laid out
@@ -335,7 +337,8 @@ would not have.
 Each row was measured by ``make pnr PNR_UNIT=<unit>``. Slacks are in ps.
 The reset columns give the worst path from ``i_rst_n``. The rows of
 ``lm_wstore`` are older and come from the RTL before the store sent the
-layer gains, because its layout on the current RTL did not finish.
+layer gains, because its layout on the current RTL has not finished
+routing (see below).
 
 ============== ======== ======= ======== ======= ============= =============
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
@@ -382,19 +385,55 @@ from ``i_beat_tag[5]`` to ``o_filt_tag[5]`` (+9 ps), and paths that end at
 a register meet hold there by 16 ps. Hold repair added 303 buffers after
 the clock tree and 69 after global routing.
 
-``lm_wstore`` has not been laid out since it started to send the gain of
-each loaded word (16 more output pins and 272 more registers). On the
-current RTL ``make pnr PNR_UNIT=lm_wstore`` was stopped after 54 minutes,
-still in global placement, because it could not have finished in the
-time that was left. By then the timing repair inside the placer had added
-about 35,000 µm² of cells to the 5,191 µm² that it started with, and it
-still reported a worst slack of about -20 ns. Two other layouts shared
-the machine for the first half of that run. A second run, with no other
-layout beside it, reached the same state of the placer (the same repair
-and worst slack, at iteration 706) after 15 minutes and was stopped
-there. The earlier layout took 33 minutes for the whole flow, so the
-placement of the current store takes far longer, and the cause has not
-been looked into.
+Since ``lm_wstore`` started to send the gain of each loaded word (16 more
+output pins and 272 more registers), two layouts of its netlist stalled in
+global placement. The timing repair inside the placer had added about
+35,000 µm² of cells to the 5,191 µm² that it started with, the weighted
+wire length had grown about twentyfold, and the worst slack stayed at
+about -20 ns. The earlier layout had taken 33 minutes for the whole flow.
+
+The cause is the timing-driven mode of the placer on a die that is almost
+all macros. We placed the same floorplan without timing and looked at the
+nets. The store's logic takes 0.6 % of the free rows and connects to the
+pins of 216 macros spread over the whole die, so 1,255 nets are longer than
+0.8 mm. Before any buffering, the worst path runs from ``i_load_valid``
+through the load enable (one inverter that drives 226 loads over about
+2 mm) into ``wload_data_r`` and misses by 24.6 ns, and ``write_bank_r``
+drives the address pins of 108 macros through a single gate with a slew of
+23 ns. These are the -20 ns that the placer saw. Its repair buffers such
+nets, but the weights that it then puts on them pull the cells toward ends
+that cannot move, because they are macro pins, and the next round finds
+the same misses. The gain registers only add more nets of this kind, and we
+think that the earlier netlist settled by luck.
+
+``syn/unit_lm_wstore.mk`` therefore turns timing-driven placement off for
+this unit and leaves the buffering to the resize step after placement and
+to the repairs after the clock tree. It also runs the second hold repair
+after the clock tree with a 50 % buffer allowance (``syn/pnr_hold.tcl``),
+as in ``lm_dma``. Global placement then ended at iteration 201 after
+8 minutes, with 8.6 m of wire. After the resize step the worst slack was
+-1,684 ps, from ``i_load_valid`` to ``wload_exp_r``. The setup repair after
+the clock tree brought the paths between registers to +49 ps
+(``ahead_r[1]`` to ``wload_data_r[445]``) and left -268 ps on port paths,
+the worst from ``i_load_bank`` to the chip enable of a macro. Hold repair
+inserted 40,321 buffers and then 3,529 more. Global routing left an
+overflow of 1,535 tracks on 1,520 gcell edges, most of them on M6 and
+0.1 % of the die above capacity, and the setup repair after it left
+-132 ps at ``o_wload_valid``.
+
+That run (``make pnr PNR_UNIT=lm_wstore``) was killed during the repair
+after global routing, at 6.3 GB of its own, when the machine ran out of
+memory with other layouts beside it. It had taken 75 minutes to that point
+at a load of about 30. Detailed routing, the final reports, the block
+abstract and the proof of the routed netlist were therefore not done on
+the current RTL.
+
+The read data path is the one to watch in the store. Its select (from
+``ahead_r``, or from ``i_load_valid`` on a read-ahead hit) goes out to the
+AND-OR gates at the outputs of the 54 macros that hold each bit, and the OR
+tree comes back across the die to ``wload_data_r``, all in one cycle. It
+missed by 1.6 ns before the clock tree and met only after sizing, so a
+larger macro array would need a register stage in that path.
 
 The earlier layout of ``lm_wstore`` missed setup at the slow corner by
 107 ps and hold at the fast corner by 130 ps, both on port paths. Its 216

@@ -1,0 +1,12 @@
+# Layout settings of lm_wstore
+
+# Placement without timing weights. The store's paths fan out to the pins of 216 macros spread
+# over a die of 1.2 mm a side, so at its first timing look the placer saw unbuffered nets of up to
+# 2 mm (about -24 ns). Its repair and net weights then swelled the wires twentyfold and it never
+# settled. The resize step after placement and the repairs after the clock tree buffer them.
+export GPL_TIMING_DRIVEN = 0
+
+# Hold repair after the clock tree runs out of buffers on the output port paths, so a second
+# repair with a larger allowance follows it
+export POST_CTS_TCL = $(LM_ROOT)/syn/pnr_hold.tcl
+export LM_HOLD_BUFFER_PERCENT = 50
