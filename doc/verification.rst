@@ -883,93 +883,87 @@ being redesigned and its lines will not last.
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
 to shorten the build, and runs the top-level tests of ``make test`` in the
 order of the test list, followed by the script tests top_num_ul,
-top_num_store, top_num_dl and top_accuracy, which run the same harness and
-compare every job bit for bit. ``--top-tests`` runs a subset of them. Make starts no further test
+top_num_store, top_num_dl, top_accuracy and top_gain, which run the same
+harness and compare every job bit for bit. ``--top-tests`` runs a subset of them. Make starts no further test
 after the first failure, so a killed row usually costs a build and a few
 short tests. The unmutated copy runs first and must pass every test. It is not in CI
 because every row needs its own build of the top.
 
-The unmutated copy passed every top-level test. Every row that ran was
-killed but one, most of them by the first uplink and downlink tests:
+The rows were last run on the RTL with the uplink layer gains and the
+stored uplink rows, with ``make mutants-top MUTANT_ROWS=2
+MUTANT_BUILD_JOBS=1 MUTANT_TEST_JOBS=1``. That RTL differs from the
+current one only by the swap assertion in ``lm_top``, which is not
+synthesized. Every row's text was still on its recorded line, so no row
+needed a new anchor. The unmutated copy passed all 21 top-level tests, and
+19 of the 20 rows were killed. m047 survived again and stays in the table as
+equivalent. One test ran at a time, so each killed row stopped at the first
+test it failed, which the table gives:
 
-=====  =========  ==============================  ========  =====================
-Row    Unit       Line and fault                  Outcome   Failing tests
-=====  =========  ==============================  ========  =====================
-m033   dma        lm_dma_write 105, ``&&`` to     killed    top_ul_small,
-                  ``||``                                    top_ul_64x16
-m034   egress     lm_egress 407, ``1'b0`` to      killed    top_ul_64x16,
-                  ``1'b1``                                  top_dl_small
+=====  =========  ==============================  ========  ==================
+Row    Unit       Line and fault                  Outcome   First failing test
+=====  =========  ==============================  ========  ==================
+m033   dma        lm_dma_write 105, ``&&`` to     killed    top_ul_small
+                  ``||``
+m034   egress     lm_egress 407, ``1'b0`` to      killed    top_ul_64x16
+                  ``1'b1``
 m035   ingress    lm_ingress 482, ``||`` to       killed    top_faults
                   ``&&``
-m036   regs_jobq  lm_regs_jobq 371, ``&&`` to     killed    top_ul_small,
-                  ``||``                                    top_ul_64x16,
-                                                            top_dl_small
-m037   seq        lm_seq_filt 185, ``==`` to      killed    top_ul_small,
-                  ``!=``                                    top_ul_64x16,
-                                                            top_dl_small
-m038   wstore     lm_wstore 301, ``1'b1`` to      killed    top_ul_small,
-                  ``1'b0``                                  top_ul_64x16,
-                                                            top_dl_small
+m036   regs_jobq  lm_regs_jobq 371, ``&&`` to     killed    top_ul_small
+                  ``||``
+m037   seq        lm_seq_filt 185, ``==`` to      killed    top_ul_small
+                  ``!=``
+m038   wstore     lm_wstore 301, ``1'b1`` to      killed    top_ul_small
+                  ``1'b0``
 m039   ingress    lm_ingress 527, ``1'b1`` to     killed    top_ul_small
                   ``1'b0``
-m040   regs_jobq  lm_regs_jobq 434, ``1'b1`` to   killed    top_ul_small,
-                  ``1'b0``                                  top_ul_64x16,
-                                                            top_dl_small
-m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small,
-                  to ``<=``                                 top_ul_64x16
-m042   ingress    lm_ingress 266, ``1'b0`` to     killed    top_regs,
-                  ``1'b1``                                  top_ul_small,
-                                                            top_ul_64x16
-m043   array      lm_array_cell 136, ``+`` to     killed    top_ul_small,
-                  ``-``                                     top_ul_64x16,
-                                                            top_dl_small
-m044   chol       lm_chol_drain 155, ``==`` to    killed    top_ul_small,
-                  ``!=``                                    top_ul_64x16
-m045   fp32_fma   lm_fp32_fma 201, ``-`` to       killed    top_ul_small,
-                  ``+``                                     top_ul_64x16,
-                                                            top_dl_small
+m040   regs_jobq  lm_regs_jobq 434, ``1'b1`` to   killed    top_ul_small
+                  ``1'b0``
+m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small
+                  to ``<=``
+m042   ingress    lm_ingress 266, ``1'b0`` to     killed    top_regs
+                  ``1'b1``
+m043   array      lm_array_cell 136, ``+`` to     killed    top_ul_small
+                  ``-``
+m044   chol       lm_chol_drain 155, ``==`` to    killed    top_ul_small
+                  ``!=``
+m045   fp32_fma   lm_fp32_fma 201, ``-`` to       killed    top_ul_small
+                  ``+``
 m046   gram       lm_gram 369, ``||`` to ``&&``   killed    top_faults
 m047   sfu        lm_sfu 57, ``1'b0`` to          survived  none (equivalent)
                   ``1'b1``
-m048   gram       lm_gram 291, ``1'b1`` to        killed    top_ul_small,
-                  ``1'b0``                                  top_ul_64x16,
-                                                            top_dl_small
-m049   array      lm_array_row 131, ``||`` to     killed    top_ul_small,
-                  ``&&``                                    top_ul_64x16
-m050   chol       lm_chol 220, ``&&`` to ``||``   killed    top_regs,
-                                                            top_ul_small,
-                                                            top_ul_64x16
-m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small,
-                                                            top_ul_64x16
-m052   chol       lm_chol_pivot 126, ``1'b0`` to  killed    top_num_ul,
-                  ``1'b1``                                  top_num_dl
-=====  =========  ==============================  ========  =====================
+m048   gram       lm_gram 291, ``1'b1`` to        killed    top_ul_small
+                  ``1'b0``
+m049   array      lm_array_row 131, ``||`` to     killed    top_ul_small
+                  ``&&``
+m050   chol       lm_chol 220, ``&&`` to ``||``   killed    top_regs
+m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small
+m052   chol       lm_chol_pivot 126, ``1'b0`` to  killed    top_num_ul
+                  ``1'b1``
+=====  =========  ==============================  ========  ==================
 
-Make runs up to three tests at once, so a row can fail more than one test
-before it stops. m047 passed all 16 top-level tests and is equivalent to
-the design, by the argument in its row. ``halve()`` in lm_sfu flushes y
-only when its biased exponent is at most 1, but y0 and y1 approximate
-x^-1/2, whose seed exponent stays between 62 and 191 for every FP32 x, so
-the flush branch is never taken. The coverage run also finds its return
-line never hit.
+The run took 85 minutes on the shared machine. The unmutated copy took
+13 minutes and a killed row 4 to 9, of which the harness build at one
+compile job took 4 to 7.
+
+m047 passed all 21 top-level tests and is equivalent to the design, by the
+argument in its row. ``halve()`` in lm_sfu flushes y only when its biased
+exponent is at most 1, but y0 and y1 approximate x^-1/2, whose seed
+exponent stays between 62 and 191 for every FP32 x, so the flush branch is
+never taken. The coverage run also finds its return line never hit.
 
 m052 lets a negative pivot pass against a positive threshold, which
 happens only when rounding takes the pivot of a nearly singular Gram below
-zero. It passed the 16 tests of ``make test``, because the singular ZF
-Grams of top_faults have zero layer columns, whose pivots are exactly zero,
-and no other test in that list has nearly dependent layers. The script
-tests were then added to the list, and m052 was rerun alone against them
-(``mutants.py run --ids m052 --top-tests top_num_ul top_num_dl
-top_accuracy``). The unmutated copy passed all three. The mutated copy
-failed both numeric tests on the 8x2 ZF block whose layer 1 is layer 0
-divided by 4. The harness reported a completion mismatch in each. In
-top_num_ul the reference retries the block and the design flags the layer
-weak instead (``RETRIED|OUT_SAT`` expected, ``WEAK|OUT_SAT`` read). In
-top_num_dl the reference flags ``RETRIED|PIVOT_FAIL`` and the design
-flags neither. Make then started no further test, so top_accuracy was not
-run on the mutated copy. m046 and m048 were found one line below their recorded
-lines, which were then re-anchored. m034, m037 and m038 were re-anchored
-later to the lines that their text moved to, which the table gives.
+zero. It passes the 16 tests of ``make test`` that run before the script
+tests, because the singular ZF Grams of top_faults have zero layer columns,
+whose pivots are exactly zero, and no other test in that list has nearly
+dependent layers. top_num_ul then fails on the 8x2 ZF block whose layer 1
+is layer 0 divided by 4. The reference retries the block and the design
+flags the layer weak instead (``RETRIED|OUT_SAT`` expected,
+``WEAK|OUT_SAT`` read). An earlier run of m052 against the script tests
+alone also failed top_num_dl, where the reference flags
+``RETRIED|PIVOT_FAIL`` and the design flags neither. m034, m037, m038, m046
+and m048 were re-anchored in earlier runs to the lines their text had moved
+to, which the table gives.
 
 The equivalence proofs of m014, m019 and m023 took 96 minutes at two jobs
 on the shared machine, 83 of them for m014, whose 128 FIFO words each
