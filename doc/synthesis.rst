@@ -327,10 +327,14 @@ violations left by the detailed router. The script fails if a report or a
 section is missing or a line cannot be read, and it exits 1 when a slack
 is negative or a routing violation is left.
 
-A unit is laid out alone, with its ports spread along the die edge. Units
-have thousands of port bits (5,902 in ``lm_seq``), so pins take every
-track on M4 to M7, and ``lm_seq`` gets a core utilization of 20 % instead
-of 40 % to make room for them on its edge. The port paths of a unit layout
+A unit is laid out alone, with its ports spread along the die edge. It
+routes on M2 to M6 and keeps its pins on M4 to M6, because the abstract
+of a block obstructs every layer that the unit uses and a parent runs its
+supply straps and its own wires over the block on M7 (section
+Hierarchical layout). Units have thousands of port bits (5,902 in
+``lm_seq``), so pins take every track on M4 to M6, and ``lm_seq`` gets a
+core utilization of 20 % instead of 40 % to make room for them on its
+edge. The port paths of a unit layout
 therefore carry wires to the edge that the same paths inside ``lm_top``
 would not have.
 
@@ -344,11 +348,11 @@ routing (see below).
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
                                                  WC / BC       WC / BC
 ============== ======== ======= ======== ======= ============= =============
-lm_seq         +389     +22     +715     +9      +1458 / +1632 +28 / +40
-lm_dma         +572     +14     +816     +15     +1050 / +1416 +14 / +42
+lm_seq         +378     +25     +704     +11     +1455 / +1629 +28 / +40
+lm_dma         +585     +26     +777     +15     +1001 / +1377 +26 / +55
 lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
 lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
-lm_ingress     +698     +24     +827     +11     +1068 / +1387 +84 / +95
+lm_ingress     +536     +32     +737     -77     +1101 / +1377 +65 / +83
 lm_egress      +250     +33     +706     +7      +1326 / +1502 +53 / +74
 lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
@@ -360,11 +364,11 @@ lm_gram        +341     +23     +971     +7      +1135 / +1353 +88 / +120
 ============== ========= ====== ========== =========== ========== ========
 Unit           Cells     Macros Area (µm²) Utilization Violations Run time
 ============== ========= ====== ========== =========== ========== ========
-lm_seq         8,208     0      862        32 %        0          6 min
-lm_dma         17,777    0      2,081      60 %        0          5 min
+lm_seq         8,226     0      863        32 %        0          4 min
+lm_dma         18,884    0      2,231      64 %        0          4 min
 lm_sfu         23,283    0      3,150      42 %        0          5 min
 lm_fp32_fma    4,694     0      612        44 %        0          5 min
-lm_ingress     40,345    17     9,427      49 %        0          11 min
+lm_ingress     41,419    17     9,570      49 %        0          9 min
 lm_egress      137,332   17     20,657     48 %        0          20 min
 lm_regs_jobq   74,830    0      8,841      60 %        0          13 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
@@ -379,11 +383,31 @@ utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow on a
 machine shared with other jobs.
 
+The rows of ``lm_seq``, ``lm_dma`` and ``lm_ingress`` come from layouts
+on M2 to M6, made again from the same netlists for their abstracts. Where
+another row has not been redone since the limit was set, it comes from a
+layout that also routed on M7.
+
 ``lm_seq`` meets timing at both corners with ``port_clock`` following its
-tree. Its closest hold path at the fast corner is the combinational path
-from ``i_beat_tag[5]`` to ``o_filt_tag[5]`` (+9 ps), and paths that end at
-a register meet hold there by 16 ps. Hold repair added 303 buffers after
-the clock tree and 69 after global routing.
+tree. Its closest hold path at the fast corner runs from
+``u_fetch.addr_r[6]`` to the output ``o_hreq_addr[6]`` (+11 ps), and paths
+that end at a register meet hold there by 16 ps. Hold repair added 312
+buffers after the clock tree and 74 after global routing.
+
+``lm_dma`` keeps its second hold repair after the clock tree (see below),
+which on M6 added 4,113 buffers to the 2,555 of the first and left no
+hold miss.
+
+``lm_ingress`` on M6 misses hold at the fast corner, by 77 ps at the output
+``o_beat_data[381]`` and by 6 ps at bit 23 of the write data of a macro in
+``u_fifo``, driven from ``u_ant_skid.main_data_r[651]``. Hold repair found
+4,208 endpoints that missed hold after the clock tree and 2,305 after
+global routing, and both times stopped at its limit of new buffers (6,486
+and 7,781 added). The layout on M7 had met hold by 11 ps, although its
+repair after the clock tree had reached the same limit. We have not looked
+into why more was left on M6. The output miss is the mismatch of corners
+in ``port_clock`` described below for ``lm_dma``, which the top does not
+have, but the miss at the macro is real.
 
 Since ``lm_wstore`` started to send the gain of each loaded word (16 more
 output pins and 272 more registers), two layouts of its netlist stalled in
