@@ -40,6 +40,13 @@ box_args=()
 for block in "${blocks[@]}"; do
   box_args+=(--blackbox "$block")
 done
+# EQ_GOLDEN_X=dont_care lets an x of the reference take any value that serves, a weaker claim
+golden_x=${EQ_GOLDEN_X:-free}
+case $golden_x in
+  free | dont_care) ;;
+  *) echo "equiv: EQ_GOLDEN_X must be free or dont_care, not $golden_x" >&2; exit 5 ;;
+esac
+
 [ "$kind" = rtl ] || [ ${#blocks[@]} -eq 0 ] || [ $# -gt 0 ] \
   || { echo "equiv: net with blocks needs the RTL sources for their ports" >&2; exit 5; }
 
@@ -114,7 +121,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: $(quote_list "${cell_libs[@]}" "${macro_libs[@]}")
 mode: replace
-golden_x: free
+golden_x: $golden_x
 clock: ['i_clk']
 $extra
 budget_wall_s: ${EQ_WALL_S:-3600}
@@ -125,7 +132,9 @@ JOB
 status=0
 (cd "$work" && eqcheck --config job.yaml) > "$work/eqcheck.log" 2>&1 || status=$?
 grep -E 'Verdict' "$work/eqcheck.log" || tail -n 20 "$work/eqcheck.log"
-if [ "$status" -eq 0 ]; then
+if [ "$status" -eq 0 ] && [ "$golden_x" = dont_care ]; then
+  echo "EQUIVALENT $top ($kind), with an x of the reference as any value"
+elif [ "$status" -eq 0 ]; then
   echo "EQUIVALENT $top ($kind)"
 else
   echo "NOT PROVED $top ($kind), exit $status, log $work/eqcheck.log"
