@@ -182,7 +182,10 @@ gatesim:
 EQ_UNIT ?= $(SYNTH_TOP)
 EQ_BLOCKS ?= $(SYNTH_BLOCKS)
 EQ_DIR := $(BUILD)/equiv/$(EQ_UNIT)
-EQ_ENV = EQ_BLOCKS="$(EQ_BLOCKS)" EQ_BLOCK_DIR=$(abspath $(BLOCK_DIR)) PYTHON=$(PYTHON)
+# EQ_GOLDEN_X=dont_care lets an X of the RTL take any value, which proves less than the default
+EQ_GOLDEN_X ?= free
+EQ_ENV = EQ_BLOCKS="$(EQ_BLOCKS)" EQ_BLOCK_DIR=$(abspath $(BLOCK_DIR)) EQ_GOLDEN_X=$(EQ_GOLDEN_X) \
+  PYTHON=$(PYTHON)
 EQ_SOURCES := $(if $(filter lm_top,$(EQ_UNIT)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(EQ_UNIT).sv -y rtl)
 
 .PHONY: equiv equiv-pnr
