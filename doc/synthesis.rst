@@ -598,7 +598,10 @@ setup at the slow corner did not move (+239 ps, inside the FMA of lane 0,
 ``u_first_im.sign_p_2_r`` to ``u_first_im.magnitude_r[64]``). The closest
 hold path at the fast corner now runs from ``u_second_re.result_r[28]`` of
 lane 3 into a ``fakeregfile_64x64`` of ``u_obuf`` (+9 ps). The other units
-keep a margin of zero.
+keep a margin of zero. The netlist of ``lm_chol`` is still that of its RTL,
+but its layout folder was not kept, so it has no block abstract yet. A new
+layout for one (about 6.2 GB) could not start in the time that was left,
+because another layout held the machine's large-job lock.
 
 ``lm_egress`` routes with no violation and meets timing at both corners.
 Its latest path at the slow corner is the gain product of stage 2
