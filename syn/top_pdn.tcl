@@ -28,9 +28,16 @@ add_pdn_connect -grid {top} -layers {M8 M9}
 # them up to M8. A block that also routes on M7 has its M6 pins under an M7 obstruction, which
 # the grid may not pass a via through, so it is left off the grid and named in the log.
 set block_masters {}
+set ram_masters {}
 foreach inst [[ord::get_db_block] getInsts] {
-  if { [[$inst getMaster] isBlock] } {
-    lappend block_masters [[$inst getMaster] getName]
+  set master [$inst getMaster]
+  if { ![$master isBlock] } {
+    continue
+  }
+  if { [string match "fake*" [$master getName]] } {
+    lappend ram_masters [$master getName]
+  } else {
+    lappend block_masters [$master getName]
   }
 }
 
@@ -54,4 +61,11 @@ if { $powered ne {} } {
     -offset {1.0}
   add_pdn_connect -grid {blocks} -layers {M6 M7}
   add_pdn_connect -grid {blocks} -layers {M7 M8}
+}
+
+# RAM macros of a unit laid out in the top, as in the platform grid
+if { $ram_masters ne {} } {
+  define_pdn_grid -name {rams} -voltage_domains {CORE} -macro -cells [lsort -unique $ram_masters] \
+    -halo {2.0 2.0 2.0 2.0}
+  add_pdn_connect -grid {rams} -layers {M4 M5}
 }

@@ -53,9 +53,39 @@ proc lm_place_unit { master_name x y } {
   lm_place [lindex $insts 0] $x $y R0
 }
 
+# A unit without an abstract is laid out in the top, with its RAMs in a grid at the corner of
+# its place and its cells around them
+proc lm_place_rams { prefix x y columns } {
+  global step_x step_y
+  set named {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    if { [[$inst getMaster] isBlock] && [string match "${prefix}*" [$inst getName]] } {
+      lappend named [list [$inst getName] $inst]
+    }
+  }
+  if { $named eq {} } {
+    error "top_place: no abstract and no RAMs of $prefix"
+  }
+  set pitch_x 0.0
+  set pitch_y 0.0
+  foreach pair $named {
+    lassign [lm_master_size [[[lindex $pair 1] getMaster] getName]] width height
+    set pitch_x [expr { max($pitch_x, [lm_snap [expr { $width + 12.0 }] $step_x]) }]
+    set pitch_y [expr { max($pitch_y, [lm_snap [expr { $height + 8.0 }] $step_y]) }]
+  }
+  set index 0
+  foreach pair [lsort -dictionary -index 0 $named] {
+    lm_place [lindex $pair 1] [expr { $x + ($index % $columns) * $pitch_x }] \
+      [expr { $y + ($index / $columns) * $pitch_y }] R0
+    incr index
+  }
+  puts "top_place: $index RAMs of $prefix in $columns columns"
+  return [list [expr { $columns * $pitch_x }] [expr { ceil($index / double($columns)) * $pitch_y }]]
+}
+
 # Sizes
 foreach {key master_name} {
-  build lm_wbuild chol lm_chol gram lm_gram
+  build lm_wbuild gram lm_gram
   regs lm_regs_jobq dma lm_dma seq lm_seq ingress lm_ingress egress lm_egress row lm_array_row
 } {
   lassign [lm_master_size $master_name] width($key) height($key)
@@ -68,26 +98,8 @@ if { [llength [lm_inst_of lm_wstore]] == 1 } {
   lassign [lm_master_size lm_wstore] width(store) height(store)
   lm_place_unit lm_wstore $x0 $y0
 } else {
-  # Without its abstract the store is laid out in the top: its RAMs go in a grid of the same
-  # footprint, with its cells in the gaps
-  set rams [lm_inst_of fakeram7_256x256]
-  lassign [lm_master_size fakeram7_256x256] ram_width ram_height
-  set ram_pitch_x [lm_snap [expr { $ram_width + 12.0 }] $step_x]
-  set ram_pitch_y [lm_snap [expr { $ram_height + 8.0 }] $step_y]
-  set columns 26
-  set index 0
-  set named {}
-  foreach inst $rams {
-    lappend named [list [$inst getName] $inst]
-  }
-  foreach pair [lsort -dictionary -index 0 $named] {
-    set inst [lindex $pair 1]
-    lm_place $inst [expr { $x0 + ($index % $columns) * $ram_pitch_x }] \
-      [expr { $y0 + ($index / $columns) * $ram_pitch_y }] R0
-    incr index
-  }
-  set width(store) [expr { $columns * $ram_pitch_x }]
-  set height(store) [expr { ceil($index / double($columns)) * $ram_pitch_y }]
+  lm_place_rams u_wstore. $x0 $y0 26
+  lassign {1235.252 1235.252} width(store) height(store)
 }
 
 # Array rows
@@ -127,7 +139,13 @@ lm_place_unit lm_regs_jobq $x [expr { $y1 + max($height(dma), $height(seq)) + $c
 set x [expr { $x + max($width(regs), $width(dma) + $channel + $width(seq)) + $channel }]
 lm_place_unit lm_gram $x $y1
 set x [expr { $x + $width(gram) + $channel }]
-lm_place_unit lm_chol $x $y1
+if { [llength [lm_inst_of lm_chol]] == 1 } {
+  lassign [lm_master_size lm_chol] width(chol) height(chol)
+  lm_place_unit lm_chol $x $y1
+} else {
+  lm_place_rams u_chol. $x $y1 16
+  lassign {404.0 404.0} width(chol) height(chol)
+}
 set x [expr { $x + $width(chol) + $channel }]
 
 # The weight build moves right towards the middle channel of the array, as far as the egress

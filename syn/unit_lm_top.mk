@@ -4,8 +4,8 @@
 # The blocks take about 3 mm2 and the channels between them 30 um (60 um in the middle of the
 # array), with 20 um from the die edge for the pins of the top.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2052.0 1920.24
-export CORE_AREA = 2.16 2.16 2049.84 1918.08
+export DIE_AREA = 0 0 2062.8 1920.24
+export CORE_AREA = 2.16 2.16 2060.64 1918.08
 
 # Blocks and supply
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/top_place.tcl
@@ -14,5 +14,16 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
-# Signals cross the blocks on M8 and M9, the only layers that the unit abstracts leave open
+# Placement
+# On a trial of this floorplan each timing-driven pass of global placement buffered the wires
+# between blocks anew and took 3 to 5 minutes, and the routability pass stalled as long. The
+# cells of the top are placed for wire length alone and repaired after placement.
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+
+# Routing
+# Signals cross the blocks on M7 to M9, which the block abstracts leave open (the units route up
+# to M6), and the pins of the top take M4 to M7 at the die edge.
 export MAX_ROUTING_LAYER = M9
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
