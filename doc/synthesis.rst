@@ -230,10 +230,14 @@ lm_wstore      proved             189 s    not run
 lm_gram        proved             419 s    proved
 lm_chol        proved             647 s    proved
 lm_wbuild      proved             661 s    proved
-lm_array_row   no answer          929 s    proved
+lm_array_row   no answer, and     929 s    proved
+               proved with X as
+               any value (603 s)
 lm_array       proved, rows as    808 s    not run
                blocks
-lm_top         not run                     not run
+lm_top         trial netlist      908 s    not run
+               proved, units as
+               blocks
 ============== ================== ======== ==========================
 
 Each time is the wall time of ``make equiv`` on a shared machine, and
@@ -262,7 +266,7 @@ checker cannot see either. For the first, both targets run
 fails on any difference. A block without an abstract is reported as not
 checked. The second is taken from the layout flow.
 
-The ``lm_array`` row is the netlist of
+The ``lm_array`` entry of the table is the netlist of
 ``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row`` (59,626 cells
 and 16 row blocks), the one that the array layout reads. The proof
 compared 50,320 block pins, with a peak of 1.4 GB. The 5,881 signal pins of
@@ -280,25 +284,35 @@ netlist was proved in 212 s. Both copies failed with a difference, at
 in the mode of ``make equiv-pnr``, they failed at the same two points in
 under two minutes.
 
-The array as a whole is not proved, because the row netlist is not.
+The array as a whole is proved only with X as any value, because the row
+netlist is.
 ``make equiv EQ_UNIT=lm_array_row`` (124,963 cells) ended after 929 s with
 no answer. The checker found no relation between the registers of the two
 designs, and the stage-by-stage search that the synthesis stages guide ran
 out of its budget with 104,122 points open. Naming the synchronous reset
 (held for two cycles) did not help. That run also ended with no answer,
-after 3,086 s. The routed array has not been checked, because its layout
-had not finished.
+after 3,086 s. The only X in the row's RTL is the read of
+``shift_in_re`` and ``shift_in_im`` at ``shift_less_r`` (section Other
+findings). That register has no reset, so at power-up it can hold an
+index past 40, where the RTL reads X and the netlist some fixed bit, and
+the checker may not use that X to match the two. With
+``EQ_GOLDEN_X=dont_care``, which lets each X of the RTL take any value,
+``make equiv EQ_UNIT=lm_array_row`` proved the same netlist in 603 s, with
+a peak of 3.9 GB. That proof says less. It shows the netlist equal to the
+RTL wherever the RTL's value is defined. Arrays of 64 entries, or an index
+that cannot pass 40, would remove this X from the RTL. The routed array
+has not been checked, because its layout had not finished.
 
-``lm_top`` was not checked, because its netlist with the units as blocks
-did not exist in time. As a test of the method we synthesized the top with
-all ten units as black boxes, which leaves 154 cells of glue logic, and
-``make equiv EQ_UNIT=lm_top`` with the same ten blocks proved it in 30 s.
-The abstracts of seven units were in ``BLOCK_DIR`` then, and their pins
-matched the ports. Synthesis wrote the parameter of ``u_regs_jobq`` on its
-black box (``NSTAT``, equal to its default), which the checker refuses, so
-it was taken off a copy of that test netlist. A netlist synthesized with
-the abstracts' timing models names the block by its cell and carries no
-parameter.
+``lm_top`` was checked on a trial netlist of
+``make synth SYNTH_TOP=lm_top`` with the nine other units and the 16 array
+rows as blocks (59,807 cells and 25 blocks), synthesized against
+provisional timing models of ``lm_chol`` and ``lm_wstore``.
+``make equiv EQ_UNIT=lm_top`` with the same ten block modules proved it in
+908 s, with 86,774 block pins compared and a peak of 1.5 GB. The pins of
+the eight abstracts then in ``BLOCK_DIR`` matched their ports, and
+``lm_chol`` and ``lm_wstore`` had none yet. The final netlist of the top,
+synthesized once every abstract is made, was not ready in time and has
+not been checked, nor has any routed top.
 
 ``make equiv EQ_UNIT=lm_wbuild`` proved the netlist of the final RTL
 (751,659 cells, the stored uplink rows and the split probe) in 11 minutes,
