@@ -310,9 +310,10 @@ provisional timing models of ``lm_chol`` and ``lm_wstore``.
 ``make equiv EQ_UNIT=lm_top`` with the same ten block modules proved it in
 908 s, with 86,774 block pins compared and a peak of 1.5 GB. The pins of
 the eight abstracts then in ``BLOCK_DIR`` matched their ports, and
-``lm_chol`` and ``lm_wstore`` had none yet. The final netlist of the top,
-synthesized once every abstract is made, was not ready in time and has
-not been checked, nor has any routed top.
+``lm_chol`` and ``lm_wstore`` had none yet. The netlist of the first
+whole-top layout, which keeps ``lm_chol`` and ``lm_wstore`` as cells and
+macros (484,118 cells and 8 block modules), came too late to be checked,
+and no routed top has been checked either.
 
 ``make equiv EQ_UNIT=lm_wbuild`` proved the netlist of the final RTL
 (751,659 cells, the stored uplink rows and the split probe) in 11 minutes,
