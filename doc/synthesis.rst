@@ -369,7 +369,7 @@ lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
 lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
 lm_ingress     +536     +32     +737     -77     +1101 / +1377 +65 / +83
 lm_egress      +250     +33     +706     +7      +1326 / +1502 +53 / +74
-lm_regs_jobq   +416     +17     +802     -64     +1106 / +1415 +59 / +75
+lm_regs_jobq   +438     +9      +805     -69     +1198 / +1454 +42 / +66
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
 lm_wbuild      +190     +47     +882     +13     +526 / +1023  +119 / +149
 lm_chol        +239     +37     +1015    +9      +714 / +1135  +37 / +96
@@ -385,7 +385,7 @@ lm_sfu         23,283    0      3,150      42 %        0          5 min
 lm_fp32_fma    4,694     0      612        44 %        0          5 min
 lm_ingress     41,419    17     9,570      49 %        0          9 min
 lm_egress      137,332   17     20,657     48 %        0          20 min
-lm_regs_jobq   74,830    0      8,841      60 %        0          13 min
+lm_regs_jobq   75,624    0      8,647      58 %        0          9 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      948,999   128    158,331    45 %        0          23 min
 lm_chol        423,321   48     68,979     43 %        0          19 min
@@ -398,8 +398,8 @@ utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow on a
 machine shared with other jobs.
 
-The rows of ``lm_seq``, ``lm_dma`` and ``lm_ingress`` come from layouts
-on M2 to M6, made again from the same netlists for their abstracts. Where
+The rows of ``lm_seq``, ``lm_dma``, ``lm_ingress`` and ``lm_regs_jobq``
+come from layouts on M2 to M6, made again from the same netlists for their abstracts. Where
 another row has not been redone since the limit was set, it comes from a
 layout that also routed on M7.
 
@@ -423,6 +423,12 @@ repair after the clock tree had reached the same limit. We have not looked
 into why more was left on M6. The output miss is the mismatch of corners
 in ``port_clock`` described below for ``lm_dma``, which the top does not
 have, but the miss at the macro is real.
+
+``lm_regs_jobq`` keeps the stock settings. On M6 it misses hold at the
+fast corner by 69 ps at the output ``o_job_addr[1708]``, and paths that
+end at a register meet hold there by 14 ps. Hold repair stopped at its
+limit after the clock tree (8,241 endpoints, 10,754 buffers) and again
+after global routing (6,625 endpoints, 12,903 buffers).
 
 Since ``lm_wstore`` started to send the gain of each loaded word (16 more
 output pins and 272 more registers), two layouts of its netlist stalled in
@@ -533,7 +539,7 @@ an error at that limit. At the rate of that repair (about 10 ps of the
 total miss per buffer) the unit would need some 11,000 buffers more on top
 of the 42,571 that the two repairs had added. ``lm_regs_jobq`` therefore
 keeps the stock settings, and its row above is the stock layout, which
-still misses by 64 ps.
+still misses (by 64 ps on M7 and by 69 ps on M6).
 
 The table gives each layout as the flow checks it. For ``lm_top`` a
 different figure counts. The outputs of a unit end at the registers of a
