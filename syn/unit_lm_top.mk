@@ -1,8 +1,8 @@
 # Whole top, laid out with its units as hard blocks
 
 # Die
-# The blocks take about 3 mm2 and the channels between them 30 um (60 um in the middle of the
-# array), with 20 um from the die edge for the pins of the top.
+# The blocks take about 3 mm2. Channels are 30 um between units, 40 um outside the two columns of
+# array rows and 100 um between them, and every block keeps 20 um from the die edge.
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 2062.8 1920.24
 export CORE_AREA = 2.16 2.16 2060.64 1918.08
@@ -22,8 +22,8 @@ export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
 # Routing
-# Signals cross the blocks on M7 to M9, which the block abstracts leave open (the units route up
-# to M6), and the pins of the top take M4 to M7 at the die edge.
+# Signals cross a block on M7 to M9 where it routes up to M6, and on M8 and M9 where it also
+# routes on M7. The pins of the top take M4 to M7 at the die edge.
 export MAX_ROUTING_LAYER = M9
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
