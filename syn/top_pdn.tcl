@@ -7,8 +7,8 @@ global_connect
 set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 
 # Cells in the channels, and the top straps over everything
-# The blocks obstruct M1 to M7 (M1 to M6 for the array rows), so the straps of M2 to M6 stop
-# at their edges while M8 and M9 run across the whole die.
+# A block obstructs M1 to M6, or M1 to M7 if it also routes on M7, so the straps of M2 to M6
+# stop at its edges while M8 and M9 run across the whole die.
 define_pdn_grid -name {top} -voltage_domains {CORE}
 add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
