@@ -368,7 +368,7 @@ lm_dma         +585     +26     +777     +15     +1001 / +1377 +26 / +55
 lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
 lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
 lm_ingress     +536     +32     +737     -77     +1101 / +1377 +65 / +83
-lm_egress      +250     +33     +706     +7      +1326 / +1502 +53 / +74
+lm_egress      +267     +22     +676     +6      +1275 / +1487 +70 / +73
 lm_regs_jobq   +438     +9      +805     -69     +1198 / +1454 +42 / +66
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
 lm_wbuild      +190     +47     +882     +13     +526 / +1023  +119 / +149
@@ -384,7 +384,7 @@ lm_dma         18,884    0      2,231      64 %        0          4 min
 lm_sfu         23,283    0      3,150      42 %        0          5 min
 lm_fp32_fma    4,694     0      612        44 %        0          5 min
 lm_ingress     41,419    17     9,570      49 %        0          9 min
-lm_egress      137,332   17     20,657     48 %        0          20 min
+lm_egress      136,785   17     20,571     48 %        0          22 min
 lm_regs_jobq   75,624    0      8,647      58 %        0          9 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      948,999   128    158,331    45 %        0          23 min
@@ -398,10 +398,10 @@ utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow on a
 machine shared with other jobs.
 
-The rows of ``lm_seq``, ``lm_dma``, ``lm_ingress`` and ``lm_regs_jobq``
-come from layouts on M2 to M6, made again from the same netlists for their abstracts. Where
-another row has not been redone since the limit was set, it comes from a
-layout that also routed on M7.
+The rows of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress`` and
+``lm_regs_jobq`` come from layouts on M2 to M6, made again from the same
+netlists for their abstracts. Where another row has not been redone
+since the limit was set, it comes from a layout that also routed on M7.
 
 ``lm_seq`` meets timing at both corners with ``port_clock`` following its
 tree. Its closest hold path at the fast corner runs from
