@@ -976,7 +976,9 @@ Line and branch coverage is measured in Verilator, because the simulator
 counts neither. ``make coverage`` runs every SystemVerilog unit test and
 every test of the top-level harness once more with line coverage (which
 includes branches) and user cover points, on the seeds they use in ``make
-test``. It merges the counts and writes a summary per module and per unit
+test``. The script tests top_num_ul, top_num_store, top_num_dl,
+top_accuracy and top_gain run the same harness once each and are counted
+too. It merges the counts and writes a summary per module and per unit
 and annotated sources under ``build/coverage/``. A top-level test that
 fails still counts, because its counts are saved on every exit.
 
@@ -1000,48 +1002,63 @@ never hit, or an exclusion matches nothing. Exclusions are kept in
 none.
 
 ``make coverage`` is run by hand and is not part of CI. It was last run on
-2026-12-20, split over three make runs on a machine shared with other
-builds. The top's coverage build took 14 minutes and its 17 tests 14
-minutes one at a time. The 26 unit builds and runs took about 70 minutes
-with two make runs at once, because each of the three decomposition
-builds took about 20. The RTL changed in places while the runs went on,
-so the figures below are a merge of nearby versions of it, and tests
-added since (the new weight-build tests, and ``top_sizes_sweep`` renamed
-to ``top_sizes_100``) are not in it. The run also predates the uplink
-layer gains and the stored uplink rows, which changed ``lm_wstore``,
-``lm_array``, ``lm_egress``, ``lm_wbuild`` and ``lm_top``, so the figures
-of those units are of the RTL before that change. A full run has not been timed on an
-idle machine, so it stays out of CI for now. The report step of ``make
-coverage``, given those 43 runs, passed:
+the RTL with the uplink layer gains and the stored uplink rows, the same
+RTL as the top-level mutation rows, which differs from the current one only
+by the swap assertion in ``lm_top``. The 54 tests were split over seven
+make runs with ``COVERAGE_TESTS`` and ``COVERAGE_BUILD_JOBS=1``, with at
+most three tests at once, on a machine shared with layouts. The top's
+coverage build took 14 minutes, its 17 tests 7 minutes and the five script
+tests 5. Each of the three decomposition builds took 30 to 50 minutes at
+one compile job, and the whole run took two hours.
+
+wstore_sva does not build under Verilator on this RTL, because its
+testbench leaves the new ``o_wload_gain`` output of ``lm_wstore``
+unconnected and Verilator stops on the PINMISSING warning. The simulator
+accepts it, so ``make test`` still passes it. For this run it was built
+with ``COVERAGE_FLAGS="--coverage-line --coverage-user -Wno-PINMISSING"``,
+and a plain ``make coverage`` fails on it until the port is connected.
+``make coverage-report`` over all 54 runs passed:
 
 ==========  ========================  ========================
 Unit        Lines                     Branches
 ==========  ========================  ========================
-array       226 of 226, 100 %         104 of 104, 100 %
-chol        612 of 616, 99.4 %        182 of 182, 100 %
+array       242 of 242, 100 %         112 of 112, 100 %
+chol        587 of 591, 99.3 %        166 of 166, 100 %
 dma         96 of 96, 100 %           30 of 30, 100 %
-egress      143 of 147, 97.3 %        42 of 46, 91.3 %
-fifo        49 of 49, 100 %           38 of 38, 100 %
+egress      162 of 166, 97.6 %        44 of 48, 91.7 %
+fifo        45 of 45, 100 %           26 of 26, 100 %
 fp32        91 of 91, 100 %           30 of 30, 100 %
-gram        311 of 311, 100 %         156 of 156, 100 %
+gram        293 of 293, 100 %         108 of 108, 100 %
 ingress     230 of 230, 100 %         63 of 64, 98.4 %
-ram         21 of 21, 100 %           16 of 16, 100 %
+ram         19 of 19, 100 %           12 of 12, 100 %
 regs        374 of 374, 100 %         124 of 126, 98.4 %
-seq         260 of 265, 98.1 %        110 of 110, 100 %
+seq         263 of 268, 98.1 %        112 of 112, 100 %
 sfu         272 of 277, 98.2 %        31 of 34, 91.2 %
 skid        23 of 23, 100 %           8 of 8, 100 %
 top         10 of 10, 100 %           8 of 8, 100 %
-wbuild      1,779 of 1,789, 99.4 %    788 of 814, 96.8 %
-wstore      171 of 173, 98.8 %        66 of 66, 100 %
-all RTL     4,668 of 4,698, 99.4 %    1,796 of 1,832, 98.0 %
+wbuild      1,246 of 1,249, 99.8 %    473 of 488, 96.9 %
+wstore      173 of 175, 98.9 %        68 of 68, 100 %
+all RTL     4,126 of 4,149, 99.4 %    1,415 of 1,440, 98.3 %
 ==========  ========================  ========================
 
 Every unit is above the bar, so no point needed an exclusion or a new
-test. ``top`` is ``lm_top`` itself, which is mostly wiring. The lowest modules are
-``lm_regs_jobq_counters`` and ``lm_wbuild_row`` (3 of 4 and 6 of 8
-branches), and ``lm_egress`` and ``lm_sfu`` have the most branches
-left (4 and 3). The three cover properties of the weight-store checker
-were hit 92, 7,077 and 5 times.
+test. ``top`` is ``lm_top`` itself, which is mostly wiring. The modules
+lowest in branches are ``lm_regs_jobq_counters`` and ``lm_wbuild_row`` (3
+of 4 and 6 of 8) and ``lm_wbuild_drain`` (22 of 26). The three cover
+properties of the weight-store checker were hit 92, 7,077 and 5 times.
+
+Most of the 25 branches left are in the units that the layer gains
+changed, and five gaps matter. In ``lm_egress`` the four saturation
+clamps (lines 162 to 179) are never taken, so no test, top_gain included,
+drives a value past them. In ``lm_wbuild_drain`` a layer that is not kept
+is never masked to zero (lines 79 and 80), and the 16-bit saturation of a
+stored row is never hit, neither there nor in ``lm_wbuild_row``. In ``lm_wbuild_scale`` the
+alignment gap never exceeds ``ALIGN_MAX`` (line 156), and its last four
+states never wait on back-pressure (lines 211 to 226). The rest are the
+flush branch of ``halve()`` in ``lm_sfu`` (row m047) and an output-stage
+test of ``lm_sfu`` that is never reached (line 273), counters that never
+saturate in ``lm_regs_jobq`` and ``lm_ingress``, and waits of
+``lm_wbuild_build`` and ``lm_wbuild_measure`` on back-pressure.
 
 Known issues
 ------------

@@ -21,8 +21,11 @@ coverage_jobs = $(subst -j 0,-j $(COVERAGE_BUILD_JOBS),$(1))
 # The robustness shards repeat one kind of job with other seeds, so the first one is enough here
 COVERAGE_SKIP ?= $(filter-out top_robust_shard0,$(filter top_robust_shard%,$(TESTS)))
 
-# Every test of the top-level harness, whose build takes longest, then every sv test
-coverage_top_tests = $(foreach t,$(filter-out $(COVERAGE_SKIP),$(TESTS)),$(if $(filter $(HARNESS_BIN),$($(t)_HARNESS)),$(t)))
+# Every test of the top-level harness, whose build takes longest, then every sv test. The script tests
+# below run the harness once each, so its counts land in their own folder like those of the others.
+COVERAGE_SCRIPT_TESTS := top_num_ul top_num_store top_num_dl top_accuracy top_gain
+coverage_top_tests = $(foreach t,$(filter-out $(COVERAGE_SKIP),$(TESTS)),$(if $(filter $(HARNESS_BIN),$($(t)_HARNESS)),$(t))) \
+  $(filter $(COVERAGE_SCRIPT_TESTS),$(TESTS))
 coverage_tests = $(coverage_top_tests) $(foreach t,$(TESTS),$(if $(filter sv,$($(t)_KIND)),$(t)))
 
 # The tests run through their own rules in a second make that points the test folder and the harness
