@@ -782,6 +782,106 @@ row's timing model, which carries these delays. Hold repair found 4,898
 endpoints that missed hold after the clock tree and added 21,575 buffers,
 most of them on ``o_acc``, and 1,398 more after global routing.
 
+Whole top
+~~~~~~~~~
+
+``lm_top`` is laid out with its units as blocks on a die of 2,062.8 µm by
+1,920.24 µm (``syn/unit_lm_top.mk``). The blocks take about 3 mm² of its
+3.96 mm², and ``syn/top_place.tcl`` places them from the sizes of their
+abstracts, so a unit that comes back with another size moves its
+neighbours instead of overlapping them. The floorplan follows the data:
+
+================ ================ ==============================================
+Block            Lower left (µm)  Place
+================ ================ ==============================================
+``lm_wstore``    20.7, 25.9       Lower left, 1,235 µm a side, beside the left
+                                  column of rows, whose shared operands it loads
+Rows 0 to 7      1,296.0, 25.9    Left column of the array
+Rows 8 to 15     1,696.9, 25.9    Right column, mirrored
+``lm_dma``       20.7, 1,296.0    Top left, with the AXI ports at the die edge
+``lm_seq``       112.3, 1,296.0   Beside the DMA
+``lm_regs_jobq`` 20.7, 1,391.0    Above the DMA, with the APB ports
+``lm_gram``      197.0, 1,296.0   Start of the weight path along the top
+``lm_chol``      606.5, 1,296.0   After ``lm_gram``
+``lm_wbuild``    1,202.7, 1,296.0 Over the middle of the array, for the build
+                                  and drain traffic
+``lm_egress``    1,828.2, 1,296.0 Top right, with the output streams
+``lm_ingress``   1,828.2, 1,537.9 Above the egress, with the input streams
+================ ================ ==============================================
+
+The 16 rows stand in two columns of eight, 155.52 µm apart. The right
+column is mirrored, so both columns turn their accumulator and result
+pins (2,736 per row) to a middle channel of 100 µm, where the drain and
+result select of the array sit, and their shared operands (3,145 pins per
+row) to outer channels of 40 µm, where the input registers sit. The other
+channels are 30 µm wide, and every block keeps 20 µm from the die edge for
+the pins of the top. Blocks are snapped to 1.728 µm across and 8.64 µm up.
+
+The top routes on M2 to M9. The rows obstruct M1 to M6, so the top crosses
+them on M7 to M9. A unit laid out before the units were moved to M6
+obstructs M7 as well and can be crossed only on M8 and M9. The supply
+grid (``syn/top_pdn.tcl``) has the platform's rails and M5 and M6 straps
+in the channels, and M8 and M9 straps (0.48 µm wide, 21.6 µm pitch) over
+the whole die. M7 straps over every block that leaves M7 open take its M6
+supply pins up to M8. A block that obstructs M7 cannot be reached this way
+(the grid builder refuses a via through its M7, PDN-0006), so it is left
+off the grid, and the log names it. In the abstracts used here these were
+``lm_wbuild``, ``lm_gram``, ``lm_egress`` and ``lm_regs_jobq``, which
+therefore have no supply in the top layout.
+
+The units' pins are spread along all four edges of their blocks, so many
+wires between blocks are 0.5 mm to 1.5 mm long. On a trial of this
+floorplan the timing-driven passes of global placement buffered these
+wires anew at each pass (the first added 530 % to the cell area) and took
+3 to 5 minutes each, and the routability pass stalled for as long. The top
+is therefore placed for wire length alone and repaired after placement
+(``GPL_TIMING_DRIVEN`` and ``GPL_ROUTABILITY_DRIVEN`` off).
+
+``lm_chol`` and ``lm_wstore`` had no abstracts when the top was built,
+because their layouts on M6 could not start in time. They are kept in
+the top as cells and RAMs instead. ``syn/top_place.tcl`` then puts the
+RAMs of such a unit in a grid at the corner of the unit's place (216
+``fakeram7_256x256`` in 26 columns for the store, 48 register files in
+16 columns for ``lm_chol``) and the placer spreads the unit's cells
+around them. The top was synthesized by
+``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_array_row lm_wbuild
+lm_gram lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress"`` from a copy of
+the block abstracts taken at one moment, so that a unit laid out again
+during the run could not change them under the layout. It has 484,118
+cells (75,482 registers), most of them in ``lm_chol``, met the clock with
+16 ps in the add stage of an FMA of ``lm_chol`` (lane 15), and took
+4 minutes and 3.5 GB.
+
+The layout itself could not run in the time that was left. Another
+layout held the machine's large-job lock from 23:31 on, and the top may
+not start beside it: its floorplan step alone, which reads the netlist
+and both timing models of every block and repairs the timing once,
+reached 4.3 GB before it was stopped for that reason. There are therefore
+no layout figures of the whole top yet: no slacks, area, utilization,
+block count or routing violations, and no run time or peak memory of the
+flow. ``make pnr PNR_UNIT=lm_top PNR_BLOCKS="lm_array_row lm_wbuild
+lm_gram lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress"`` is the command
+for the netlist above, and it should take the lock, because it will need
+far more than the 4.3 GB of its first step.
+
+Not done:
+
+* A complete layout of ``lm_top``, in either the form above or with all
+  ten units as blocks, and its measurement by ``syn/pnr_report.py``.
+* Layouts of ``lm_chol`` and ``lm_wstore`` on M6 with their abstracts,
+  which would take them out of the top's netlist, and abstracts on M6 of
+  ``lm_wbuild``, ``lm_gram``, ``lm_egress`` and ``lm_regs_jobq``, without
+  which the top cannot supply them (some of these layouts were running
+  when the top was built).
+* Pin placement of the top's own ports by edge. They are placed for wire
+  length, next to the blocks that use them.
+* The equivalence check of the top's netlist with blocks.
+
+The trials that led to the settings above ran the floorplan and part of
+global placement with abstracts of ``lm_chol`` and ``lm_wstore`` made up
+for the purpose (outline and pins only, no timing), so their slacks and
+areas say nothing about the design and are not given.
+
 Reset distribution
 ------------------
 
