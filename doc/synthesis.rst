@@ -837,6 +837,15 @@ wires anew at each pass (the first added 530 % to the cell area) and took
 is therefore placed for wire length alone and repaired after placement
 (``GPL_TIMING_DRIVEN`` and ``GPL_ROUTABILITY_DRIVEN`` off).
 
+The widest bundle between blocks is not the array traffic but the job
+table, which ``lm_regs_jobq`` sends to ``lm_seq``, ``lm_gram``,
+``lm_chol``, ``lm_wbuild``, ``lm_ingress`` and ``lm_egress``. In the
+netlist below, 7,615 nets join ``lm_regs_jobq`` to ``lm_wbuild`` and
+5,608 to ``lm_seq``, and about 2,200 of them reach every unit of the top
+row, so they cross the whole width of the die. The rows, by contrast,
+connect only to cells of the top (the input registers and the drain and
+result select), 5,881 pins each.
+
 ``lm_chol`` and ``lm_wstore`` had no abstracts when the top was built,
 because their layouts on M6 could not start in time. They are kept in
 the top as cells and RAMs instead. ``syn/top_place.tcl`` then puts the
