@@ -841,8 +841,9 @@ The widest bundle between blocks is not the array traffic but the job
 table, which ``lm_regs_jobq`` sends to ``lm_seq``, ``lm_gram``,
 ``lm_chol``, ``lm_wbuild``, ``lm_ingress`` and ``lm_egress``. In the
 netlist below, 7,615 nets join ``lm_regs_jobq`` to ``lm_wbuild`` and
-5,608 to ``lm_seq``, and about 2,200 of them reach every unit of the top
-row, so they cross the whole width of the die. The rows, by contrast,
+5,608 to ``lm_seq``, and about 2,200 of them reach ``lm_gram``,
+``lm_wbuild``, ``lm_ingress`` and ``lm_egress`` alike, so they cross the
+whole width of the die. The rows, by contrast,
 connect only to cells of the top (the input registers and the drain and
 result select), 5,881 pins each.
 
