@@ -36,6 +36,7 @@ module tb_lm_wstore_sva;
   logic [WORD_W-1:0] wload_index;
   logic [ANT_DATA_W-1:0] wload_data;
   logic [1:0][EXP_W-1:0] wload_exp;
+  logic [GAIN_W-1:0] wload_gain;
   logic load_zero_valid;
   logic load_zero;
   logic load_done;
@@ -73,6 +74,7 @@ module tb_lm_wstore_sva;
       .o_wload_index    (wload_index),
       .o_wload_data     (wload_data),
       .o_wload_exp      (wload_exp),
+      .o_wload_gain     (wload_gain),
       .o_load_zero_valid(load_zero_valid),
       .o_load_zero      (load_zero),
       .o_load_done      (load_done),
