@@ -782,6 +782,50 @@ row's timing model, which carries these delays. Hold repair found 4,898
 endpoints that missed hold after the clock tree and added 21,575 buffers,
 most of them on ``o_acc``, and 1,398 more after global routing.
 
+``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row`` gives 59,626
+cells (7,225 registers, 8,924 µm²) around the 16 row cells and took 31 s.
+Its estimate meets the clock with 543 ps to spare, and the latest path
+runs from ``drain_valid_r`` into ``drain_data_r[1157]`` through the drain
+select.
+
+The layout of ``lm_array`` (``make pnr PNR_UNIT=lm_array
+PNR_BLOCKS=lm_array_row``) did not finish in two attempts, so it has no
+routed figures. The floorplan, the supply grid and the pin placement ran
+in about 4 minutes, and the supply check found every shape of VDD and VSS
+connected, with 702 vias from the M7 straps onto the M6 straps of row 0.
+The machine ran at a load of about 20 on its 8 cores throughout.
+
+* The first attempt, timing and routability driven, was stopped after
+  31 minutes of global placement at an overflow of 0.17, with a peak of
+  4.9 GB. Each timing step of the placer buffers the long wires anew, and
+  the first one added 28,332 µm² of buffers to the 9,376 µm² of cells,
+  most of them on the 2.5 mm wires from the input registers to all 16
+  rows. The routing estimate of the placer gave 19.2 for the worst 5 % of
+  the die in the vertical direction and 1.8 in the horizontal one (the
+  share of capacity that the wires ask for), which points at the channels.
+* The second attempt, neither timing nor routability driven
+  (``syn/unit_lm_array.mk``), took 36 minutes and 2.9 GB for global
+  placement. Repair after placement then inserted 356,762 buffers on
+  74,140 nets, 41,293 of them long wires, and still left the slew limit
+  unmet at 5,786 drivers. After the clock tree and its setup repair the
+  worst setup slack at the slow corner was -844 ps, on the result output
+  ``o_res_data[1277]``, with 3,380 endpoints failing (-1,500 ns in all),
+  and hold repair had found 9,164 endpoints that missed hold, the worst
+  by 733 ps at ``load_data_r[456]``. The attempt was stopped during that
+  hold repair, at 5.9 GB, to keep to the time of this landing.
+
+The best figure is therefore the setup slack after the clock tree of the
+second attempt. Before the clock tree, with an ideal clock, the worst
+path ran from ``load_index_r[3]`` through the row decode to
+``i_load_en`` of row 15 at the far end of the column (-2,259 ps), where
+one inverter drove 79 fF of wire with a slew of 3.7 ns.
+
+The vertical load of the channels is the first thing to look at. Every
+one of the 2,560 accumulator bits and of the 3,072 shared operand bits
+spans the whole 2.5 mm column, on M3, M5 and M7 in the channels and on M7
+alone over the rows. Two columns of eight rows, with the drain select
+between them, would halve those wires.
+
 Whole top
 ~~~~~~~~~
 
