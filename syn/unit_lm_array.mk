@@ -21,3 +21,9 @@ export PRE_IO_PLACEMENT_TCL = $(LM_ROOT)/syn/block_pins.tcl
 export MAX_ROUTING_LAYER = M7
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# Global placement is neither timing nor routability driven. With both, it had run for 33 minutes
+# and grown to 4.8 GB by overflow 0.17, each timing step buffering the long wires to all 16 rows
+# anew, and repair after placement buffers them once.
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
