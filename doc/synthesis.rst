@@ -514,6 +514,19 @@ took 46 minutes beside two other layouts and peaked at 10.7 GB in
 detailed routing. The layout of the RTL before the change had 955,580
 cells, met setup by 192 ps and missed hold at the fast corner by 5 ps.
 
+Both layouts above routed on M7, so ``lm_wbuild`` was laid out a third
+time on M2 to M6 for its abstract, with the same netlist and settings
+(``make pnr PNR_UNIT=lm_wbuild``). That layout did not finish, and the
+row above is still the second layout. Placement showed nothing unusual.
+Global placement ended at an overflow of 0.10, and after the clock tree
+the setup repair left the slow corner with a worst slack of +204 ps. Hold
+repair then found 33,411 endpoints short of the 20 ps margin, about as
+many as in the second layout (33,047). The run was stopped from outside
+after 36 minutes, in that repair, at 8.9 GB, when another layout needed
+the memory. The abstract of ``lm_wbuild`` in ``build/blocks`` therefore
+still comes from the second layout, with obstructions and pins on M7, and
+a parent cannot run its supply straps over it.
+
 With the stock settings ``lm_dma`` and ``lm_regs_jobq`` miss hold at the
 fast corner on outputs, by 44 ps and 64 ps (``o_axi_wdata`` and
 ``o_job_addr``). The tree itself is well balanced. In ``lm_dma`` it
