@@ -820,18 +820,29 @@ The machine ran at a load of about 20 on its 8 cores throughout.
   (``syn/unit_lm_array.mk``), took 36 minutes and 2.9 GB for global
   placement. Repair after placement then inserted 356,762 buffers on
   74,140 nets, 41,293 of them long wires, and still left the slew limit
-  unmet at 5,786 drivers. After the clock tree and its setup repair the
-  worst setup slack at the slow corner was -844 ps, on the result output
-  ``o_res_data[1277]``, with 3,380 endpoints failing (-1,500 ns in all),
-  and hold repair had found 9,164 endpoints that missed hold, the worst
-  by 733 ps at ``load_data_r[456]``. The attempt was stopped during that
-  hold repair, at 5.9 GB, to keep to the time of this landing.
+  unmet at 5,786 drivers. Hold repair after the clock tree found 9,164
+  endpoints that missed hold and stopped at its buffer limit after
+  117,843 buffers. The attempt was stopped in global routing after
+  56 minutes, to keep to the time of this landing. Its peak was 7.4 GB,
+  in the clock tree stage.
 
-The best figure is therefore the setup slack after the clock tree of the
-second attempt. Before the clock tree, with an ideal clock, the worst
-path ran from ``load_index_r[3]`` through the row decode to
-``i_load_en`` of row 15 at the far end of the column (-2,259 ps), where
-one inverter drove 79 fF of wire with a slew of 3.7 ns.
+The best figures are therefore those after the clock tree of the second
+attempt (``4_cts_final.rpt``), with the row models and placement
+parasitics:
+
+================================ ======== ==================================================
+Check                            Slack    Worst path
+================================ ======== ==================================================
+Setup, slow corner               -834 ps  ``g_row[15].u_row`` to output ``o_res_data[1277]``
+Setup, slow corner, inside       -600 ps  ``load_index_r[2]`` to ``i_load_en`` of ``g_row[0]``
+Hold, slow corner                -708 ps  Input ``i_wload_data[864]`` to ``load_data_r[864]``
+Hold, fast corner                -675 ps  ``gain_r[0][223]`` to output ``o_res_gain[223]``
+================================ ======== ==================================================
+
+The setup misses add up to -1,476 ns. Before the clock tree, with an
+ideal clock, the worst path ran from ``load_index_r[3]`` through the row
+decode to ``i_load_en`` of row 15 at the far end of the column
+(-2,259 ps), where one inverter drove 79 fF of wire with a slew of 3.7 ns.
 
 The vertical load of the channels is the first thing to look at. Every
 one of the 2,560 accumulator bits and of the 3,072 shared operand bits
