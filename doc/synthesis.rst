@@ -570,10 +570,11 @@ remove the miss from every unit layout without buffers.
 
 ``make pnr-abstract PNR_UNIT=<unit> BLOCK_DIR=build/blocks`` wrote the
 abstracts of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_regs_jobq`` and
-``lm_egress`` from the layouts in the table. It took 2 to 10 minutes per
+``lm_egress`` from the layouts in the table. It took 2 to 15 minutes per
 unit on the shared machine, nearly all of it in writing the two timing
-models. The abstract of ``lm_regs_jobq`` comes from the stock layout with
-the hold miss above.
+models. The abstracts of ``lm_regs_jobq`` and ``lm_ingress`` come from
+layouts with the hold misses above. None of these five abstracts has a
+shape on M7.
 
 ``lm_ingress`` did not route with the platform's abstract of
 ``fakeregfile_128x64``. Its 17 macros keep their pins on M4, and the
