@@ -1138,6 +1138,46 @@ Layout                         Units are laid out one at a time at full size
                                with a corrected abstract of
                                ``fakeregfile_128x64``. ``lm_array`` and
                                ``lm_top`` were not checked for equivalence.
+Equivalence of the array row   ``make equiv EQ_UNIT=lm_array_row`` ends
+                               without an answer (929 s, and over 3,000 s
+                               with the reset named). It proves only when
+                               an X of the RTL may take any value
+                               (``EQ_GOLDEN_X=dont_care``, 603 s), which is
+                               the weaker claim. The one X is the rounding
+                               bit ``shift_in_re[shift_less_r]``: the index
+                               register has no reset, so before its first
+                               write it can pass bit 40. Nothing reads the
+                               bit until stage 6 has written the index. A
+                               bounded read or a reset of the index would
+                               let the standard check prove the row. It was
+                               not made, because the row's layout and
+                               abstract are of the current RTL. The array
+                               is therefore proved only with its rows as
+                               blocks (Synthesis chapter, section
+                               Equivalence).
+Coverage of the gain path      ``make coverage`` never takes the four
+                               saturation clamps of ``lm_egress``, the mask
+                               of a layer that is not kept in
+                               ``lm_wbuild_drain``, the 16-bit saturation
+                               of a stored row, an alignment gap above
+                               ALIGN_MAX in ``lm_wbuild_scale`` or its
+                               back-pressure in the last four states. No
+                               top-level mutation row lies in
+                               ``lm_wbuild_scale``, ``lm_wbuild_drain`` or
+                               the gain product of ``lm_egress``.
+Uplink rows in the scaling     Stored uplink rows still pass the 16 x 24
+multiplier                     multiplier of ``lm_wbuild_scale`` at unit
+                               scale and the rounding stages of the drain.
+                               This keeps the write timing of a block the
+                               same in both directions but spends power on
+                               a multiply by one.
+Weight store read path         The read select of each bit reaches the
+                               outputs of 54 macros across the store's die
+                               and comes back to ``wload_data_r`` in one
+                               cycle. It missed by 1.6 ns before the clock
+                               tree of the unit layout and met only after
+                               sizing. A larger store would need a register
+                               stage there.
 Gate-level run of the top      Only one small uplink and one small downlink
                                job were replayed on the top's synthesized
                                netlist from X (``make gatesim-top``). The
