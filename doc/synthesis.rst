@@ -373,7 +373,7 @@ lm_regs_jobq   +438     +9      +805     -69     +1198 / +1454 +42 / +66
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
 lm_wbuild      +190     +47     +882     +13     +526 / +1023  +119 / +149
 lm_chol        +239     +37     +1015    +9      +714 / +1135  +37 / +96
-lm_gram        +341     +23     +971     +7      +1135 / +1353 +88 / +120
+lm_gram        +320     +3      +953     +0      +677 / +1117  +90 / +126
 ============== ======== ======= ======== ======= ============= =============
 
 ============== ========= ====== ========== =========== ========== ========
@@ -389,7 +389,7 @@ lm_regs_jobq   75,624    0      8,647      58 %        0          9 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
 lm_wbuild      948,999   128    158,331    45 %        0          23 min
 lm_chol        423,321   48     68,979     43 %        0          19 min
-lm_gram        224,649   40     61,192     43 %        0          53 min
+lm_gram        216,084   40     60,458     42 %        0          11 min
 ============== ========= ====== ========== =========== ========== ========
 
 Cells are counted without fillers and tap cells, and include the buffers
@@ -398,8 +398,8 @@ utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow on a
 machine shared with other jobs.
 
-The rows of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress`` and
-``lm_regs_jobq`` come from layouts on M2 to M6, made again from the same
+The rows of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress``,
+``lm_regs_jobq`` and ``lm_gram`` come from layouts on M2 to M6, made again from the same
 netlists for their abstracts. Where another row has not been redone
 since the limit was set, it comes from a layout that also routed on M7.
 
@@ -672,6 +672,17 @@ as the first, which took 12 minutes. It took 53 minutes with the machine
 at a load of about 30, and peaked at 3.9 GB. ``make pnr-abstract
 PNR_UNIT=lm_gram`` then wrote its abstract in 7 minutes, and
 ``make equiv-pnr EQ_UNIT=lm_gram`` proved its routed netlist in 47 s.
+
+Both of those layouts routed on M7. A third one on M2 to M6, from the same
+netlist, gives the row above. It took 11 minutes, routes with no
+violation and meets both corners, but hold at the fast corner only just.
+The write address from ``u_fill.col_addr_r[2]`` into the macro of
+``u_columns.g_row[0].g_column[12]`` meets it by 0.2 ps. The latest path at
+the slow corner now runs from the input ``i_job_cfg[1289]`` to
+``diag_top_r[39]`` (+320 ps). Hold repair added 14,942 buffers after the
+clock tree and 788 after global routing. Its abstract, written in 2
+minutes, replaces the one of the second layout, and ``make equiv-pnr EQ_UNIT=lm_gram`` proved the routed
+netlist in 18 s.
 
 Hierarchical layout
 -------------------
