@@ -942,17 +942,34 @@ cells (75,482 registers), most of them in ``lm_chol``, met the clock with
 16 ps in the add stage of an FMA of ``lm_chol`` (lane 15), and took
 4 minutes and 3.5 GB.
 
-The layout itself could not run in the time that was left. Another
-layout held the machine's large-job lock from 23:31 on, and the top may
-not start beside it: its floorplan step alone, which reads the netlist
-and both timing models of every block and repairs the timing once,
-reached 4.3 GB before it was stopped for that reason. There are therefore
-no layout figures of the whole top yet: no slacks, area, utilization,
-block count or routing violations, and no run time or peak memory of the
-flow. ``make pnr PNR_UNIT=lm_top PNR_BLOCKS="lm_array_row lm_wbuild
-lm_gram lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress"`` is the command
-for the netlist above, and it should take the lock, because it will need
-far more than the 4.3 GB of its first step.
+One attempt at the layout ran, ``make pnr PNR_UNIT=lm_top
+PNR_BLOCKS="lm_array_row lm_wbuild lm_gram lm_seq lm_dma lm_regs_jobq
+lm_ingress lm_egress"`` on the netlist above. It could start only when
+the machine's large-job lock came free, 24 minutes before the end of the
+session, and it was stopped in detailed placement after 23 minutes, so
+there are no slacks, routing violations or final area of the whole top.
+What it measured, step by step:
+
+=========================== ========= =========== =============================================
+Step                        Time      Peak memory Result
+=========================== ========= =========== =============================================
+Floorplan                   1.5 min   4.8 GB      Design area 1,994,002 µm², 51 % of the core
+Blocks, RAMs, grid, pins    2.7 min   3.3 GB      Four blocks without supply (see above)
+Global placement            10.8 min  5.7 GB      Overflow 0.10, wire length 74.2 m
+Repair after placement      5.4 min   10.4 GB     2,180,728 buffers in 240,056 nets, worst
+                                                  slack -21,898 ps at the slow corner
+=========================== ========= =========== =============================================
+
+Before the repair the worst path ran from ``u_array.load_data_r[168]`` to
+row 15, 52 ns late on an unbuffered wire, and the repair found 180,835
+wires too long for one driver. The top's wires between far-apart pins,
+and not its logic, set its size: the buffers alone are four and a half times the
+cells of the netlist. Whether detailed placement, the clock tree and
+routing can carry that many on this floorplan has not been seen. A second
+attempt did not fit in the time. The next step is to bring the pins of
+each unit to the edges that face its partners (``syn/block_pins.tcl``)
+and to move ``lm_regs_jobq`` to the middle of the top row, before the
+layout is run again.
 
 Not done:
 
