@@ -367,7 +367,7 @@ lm_seq         +378     +25     +704     +11     +1455 / +1629 +28 / +40
 lm_dma         +585     +26     +777     +15     +1001 / +1377 +26 / +55
 lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
 lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
-lm_ingress     +536     +32     +737     -77     +1101 / +1377 +65 / +83
+lm_ingress     +445     +28     +697     +7      +1049 / +1351 +61 / +83
 lm_egress      +267     +22     +676     +6      +1275 / +1487 +70 / +73
 lm_regs_jobq   +438     +9      +805     -69     +1198 / +1454 +42 / +66
 lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
@@ -383,7 +383,7 @@ lm_seq         8,226     0      863        32 %        0          4 min
 lm_dma         18,884    0      2,231      64 %        0          4 min
 lm_sfu         23,283    0      3,150      42 %        0          5 min
 lm_fp32_fma    4,694     0      612        44 %        0          5 min
-lm_ingress     41,419    17     9,570      49 %        0          9 min
+lm_ingress     41,279    17     9,639      50 %        0          3 min
 lm_egress      136,785   17     20,571     48 %        0          22 min
 lm_regs_jobq   75,624    0      8,647      58 %        0          9 min
 lm_wstore      163,278   216    624,864    41 %        0          33 min
@@ -413,7 +413,8 @@ buffers after the clock tree and 74 after global routing.
 which on M6 added 4,113 buffers to the 2,555 of the first and left no
 hold miss.
 
-``lm_ingress`` on M6 misses hold at the fast corner, by 77 ps at the output
+``lm_ingress`` on M6 with the stock settings missed hold at the fast
+corner, by 77 ps at the output
 ``o_beat_data[381]`` and by 6 ps at bit 23 of the write data of a macro in
 ``u_fifo``, driven from ``u_ant_skid.main_data_r[651]``. Hold repair found
 4,208 endpoints that missed hold after the clock tree and 2,305 after
@@ -422,7 +423,15 @@ and 7,781 added). The layout on M7 had met hold by 11 ps, although its
 repair after the clock tree had reached the same limit. We have not looked
 into why more was left on M6. The output miss is the mismatch of corners
 in ``port_clock`` described below for ``lm_dma``, which the top does not
-have, but the miss at the macro is real.
+have, but the miss at the macro is real. With the second hold repair of
+``lm_dma`` after the clock tree, which added 7,341 buffers (and 300 more
+after global routing), the unit meets both corners, and its rows above
+come from that layout. Its closest hold paths at the fast corner are the
+read address of a macro in ``u_fifo`` from ``u_fifo.g_ram.read_pointer_r[4]``
+(+7 ps) and the output ``o_beat_data[57]`` (+18 ps). The setting is not yet
+in a settings file of the unit, so this layout was made with
+``make pnr PNR_UNIT=lm_ingress PNR_ARGS="POST_CTS_TCL=<checkout>/syn/pnr_hold.tcl
+LM_HOLD_BUFFER_PERCENT=50"``, and its abstract with the same ``PNR_ARGS``.
 
 ``lm_regs_jobq`` keeps the stock settings. On M6 it misses hold at the
 fast corner by 69 ps at the output ``o_job_addr[1708]``, and paths that
@@ -572,8 +581,8 @@ remove the miss from every unit layout without buffers.
 abstracts of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_regs_jobq`` and
 ``lm_egress`` from the layouts in the table. It took 2 to 15 minutes per
 unit on the shared machine, nearly all of it in writing the two timing
-models. The abstracts of ``lm_regs_jobq`` and ``lm_ingress`` come from
-layouts with the hold misses above. None of these five abstracts has a
+models. The abstract of ``lm_regs_jobq`` comes from the layout with the
+hold miss above. None of these five abstracts has a
 shape on M7.
 
 ``lm_ingress`` did not route with the platform's abstract of
