@@ -399,9 +399,10 @@ detailed router left. The run time is the wall time of the whole flow on a
 machine shared with other jobs.
 
 The rows of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress``,
-``lm_regs_jobq`` and ``lm_gram`` come from layouts on M2 to M6, made again from the same
-netlists for their abstracts. Where another row has not been redone
-since the limit was set, it comes from a layout that also routed on M7.
+``lm_regs_jobq`` and ``lm_gram`` come from layouts on M2 to M6, made
+again from the same netlists for their abstracts. Where another row has
+not been redone since the limit was set, it comes from a layout that also
+routed on M7.
 
 ``lm_seq`` meets timing at both corners with ``port_clock`` following its
 tree. Its closest hold path at the fast corner runs from
@@ -414,9 +415,8 @@ which on M6 added 4,113 buffers to the 2,555 of the first and left no
 hold miss.
 
 ``lm_ingress`` on M6 with the stock settings missed hold at the fast
-corner, by 77 ps at the output
-``o_beat_data[381]`` and by 6 ps at bit 23 of the write data of a macro in
-``u_fifo``, driven from ``u_ant_skid.main_data_r[651]``. Hold repair found
+corner, by 77 ps at the output ``o_beat_data[381]`` and by 6 ps at bit 23
+of the write data of a macro in ``u_fifo``, driven from ``u_ant_skid.main_data_r[651]``. Hold repair found
 4,208 endpoints that missed hold after the clock tree and 2,305 after
 global routing, and both times stopped at its limit of new buffers (6,486
 and 7,781 added). The layout on M7 had met hold by 11 ps, although its
