@@ -428,10 +428,10 @@ have, but the miss at the macro is real. With the second hold repair of
 after global routing), the unit meets both corners, and its rows above
 come from that layout. Its closest hold paths at the fast corner are the
 read address of a macro in ``u_fifo`` from ``u_fifo.g_ram.read_pointer_r[4]``
-(+7 ps) and the output ``o_beat_data[57]`` (+18 ps). The setting is not yet
-in a settings file of the unit, so this layout was made with
-``make pnr PNR_UNIT=lm_ingress PNR_ARGS="POST_CTS_TCL=<checkout>/syn/pnr_hold.tcl
-LM_HOLD_BUFFER_PERCENT=50"``, and its abstract with the same ``PNR_ARGS``.
+(+7 ps) and the output ``o_beat_data[57]`` (+18 ps). This layout was made
+with the two settings given on the command line of ``make pnr`` and
+``make pnr-abstract``. They are now in ``syn/unit_lm_ingress.mk``, so
+``make pnr PNR_UNIT=lm_ingress`` applies them.
 
 ``lm_regs_jobq`` keeps the stock settings. On M6 it misses hold at the
 fast corner by 69 ps at the output ``o_job_addr[1708]``, and paths that
