@@ -657,15 +657,12 @@ layout has 137,332 cells against 97,293 after synthesis. The closest hold path a
 corner runs from ``out4_r[698]`` to the write data of a macro in
 ``u_fifo`` (+7 ps).
 
-``lm_top`` was not laid out, and no attempt was made. It has 3,534,703
-cells after synthesis, about 35 times as many as ``lm_egress``, which
-was laid out here in 5 to 20 minutes, and its synthesis alone
-needed up to 20.7 GB. ``lm_array`` (about 2 million cells) was skipped for
-the same reason. The layout of ``lm_chol`` peaked at 6.2 GB (in detailed
-routing) and that of ``lm_gram`` at 3.8 GB, so a flat layout of the top at
-the same memory per cell would need several times the 23 GB of this
-machine. The large units are laid
-out one after the other, with no equivalence run beside them.
+``lm_top`` (3,534,703 cells after synthesis) and ``lm_array`` (about
+2 million) are too large for a flat layout on this machine. The layout of
+``lm_chol`` peaked at 6.2 GB and that of ``lm_wbuild`` at 10.7 GB, so a
+flat top at the same memory per cell would need several times its 23 GB.
+Both are laid out with their units as blocks instead (section
+Hierarchical layout).
 
 ``lm_gram`` routes with no violation and meets timing at both corners.
 Its latest path at the slow corner is in the adder tree of ``u_mac``
@@ -1110,8 +1107,12 @@ lm_wbuild      ``i_inv_first``
 What was not run
 ----------------
 
-* Equivalence and layout of ``lm_top``, and synthesis, equivalence and
-  layout of ``lm_array`` alone on the current RTL and constraints.
+* A complete layout of ``lm_top`` or ``lm_array``. Each was tried with
+  its units or rows as blocks and stopped before detailed routing (section
+  Hierarchical layout), and no routed netlist of either exists.
+* The equivalence of the whole top's netlist with blocks, and a proof of
+  ``lm_array_row`` under the standard check (section Equivalence).
+* Synthesis of ``lm_array`` alone as one flat netlist on the current RTL.
 * The top-level gate-level runs on a routed netlist, or with more than
   one small job per direction.
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only

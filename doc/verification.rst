@@ -1119,65 +1119,32 @@ Uplink gains in the array      The array copies the staged layer gains into
                                top-level tests, and the margin is one cycle
                                (Microarchitecture chapter, section Stream
                                path).
-Layout                         Units are laid out one at a time at full size
-                               (Synthesis chapter, section Layout). The
-                               whole top (about 3.5 million cells) and
-                               ``lm_array`` were not laid out, and no
-                               attempt was made. ``lm_wstore`` on the
-                               current RTL stopped twice in global
-                               placement, and its listed layout, which
+Layout                         Every unit is laid out alone at full size
+                               (Synthesis chapter, section Layout) except
+                               ``lm_array``. ``lm_array`` and ``lm_top``
+                               are laid out with their rows or units as
+                               blocks (section Hierarchical layout). Two
+                               attempts at ``lm_array`` and one at
+                               ``lm_top`` were stopped before detailed
+                               routing. The array's best figures, after its
+                               clock tree, miss setup by 834 ps and hold by
+                               708 ps. The top, after placement, needed
+                               2.2 million buffers for its wires between
+                               blocks and still missed setup by 21.9 ns,
+                               because the units' pins lie on all four
+                               edges. Four units of that top had abstracts
+                               routed on M7 and got no supply.
+                               ``lm_wstore`` has no complete layout of the
+                               current RTL, and its listed one, which
                                misses setup by 107 ps and fast-corner hold
                                by 130 ps on port paths, is of the RTL
-                               before the layer gains. ``lm_dma`` and
-                               ``lm_regs_jobq`` miss fast-corner hold on
-                               port paths by 44 and 64 ps.
-                               ``lm_wbuild`` meets setup and hold at both
-                               corners with a 20 ps hold-repair margin. Its
-                               first layout missed fast-corner hold by 4 ps.
-                               ``lm_ingress`` and ``lm_chol`` route only
-                               with a corrected abstract of
-                               ``fakeregfile_128x64``. ``lm_array`` and
-                               ``lm_top`` were not checked for equivalence.
-Equivalence of the array row   ``make equiv EQ_UNIT=lm_array_row`` ends
-                               without an answer (929 s, and over 3,000 s
-                               with the reset named). It proves only when
-                               an X of the RTL may take any value
-                               (``EQ_GOLDEN_X=dont_care``, 603 s), which is
-                               the weaker claim. The one X is the rounding
-                               bit ``shift_in_re[shift_less_r]``: the index
-                               register has no reset, so before its first
-                               write it can pass bit 40. Nothing reads the
-                               bit until stage 6 has written the index. A
-                               bounded read or a reset of the index would
-                               let the standard check prove the row. It was
-                               not made, because the row's layout and
-                               abstract are of the current RTL. The array
-                               is therefore proved only with its rows as
-                               blocks (Synthesis chapter, section
-                               Equivalence).
-Coverage of the gain path      ``make coverage`` never takes the four
-                               saturation clamps of ``lm_egress``, the mask
-                               of a layer that is not kept in
-                               ``lm_wbuild_drain``, the 16-bit saturation
-                               of a stored row, an alignment gap above
-                               ALIGN_MAX in ``lm_wbuild_scale`` or its
-                               back-pressure in the last four states. No
-                               top-level mutation row lies in
-                               ``lm_wbuild_scale``, ``lm_wbuild_drain`` or
-                               the gain product of ``lm_egress``.
-Uplink rows in the scaling     Stored uplink rows still pass the 16 x 24
-multiplier                     multiplier of ``lm_wbuild_scale`` at unit
-                               scale and the rounding stages of the drain.
-                               This keeps the write timing of a block the
-                               same in both directions but spends power on
-                               a multiply by one.
-Weight store read path         The read select of each bit reaches the
-                               outputs of 54 macros across the store's die
-                               and comes back to ``wload_data_r`` in one
-                               cycle. It missed by 1.6 ns before the clock
-                               tree of the unit layout and met only after
-                               sizing. A larger store would need a register
-                               stage there.
+                               before the layer gains. ``lm_regs_jobq``
+                               misses fast-corner hold on output ports by
+                               69 ps, and ``lm_array_row`` misses hold on
+                               port paths by 10 ps (slow corner) and 1 ps
+                               (fast corner). ``lm_ingress`` and
+                               ``lm_chol`` route only with a corrected
+                               abstract of ``fakeregfile_128x64``.
 Gate-level run of the top      Only one small uplink and one small downlink
                                job were replayed on the top's synthesized
                                netlist from X (``make gatesim-top``). The
