@@ -226,7 +226,7 @@ lm_fp32_fma    proved             11 s     proved
 lm_ingress     proved             87 s     proved
 lm_egress      proved             398 s    proved
 lm_regs_jobq   proved             92 s     proved
-lm_wstore      proved             189 s    not run
+lm_wstore      proved             189 s    proved
 lm_gram        proved             419 s    proved
 lm_chol        proved             647 s    proved
 lm_wbuild      proved             661 s    proved
@@ -242,8 +242,7 @@ lm_top         trial netlist      908 s    not run
 
 Each time is the wall time of ``make equiv`` on a shared machine, and
 ``make equiv-pnr`` took under 30 s on every unit but ``lm_wbuild``.
-It was not run on ``lm_wstore``, whose layout on the current RTL did not
-finish. ``make equiv EQ_UNIT=lm_wstore`` took 23 s before and 189 s in its
+``make equiv EQ_UNIT=lm_wstore`` took 23 s before and 189 s in its
 latest run, on a machine at a load of about 30. ``lm_seq``, ``lm_dma``,
 ``lm_ingress``, ``lm_egress`` and ``lm_regs_jobq`` were checked with two
 threads (``EQ_THREADS=2``) beside several layouts, which is why their times
@@ -354,10 +353,7 @@ therefore carry wires to the edge that the same paths inside ``lm_top``
 would not have.
 
 Each row was measured by ``make pnr PNR_UNIT=<unit>``. Slacks are in ps.
-The reset columns give the worst path from ``i_rst_n``. The rows of
-``lm_wstore`` are older and come from the RTL before the store sent the
-layer gains, because its layout on the current RTL has not finished
-routing (see below).
+The reset columns give the worst path from ``i_rst_n``.
 
 ============== ======== ======= ======== ======= ============= =============
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
@@ -370,7 +366,7 @@ lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
 lm_ingress     +445     +28     +697     +7      +1049 / +1351 +61 / +83
 lm_egress      +267     +22     +676     +6      +1275 / +1487 +70 / +73
 lm_regs_jobq   +438     +9      +805     -69     +1198 / +1454 +42 / +66
-lm_wstore      -107     +39     +291     -130    +100 / +671   +355 / +330
+lm_wstore      -30      +14     +282     -150    +198 / +717   +331 / +323
 lm_wbuild      +190     +47     +882     +13     +526 / +1023  +119 / +149
 lm_chol        +239     +37     +1015    +9      +714 / +1135  +37 / +96
 lm_gram        +320     +3      +953     +0      +677 / +1117  +90 / +126
@@ -386,7 +382,7 @@ lm_fp32_fma    4,694     0      612        44 %        0          5 min
 lm_ingress     41,279    17     9,639      50 %        0          3 min
 lm_egress      136,785   17     20,571     48 %        0          22 min
 lm_regs_jobq   75,624    0      8,647      58 %        0          9 min
-lm_wstore      163,278   216    624,864    41 %        0          33 min
+lm_wstore      156,821   216    624,787    41 %        0          89 min
 lm_wbuild      948,999   128    158,331    45 %        0          23 min
 lm_chol        423,321   48     68,979     43 %        0          19 min
 lm_gram        216,084   40     60,458     42 %        0          11 min
@@ -478,9 +474,20 @@ overflow of 1,535 tracks on 1,520 gcell edges, most of them on M6 and
 That run (``make pnr PNR_UNIT=lm_wstore``) was killed during the repair
 after global routing, at 6.3 GB of its own, when the machine ran out of
 memory with other layouts beside it. It had taken 75 minutes to that point
-at a load of about 30. Detailed routing, the final reports, the block
-abstract and the proof of the routed netlist were therefore not done on
-the current RTL.
+at a load of about 30. Routing was then run again from its clock tree
+database with the machine nearly to itself (``make pnr PNR_UNIT=lm_wstore
+PNR_STAGE="do-route do-finish" PNR_ARGS="MAX_ROUTING_LAYER=M7"``, because
+this layout had placed its pins before units were limited to M6), in
+13.5 minutes and 8.1 GB, and its rows above come from it.
+``make equiv-pnr EQ_UNIT=lm_wstore`` proved its routed netlist, and
+``make pnr-abstract`` wrote its abstract, which obstructs M7 like the
+layout. It routes with
+no violation. Both misses are on the one combinational path through the
+unit, from ``i_wr_job`` to ``o_wr_ready``, which misses setup at the slow
+corner by 30 ps and hold at the fast corner by 150 ps for the reasons
+given for the earlier layout below. Paths that end at a register or a
+macro meet setup by 128 ps and hold by 14 ps at the slow corner and by
+14 ps at the fast one.
 
 The read data path is the one to watch in the store. Its select (from
 ``ahead_r``, or from ``i_load_valid`` on a read-ahead hit) goes out to the

@@ -1134,11 +1134,10 @@ Layout                         Every unit is laid out alone at full size
                                because the units' pins lie on all four
                                edges. Four units of that top had abstracts
                                routed on M7 and got no supply.
-                               ``lm_wstore`` has no complete layout of the
-                               current RTL, and its listed one, which
-                               misses setup by 107 ps and fast-corner hold
-                               by 130 ps on port paths, is of the RTL
-                               before the layer gains. ``lm_regs_jobq``
+                               ``lm_wstore`` misses setup by 30 ps and
+                               fast-corner hold by 150 ps on its one
+                               combinational port path, from ``i_wr_job``
+                               to ``o_wr_ready``. ``lm_regs_jobq``
                                misses fast-corner hold on output ports by
                                69 ps, and ``lm_array_row`` misses hold on
                                port paths by 10 ps (slow corner) and 1 ps
