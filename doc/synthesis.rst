@@ -368,7 +368,7 @@ lm_egress      +267     +22     +676     +6      +1275 / +1487 +70 / +73
 lm_regs_jobq   +438     +9      +805     -69     +1198 / +1454 +42 / +66
 lm_wstore      -30      +14     +282     -150    +198 / +717   +331 / +323
 lm_wbuild      +190     +47     +882     +13     +526 / +1023  +119 / +149
-lm_chol        +239     +37     +1015    +9      +714 / +1135  +37 / +96
+lm_chol        +228     +42     +1001    +14     +681 / +1062  +42 / +112
 lm_gram        +320     +3      +953     +0      +677 / +1117  +90 / +126
 ============== ======== ======= ======== ======= ============= =============
 
@@ -384,7 +384,7 @@ lm_egress      136,785   17     20,571     48 %        0          22 min
 lm_regs_jobq   75,624    0      8,647      58 %        0          9 min
 lm_wstore      156,821   216    624,787    41 %        0          89 min
 lm_wbuild      948,999   128    158,331    45 %        0          23 min
-lm_chol        423,321   48     68,979     43 %        0          19 min
+lm_chol        423,871   48     69,029     43 %        0          14 min
 lm_gram        216,084   40     60,458     42 %        0          11 min
 ============== ========= ====== ========== =========== ========== ========
 
@@ -395,7 +395,7 @@ detailed router left. The run time is the wall time of the whole flow on a
 machine shared with other jobs.
 
 The rows of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress``,
-``lm_regs_jobq`` and ``lm_gram`` come from layouts on M2 to M6, made
+``lm_regs_jobq``, ``lm_gram`` and ``lm_chol`` come from layouts on M2 to M6, made
 again from the same netlists for their abstracts. Where another row has
 not been redone since the limit was set, it comes from a layout that also
 routed on M7.
@@ -641,18 +641,22 @@ think the miss comes from the difference between the wires that global
 routing estimates and those that the final extraction sees.
 
 ``syn/config.mk`` therefore has hold repair aim 20 ps above zero in
-``lm_chol`` (``HOLD_SLACK_MARGIN``), and the row above is from that
-layout. It meets timing at both corners. The repair now found 19,219
+``lm_chol`` (``HOLD_SLACK_MARGIN``). The next layout, with that margin,
+met timing at both corners. The repair now found 19,219
 endpoints after the clock tree and 1,185 after global routing and added
 21,764 and 1,708 buffers, 12,684 cells more than the first layout, and
 setup at the slow corner did not move (+239 ps, inside the FMA of lane 0,
 ``u_first_im.sign_p_2_r`` to ``u_first_im.magnitude_r[64]``). The closest
 hold path at the fast corner now runs from ``u_second_re.result_r[28]`` of
 lane 3 into a ``fakeregfile_64x64`` of ``u_obuf`` (+9 ps). The other units
-keep a margin of zero. The netlist of ``lm_chol`` is still that of its RTL,
-but its layout folder was not kept, so it has no block abstract yet. A new
-layout for one (about 6.2 GB) could not start in the time that was left,
-because another layout held the machine's large-job lock.
+keep a margin of zero. That layout routed on M7. The row above comes from
+a layout of the same netlist on M2 to M6 for its block abstract
+(``make pnr PNR_UNIT=lm_chol``, 14 minutes, 6.2 GB), which routes with no
+violation and meets both corners. ``make pnr-abstract PNR_UNIT=lm_chol``
+wrote its abstract, with no shape on M7, and
+``make equiv-pnr EQ_UNIT=lm_chol`` proved its routed netlist. It came
+after the whole-top attempt below, which therefore still holds
+``lm_chol`` as cells.
 
 ``lm_egress`` routes with no violation and meets timing at both corners.
 Its latest path at the slow corner is the gain product of stage 2
@@ -988,11 +992,11 @@ Not done:
 
 * A complete layout of ``lm_top``, in either the form above or with all
   ten units as blocks, and its measurement by ``syn/pnr_report.py``.
-* Layouts of ``lm_chol`` and ``lm_wstore`` on M6 with their abstracts,
-  which would take them out of the top's netlist, and abstracts on M6 of
-  ``lm_wbuild``, ``lm_gram``, ``lm_egress`` and ``lm_regs_jobq``, without
-  which the top cannot supply them (some of these layouts were running
-  when the top was built).
+* A layout of ``lm_wstore`` on M6 with its abstract, which would take it
+  out of the top's netlist, and a top built from the M6 abstracts that
+  came after this attempt (``lm_chol``, ``lm_gram``, ``lm_egress`` and
+  ``lm_regs_jobq``), and an abstract on M6 of ``lm_wbuild``. Without M6
+  abstracts the top cannot supply a block.
 * Pin placement of the top's own ports by edge. They are placed for wire
   length, next to the blocks that use them.
 * The equivalence check of the top's netlist with blocks.
