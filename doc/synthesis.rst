@@ -543,6 +543,16 @@ the memory. The abstract of ``lm_wbuild`` in ``build/blocks`` therefore
 still comes from the second layout, with obstructions and pins on M7, and
 a parent cannot run its supply straps over it.
 
+A fourth layout on M2 to M6, from the same netlist and settings, ran to
+the end (``make pnr PNR_UNIT=lm_wbuild``, 46 minutes, 12.2 GB). It routes
+with no violation (958,071 cells, 159,401 µm², 45 %) and meets setup by
+208 ps at the slow corner, but misses hold at the fast corner by 40 ps at
+the output ``o_wr_data[166]`` from ``u_scale.wr_data_r[166]``, the
+mismatch of corners in ``port_clock`` described for ``lm_dma``. Paths that
+end at a register or a macro meet hold there by 12 ps. Its abstract was
+being written when this landing closed, so the row above stays the second
+layout.
+
 With the stock settings ``lm_dma`` and ``lm_regs_jobq`` miss hold at the
 fast corner on outputs, by 44 ps and 64 ps (``o_axi_wdata`` and
 ``o_job_addr``). The tree itself is well balanced. In ``lm_dma`` it
@@ -995,8 +1005,8 @@ Not done:
 * A layout of ``lm_wstore`` on M6 with its abstract, which would take it
   out of the top's netlist, and a top built from the M6 abstracts that
   came after this attempt (``lm_chol``, ``lm_gram``, ``lm_egress`` and
-  ``lm_regs_jobq``), and an abstract on M6 of ``lm_wbuild``. Without M6
-  abstracts the top cannot supply a block.
+  ``lm_regs_jobq``), and the abstract of the M6 layout of ``lm_wbuild``.
+  Without M6 abstracts the top cannot supply a block.
 * Pin placement of the top's own ports by edge. They are placed for wire
   length, next to the blocks that use them.
 * The equivalence check of the top's netlist with blocks.
