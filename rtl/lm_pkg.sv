@@ -64,7 +64,21 @@ package lm_pkg;
   localparam int ARRAY_FILT_LAT = 8;
   localparam int ARRAY_BLD_LAT = 4;
   localparam int ARRAY_DRAIN_LAT = 2;
-  localparam int EGRESS_ROOM = 16;
+
+  // Cycle relations between units, each from a unit's input port to its output port
+  localparam int TAB_LAT = 1;  // job table read: job in, entry out
+  localparam int ISSUE_LAT = 2;  // ingress: issue in, filter beat out to the array
+  localparam int BLD_GRANT_LAT = 1;  // weight build: grant in, first build step out
+
+  // Filter issue (decision in lm_seq to the array input) and build grant (decision to first step)
+  localparam int FILT_PATH_LAT = 1 + ISSUE_LAT;
+  localparam int BLD_PATH_LAT = 1 + BLD_GRANT_LAT;
+  localparam int BUILD_SKEW = FILT_PATH_LAT - BLD_PATH_LAT;
+
+  // Credits and sequence numbers of the loops between units
+  localparam int TAGQ_DEPTH = 8;  // beat tags that lm_ingress may send ahead of lm_seq's pops
+  localparam int EGRESS_CREDITS = 32;  // results that lm_seq may have in flight to lm_egress
+  localparam int SWAP_SEQ_W = 3;  // swaps counted modulo 8 between lm_seq, lm_array and lm_wstore
 
   // Buses
   localparam int APB_ADDR_W = 12;
@@ -176,8 +190,41 @@ package lm_pkg;
     logic [AXI_ADDR_W-1:0] rec_base;
   } job_addr_t;
 
+  // Job table entry as the read ports of lm_regs_jobq return it
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    job_state_e       state;
+    job_cfg_t         cfg;
+  } job_view_t;
+
+  typedef struct packed {
+    job_view_t view;
+    job_load_t load;
+    job_addr_t addr;
+  } job_entry_t;
+
+  // View ports of lm_regs_jobq
+  localparam int VIEW_PORTS = 4;
+  localparam int VIEW_INGRESS = 0;
+  localparam int VIEW_HEAD = 1;
+  localparam int VIEW_NEXT = 2;
+  localparam int VIEW_EGRESS = 3;
+
+  // Job fields that travel with every weight-path block
+  typedef struct packed {
+    dir_e                  dir;
+    alg_e                  alg;
+    logic [M_W-1:0]        m;
+    logic [K_W-1:0]        k;
+    logic [FB_W-1:0]       nfb;
+    logic [JOBNUM_W-1:0]   jobnum;
+    job_load_t             load;
+    logic [AXI_ADDR_W-1:0] rec_base;
+  } blk_cfg_t;
+
   // Weight-path block token, filled in as the block moves on
   typedef struct packed {
+    blk_cfg_t           cfg;
     logic [JOB_W-1:0]   job;
     logic [TB_W-1:0]    t;
     logic [FB_W-1:0]    f;
@@ -207,6 +254,26 @@ package lm_pkg;
     logic             zero;
     logic             zero_block;
   } re_tag_t;
+
+  // Ingress FIFO beat as lm_seq sees it ahead of the data
+  typedef struct packed {
+    re_tag_t tag;
+    logic    half;
+    logic    first;
+    logic    last;
+  } beat_tag_t;
+
+  // Filter issue from lm_seq to lm_ingress, which sends the head beat on to the array with it
+  typedef struct packed {
+    logic pop;
+    dir_e dir;
+    logic half;
+    logic first;
+    logic last;
+    logic swap;
+    logic zero;
+    logic zero_block;
+  } filt_issue_t;
 
   // Weight store sideband word
   typedef struct packed {
