@@ -94,25 +94,28 @@ module lm_top
   localparam int STAT_INGRESS = 3;
   localparam int STAT_EGRESS = 4;
 
-  // Job table
-  job_state_e            job_state       [JOBS];
-  job_cfg_t              job_cfg         [JOBS];
-  job_load_t             job_load        [JOBS];
-  job_addr_t             job_addr        [JOBS];
-  logic       [JOBS-1:0] job_cancel;
-  logic       [JOBS-1:0] job_drop;
-  logic       [JOBS-1:0] job_activity;
+  // Job table read ports, cancel and drop
+  logic       [     JOB_W-1:0]            fetch_job;
+  job_entry_t                             fetch_entry;
+  logic       [VIEW_PORTS-1:0][JOB_W-1:0] view_job;
+  job_view_t  [VIEW_PORTS-1:0]            view;
+  logic                                   retire_valid;
+  logic       [     JOB_W-1:0]            retire_job;
+  logic       [      JOBS-1:0]            job_cancel;
+  logic       [      JOBS-1:0]            job_drop;
+  logic       [      JOBS-1:0]            job_activity;
 
-  // Packed copies of the job table for the weight-path units
-  job_cfg_t   [JOBS-1:0] job_cfg_packed;
-  job_load_t  [JOBS-1:0] job_load_packed;
-
-  always_comb begin
-    for (int job = 0; job < JOBS; job++) begin
-      job_cfg_packed[job]  = job_cfg[job];
-      job_load_packed[job] = job_load[job];
-    end
-  end
+  // Handshakes of the top's ports before the reset gate
+  logic                                   pready;
+  logic                                   axi_awvalid;
+  logic                                   axi_wvalid;
+  logic                                   axi_bready;
+  logic                                   axi_arvalid;
+  logic                                   axi_rready;
+  logic                                   sant_tready;
+  logic                                   slyr_tready;
+  logic                                   mant_tvalid;
+  logic                                   mlyr_tvalid;
 
   // Status events
   logic        [     NSTAT-1:0]            stat_valid;
@@ -247,13 +250,10 @@ module lm_top
   logic                                    rwr_done_err;
 
   // Stream path
-  logic                                    beat_valid;
-  logic                                    beat_ready;
-  logic        [ANT_DATA_W-1:0]            beat_data;
-  logic                                    beat_half;
-  logic                                    beat_first;
-  logic                                    beat_last;
-  re_tag_t                                 beat_tag;
+  logic                                    tag_valid;
+  beat_tag_t                               tag;
+  logic                                    issue_valid;
+  filt_issue_t                             issue;
   logic        [           7:0]            fifo_level;
   logic                                    stream_short_valid;
   logic        [     JOB_W-1:0]            stream_short_job;
@@ -268,6 +268,9 @@ module lm_top
   logic                                    filt_last;
   logic                                    filt_swap;
   re_tag_t                                 filt_tag;
+  logic        [ANT_DATA_W-1:0]            filt_data;
+  logic        [SWAP_SEQ_W-1:0]            load_swaps;
+  logic                                    swap_done;
   logic                                    res_valid;
   dir_e                                    res_dir;
   logic                                    res_half;
@@ -275,7 +278,7 @@ module lm_top
   re_tag_t                                 res_tag;
   cplx_acc_t   [     LANES-1:0]            res_data;
   logic        [     LANES-1:0][EXP_W-1:0] res_exp;
-  logic                                    egress_room;
+  logic                                    egress_credit;
   logic                                    stream_done_valid;
   logic        [     JOB_W-1:0]            stream_done_job;
   logic        [     K_MAX-1:0]            egress_sat_inc;
@@ -305,7 +308,7 @@ module lm_top
       .i_pstrb             (i_pstrb),
       .i_pprot             (i_pprot),
       .o_prdata            (o_prdata),
-      .o_pready            (o_pready),
+      .o_pready            (pready),
       .o_pslverr           (o_pslverr),
       .o_dreq_valid        (dreq_valid),
       .i_dreq_ready        (dreq_ready),
@@ -322,10 +325,12 @@ module lm_top
       .o_cwr_data          (cwr_data),
       .i_cwr_done_valid    (cwr_done_valid),
       .i_cwr_done_err      (cwr_done_err),
-      .o_job_state         (job_state),
-      .o_job_cfg           (job_cfg),
-      .o_job_load          (job_load),
-      .o_job_addr          (job_addr),
+      .i_fetch_job         (fetch_job),
+      .o_fetch             (fetch_entry),
+      .i_view_job          (view_job),
+      .o_view              (view),
+      .o_retire_valid      (retire_valid),
+      .o_retire_job        (retire_job),
       .o_job_cancel        (job_cancel),
       .o_job_drop          (job_drop),
       .i_stat_valid        (stat_valid),
@@ -353,7 +358,7 @@ module lm_top
   lm_dma u_dma (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .o_axi_awvalid   (o_axi_awvalid),
+      .o_axi_awvalid   (axi_awvalid),
       .i_axi_awready   (i_axi_awready),
       .o_axi_awid      (o_axi_awid),
       .o_axi_awaddr    (o_axi_awaddr),
@@ -364,16 +369,16 @@ module lm_top
       .o_axi_awcache   (o_axi_awcache),
       .o_axi_awprot    (o_axi_awprot),
       .o_axi_awqos     (o_axi_awqos),
-      .o_axi_wvalid    (o_axi_wvalid),
+      .o_axi_wvalid    (axi_wvalid),
       .i_axi_wready    (i_axi_wready),
       .o_axi_wdata     (o_axi_wdata),
       .o_axi_wstrb     (o_axi_wstrb),
       .o_axi_wlast     (o_axi_wlast),
       .i_axi_bvalid    (i_axi_bvalid),
-      .o_axi_bready    (o_axi_bready),
+      .o_axi_bready    (axi_bready),
       .i_axi_bid       (i_axi_bid),
       .i_axi_bresp     (i_axi_bresp),
-      .o_axi_arvalid   (o_axi_arvalid),
+      .o_axi_arvalid   (axi_arvalid),
       .i_axi_arready   (i_axi_arready),
       .o_axi_arid      (o_axi_arid),
       .o_axi_araddr    (o_axi_araddr),
@@ -385,7 +390,7 @@ module lm_top
       .o_axi_arprot    (o_axi_arprot),
       .o_axi_arqos     (o_axi_arqos),
       .i_axi_rvalid    (i_axi_rvalid),
-      .o_axi_rready    (o_axi_rready),
+      .o_axi_rready    (axi_rready),
       .i_axi_rid       (i_axi_rid),
       .i_axi_rdata     (i_axi_rdata),
       .i_axi_rresp     (i_axi_rresp),
@@ -431,9 +436,14 @@ module lm_top
   lm_seq u_seq (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_job_state         (job_state),
-      .i_job_cfg           (job_cfg),
-      .i_job_addr          (job_addr),
+      .o_fetch_job         (fetch_job),
+      .i_fetch             (fetch_entry),
+      .o_head_view_job     (view_job[VIEW_HEAD]),
+      .i_head_view         (view[VIEW_HEAD]),
+      .o_next_view_job     (view_job[VIEW_NEXT]),
+      .i_next_view         (view[VIEW_NEXT]),
+      .i_retire_valid      (retire_valid),
+      .i_retire_job        (retire_job),
       .i_job_cancel        (job_cancel),
       .o_hreq_valid        (hreq_valid),
       .i_hreq_ready        (hreq_ready),
@@ -451,21 +461,12 @@ module lm_top
       .i_bld_req           (bld_req),
       .i_bld_len           (bld_len),
       .o_bld_grant         (bld_grant),
-      .i_beat_valid        (beat_valid),
-      .o_beat_ready        (beat_ready),
-      .i_beat_half         (beat_half),
-      .i_beat_first        (beat_first),
-      .i_beat_last         (beat_last),
-      .i_beat_tag          (beat_tag),
+      .i_tag_valid         (tag_valid),
+      .i_tag               (tag),
       .i_fifo_level        (fifo_level),
-      .o_filt_valid        (filt_valid),
-      .o_filt_dir          (filt_dir),
-      .o_filt_half         (filt_half),
-      .o_filt_first        (filt_first),
-      .o_filt_last         (filt_last),
-      .o_filt_swap         (filt_swap),
-      .o_filt_tag          (filt_tag),
-      .i_egress_room       (egress_room),
+      .o_issue_valid       (issue_valid),
+      .o_issue             (issue),
+      .i_egress_credit     (egress_credit),
       .i_bank_state        (bank_state),
       .i_bank_job          (bank_job),
       .i_bank_t            (bank_t),
@@ -476,6 +477,7 @@ module lm_top
       .o_load_bank         (load_bank),
       .o_load_f            (load_f),
       .o_load_dir          (load_dir),
+      .o_load_swaps        (load_swaps),
       .i_load_zero_valid   (load_zero_valid),
       .i_load_zero         (load_zero),
       .i_load_done         (load_done),
@@ -490,8 +492,6 @@ module lm_top
   lm_gram u_gram (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_job_cfg    (job_cfg_packed),
-      .i_job_load   (job_load_packed),
       .i_job_cancel (job_cancel),
       .i_blk_valid  (blk_valid),
       .o_blk_ready  (blk_ready),
@@ -522,7 +522,6 @@ module lm_top
   lm_chol u_chol (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_job_cfg   (job_cfg_packed),
       .i_job_cancel(job_cancel),
       .i_mat_valid (mat_valid),
       .o_mat_ready (mat_ready),
@@ -546,9 +545,6 @@ module lm_top
   lm_wbuild u_wbuild (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_job_cfg         (job_cfg),
-      .i_job_load        (job_load),
-      .i_job_addr        (job_addr),
       .i_job_cancel      (job_cancel),
       .i_inv_valid       (inv_valid),
       .o_inv_ready       (inv_ready),
@@ -627,6 +623,8 @@ module lm_top
       .i_load_bank      (load_bank),
       .i_load_f         (load_f),
       .i_load_dir       (load_dir),
+      .i_load_swaps     (load_swaps),
+      .i_swap_done      (swap_done),
       .i_rd_close_valid (rd_close_valid),
       .i_rd_close_bank  (rd_close_bank),
       .i_free_job_valid (free_job_valid),
@@ -655,7 +653,7 @@ module lm_top
       .i_filt_last  (filt_last),
       .i_filt_swap  (filt_swap),
       .i_filt_tag   (filt_tag),
-      .i_filt_data  (beat_data),
+      .i_filt_data  (filt_data),
       .o_res_valid  (res_valid),
       .o_res_dir    (res_dir),
       .o_res_half   (res_half),
@@ -680,33 +678,39 @@ module lm_top
       .i_drain_mode (drain_mode),
       .i_drain_index(drain_index),
       .o_drain_valid(drain_valid),
-      .o_drain_data (drain_data)
+      .o_drain_data (drain_data),
+      .o_swap_done  (swap_done)
   );
 
   lm_ingress u_ingress (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_job_state     (job_state),
-      .i_job_cfg       (job_cfg),
+      .o_view_job      (view_job[VIEW_INGRESS]),
+      .i_view          (view[VIEW_INGRESS]),
       .i_job_cancel    (job_cancel),
       .i_job_drop      (job_drop),
       .i_sant_tvalid   (i_sant_tvalid),
-      .o_sant_tready   (o_sant_tready),
+      .o_sant_tready   (sant_tready),
       .i_sant_tdata    (i_sant_tdata),
       .i_sant_tlast    (i_sant_tlast),
       .i_sant_tuser    (i_sant_tuser),
       .i_slyr_tvalid   (i_slyr_tvalid),
-      .o_slyr_tready   (o_slyr_tready),
+      .o_slyr_tready   (slyr_tready),
       .i_slyr_tdata    (i_slyr_tdata),
       .i_slyr_tlast    (i_slyr_tlast),
       .i_slyr_tuser    (i_slyr_tuser),
-      .o_beat_valid    (beat_valid),
-      .i_beat_ready    (beat_ready),
-      .o_beat_data     (beat_data),
-      .o_beat_half     (beat_half),
-      .o_beat_first    (beat_first),
-      .o_beat_last     (beat_last),
-      .o_beat_tag      (beat_tag),
+      .o_tag_valid     (tag_valid),
+      .o_tag           (tag),
+      .i_issue_valid   (issue_valid),
+      .i_issue         (issue),
+      .o_filt_valid    (filt_valid),
+      .o_filt_dir      (filt_dir),
+      .o_filt_half     (filt_half),
+      .o_filt_first    (filt_first),
+      .o_filt_last     (filt_last),
+      .o_filt_swap     (filt_swap),
+      .o_filt_tag      (filt_tag),
+      .o_filt_data     (filt_data),
       .o_fifo_level    (fifo_level),
       .o_stat_valid    (stat_valid[STAT_INGRESS]),
       .o_stat_job      (stat_job[STAT_INGRESS]),
@@ -720,7 +724,8 @@ module lm_top
   lm_egress u_egress (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_job_cfg          (job_cfg),
+      .o_view_job         (view_job[VIEW_EGRESS]),
+      .i_view             (view[VIEW_EGRESS]),
       .i_res_valid        (res_valid),
       .i_res_dir          (res_dir),
       .i_res_half         (res_half),
@@ -729,13 +734,13 @@ module lm_top
       .i_res_data         (res_data),
       .i_res_exp          (res_exp),
       .i_res_gain         (res_gain),
-      .o_room             (egress_room),
-      .o_mant_tvalid      (o_mant_tvalid),
+      .o_credit           (egress_credit),
+      .o_mant_tvalid      (mant_tvalid),
       .i_mant_tready      (i_mant_tready),
       .o_mant_tdata       (o_mant_tdata),
       .o_mant_tlast       (o_mant_tlast),
       .o_mant_tuser       (o_mant_tuser),
-      .o_mlyr_tvalid      (o_mlyr_tvalid),
+      .o_mlyr_tvalid      (mlyr_tvalid),
       .i_mlyr_tready      (i_mlyr_tready),
       .o_mlyr_tdata       (o_mlyr_tdata),
       .o_mlyr_tlast       (o_mlyr_tlast),
@@ -750,6 +755,20 @@ module lm_top
       .o_activity_valid   (egress_activity_valid),
       .o_activity_job     (egress_activity_job)
   );
+
+  // Reset gate of the port handshakes
+  // The units drive these from flops, which hold their old value in the first cycle of a reset, so
+  // the gate sits here, outside every block.
+  assign o_pready      = i_rst_n && pready;
+  assign o_axi_awvalid = i_rst_n && axi_awvalid;
+  assign o_axi_wvalid  = i_rst_n && axi_wvalid;
+  assign o_axi_bready  = i_rst_n && axi_bready;
+  assign o_axi_arvalid = i_rst_n && axi_arvalid;
+  assign o_axi_rready  = i_rst_n && axi_rready;
+  assign o_sant_tready = i_rst_n && sant_tready;
+  assign o_slyr_tready = i_rst_n && slyr_tready;
+  assign o_mant_tvalid = i_rst_n && mant_tvalid;
+  assign o_mlyr_tvalid = i_rst_n && mlyr_tvalid;
 
   // No port takes a transfer in reset
   a_reset_quiet :
@@ -769,9 +788,9 @@ module lm_top
   else $error("lm_top: filter and build share a cycle");
 
   // A swap must find the shadow set holding exactly the whole load of the block it swaps in. The
-  // array copies the staged layer gains one cycle after the swap, so the next load's first word
-  // may arrive in the swap cycle but not before it. The array alone cannot tell an early load from
-  // a restarted one, so we follow each load's block from its request to its words here.
+  // weight store holds each load's first word until the array reports the swap before it done, and
+  // the array checks that order itself. It cannot tell an early load from a restarted one, though,
+  // so we follow each load's block from its request to its words here.
 `ifndef SYNTHESIS
   localparam int BLOCK_W = JOB_W + TB_W + FB_W;
 
@@ -784,7 +803,7 @@ module lm_top
   assign load_accept = load_valid && load_ready;
   assign load_block  = {bank_job[load_bank], bank_t[load_bank], load_f};
 
-  // Word 0 of a read-ahead reaches the array in the cycle its load is accepted
+  // Word 0 reaches the array in the cycle its load is accepted at the earliest
   always_ff @(posedge i_clk) begin
     if (load_accept) begin
       load_block_r <= load_block;
