@@ -4,7 +4,8 @@
 // each on its own handshake. A job that is cancelled before its last block was issued gets one
 // flush token instead of the rest, with a slot and a read of the job's first block like any other
 // block. Once a cancelled job's last block has left the weight path, its filling or full bank is
-// freed.
+// freed. The walk reads the job table through its own read port and fills the job fields of every
+// token from the entry it read when the job started.
 module lm_seq_fetch
   import lm_pkg::*;
 (
@@ -12,10 +13,11 @@ module lm_seq_fetch
     input logic i_rst_n,
 
     // Job table
-    input job_state_e            i_job_state [JOBS],
-    input job_cfg_t              i_job_cfg   [JOBS],
-    input job_addr_t             i_job_addr  [JOBS],
-    input logic       [JOBS-1:0] i_job_cancel,
+    output logic       [JOB_W-1:0] o_fetch_job,
+    input  job_entry_t             i_fetch,
+    input  logic                   i_retire_valid,
+    input  logic       [JOB_W-1:0] i_retire_job,
+    input  logic       [ JOBS-1:0] i_job_cancel,
 
     // H read
     output logic                  o_hreq_valid,
@@ -53,9 +55,13 @@ module lm_seq_fetch
   fetch_state_e state_r;
   logic [JOB_W-1:0] job_r;
   logic cancel_r;
+  logic fetch_hit;
   job_state_e job_state;
   job_cfg_t job_cfg;
   job_addr_t job_addr;
+  logic [JOBS-1:0] walked_r;
+  blk_cfg_t blk_cfg_r;
+  logic [AXI_ADDR_W-1:0] h_base_r;
 
   logic [TB_W-1:0] t_r;
   logic [FB_W-1:0] f_r;
@@ -86,10 +92,16 @@ module lm_seq_fetch
   logic [JOBS-1:0] free_pending;
   logic [JOB_W-1:0] free_pick;
   logic start_job;
+  logic leave_job;
 
-  assign job_state = i_job_state[job_r];
-  assign job_cfg   = i_job_cfg[job_r];
-  assign job_addr  = i_job_addr[job_r];
+  // Job entry
+  // An answer counts only when it echoes the job we are at, and a job we have walked is not
+  // walked again until the table has retired it, as its entry may still show it ready.
+  assign o_fetch_job = job_r;
+  assign fetch_hit = i_fetch.view.job == job_r && !walked_r[job_r];
+  assign job_state = fetch_hit ? i_fetch.view.state : JOB_EMPTY;
+  assign job_cfg = i_fetch.view.cfg;
+  assign job_addr = i_fetch.addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,13 +136,15 @@ module lm_seq_fetch
   end
 
   // Handshakes
-  assign hreq_fire  = hreq_pending_r && i_hreq_ready;
-  assign blk_fire   = blk_pending_r && i_blk_ready;
-  assign hreq_left  = hreq_pending_r && !hreq_fire;
-  assign blk_left   = blk_pending_r && !blk_fire;
+  assign hreq_fire = hreq_pending_r && i_hreq_ready;
+  assign blk_fire = blk_pending_r && i_blk_ready;
+  assign hreq_left = hreq_pending_r && !hreq_fire;
+  assign blk_left = blk_pending_r && !blk_fire;
   assign block_done = state_r == F_ISSUE && !hreq_left && !blk_left;
   assign last_block = t_r == t_last_r && f_r == f_last_r;
-  assign start_job  = state_r == F_WAIT && job_state == JOB_READY;
+  assign start_job = state_r == F_WAIT && job_state == JOB_READY;
+  assign leave_job  = (state_r == F_WAIT && job_state == JOB_SKIP)
+      || (block_done && (flush_r || last_block));
 
   // Walk
   always_ff @(posedge i_clk) begin
@@ -140,7 +154,14 @@ module lm_seq_fetch
       hreq_pending_r <= 1'b0;
       blk_pending_r <= 1'b0;
       free_slots_r <= '1;
+      walked_r <= '0;
     end else begin
+      if (leave_job) begin
+        walked_r[job_r] <= 1'b1;
+      end
+      if (i_retire_valid) begin
+        walked_r[i_retire_job] <= 1'b0;
+      end
       free_slots_r <= free_slots_nxt;
       if (hreq_fire) begin
         hreq_pending_r <= 1'b0;
@@ -190,13 +211,22 @@ module lm_seq_fetch
       addr_r <= job_addr.h_base;
       stride_r <= job_addr.h_stride;
       beats_r <= BEATS_W'(job_cfg.k) * BEATS_W'(job_cfg.m[M_W-1-:ANT_GROUP_W]);
+      h_base_r <= job_addr.h_base;
+      blk_cfg_r.dir <= job_cfg.dir;
+      blk_cfg_r.alg <= job_cfg.alg;
+      blk_cfg_r.m <= job_cfg.m;
+      blk_cfg_r.k <= job_cfg.k;
+      blk_cfg_r.nfb <= job_cfg.nfb;
+      blk_cfg_r.jobnum <= job_cfg.jobnum;
+      blk_cfg_r.load <= i_fetch.load;
+      blk_cfg_r.rec_base <= job_addr.rec_base;
     end
     // The flush token reads block (0, 0) because lm_gram takes the beats of every token.
     if (state_r == F_SLOT) begin
       flush_r <= cancel_r;
       slot_r  <= first_free;
       if (cancel_r) begin
-        addr_r <= job_addr.h_base;
+        addr_r <= h_base_r;
       end
     end
     if (block_done && !flush_r && !last_block) begin
@@ -218,6 +248,7 @@ module lm_seq_fetch
 
   always_comb begin
     o_blk_info = '0;
+    o_blk_info.cfg = blk_cfg_r;
     o_blk_info.job = job_r;
     o_blk_info.t = t_r;
     o_blk_info.f = f_r;
@@ -233,8 +264,7 @@ module lm_seq_fetch
   // A job whose weight path has ended and that is cancelled, now or later, gets one free.
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      free_pending[j] = path_done_r[j] && !freed_r[j] && i_job_cancel[j]
-          && i_job_state[j] == JOB_READY;
+      free_pending[j] = path_done_r[j] && !freed_r[j] && i_job_cancel[j];
     end
     free_pick = '0;
     for (int j = JOBS - 1; j >= 0; j--) begin
@@ -257,12 +287,10 @@ module lm_seq_fetch
       if (i_blk_done_valid && i_blk_done_info.last_in_job) begin
         path_done_r[i_blk_done_info.job] <= 1'b1;
       end
-      // An entry that is not ready holds none of our jobs, so a reused tag starts clean.
-      for (int j = 0; j < JOBS; j++) begin
-        if (i_job_state[j] != JOB_READY) begin
-          path_done_r[j] <= 1'b0;
-          freed_r[j] <= 1'b0;
-        end
+      // A retired entry holds none of our jobs, so a reused tag starts clean.
+      if (i_retire_valid) begin
+        path_done_r[i_retire_job] <= 1'b0;
+        freed_r[i_retire_job] <= 1'b0;
       end
     end
   end
@@ -273,11 +301,11 @@ module lm_seq_fetch
 
   // Unused
   logic unused_fields;
-  assign unused_fields = ^{job_cfg.dir, job_cfg.alg, job_cfg.nb, job_cfg.nt, job_cfg.nsc,
-      job_cfg.nsym, job_cfg.out_shift, job_cfg.jobnum, job_cfg.m[2:0], job_addr.rec_base,
-      i_blk_done_info.t, i_blk_done_info.f, i_blk_done_info.slot, i_blk_done_info.last_in_tb,
-      i_blk_done_info.flush, i_blk_done_info.poison, i_blk_done_info.s,
-      i_blk_done_info.dead_mask, i_blk_done_info.retries, i_blk_done_info.failed};
+  assign unused_fields = ^{job_cfg.nb, job_cfg.nt, job_cfg.nsc, job_cfg.nsym, job_cfg.out_shift,
+      i_blk_done_info.cfg, i_blk_done_info.t, i_blk_done_info.f, i_blk_done_info.slot,
+      i_blk_done_info.last_in_tb, i_blk_done_info.flush, i_blk_done_info.poison,
+      i_blk_done_info.s, i_blk_done_info.dead_mask, i_blk_done_info.retries,
+      i_blk_done_info.failed};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -300,11 +328,16 @@ module lm_seq_fetch
 
   a_flush_reads_first_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hreq_valid && flush_r |-> o_hreq_addr == job_addr.h_base);
+      o_hreq_valid && flush_r |-> o_hreq_addr == h_base_r);
 
   a_token_with_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == F_SLOT && any_free |=> o_hreq_valid && o_blk_valid);
+
+  a_retire_after_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid |-> !(state_r != F_WAIT && job_r == i_retire_job))
+  else $error("lm_seq_fetch: job %0d retired while its blocks are being fetched", i_retire_job);
 
   a_beats_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

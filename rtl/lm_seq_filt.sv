@@ -1,12 +1,12 @@
-// Sequencer filter side: issue of REs into the array, weight loads, read banks and build grants
+// Sequencer filter side: issue of beats to ingress, weight loads, read banks and build grants
 //
-// The RE at the ingress head issues when egress has room and its block is in the active set, or
-// fully loaded in the shadow set, in which case its first beat swaps the sets. Markers and REs
-// that come out as zeros (excess or cancelled) need no weights. One load at a time fills the
-// shadow set, with the block the head waits for or else the block after the active one, which at
-// the end of a time block is the first block in the next full bank. The load of the block after
-// the active one starts in the swap cycle. Build pass pairs get the array whenever the filter
-// cannot issue or the ingress FIFO holds fewer than BUILD_LEVEL REs.
+// The beat at the head of the tag queue issues when it has a credit and its block is in the
+// active set, or fully loaded in the shadow set, in which case its first beat swaps the sets.
+// Markers and REs that come out as zeros need no weights. One load at a time fills the shadow set,
+// with the block the head waits for or else the block after the active one, which at the end of a
+// time block is the first block in the next full bank. Build pass pairs get the array whenever the
+// filter cannot issue or the ingress FIFO holds fewer than BUILD_LEVEL beats, and a grant keeps
+// the filter off the array for the build steps plus BUILD_SKEW.
 module lm_seq_filt
   import lm_pkg::*;
 #(
@@ -17,49 +17,44 @@ module lm_seq_filt
     input logic i_rst_n,
 
     // Job table
-    input job_cfg_t            i_job_cfg   [JOBS],
-    input logic     [JOBS-1:0] i_job_cancel,
+    input  logic      [ JOBS-1:0] i_job_cancel,
+    output logic      [JOB_W-1:0] o_head_view_job,
+    input  job_view_t             i_head_view,
+    output logic      [JOB_W-1:0] o_next_view_job,
+    input  job_view_t             i_next_view,
 
     // Build passes
-    input  logic       i_bld_req,
-    input  logic [5:0] i_bld_len,
-    output logic       o_bld_grant,
+    input  logic                 i_bld_req,
+    input  logic [BLD_LEN_W-1:0] i_bld_len,
+    output logic                 o_bld_grant,
 
-    // Ingress head
-    input  logic          i_beat_valid,
-    output logic          o_beat_ready,
-    input  logic          i_beat_half,
-    input  logic          i_beat_first,
-    input  logic          i_beat_last,
-    input  re_tag_t       i_beat_tag,
-    input  logic    [7:0] i_fifo_level,
+    // Ingress tags and issues
+    input  logic                           i_tag_valid,
+    input  beat_tag_t                      i_tag,
+    input  logic        [FIFO_LEVEL_W-1:0] i_fifo_level,
+    output logic                           o_issue_valid,
+    output filt_issue_t                    o_issue,
 
-    // Array filter controls
-    output logic    o_filt_valid,
-    output dir_e    o_filt_dir,
-    output logic    o_filt_half,
-    output logic    o_filt_first,
-    output logic    o_filt_last,
-    output logic    o_filt_swap,
-    output re_tag_t o_filt_tag,
-    input  logic    i_egress_room,
+    // Egress credits
+    input logic i_egress_credit,
 
     // Weight store
-    input  bank_state_e              i_bank_state     [BANKS],
-    input  logic        [ JOB_W-1:0] i_bank_job       [BANKS],
-    input  logic        [  TB_W-1:0] i_bank_t         [BANKS],
-    output logic                     o_rd_open_valid,
-    output logic        [BANK_W-1:0] o_rd_open_bank,
-    output logic                     o_load_valid,
-    input  logic                     i_load_ready,
-    output logic        [BANK_W-1:0] o_load_bank,
-    output logic        [  FB_W-1:0] o_load_f,
-    output dir_e                     o_load_dir,
-    input  logic                     i_load_zero_valid,
-    input  logic                     i_load_zero,
-    input  logic                     i_load_done,
-    output logic                     o_rd_close_valid,
-    output logic        [BANK_W-1:0] o_rd_close_bank,
+    input  bank_state_e                  i_bank_state     [BANKS],
+    input  logic        [     JOB_W-1:0] i_bank_job       [BANKS],
+    input  logic        [      TB_W-1:0] i_bank_t         [BANKS],
+    output logic                         o_rd_open_valid,
+    output logic        [    BANK_W-1:0] o_rd_open_bank,
+    output logic                         o_load_valid,
+    input  logic                         i_load_ready,
+    output logic        [    BANK_W-1:0] o_load_bank,
+    output logic        [      FB_W-1:0] o_load_f,
+    output dir_e                         o_load_dir,
+    output logic        [SWAP_SEQ_W-1:0] o_load_swaps,
+    input  logic                         i_load_zero_valid,
+    input  logic                         i_load_zero,
+    input  logic                         i_load_done,
+    output logic                         o_rd_close_valid,
+    output logic        [    BANK_W-1:0] o_rd_close_bank,
 
     // Short streams
     output logic             o_stream_short_valid,
@@ -67,7 +62,11 @@ module lm_seq_filt
 );
 
   localparam int BLOCK_W = JOB_W + TB_W + FB_W;
-  localparam int BUSY_W = 6;
+  localparam int CREDIT_W = $clog2(EGRESS_CREDITS + 1);
+  // Beats decided in the last BUILD_SKEW cycles before a grant would land on its first steps when
+  // the filter path is the longer one, so the grant waits for them.
+  localparam int PRE_GRANT = BUILD_SKEW > 0 ? BUILD_SKEW : 0;
+  localparam int RECENT_W = PRE_GRANT > 0 ? PRE_GRANT : 1;
 
   typedef enum logic [1:0] {
     SHADOW_EMPTY   = 2'd0,
@@ -75,13 +74,18 @@ module lm_seq_filt
     SHADOW_LOADED  = 2'd2
   } shadow_e;
 
-  // Head RE
-  job_cfg_t head_cfg;
-  logic head_seen_r;
-  logic [JOB_W-1:0] head_job_r;
-  dir_e head_dir_r;
-  logic head_wide_r;
-  logic [FB_W-1:0] head_last_f_r;
+  // Head beat
+  logic head_valid;
+  beat_tag_t head;
+  re_tag_t head_tag;
+  dir_e head_dir;
+  logic head_wide;
+  logic [FB_W-1:0] head_last_f;
+  logic [NT_W-1:0] head_nt;
+  logic [NSYM_W-1:0] head_nsym;
+  logic [TB_W-1:0] head_ntb;
+  logic cancel_valid_r;
+  logic [JOB_W-1:0] cancel_job_r;
   logic head_cancel_r;
   logic head_known;
   logic [BLOCK_W-1:0] head_block;
@@ -92,15 +96,25 @@ module lm_seq_filt
   logic shadow_hit;
   logic use_swap;
   logic can_issue;
-  logic build_first;
   logic issue;
+  logic issue_pop;
+  logic issue_last;
   logic grant;
   logic re_end;
   logic [FB_W-1:0] head_next_f;
   logic swap_load;
+  logic swap_issue;
 
-  // Array and weight sets
-  logic [BUSY_W-1:0] busy_r;
+  // Array, credits and weight sets
+  logic [BLD_LEN_W-1:0] build_busy_r;
+  logic [BLD_LEN_W-1:0] filt_hold_r;
+  logic [RECENT_W-1:0] recent_r;
+  logic recent_issue;
+  logic build_room;
+  logic build_want;
+  logic [CREDIT_W-1:0] credits_r;
+  logic credit_spend;
+  logic [SWAP_SEQ_W-1:0] swaps_r;
   logic mid_r;
   logic pass_r;
   logic active_valid_r;
@@ -143,6 +157,7 @@ module lm_seq_filt
   logic marker_next;
   logic next_full;
   logic [BANK_W-1:0] next_bank;
+  logic next_known;
   job_cfg_t next_cfg;
   logic pre_open;
   logic preload_next;
@@ -153,86 +168,132 @@ module lm_seq_filt
   logic [FB_W-1:0] load_f_r;
   dir_e load_dir_r;
 
-  // Head job
-  // The job's shape and cancel bit are looked up in the cycle before they are used, which keeps
-  // the job table off the issue path. The first beat of every new job at the head waits one cycle
-  // for them, and a cancel takes effect one cycle late.
-  assign head_cfg = i_job_cfg[i_beat_tag.job];
+  // Tag queue
+  lm_seq_tagq u_tagq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tag_valid  (i_tag_valid),
+      .i_tag        (i_tag),
+      .o_view_job   (o_head_view_job),
+      .i_view       (i_head_view),
+      .o_head_valid (head_valid),
+      .o_head       (head),
+      .o_head_dir   (head_dir),
+      .o_head_wide  (head_wide),
+      .o_head_last_f(head_last_f),
+      .o_head_nt    (head_nt),
+      .o_head_nsym  (head_nsym),
+      .o_head_ntb   (head_ntb),
+      .i_pop        (issue_pop)
+  );
 
-  // The head registers load only from a valid beat, because the FIFO head's tag is undefined
-  // while it is empty. Between beats the held job's cancel bit is still followed.
+  assign head_tag = head.tag;
+
+  // Head cancel
+  // The head job's cancel bit is registered, which keeps the broadcast off the issue path. The
+  // first beat of every new job at the head waits one cycle for it. A tag that arrives into an
+  // empty queue is at the head for two cycles before its shape is known, so it never waits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_seen_r <= 1'b0;
-    end else if (i_beat_valid) begin
-      head_seen_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_beat_valid) begin
-      head_job_r <= i_beat_tag.job;
-      head_dir_r <= head_cfg.dir;
-      head_wide_r <= head_cfg.m > M_W'(LANES);
-      head_last_f_r <= head_cfg.nfb - 1'b1;
-      head_cancel_r <= i_job_cancel[i_beat_tag.job];
+      cancel_valid_r <= 1'b0;
+      cancel_job_r   <= '0;
+      head_cancel_r  <= 1'b0;
     end else begin
-      head_cancel_r <= i_job_cancel[head_job_r];
+      cancel_valid_r <= 1'b1;
+      cancel_job_r   <= head_tag.job;
+      head_cancel_r  <= i_job_cancel[head_tag.job];
     end
   end
 
   // Head RE
-  assign head_known = head_seen_r && i_beat_tag.job == head_job_r;
-  assign head_block = {i_beat_tag.job, i_beat_tag.t, i_beat_tag.f};
-  assign two_pass = head_dir_r == DIR_DL && head_wide_r && !i_beat_tag.marker;
-  assign free_re = i_beat_tag.marker || i_beat_tag.excess || i_beat_tag.zero || head_cancel_r;
+  assign head_known = head_valid && cancel_valid_r && cancel_job_r == head_tag.job;
+  assign head_block = {head_tag.job, head_tag.t, head_tag.f};
+  assign two_pass = head_dir == DIR_DL && head_wide && !head_tag.marker;
+  assign free_re = head_tag.marker || head_tag.excess || head_tag.zero || head_cancel_r;
   assign active_hit = active_valid_r && active_block_r == head_block;
   assign shadow_match = shadow_r != SHADOW_EMPTY && shadow_block_r == head_block;
   assign shadow_hit = shadow_r == SHADOW_LOADED && shadow_block_r == head_block;
   assign use_swap = !mid_r && !free_re && !active_hit && shadow_hit;
-  assign head_next_f = i_beat_tag.f == head_last_f_r ? '0 : i_beat_tag.f + 1'b1;
+  assign head_next_f = head_tag.f == head_last_f ? '0 : head_tag.f + 1'b1;
+  assign issue_last = two_pass ? pass_r : head.last;
 
   // Issue and grant
   // A build is granted only between REs, so the two beats of an uplink RE or the two passes of a
-  // downlink RE are never split by a build. A build that goes first because the FIFO is low is
-  // decided without the issue check, which keeps the grant off the issue path.
-  assign can_issue = i_beat_valid && head_known && busy_r == '0 && (mid_r || i_egress_room)
+  // downlink RE are never split by a build. An RE starts only with a credit in hand, which stays
+  // for its last beat. A build that goes first because the FIFO is low also stops the filter for
+  // the cycles of the skew, or a busy stream would keep it out.
+  assign recent_issue = PRE_GRANT > 0 && recent_r != '0;
+  assign build_room = i_bld_req && build_busy_r == '0 && !mid_r;
+  assign build_want = build_room && i_fifo_level < FIFO_LEVEL_W'(BUILD_LEVEL);
+  assign can_issue = head_known && filt_hold_r == '0 && (mid_r || credits_r != '0)
       && !next_stall && (free_re || active_hit || (!mid_r && shadow_hit));
-  assign build_first = i_bld_req && busy_r == '0 && !mid_r && i_fifo_level < 8'(BUILD_LEVEL);
-  assign grant = build_first || (i_bld_req && busy_r == '0 && !mid_r && !can_issue);
-  assign issue = can_issue && !build_first;
-  assign o_bld_grant = grant;
+  assign issue = can_issue && !build_want;
+  assign grant = (build_want || (build_room && !can_issue)) && !recent_issue;
+  assign issue_pop = issue && (!two_pass || pass_r);
+  assign credit_spend = issue && issue_last;
+  assign re_end = issue && issue_last;
+  assign swap_issue = issue && use_swap;
 
-  always_comb begin
-    o_filt_tag = i_beat_tag;
-    o_filt_tag.zero = i_beat_tag.zero || (head_cancel_r && !i_beat_tag.marker);
-    o_filt_tag.zero_block = !free_re && (use_swap ? shadow_zero_r : active_zero_r);
-  end
-
-  assign o_filt_valid = issue;
-  assign o_filt_dir = head_dir_r;
-  assign o_filt_half = two_pass ? pass_r : i_beat_half;
-  assign o_filt_first = two_pass ? !pass_r : i_beat_first;
-  assign o_filt_last = two_pass ? pass_r : i_beat_last;
-  assign o_filt_swap = issue && use_swap;
-  assign o_beat_ready = issue && (!two_pass || pass_r);
-  assign re_end = issue && o_filt_last;
+  // Filter beats decided after a grant at g reach the array from g + FILT_PATH_LAT on, its steps
+  // from g + BLD_PATH_LAT for len cycles, so the filter waits len - BUILD_SKEW cycles.
+  function automatic logic [BLD_LEN_W-1:0] hold_cycles(input logic [BLD_LEN_W-1:0] len);
+    int hold;
+    hold = int'(len) - BUILD_SKEW - 1;
+    return hold > 0 ? BLD_LEN_W'(hold) : '0;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= '0;
-      mid_r  <= 1'b0;
+      build_busy_r <= '0;
+      filt_hold_r <= '0;
+      recent_r <= '0;
+      credits_r <= CREDIT_W'(EGRESS_CREDITS);
+      swaps_r <= '0;
+      mid_r <= 1'b0;
       pass_r <= 1'b0;
+      o_bld_grant <= 1'b0;
+      o_issue_valid <= 1'b0;
     end else begin
+      o_bld_grant   <= grant;
+      o_issue_valid <= issue;
+
+      // Build window
       if (grant) begin
-        busy_r <= i_bld_len;
-      end else if (busy_r != '0) begin
-        busy_r <= busy_r - 1'b1;
+        build_busy_r <= i_bld_len - 1'b1;
+        filt_hold_r  <= hold_cycles(i_bld_len);
+      end else begin
+        if (build_busy_r != '0) begin
+          build_busy_r <= build_busy_r - 1'b1;
+        end
+        if (filt_hold_r != '0) begin
+          filt_hold_r <= filt_hold_r - 1'b1;
+        end
       end
+      recent_r  <= RECENT_W'({recent_r, issue});
+
+      // Credits and swaps
+      credits_r <= credits_r - CREDIT_W'(credit_spend) + CREDIT_W'(i_egress_credit);
+      if (swap_issue) begin
+        swaps_r <= swaps_r + 1'b1;
+      end
+
       if (issue) begin
-        mid_r  <= !o_filt_last;
+        mid_r  <= !issue_last;
         pass_r <= two_pass && !pass_r;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      o_issue.pop <= !two_pass || pass_r;
+      o_issue.dir <= head_dir;
+      o_issue.half <= two_pass ? pass_r : head.half;
+      o_issue.first <= two_pass ? !pass_r : head.first;
+      o_issue.last <= issue_last;
+      o_issue.swap <= use_swap;
+      o_issue.zero <= head_tag.zero || (head_cancel_r && !head_tag.marker);
+      o_issue.zero_block <= !free_re && (use_swap ? shadow_zero_r : active_zero_r);
     end
   end
 
@@ -241,18 +302,18 @@ module lm_seq_filt
   // issued, and only once no load is in flight. Once the last load from it has been issued, the
   // full bank of the next time block may open and preload its first block. Its REs wait until the
   // current bank has closed and the next one has taken its place.
-  assign head_in_read = read_valid_r && read_tb_r == {i_beat_tag.job, i_beat_tag.t};
-  assign head_in_next = next_valid_r && next_tb_r == {i_beat_tag.job, i_beat_tag.t};
-  assign next_stall = head_in_next && !head_in_read && !i_beat_tag.marker;
-  assign marker_next = issue && i_beat_tag.marker && next_valid_r
-      && next_tb_r[JOB_W+TB_W-1:TB_W] == i_beat_tag.job;
+  assign head_in_read = read_valid_r && read_tb_r == {head_tag.job, head_tag.t};
+  assign head_in_next = next_valid_r && next_tb_r == {head_tag.job, head_tag.t};
+  assign next_stall = head_in_next && !head_in_read && !head_tag.marker;
+  assign marker_next = issue && head_tag.marker && next_valid_r
+      && next_tb_r[JOB_W+TB_W-1:TB_W] == head_tag.job;
 
   always_comb begin
     full_hit  = 1'b0;
     open_bank = '0;
     for (int b = BANKS - 1; b >= 0; b--) begin
-      if (i_bank_state[b] == BANK_FULL && i_bank_job[b] == i_beat_tag.job
-          && i_bank_t[b] == i_beat_tag.t) begin
+      if (i_bank_state[b] == BANK_FULL && i_bank_job[b] == head_tag.job
+          && i_bank_t[b] == head_tag.t) begin
         full_hit  = 1'b1;
         open_bank = BANK_W'(b);
       end
@@ -270,7 +331,18 @@ module lm_seq_filt
     end
   end
 
-  assign next_cfg = i_job_cfg[i_bank_job[next_bank]];
+  // The next bank's job is looked up on every cycle, and its shape is used once the answer is for
+  // that job.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_next_view_job <= '0;
+    end else begin
+      o_next_view_job <= i_bank_job[next_bank];
+    end
+  end
+
+  assign next_cfg = i_next_view.cfg;
+  assign next_known = i_next_view.job == i_bank_job[next_bank] && i_next_view.state == JOB_READY;
   assign close = close_pending_r && shadow_r != SHADOW_LOADING;
   assign keep_shadow = next_valid_r && !next_close_r && !marker_next
       && shadow_block_r[BLOCK_W-1:FB_W] == next_tb_r;
@@ -282,20 +354,20 @@ module lm_seq_filt
   assign wrap_in_last = active_valid_r && read_valid_r && last_symbol && active_next_f_r == '0
       && (active_last_r || active_block_r[FB_W-1:0] == '0)
       && read_tb_r == active_block_r[BLOCK_W-1:FB_W];
-  assign need_load = i_beat_valid && head_known && !mid_r && !free_re && !active_hit
-      && !shadow_match;
+  assign need_load = head_known && !mid_r && !free_re && !active_hit && !shadow_match;
   assign preload_block = {active_block_r[BLOCK_W-1:FB_W], active_next_f_r};
   assign preload = !need_load && active_valid_r && shadow_r == SHADOW_EMPTY && read_valid_r
       && read_tb_r == active_block_r[BLOCK_W-1:FB_W] && active_next_f_r != active_block_r[FB_W-1:0]
       && !wrap_in_last;
   // An end marker at the head would have to close the next bank too, so it goes first.
   assign pre_open = wrap_in_last && !need_load && !next_valid_r && !close_pending_r && next_full
-      && !i_job_cancel[i_bank_job[next_bank]] && !(i_beat_valid && i_beat_tag.marker);
+      && next_known && !i_job_cancel[i_bank_job[next_bank]]
+      && !(head_valid && head_tag.marker);
   assign preload_next = wrap_in_last && !need_load && next_valid_r && shadow_r == SHADOW_EMPTY;
   assign open = need_load && !read_valid_r && full_hit && !close_pending_r;
   // The swap frees the shadow set, so the block after the new active one loads from the swap
   // cycle on. A wrap to the next bank is left to the preload of the next bank.
-  assign swap_load = o_filt_swap && head_in_read && head_next_f != i_beat_tag.f
+  assign swap_load = swap_issue && head_in_read && head_next_f != head_tag.f
       && !(last_symbol && head_next_f == '0);
   assign load_start = !close_pending_r && shadow_r != SHADOW_LOADING
       && ((need_load && head_in_read) || preload || preload_next || swap_load);
@@ -333,19 +405,19 @@ module lm_seq_filt
       if (pre_open) begin
         next_valid_r <= 1'b1;
       end
-      if (issue && read_valid_r && ((re_end && i_beat_tag.tb_last && head_in_read)
-          || (i_beat_tag.marker && read_tb_r[JOB_W+TB_W-1:TB_W] == i_beat_tag.job))) begin
+      if (issue && read_valid_r && ((re_end && head_tag.tb_last && head_in_read)
+          || (head_tag.marker && read_tb_r[JOB_W+TB_W-1:TB_W] == head_tag.job))) begin
         close_pending_r <= 1'b1;
       end
       if (marker_next) begin
         next_close_r <= 1'b1;
       end
-      if (re_end && i_beat_tag.sym_last && head_in_read) begin
+      if (re_end && head_tag.sym_last && head_in_read) begin
         syms_done_r <= syms_done_r + 1'b1;
       end
 
       // Swap, then shadow loads, the next of which may start in the swap cycle
-      if (o_filt_swap) begin
+      if (swap_issue) begin
         active_valid_r <= 1'b1;
         shadow_r <= SHADOW_EMPTY;
       end
@@ -379,8 +451,8 @@ module lm_seq_filt
   always_ff @(posedge i_clk) begin
     if (open) begin
       read_bank_r <= open_bank;
-      read_tb_r   <= {i_beat_tag.job, i_beat_tag.t};
-      read_syms_r <= tb_symbols(head_cfg.nt, head_cfg.nsym, head_cfg.ntb, i_beat_tag.t);
+      read_tb_r   <= {head_tag.job, head_tag.t};
+      read_syms_r <= tb_symbols(head_nt, head_nsym, head_ntb, head_tag.t);
     end
     if (pre_open) begin
       next_bank_r <= next_bank;
@@ -395,21 +467,22 @@ module lm_seq_filt
     end
     if (load_start) begin
       shadow_zero_r <= 1'b0;
+      o_load_swaps  <= swaps_r + SWAP_SEQ_W'(swap_issue);
       if (need_load && head_in_read) begin
         shadow_block_r <= head_block;
         load_bank_r <= read_bank_r;
-        load_f_r <= i_beat_tag.f;
-        load_dir_r <= head_dir_r;
+        load_f_r <= head_tag.f;
+        load_dir_r <= head_dir;
       end else if (preload) begin
         shadow_block_r <= preload_block;
         load_bank_r <= read_bank_r;
         load_f_r <= active_next_f_r;
         load_dir_r <= active_dir_r;
       end else if (swap_load) begin
-        shadow_block_r <= {i_beat_tag.job, i_beat_tag.t, head_next_f};
+        shadow_block_r <= {head_tag.job, head_tag.t, head_next_f};
         load_bank_r <= read_bank_r;
         load_f_r <= head_next_f;
-        load_dir_r <= head_dir_r;
+        load_dir_r <= head_dir;
       end else begin
         shadow_block_r <= {next_tb_r, FB_W'(0)};
         load_bank_r <= next_bank_r;
@@ -420,12 +493,12 @@ module lm_seq_filt
     if (i_load_zero_valid) begin
       shadow_zero_r <= i_load_zero;
     end
-    if (o_filt_swap) begin
+    if (swap_issue) begin
       active_block_r <= shadow_block_r;
       active_zero_r <= shadow_zero_r;
       active_last_r <= last_symbol;
       active_next_f_r <= head_next_f;
-      active_dir_r <= head_dir_r;
+      active_dir_r <= head_dir;
     end
     o_rd_open_bank  <= pre_open ? next_bank : open_bank;
     o_rd_close_bank <= read_bank_r;
@@ -437,12 +510,12 @@ module lm_seq_filt
     if (!i_rst_n) begin
       o_stream_short_valid <= 1'b0;
     end else begin
-      o_stream_short_valid <= issue && i_beat_tag.marker && i_beat_tag.short_end;
+      o_stream_short_valid <= issue && head_tag.marker && head_tag.short_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_stream_short_job <= i_beat_tag.job;
+    o_stream_short_job <= head_tag.job;
   end
 
   assign o_load_valid = load_req_r;
@@ -451,27 +524,31 @@ module lm_seq_filt
   assign o_load_dir = load_dir_r;
 
   // Unused
-  logic unused_cfg;
-  assign unused_cfg = ^{head_cfg.alg, head_cfg.k, head_cfg.nb, head_cfg.nsc, head_cfg.out_shift,
-      head_cfg.jobnum, next_cfg.alg, next_cfg.m, next_cfg.k, next_cfg.nb, next_cfg.nsc,
-      next_cfg.nfb, next_cfg.out_shift, next_cfg.jobnum};
+  logic unused_fields;
+  assign unused_fields = ^{head_tag.job_first, head_tag.clip, head_tag.zero_block, next_cfg.alg,
+      next_cfg.m, next_cfg.k, next_cfg.nb, next_cfg.nsc, next_cfg.nfb, next_cfg.out_shift,
+      next_cfg.jobnum};
 
   // Assertions
 `ifndef SYNTHESIS
   a_filter_not_during_build :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_filt_valid |-> busy_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> filt_hold_r == '0);
 
   a_grant_or_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_bld_grant && o_filt_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant && issue));
+
+  a_grant_to_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant |-> i_bld_req && i_bld_len >= BLD_LEN_W'(2));
 
   a_swap_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_filt_swap |-> shadow_r == SHADOW_LOADED && o_filt_first);
+      swap_issue |-> shadow_r == SHADOW_LOADED && !mid_r);
 
   a_load_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_load_valid && !i_load_ready |=> o_load_valid && $stable(
-      {o_load_bank, o_load_f, o_load_dir}
+      {o_load_bank, o_load_f, o_load_dir, o_load_swaps}
   ));
 
   a_load_from_reading_bank :
@@ -502,7 +579,57 @@ module lm_seq_filt
 
   a_weights_for_re :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_filt_valid && !free_re |-> active_hit || use_swap);
+      issue && !free_re |-> active_hit || use_swap);
+
+  // Credits
+  a_credit_spent_in_hand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_spend |-> credits_r != '0)
+  else $error("lm_seq_filt: result beat issued without an egress credit");
+
+  a_credit_not_above_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_egress_credit && !credit_spend |-> credits_r < CREDIT_W'(EGRESS_CREDITS))
+  else $error("lm_seq_filt: egress returned more than %0d credits", EGRESS_CREDITS);
+
+  // Meeting point at the array input
+  // Beats and steps are followed from the decision along the two paths, with the latencies of
+  // ingress and the weight build, and must never reach the array in the same cycle.
+  logic [FILT_PATH_LAT-1:0] filt_line_r;
+  logic [BLD_PATH_LAT-1:0] grant_line_r;
+  logic [BLD_LEN_W-1:0] len_line_r[BLD_PATH_LAT];
+  logic [BLD_LEN_W-1:0] steps_left_r;
+  logic filt_at_array;
+  logic step_at_array;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filt_line_r  <= '0;
+      grant_line_r <= '0;
+      steps_left_r <= '0;
+    end else begin
+      filt_line_r  <= FILT_PATH_LAT'({filt_line_r, issue});
+      grant_line_r <= BLD_PATH_LAT'({grant_line_r, grant});
+      if (grant_line_r[BLD_PATH_LAT-1]) begin
+        steps_left_r <= len_line_r[BLD_PATH_LAT-1] - 1'b1;
+      end else if (steps_left_r != '0) begin
+        steps_left_r <= steps_left_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    len_line_r[0] <= i_bld_len;
+    for (int s = 1; s < BLD_PATH_LAT; s++) begin
+      len_line_r[s] <= len_line_r[s-1];
+    end
+  end
+
+  assign filt_at_array = filt_line_r[FILT_PATH_LAT-1];
+  assign step_at_array = grant_line_r[BLD_PATH_LAT-1] || steps_left_r != '0;
+
+  a_array_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(filt_at_array && step_at_array))
+  else $error("lm_seq_filt: a filter beat and a build step reach the array together");
 `endif
 
 endmodule

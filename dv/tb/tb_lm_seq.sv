@@ -1,5 +1,6 @@
-// Random job test of lm_seq with behavioural models of the job queue, weight path, weight store,
-// array and ingress, and with +rate a rate run of one 64x16 uplink time block at full input
+// Random job test of lm_seq with behavioural models of the job table, weight path, weight store,
+// array, ingress and egress. +rate runs one 64x16 uplink time block at full input, +issue the same
+// block with a check of the issue loop at one beat per cycle, +credit_hold holds egress credits off.
 module tb_lm_seq;
   import lm_pkg::*;
 
@@ -17,13 +18,17 @@ module tb_lm_seq;
   localparam int RATE_M = 64;
   localparam int RATE_NSC = 3300;
   localparam int RATE_NSYM = 5;
-  // A load holds the bank for 33 reads from the swap of the block before, so a block of fewer
-  // than 33 beats is followed by a stall of the difference, and a full block of 32 beats by one
-  // cycle.
-  localparam int LOAD_PERIOD = WORDS_PER_BLOCK + 1;
+  // A load holds the bank for 33 reads from the swap of the block before, and its first word waits
+  // for that swap to pass the array, SWAP_DONE_AT cycles after the issue. A block of fewer beats
+  // than the two together is followed by a stall of the difference.
+  localparam int SWAP_DONE_AT = ISSUE_LAT + 2;
+  localparam int LOAD_PERIOD = WORDS_PER_BLOCK + 1 + SWAP_DONE_AT;
   localparam int PATH_DELAY = 30;
   localparam int REUSE_DELAY = 20;
-  localparam int STREAM_DONE_LAT = ARRAY_FILT_LAT + 4;
+  localparam int STREAM_DONE_LAT = ISSUE_LAT + ARRAY_FILT_LAT + 4;
+  // Credit run: the egress output stops for HOLD_CYCLES in every HOLD_PERIOD
+  localparam int HOLD_PERIOD = 3000;
+  localparam int HOLD_CYCLES = 600;
 
   typedef enum int {
     K_NORMAL,
@@ -51,9 +56,14 @@ module tb_lm_seq;
   // DUT
   logic clk;
   logic rst_n;
-  job_state_e job_state[JOBS];
-  job_cfg_t job_cfg[JOBS];
-  job_addr_t job_addr[JOBS];
+  logic [JOB_W-1:0] fetch_job;
+  job_entry_t fetch;
+  logic [JOB_W-1:0] head_view_job;
+  job_view_t head_view;
+  logic [JOB_W-1:0] next_view_job;
+  job_view_t next_view;
+  logic retire_valid;
+  logic [JOB_W-1:0] retire_job;
   logic [JOBS-1:0] job_cancel;
   logic hreq_valid;
   logic hreq_ready;
@@ -69,23 +79,14 @@ module tb_lm_seq;
   logic blk_done_valid;
   blk_info_t blk_done_info;
   logic bld_req;
-  logic [5:0] bld_len;
+  logic [BLD_LEN_W-1:0] bld_len;
   logic bld_grant;
-  logic beat_valid;
-  logic beat_ready;
-  logic beat_half;
-  logic beat_first;
-  logic beat_last;
-  re_tag_t beat_tag;
-  logic [7:0] fifo_level;
-  logic filt_valid;
-  dir_e filt_dir;
-  logic filt_half;
-  logic filt_first;
-  logic filt_last;
-  logic filt_swap;
-  re_tag_t filt_tag;
-  logic egress_room;
+  logic tag_valid;
+  beat_tag_t sent_tag;
+  logic [FIFO_LEVEL_W-1:0] fifo_level;
+  logic issue_valid;
+  filt_issue_t issue;
+  logic egress_credit;
   bank_state_e bank_state[BANKS];
   logic [JOB_W-1:0] bank_job[BANKS];
   logic [TB_W-1:0] bank_t[BANKS];
@@ -96,6 +97,7 @@ module tb_lm_seq;
   logic load_bank;
   logic [FB_W-1:0] load_f;
   dir_e load_dir;
+  logic [SWAP_SEQ_W-1:0] load_swaps;
   logic load_zero_valid;
   logic load_zero;
   logic load_done;
@@ -109,9 +111,14 @@ module tb_lm_seq;
   lm_seq u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
-      .i_job_state         (job_state),
-      .i_job_cfg           (job_cfg),
-      .i_job_addr          (job_addr),
+      .o_fetch_job         (fetch_job),
+      .i_fetch             (fetch),
+      .o_head_view_job     (head_view_job),
+      .i_head_view         (head_view),
+      .o_next_view_job     (next_view_job),
+      .i_next_view         (next_view),
+      .i_retire_valid      (retire_valid),
+      .i_retire_job        (retire_job),
       .i_job_cancel        (job_cancel),
       .o_hreq_valid        (hreq_valid),
       .i_hreq_ready        (hreq_ready),
@@ -129,21 +136,12 @@ module tb_lm_seq;
       .i_bld_req           (bld_req),
       .i_bld_len           (bld_len),
       .o_bld_grant         (bld_grant),
-      .i_beat_valid        (beat_valid),
-      .o_beat_ready        (beat_ready),
-      .i_beat_half         (beat_half),
-      .i_beat_first        (beat_first),
-      .i_beat_last         (beat_last),
-      .i_beat_tag          (beat_tag),
+      .i_tag_valid         (tag_valid),
+      .i_tag               (sent_tag),
       .i_fifo_level        (fifo_level),
-      .o_filt_valid        (filt_valid),
-      .o_filt_dir          (filt_dir),
-      .o_filt_half         (filt_half),
-      .o_filt_first        (filt_first),
-      .o_filt_last         (filt_last),
-      .o_filt_swap         (filt_swap),
-      .o_filt_tag          (filt_tag),
-      .i_egress_room       (egress_room),
+      .o_issue_valid       (issue_valid),
+      .o_issue             (issue),
+      .i_egress_credit     (egress_credit),
       .i_bank_state        (bank_state),
       .i_bank_job          (bank_job),
       .i_bank_t            (bank_t),
@@ -154,6 +152,7 @@ module tb_lm_seq;
       .o_load_bank         (load_bank),
       .o_load_f            (load_f),
       .o_load_dir          (load_dir),
+      .o_load_swaps        (load_swaps),
       .i_load_zero_valid   (load_zero_valid),
       .i_load_zero         (load_zero),
       .i_load_done         (load_done),
@@ -184,6 +183,7 @@ module tb_lm_seq;
   kind_e kind[MAX_JOBS];
   job_cfg_t cfg[MAX_JOBS];
   job_addr_t addr[MAX_JOBS];
+  job_load_t load_terms[MAX_JOBS];
   int poison_salt[MAX_JOBS];
   int abort_after[MAX_JOBS];
   int slot_job[JOBS];
@@ -244,7 +244,9 @@ module tb_lm_seq;
       cfg[j] = make_cfg(j);
       addr[j].h_base = AXI_ADDR_W'(64'h10_0000_0000 + 64'(j) * 64'h100_0000);
       addr[j].h_stride = 24'(32 * (1 + draw(300)));
-      addr[j].rec_base = '0;
+      addr[j].rec_base = AXI_ADDR_W'(64'h20_0000_0000 + 64'(j) * 64'h1_0000);
+      load_terms[j].noise_var = 32'(draw(1 << 30));
+      load_terms[j].reg_term = 32'(draw(1 << 30));
       poison_salt[j] = draw(1000);
       abort_after[j] = kind[j] != K_ABORT ? -1 : draw(3) == 0 ? 0 : 1 + draw(int'(cfg[j].nsc) * 2);
     end
@@ -334,6 +336,25 @@ module tb_lm_seq;
   // cancelled job, its banks were freed. The entry then shows JOB_EMPTY, JOB_FETCH and the next
   // job on that tag.
   job_state_e tb_state[JOBS];
+  job_cfg_t   tab_cfg [JOBS];
+  job_addr_t  tab_addr[JOBS];
+  job_load_t  tab_load[JOBS];
+
+  function automatic job_view_t view_of(input logic [JOB_W-1:0] tag);
+    job_view_t v;
+    v.job   = tag;
+    v.state = tb_state[tag];
+    v.cfg   = tab_cfg[tag];
+    return v;
+  endfunction
+
+  function automatic job_entry_t entry_of(input logic [JOB_W-1:0] tag);
+    job_entry_t e;
+    e.view = view_of(tag);
+    e.load = tab_load[tag];
+    e.addr = tab_addr[tag];
+    return e;
+  endfunction
   logic [JOBS-1:0] tb_cancel;
   int next_fill;
   int oldest;
@@ -350,9 +371,10 @@ module tb_lm_seq;
     int tag;
     tag = j % JOBS;
     slot_job[tag] = j;
-    job_cfg[tag]  <= cfg[j];
-    job_addr[tag] <= addr[j];
-    tb_state[tag]  = JOB_READY;
+    tab_cfg[tag] = cfg[j];
+    tab_addr[tag] = addr[j];
+    tab_load[tag] = load_terms[j];
+    tb_state[tag] = JOB_READY;
     tb_cancel[tag] = abort_after[j] == 0;
     make_stream(j);
   endtask
@@ -413,7 +435,40 @@ module tb_lm_seq;
   bit re_open;
 
   int cycle;
-  logic [JOBS-1:0] cancel_before;
+  logic [JOBS-1:0] cancel_b1;
+  logic [JOBS-1:0] cancel_b2;
+
+  // Ingress tag credits and egress result credits
+  int tags_sent;
+  int tag_credits;
+  int egress_used;
+  int egress_max;
+  bit credit_hold;
+  int hold_left;
+  int holds;
+  int full_hold_cycles;
+
+  // Operands at the array input, by cycle
+  bit array_filt[int];
+  bit array_step[int];
+  int last_filt_at;
+  int last_step_at;
+  int grant_gap_min;
+  int resume_gap_min;
+
+  // Swaps returned to the weight store, and a load waiting for its swap
+  int swap_done_at[$];
+  int swaps_done;
+  bit load_seen;
+  bit load_held;
+  logic [SWAP_SEQ_W-1:0] held_swaps;
+  int held_zero_at;
+  int held_done_at;
+
+  // Issue loop
+  bit issue_run;
+  int steady_beats;
+  int steady_cycles;
 
   // Rate run
   int first_beat_cycle;
@@ -445,7 +500,9 @@ module tb_lm_seq;
     if (!$value$plusargs("jobs=%d", njobs)) begin
       njobs = 44;
     end
-    rate_run = $test$plusargs("rate");
+    issue_run = $test$plusargs("issue");
+    rate_run = $test$plusargs("rate") || issue_run;
+    credit_hold = $test$plusargs("credit_hold");
     if (rate_run) begin
       njobs = 1;
     end else if (njobs <= JOBS || njobs > MAX_JOBS) begin
@@ -456,8 +513,9 @@ module tb_lm_seq;
     for (int t = 0; t < JOBS; t++) begin
       tb_state[t] = JOB_EMPTY;
       tb_cancel[t] = 1'b0;
-      job_cfg[t] = '0;
-      job_addr[t] = '0;
+      tab_cfg[t] = '0;
+      tab_addr[t] = '0;
+      tab_load[t] = '0;
       slot_job[t] = -1;
       reuse_timer[t] = -1;
     end
@@ -507,7 +565,24 @@ module tb_lm_seq;
     ahead_bank = -1;
     ahead_f = 0;
     ahead_hits = 0;
-    cancel_before = '0;
+    cancel_b1 = '0;
+    cancel_b2 = '0;
+    tags_sent = 0;
+    tag_credits = TAGQ_DEPTH;
+    egress_used = 0;
+    egress_max = 0;
+    hold_left = 0;
+    holds = 0;
+    full_hold_cycles = 0;
+    last_filt_at = -1;
+    last_step_at = -1;
+    grant_gap_min = 1_000_000;
+    resume_gap_min = 1_000_000;
+    swaps_done = 0;
+    load_seen = 1'b0;
+    load_held = 1'b0;
+    steady_beats = 0;
+    steady_cycles = 0;
     first_beat_cycle = -1;
     last_beat_cycle = -1;
     block_beats = 0;
@@ -535,18 +610,21 @@ module tb_lm_seq;
     end
 
     rst_n = 1'b0;
-    for (int tag = 0; tag < JOBS; tag++) begin
-      job_state[tag] <= tb_state[tag];
-    end
     job_cancel <= tb_cancel;
+    fetch = '0;
+    head_view = '0;
+    next_view = '0;
+    retire_valid = 1'b0;
+    retire_job = '0;
     hreq_ready = 1'b0;
     blk_ready = 1'b0;
     slot_free_valid = 1'b0;
     blk_done_valid = 1'b0;
     bld_req = 1'b0;
     bld_len = '0;
-    beat_valid = 1'b0;
-    egress_room = 1'b0;
+    tag_valid = 1'b0;
+    sent_tag = '0;
+    egress_credit = 1'b0;
     load_ready = 1'b0;
     load_zero_valid = 1'b0;
     load_done = 1'b0;
@@ -558,24 +636,28 @@ module tb_lm_seq;
       head_percent = rate_run || (cycle / 2000) % 2 == 0 ? 100 : 40;
       @(posedge clk);
 
-      // Array: filter beats against the active set, never inside a build
-      if (filt_valid) begin
+      // Job table read ports, answered from the table as it stood in the cycle of the request
+      fetch <= entry_of(fetch_job);
+      head_view <= view_of(head_view_job);
+      next_view <= view_of(next_view_job);
+      retire_valid <= 1'b0;
+
+      // Issues: the beat at the FIFO head goes to the array ISSUE_LAT cycles later with the tag
+      // that ingress makes of it
+      if (issue_valid) begin
         bit free_re;
         int j;
-        if (busy_cycles > 0) begin
-          $fatal(1, "tb_lm_seq: filter beat during a build");
+        re_tag_t ft;
+        if (head_q.size() == 0 || tags_sent == 0) begin
+          $fatal(1, "tb_lm_seq: issue without a tag sent ahead");
         end
-        if (head_q.size() == 0 || !beat_valid) begin
-          $fatal(1, "tb_lm_seq: filter beat without a head");
-        end
-        if (filt_tag.job != head_q[0].tag.job || filt_tag.t != head_q[0].tag.t
-            || filt_tag.f != head_q[0].tag.f || filt_tag.marker != head_q[0].tag.marker
-            || filt_tag.short_end != head_q[0].tag.short_end) begin
-          $fatal(1, "tb_lm_seq: filter tag differs from the head");
-        end
-        j = slot_job[filt_tag.job];
-        if (filt_swap) begin
-          if (load_timer >= 0) begin
+        ft = head_q[0].tag;
+        ft.zero = issue.zero;
+        ft.zero_block = issue.zero_block;
+        j = slot_job[ft.job];
+        if (issue.dir != cfg[j].dir) $fatal(1, "tb_lm_seq: issue direction of job %0d", j);
+        if (issue.swap) begin
+          if (load_timer >= 0 || load_held) begin
             $fatal(1, "tb_lm_seq: swap while a load is in flight");
           end
           begin
@@ -585,52 +667,53 @@ module tb_lm_seq;
             shadow = old;
           end
           swaps++;
+          swap_done_at.push_back(cycle + SWAP_DONE_AT);
         end
 
-        // Zeros exactly for REs of a job that was cancelled in the cycle before the issue
-        if (filt_tag.zero != (!filt_tag.marker && cancel_before[filt_tag.job])) begin
-          $fatal(1, "tb_lm_seq: job %0d RE zero %0b with cancel %0b", j, filt_tag.zero,
-                 cancel_before[filt_tag.job]);
+        // Zeros exactly for REs of a job that was cancelled two cycles before the issue left
+        if (ft.zero != (!ft.marker && cancel_b2[ft.job])) begin
+          $fatal(1, "tb_lm_seq: job %0d RE zero %0b with cancel %0b", j, ft.zero,
+                 cancel_b2[ft.job]);
         end
-        free_re = filt_tag.marker || filt_tag.excess || filt_tag.zero;
+        free_re = ft.marker || ft.excess || ft.zero;
         if (!free_re) begin
-          if (!active.valid || active.job != j || active.t != int'(filt_tag.t)
-              || active.f != int'(filt_tag.f)) begin
+          if (!active.valid || active.job != j || active.t != int'(ft.t)
+              || active.f != int'(ft.f)) begin
             $fatal(1,
                    "tb_lm_seq: RE of block (%0d, %0d, %0d) filtered with (%0d, %0d, %0d) valid %0b",
-                   j, filt_tag.t, filt_tag.f, active.job, active.t, active.f, active.valid);
+                   j, ft.t, ft.f, active.job, active.t, active.f, active.valid);
           end
-          if (filt_tag.zero_block != active.zero) begin
-            $fatal(1, "tb_lm_seq: zero block flag %0b, expected %0b", filt_tag.zero_block,
-                   active.zero);
+          if (ft.zero_block != active.zero) begin
+            $fatal(1, "tb_lm_seq: zero block flag %0b, expected %0b", ft.zero_block, active.zero);
           end
-          zero_blocks += int'(filt_tag.zero_block);
-          if (kind[j] == K_SHORT && filt_last) short_res++;
+          zero_blocks += int'(ft.zero_block);
+          if (kind[j] == K_SHORT && issue.last) short_res++;
         end
-        if (filt_tag.zero && filt_last) zero_res++;
+        if (ft.zero && issue.last) zero_res++;
 
         // Cycles from the last RE of a time block to the first RE with weights of the next one
-        if (!free_re && filt_first && boundary_cycle >= 0) begin
+        if (!free_re && issue.first && boundary_cycle >= 0) begin
           boundary_gaps += cycle - boundary_cycle;
           boundary_count++;
           boundary_cycle = -1;
         end
-        if (!free_re && filt_last && filt_tag.tb_last) boundary_cycle = cycle;
-        if (filt_tag.marker) boundary_cycle = -1;
+        if (!free_re && issue.last && ft.tb_last) boundary_cycle = cycle;
+        if (ft.marker) boundary_cycle = -1;
 
         // Stall at every block boundary after the first block, which must not exceed what the
         // load of the next block leaves
         if (rate_run && !free_re) begin
           if (first_beat_cycle < 0) first_beat_cycle = cycle;
-          if (filt_swap) begin
+          if (issue.swap) begin
             if (rate_blocks > 0) begin
               int stall;
               int allowed;
-              stall = cycle - last_beat_cycle - 1;
+              stall   = cycle - last_beat_cycle - 1;
               allowed = LOAD_PERIOD > block_beats ? LOAD_PERIOD - block_beats : 0;
               if (stall > allowed) begin
-                $fatal(1, "tb_lm_seq: block (%0d, %0d) waited %0d cycles after a block of %0d beats",
-                       filt_tag.t, filt_tag.f, stall, block_beats);
+                $fatal(1,
+                       "tb_lm_seq: block (%0d, %0d) waited %0d cycles after a block of %0d beats",
+                       ft.t, ft.f, stall, block_beats);
               end
               rate_boundaries++;
               rate_stalls += stall;
@@ -642,15 +725,23 @@ module tb_lm_seq;
             end
             rate_blocks++;
             block_beats = 0;
+          end else if (issue_run) begin
+            // Inside a block nothing but the issue loop paces the beats
+            if (cycle != last_beat_cycle + 1) begin
+              $fatal(1, "tb_lm_seq: issue loop left %0d cycles before beat %0d of block (%0d, %0d)",
+                     cycle - last_beat_cycle - 1, block_beats, ft.t, ft.f);
+            end
+            steady_beats++;
+            steady_cycles += cycle - last_beat_cycle;
           end
           block_beats++;
           last_beat_cycle = cycle;
         end
-        if (!filt_tag.marker && filt_last) begin
+        if (!ft.marker && issue.last) begin
           res_issued[j]++;
           last_re_cycle[j] = cycle;
         end
-        if (filt_tag.marker) begin
+        if (ft.marker) begin
           if (res_issued[j] != res_total[j]) begin
             $fatal(1, "tb_lm_seq: marker of job %0d after %0d of its %0d REs", j, res_issued[j],
                    res_total[j]);
@@ -659,30 +750,81 @@ module tb_lm_seq;
           marker_cycle[j]  = cycle;
         end
 
-        if (filt_dir == DIR_DL && cfg[j].m > M_W'(LANES) && !filt_tag.marker) begin
-          if (filt_half != pass_pending || filt_first == pass_pending
-              || filt_last != pass_pending || beat_ready == !pass_pending) begin
+        if (issue.dir == DIR_DL && cfg[j].m > M_W'(LANES) && !ft.marker) begin
+          if (issue.half != pass_pending || issue.first == pass_pending
+              || issue.last != pass_pending || issue.pop != pass_pending) begin
             $fatal(1, "tb_lm_seq: downlink pass order");
           end
           pass_pending = !pass_pending;
-        end else if (filt_half != head_q[0].half || filt_first != head_q[0].first
-            || filt_last != head_q[0].last || !beat_ready) begin
+        end else if (issue.half != head_q[0].half || issue.first != head_q[0].first
+            || issue.last != head_q[0].last || !issue.pop) begin
           $fatal(1, "tb_lm_seq: beat controls differ from the head");
         end
         issued_beats++;
-        re_open = !filt_last;
+        re_open = !issue.last;
+
+        // Every beat with last makes one egress entry, and pops return tag credits
+        if (issue.last) begin
+          egress_used++;
+          if (egress_used > EGRESS_CREDITS) begin
+            $fatal(1, "tb_lm_seq: %0d results in an egress FIFO of %0d", egress_used,
+                   EGRESS_CREDITS);
+          end
+          if (egress_used > egress_max) egress_max = egress_used;
+        end
+        if (issue.pop) begin
+          void'(head_q.pop_front());
+          tags_sent--;
+          tag_credits++;
+        end
+
+        // Filter beat at the array input
+        if (array_step.exists(cycle + ISSUE_LAT)) begin
+          $fatal(1, "tb_lm_seq: filter beat on a build step at the array in cycle %0d",
+                 cycle + ISSUE_LAT);
+        end
+        array_filt[cycle+ISSUE_LAT] = 1'b1;
       end
       if (bld_grant && re_open) begin
         $fatal(1, "tb_lm_seq: build granted inside an RE");
       end
-      if (beat_valid && beat_ready) begin
-        void'(head_q.pop_front());
+
+      // Build steps at the array input, BLD_GRANT_LAT cycles after the grant for bld_len cycles
+      if (bld_grant) begin
+        int first_step;
+        if (!bld_req) $fatal(1, "tb_lm_seq: grant without a request");
+        first_step = cycle + BLD_GRANT_LAT;
+        for (int n = 0; n < int'(bld_len); n++) begin
+          if (array_filt.exists(first_step + n) || array_step.exists(first_step + n)) begin
+            $fatal(1, "tb_lm_seq: build step %0d meets another operand at the array in cycle %0d",
+                   n, first_step + n);
+          end
+          array_step[first_step+n] = 1'b1;
+        end
       end
+
+      // Closest approach of the two operand streams at the array input
+      if (array_step.exists(cycle)) begin
+        if (!array_step.exists(
+                cycle - 1
+            ) && last_filt_at >= 0 && cycle - last_filt_at < grant_gap_min) begin
+          grant_gap_min = cycle - last_filt_at;
+        end
+        last_step_at = cycle;
+      end
+      if (array_filt.exists(cycle)) begin
+        if (last_step_at > last_filt_at && cycle - last_step_at < resume_gap_min) begin
+          resume_gap_min = cycle - last_step_at;
+        end
+        last_filt_at = cycle;
+      end
+      if (array_filt.exists(cycle - 1)) array_filt.delete(cycle - 1);
+      if (array_step.exists(cycle - 1)) array_step.delete(cycle - 1);
       if (busy_cycles > 0) begin
         busy_cycles--;
       end
 
-      // Short stream reports, each one cycle after its job's end marker issued
+      // Short stream reports, each with its job's end marker
       if (stream_short_valid) begin
         int j;
         j = slot_job[stream_short_job];
@@ -690,7 +832,7 @@ module tb_lm_seq;
           $fatal(1, "tb_lm_seq: short stream reported for job %0d of kind %0d", j, kind[j]);
         end
         if (short_seen[j]) $fatal(1, "tb_lm_seq: short stream of job %0d reported twice", j);
-        if (!marker_issued[j] || marker_cycle[j] != cycle - 1) begin
+        if (!marker_issued[j] || marker_cycle[j] != cycle) begin
           $fatal(1, "tb_lm_seq: short stream of job %0d reported at %0d, marker at %0d", j, cycle,
                  marker_cycle[j]);
         end
@@ -733,6 +875,25 @@ module tb_lm_seq;
       end
       load_zero_valid <= 1'b0;
       load_done <= 1'b0;
+      // Swaps pass the array input stage and return to the store SWAP_DONE_AT cycles after the
+      // issue. A load carries the count of swaps issued up to its first cycle, and its first word
+      // waits until the store has seen that many.
+      while (swap_done_at.size() != 0 && swap_done_at[0] <= cycle) begin
+        void'(swap_done_at.pop_front());
+        swaps_done++;
+      end
+      if (load_valid && !load_seen) begin
+        if (load_swaps != SWAP_SEQ_W'(swaps)) begin
+          $fatal(1, "tb_lm_seq: load with swap count %0d after %0d swaps", load_swaps, swaps);
+        end
+      end
+      load_seen = load_valid && !load_ready;
+      if (load_held && SWAP_SEQ_W'(swaps_done) == held_swaps) begin
+        load_held  = 1'b0;
+        zero_timer = held_zero_at;
+        load_timer = held_done_at;
+      end
+
       // Loads, with the read-ahead of the slot after the last one loaded, until its bank closes.
       // A flag set here is seen by the DUT in the next cycle.
       if (load_valid && load_ready) begin
@@ -740,7 +901,7 @@ module tb_lm_seq;
         bit hit;
         if (bank_st[load_bank] != BANK_READING)
           $fatal(1, "tb_lm_seq: load from a bank not reading");
-        if (load_timer >= 0) $fatal(1, "tb_lm_seq: second load in flight");
+        if (load_timer >= 0 || load_held) $fatal(1, "tb_lm_seq: second load in flight");
         j = bank_jb[load_bank];
         if (loads_ended[load_bank]) begin
           $fatal(1, "tb_lm_seq: load from bank %0d after a load from the next bank", load_bank);
@@ -760,6 +921,14 @@ module tb_lm_seq;
         ahead_hits += int'(hit);
         zero_timer = (hit ? HIT_ZERO_AT : MISS_ZERO_AT) - 1;
         load_timer = (hit ? HIT_DONE_AT : MISS_DONE_AT) - 1;
+        if (SWAP_SEQ_W'(swaps_done) != load_swaps) begin
+          load_held = 1'b1;
+          held_swaps = load_swaps;
+          held_zero_at = zero_timer;
+          held_done_at = load_timer;
+          zero_timer = -1;
+          load_timer = -1;
+        end
         ahead_bank = int'(load_bank);
         ahead_f = int'(load_f) == int'(cfg[j].nfb) - 1 ? 0 : int'(load_f) + 1;
         load_b = int'(load_bank);
@@ -822,6 +991,14 @@ module tb_lm_seq;
             begin
           $fatal(1, "tb_lm_seq: token (%0d, %0d) of job %0d with last flags %0b %0b", blk_info.t,
                  blk_info.f, j, blk_info.last_in_tb, blk_info.last_in_job);
+        end
+        if (blk_info.cfg.dir != cfg[j].dir || blk_info.cfg.alg != cfg[j].alg
+            || blk_info.cfg.m != cfg[j].m || blk_info.cfg.k != cfg[j].k
+            || blk_info.cfg.nfb != cfg[j].nfb || blk_info.cfg.jobnum != cfg[j].jobnum
+            || blk_info.cfg.load != load_terms[j] || blk_info.cfg.rec_base != addr[j].rec_base)
+            begin
+          $fatal(1, "tb_lm_seq: token (%0d, %0d) of job %0d carries the fields of another job",
+                 blk_info.t, blk_info.f, j);
         end
         tokens_done[j] = blk_info.last_in_job;
         if (last_f) begin
@@ -953,6 +1130,8 @@ module tb_lm_seq;
         tag = oldest % JOBS;
         tb_state[tag] = JOB_EMPTY;
         tb_cancel[tag] = 1'b0;
+        retire_valid <= 1'b1;
+        retire_job   <= JOB_W'(tag);
         if (next_fill < njobs) begin
           reuse_timer[tag] = REUSE_DELAY + draw(REUSE_DELAY);
         end
@@ -970,9 +1149,6 @@ module tb_lm_seq;
           next_fill++;
         end
       end
-      for (int tag = 0; tag < JOBS; tag++) begin
-        job_state[tag] <= tb_state[tag];
-      end
       job_cancel <= tb_cancel;
 
       // Weight store state to the DUT
@@ -982,24 +1158,44 @@ module tb_lm_seq;
         bank_t[b] <= TB_W'(bank_tb[b]);
       end
 
-      // Ingress head and egress room
-      if (beat_valid && !beat_ready) begin
-        // The head stays until it is taken
-      end else if (head_q.size() != 0 && draw(100) < head_percent) begin
-        beat_valid <= 1'b1;
-        beat_half  <= head_q[0].half;
-        beat_first <= head_q[0].first;
-        beat_last  <= head_q[0].last;
-        beat_tag   <= head_q[0].tag;
+      // Ingress tags, sent while a tag credit is in hand
+      if (tags_sent < head_q.size() && tag_credits > 0 && draw(100) < head_percent) begin
+        tag_valid <= 1'b1;
+        sent_tag <= '{
+            tag: head_q[tags_sent].tag,
+            half: head_q[tags_sent].half,
+            first: head_q[tags_sent].first,
+            last: head_q[tags_sent].last
+        };
+        tags_sent++;
+        tag_credits--;
       end else begin
-        beat_valid <= 1'b0;
+        tag_valid <= 1'b0;
       end
       // A low level now and then lets builds in ahead of REs that could issue
-      fifo_level <= (cycle / 1000) % 3 == 0 && !rate_run ? 8'(draw(
+      fifo_level <= (cycle / 1000) % 3 == 0 && !rate_run ? FIFO_LEVEL_W'(draw(
           64
-      )) : 8'(head_q.size() > 255 ? 255 : head_q.size());
-      egress_room <= rate_run || draw(10) != 0;
-      cancel_before = job_cancel;
+      )) : FIFO_LEVEL_W'(head_q.size() > 255 ? 255 : head_q.size());
+
+      // Egress: one entry leaves now and then, and returns its credit. With +credit_hold the
+      // output stops for HOLD_CYCLES at a time, long enough for every credit to be spent.
+      if (credit_hold) begin
+        if (hold_left > 0) begin
+          hold_left--;
+          if (egress_used == EGRESS_CREDITS) full_hold_cycles++;
+        end else if (cycle % HOLD_PERIOD == 0) begin
+          hold_left = HOLD_CYCLES;
+          holds++;
+        end
+      end
+      if (egress_used > 0 && hold_left == 0 && (rate_run || draw(10) != 0)) begin
+        egress_used--;
+        egress_credit <= 1'b1;
+      end else begin
+        egress_credit <= 1'b0;
+      end
+      cancel_b2 = cancel_b1;
+      cancel_b1 = job_cancel;
 
       if (oldest == njobs) break;
     end
@@ -1016,7 +1212,7 @@ module tb_lm_seq;
     repeat (10) begin
       @(posedge clk);
       if (rd_open_valid || rd_close_valid || free_job_valid || load_valid || hreq_valid
-          || blk_valid || filt_valid || stream_short_valid) begin
+          || blk_valid || issue_valid || stream_short_valid) begin
         $fatal(1, "tb_lm_seq: activity after the last job");
       end
     end
@@ -1039,10 +1235,26 @@ module tb_lm_seq;
     if (flush_reads != flush_tokens || (flush_tokens == 0 && !rate_run)) begin
       $fatal(1, "tb_lm_seq: %0d flush tokens, %0d with their read", flush_tokens, flush_reads);
     end
-    if (early_opens == 0 && !rate_run) $fatal(1, "tb_lm_seq: no bank opened while another one read");
+    if (early_opens == 0 && !rate_run)
+      $fatal(1, "tb_lm_seq: no bank opened while another one read");
     if ((short_res == 0 || zero_res == 0) && !rate_run) begin
       $fatal(1, "tb_lm_seq: %0d REs of short streams and %0d zeroed REs checked", short_res,
              zero_res);
+    end
+    if (egress_used != 0) $fatal(1, "tb_lm_seq: %0d egress entries left", egress_used);
+    if (tags_sent != 0 || tag_credits != TAGQ_DEPTH) begin
+      $fatal(1, "tb_lm_seq: %0d tags sent and not issued", tags_sent);
+    end
+    if (credit_hold && (holds == 0 || full_hold_cycles == 0 || egress_max != EGRESS_CREDITS)) begin
+      $fatal(1, "tb_lm_seq: %0d holds, %0d cycles with every credit spent, at most %0d entries",
+             holds, full_hold_cycles, egress_max);
+    end
+    if (issue_run) begin
+      if (steady_beats == 0 || steady_cycles != steady_beats) begin
+        $fatal(1, "tb_lm_seq: issue loop %0d beats in %0d cycles", steady_beats, steady_cycles);
+      end
+      $display("tb_lm_seq: issue loop %0d beats in %0d cycles inside blocks, 1.000 beats per cycle",
+               steady_beats, steady_cycles);
     end
     if (rate_run) begin
       int res;
@@ -1067,6 +1279,10 @@ module tb_lm_seq;
     $display("tb_lm_seq: %0d short stream reports, %0d REs of short streams, %0d aborts",
              short_events, short_res, aborts);
     $display("tb_lm_seq: %0d zeroed REs, %0d zero-block beats", zero_res, zero_blocks);
+    $display("tb_lm_seq: at most %0d of %0d egress entries, %0d holds, %0d cycles with all spent",
+             egress_max, EGRESS_CREDITS, holds, full_hold_cycles);
+    $display("tb_lm_seq: closest build step after a beat %0d cycles, beat after a step %0d cycles",
+             grant_gap_min, resume_gap_min);
     $display("tb_lm_seq: %0d time-block boundaries, %0d cycles each on average", boundary_count,
              boundary_count != 0 ? boundary_gaps / boundary_count : 0);
     $display("TEST PASSED %s", name);

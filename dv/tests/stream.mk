@@ -34,7 +34,8 @@ egress_macros_CFLAGS := -Idv/model
 egress_macros_ARGS := +seed=2 +results=2000 +name=egress_macros
 
 # Sequencer with behavioural neighbours: reused tags, short and missing streams, aborts
-SEQ_FILES := rtl/lm_pkg.sv rtl/lm_seq_fetch.sv rtl/lm_seq_filt.sv rtl/lm_seq.sv dv/tb/tb_lm_seq.sv
+SEQ_FILES := rtl/lm_pkg.sv rtl/lm_seq_fetch.sv rtl/lm_seq_tagq.sv rtl/lm_seq_filt.sv rtl/lm_seq.sv \
+  dv/tb/tb_lm_seq.sv
 
 TESTS += seq_smoke
 seq_smoke_KIND := sv
@@ -54,3 +55,17 @@ seq_rate_KIND := sv
 seq_rate_TOP := tb_lm_seq
 seq_rate_FILES := $(SEQ_FILES)
 seq_rate_ARGS := +seed=3 +rate +name=seq_rate
+
+# The same block with the issue loop alone pacing the beats inside every block
+TESTS += seq_issue
+seq_issue_KIND := sv
+seq_issue_TOP := tb_lm_seq
+seq_issue_FILES := $(SEQ_FILES)
+seq_issue_ARGS := +seed=4 +issue +name=seq_issue
+
+# Random jobs with the egress output stopped until every credit is spent
+TESTS += seq_credit
+seq_credit_KIND := sv
+seq_credit_TOP := tb_lm_seq
+seq_credit_FILES := $(SEQ_FILES)
+seq_credit_ARGS := +seed=5 +jobs=48 +credit_hold +name=seq_credit
