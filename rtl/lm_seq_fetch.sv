@@ -72,6 +72,8 @@ module lm_seq_fetch
   logic [BEATS_W-1:0] beats_r;
   logic [HSLOT_W-1:0] slot_r;
   logic flush_r;
+  logic last_in_tb_r;
+  logic last_in_job_r;
   logic hreq_pending_r;
   logic blk_pending_r;
   logic hreq_fire;
@@ -224,7 +226,9 @@ module lm_seq_fetch
     // The flush token reads block (0, 0) because lm_gram takes the beats of every token.
     if (state_r == F_SLOT) begin
       flush_r <= cancel_r;
-      slot_r  <= first_free;
+      last_in_tb_r <= cancel_r || f_r == f_last_r;
+      last_in_job_r <= cancel_r || last_block;
+      slot_r <= first_free;
       if (cancel_r) begin
         addr_r <= h_base_r;
       end
@@ -254,8 +258,8 @@ module lm_seq_fetch
     o_blk_info.f = f_r;
     o_blk_info.slot = slot_r;
     o_blk_info.flush = flush_r;
-    o_blk_info.last_in_tb = flush_r || f_r == f_last_r;
-    o_blk_info.last_in_job = flush_r || last_block;
+    o_blk_info.last_in_tb = last_in_tb_r;
+    o_blk_info.last_in_job = last_in_job_r;
   end
 
   assign o_blk_valid = blk_pending_r;
