@@ -5,8 +5,9 @@
 // Markers and REs that come out as zeros need no weights. One load at a time fills the shadow set,
 // with the block the head waits for or else the block after the active one, which at the end of a
 // time block is the first block in the next full bank. Build pass pairs get the array whenever the
-// filter cannot issue or the ingress FIFO holds fewer than BUILD_LEVEL beats, and a grant keeps
-// the filter off the array for the build steps plus BUILD_SKEW.
+// filter cannot issue or the ingress FIFO holds fewer than BUILD_LEVEL beats. A grant waits until
+// no beat issued before it can land on its first steps, and holds the filter off until its last
+// step has passed.
 module lm_seq_filt
   import lm_pkg::*;
 #(
@@ -113,7 +114,6 @@ module lm_seq_filt
   logic build_room;
   logic build_want;
   logic [CREDIT_W-1:0] credits_r;
-  logic credit_spend;
   logic [SWAP_SEQ_W-1:0] swaps_r;
   logic mid_r;
   logic pass_r;
@@ -230,7 +230,6 @@ module lm_seq_filt
   assign issue = can_issue && !build_want;
   assign grant = (build_want || (build_room && !can_issue)) && !recent_issue;
   assign issue_pop = issue && (!two_pass || pass_r);
-  assign credit_spend = issue && issue_last;
   assign re_end = issue && issue_last;
   assign swap_issue = issue && use_swap;
 
@@ -272,7 +271,7 @@ module lm_seq_filt
       recent_r  <= RECENT_W'({recent_r, issue});
 
       // Credits and swaps
-      credits_r <= credits_r - CREDIT_W'(credit_spend) + CREDIT_W'(i_egress_credit);
+      credits_r <= credits_r - CREDIT_W'(re_end) + CREDIT_W'(i_egress_credit);
       if (swap_issue) begin
         swaps_r <= swaps_r + 1'b1;
       end
@@ -583,12 +582,12 @@ module lm_seq_filt
 
   // Credits
   a_credit_spent_in_hand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_spend |-> credits_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) re_end |-> credits_r != '0)
   else $error("lm_seq_filt: result beat issued without an egress credit");
 
   a_credit_not_above_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_egress_credit && !credit_spend |-> credits_r < CREDIT_W'(EGRESS_CREDITS))
+      i_egress_credit && !re_end |-> credits_r < CREDIT_W'(EGRESS_CREDITS))
   else $error("lm_seq_filt: egress returned more than %0d credits", EGRESS_CREDITS);
 
   // Meeting point at the array input
