@@ -252,7 +252,7 @@ module tb_lm_seq;
     end
   endtask
 
-  // Ingress head
+  // Ingress FIFO, whose first tags_sent beats have their tags in the sequencer
   // Entries of a job appear once its entry is ready. A short stream is cut after a whole RE, since
   // ingress completes a cut RE with a zero beat.
   head_t head_q[$];
