@@ -107,10 +107,19 @@ module lm_seq_tagq
     end
   end
 
+  // The tags are reset because the head job feeds the cancel register in every cycle, and an X
+  // there would reach the issue condition in a four-state netlist run.
   always_ff @(posedge i_clk) begin
-    if (i_tag_valid) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < TAGQ_DEPTH; e++) begin
+        tag_r[e] <= '0;
+      end
+    end else if (i_tag_valid) begin
       tag_r[wr_ptr_r] <= i_tag;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (answer_hit) begin
       dir_r[answer_index_r] <= i_view.cfg.dir;
       wide_r[answer_index_r] <= i_view.cfg.m > M_W'(LANES);
