@@ -18,6 +18,7 @@ rtl/lm_dma_read.sv
 rtl/lm_dma_write.sv
 rtl/lm_dma.sv
 rtl/lm_seq_fetch.sv
+rtl/lm_seq_tagq.sv
 rtl/lm_seq_filt.sv
 rtl/lm_seq.sv
 rtl/lm_gram_tree.sv
