@@ -102,6 +102,8 @@ module lm_seq_filt
   logic issue_last;
   logic grant;
   logic re_end;
+  logic credit_ok;
+  logic result_issue;
   logic [FB_W-1:0] head_next_f;
   logic swap_load;
   logic swap_issue;
@@ -219,18 +221,21 @@ module lm_seq_filt
 
   // Issue and grant
   // A build is granted only between REs, so the two beats of an uplink RE or the two passes of a
-  // downlink RE are never split by a build. An RE starts only with a credit in hand, which stays
-  // for its last beat. A build that goes first because the FIFO is low also stops the filter for
+  // downlink RE are never split by a build. Every downlink pass makes its own egress entry, so a
+  // two-pass RE starts only with two credits in hand and any other RE with one, kept for the beats
+  // that spend them. A build that goes first because the FIFO is low also stops the filter for
   // the cycles of the skew, or a busy stream would keep it out.
   assign recent_issue = PRE_GRANT > 0 && recent_r != '0;
   assign build_room = i_bld_req && build_busy_r == '0 && !mid_r;
   assign build_want = build_room && i_fifo_level < FIFO_LEVEL_W'(BUILD_LEVEL);
-  assign can_issue = head_known && filt_hold_r == '0 && (mid_r || credits_r != '0)
+  assign credit_ok = mid_r || credits_r >= CREDIT_W'(two_pass ? 2 : 1);
+  assign can_issue = head_known && filt_hold_r == '0 && credit_ok
       && !next_stall && (free_re || active_hit || (!mid_r && shadow_hit));
   assign issue = can_issue && !build_want;
   assign grant = (build_want || (build_room && !can_issue)) && !recent_issue;
   assign issue_pop = issue && (!two_pass || pass_r);
   assign re_end = issue && issue_last;
+  assign result_issue = issue && (issue_last || two_pass);
   assign swap_issue = issue && use_swap;
 
   // Filter beats decided after a grant at g reach the array from g + FILT_PATH_LAT on, its steps
@@ -271,7 +276,7 @@ module lm_seq_filt
       recent_r  <= RECENT_W'({recent_r, issue});
 
       // Credits and swaps
-      credits_r <= credits_r - CREDIT_W'(re_end) + CREDIT_W'(i_egress_credit);
+      credits_r <= credits_r - CREDIT_W'(result_issue) + CREDIT_W'(i_egress_credit);
       if (swap_issue) begin
         swaps_r <= swaps_r + 1'b1;
       end
@@ -582,12 +587,12 @@ module lm_seq_filt
 
   // Credits
   a_credit_spent_in_hand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) re_end |-> credits_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_issue |-> credits_r != '0)
   else $error("lm_seq_filt: result beat issued without an egress credit");
 
   a_credit_not_above_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_egress_credit && !re_end |-> credits_r < CREDIT_W'(EGRESS_CREDITS))
+      i_egress_credit && !result_issue |-> credits_r < CREDIT_W'(EGRESS_CREDITS))
   else $error("lm_seq_filt: egress returned more than %0d credits", EGRESS_CREDITS);
 
   // Meeting point at the array input

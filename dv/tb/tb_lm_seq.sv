@@ -763,8 +763,9 @@ module tb_lm_seq;
         issued_beats++;
         re_open = !issue.last;
 
-        // Every beat with last makes one egress entry, and pops return tag credits
-        if (issue.last) begin
+        // Every downlink pass and every other beat with last makes one egress entry, and pops
+        // return tag credits
+        if (issue.last || issue.dir == DIR_DL) begin
           egress_used++;
           if (egress_used > EGRESS_CREDITS) begin
             $fatal(1, "tb_lm_seq: %0d results in an egress FIFO of %0d", egress_used,
