@@ -2,21 +2,21 @@
 //
 // Each array result is scaled by d = F_r - out_shift with round half up, saturated to int16 and
 // written into a result FIFO, one uplink beat per RE or one downlink beat per pass. Uplink layer
-// lanes are first multiplied by their layer's 16-bit gain, exactly, while downlink lanes pass
-// through. The scaling runs as a single arithmetic right shift of u * 2^16, so a left shift by L
-// is a right shift by 16 - L, and the shifted value is clamped to 18 bits before the final
-// rounding step. End markers go through the FIFO too and report the job's stream done when they
-// reach its head.
+// lanes are first multiplied by their layer's 16-bit gain, exactly, and the scaling runs as one
+// arithmetic right shift of u * 2^16 clamped to 18 bits before the last rounding step. The job's
+// out_shift, K and M come from the job table's read port while the result waits in the second
+// stage. Every entry that leaves the FIFO, end markers included, returns one credit to lm_seq.
 module lm_egress
   import lm_pkg::*;
 #(
-    parameter int FIFO_DEPTH = 32
+    parameter int FIFO_DEPTH = EGRESS_CREDITS
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Job table
-    input job_cfg_t i_job_cfg[JOBS],
+    // Job table read port
+    output logic      [JOB_W-1:0] o_view_job,
+    input  job_view_t             i_view,
 
     // Array results
     input  logic                              i_res_valid,
@@ -27,7 +27,7 @@ module lm_egress
     input  cplx_acc_t [LANES-1:0]             i_res_data,
     input  logic      [LANES-1:0][ EXP_W-1:0] i_res_exp,
     input  logic      [K_MAX-1:0][GAIN_W-1:0] i_res_gain,
-    output logic                              o_room,
+    output logic                              o_credit,
 
     // Antenna samples out
     output logic                  o_mant_tvalid,
@@ -86,57 +86,67 @@ module lm_egress
     re_tag_t tag;
   } ctrl_t;
 
-  // Stage 1: registered inputs
+  // Stage 1: registered inputs, job to the table
   ctrl_t ctrl1_r;
   cplx_acc_t [LANES-1:0] data1_r;
   logic [LANES-1:0][EXP_W-1:0] exp1_r;
   logic [K_MAX-1:0][GAIN_W-1:0] gain1_r;
 
-  // Stage 2: gains, shift amounts and lane masks
-  job_cfg_t cfg1;
-  logic [LANES-1:0] live1;
-  logic zero_all1;
-  logic signed [D_W-1:0] d1[LANES];
-  cplx_prod_t [K_MAX-1:0] scaled1;
+  // Stage 2: job view back; gains, shift amounts and lane masks
   ctrl_t ctrl2_r;
-  cplx_prod_t [K_MAX-1:0] scaled2_r;
-  cplx_acc_t [LANES-1:K_MAX] upper2_r;
-  logic [LANES-1:0][SHIFT_AMOUNT_W-1:0] shift2_r;
-  logic [LANES-1:0] round2_r;
-  logic [LANES-1:0] zero2_r;
-  logic [USER_W-1:0] user2_r;
-  logic tlast2_r;
+  cplx_acc_t [LANES-1:0] data2_r;
+  logic [LANES-1:0][EXP_W-1:0] exp2_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] gain2_r;
+  job_cfg_t cfg2;
+  logic [LANES-1:0] live2;
+  logic zero_all2;
+  logic signed [D_W-1:0] d2[LANES];
+  cplx_prod_t [K_MAX-1:0] scaled2;
 
-  // Stage 3: shifted and clamped
-  logic signed [CLAMP_W-1:0] clamp_re3[LANES];
-  logic signed [CLAMP_W-1:0] clamp_im3[LANES];
+  // Stage 3
   ctrl_t ctrl3_r;
-  logic signed [CLAMP_W-1:0] re3_r[LANES];
-  logic signed [CLAMP_W-1:0] im3_r[LANES];
+  cplx_prod_t [K_MAX-1:0] scaled3_r;
+  cplx_acc_t [LANES-1:K_MAX] upper3_r;
+  logic [LANES-1:0][SHIFT_AMOUNT_W-1:0] shift3_r;
   logic [LANES-1:0] round3_r;
   logic [LANES-1:0] zero3_r;
   logic [USER_W-1:0] user3_r;
   logic tlast3_r;
 
-  // Stage 4: rounded and saturated
-  cplx16_t [LANES-1:0] out4;
-  logic [LANES-1:0] sat4;
+  // Stage 4: shifted and clamped
+  logic signed [CLAMP_W-1:0] clamp_re3[LANES];
+  logic signed [CLAMP_W-1:0] clamp_im3[LANES];
   ctrl_t ctrl4_r;
-  cplx16_t [LANES-1:0] out4_r;
-  logic [LANES-1:0] sat4_r;
+  logic signed [CLAMP_W-1:0] re4_r[LANES];
+  logic signed [CLAMP_W-1:0] im4_r[LANES];
+  logic [LANES-1:0] round4_r;
+  logic [LANES-1:0] zero4_r;
   logic [USER_W-1:0] user4_r;
   logic tlast4_r;
 
-  // FIFO
+  // Stage 5: rounded and saturated
+  cplx16_t [LANES-1:0] out4;
+  logic [LANES-1:0] sat4;
+  ctrl_t ctrl5_r;
+  cplx16_t [LANES-1:0] out5_r;
+  logic [LANES-1:0] sat5_r;
+  logic [USER_W-1:0] user5_r;
+  logic tlast5_r;
+
+  // FIFO and output register
   entry_t push_entry;
   entry_t head_entry;
   logic fifo_ready;
   logic fifo_valid;
   logic [COUNT_W-1:0] fifo_count;
   logic pop;
-  logic beat_ready;
-  logic [COUNT_W-1:0] reserved;
-  logic room_r;
+  logic out_free;
+  logic out_load;
+  logic mant_valid_r;
+  logic mlyr_valid_r;
+  logic [ANT_DATA_W-1:0] out_data_r;
+  logic out_last_r;
+  logic [USER_W-1:0] out_user_r;
 
   // Counters
   logic dl_count_valid_r;
@@ -204,34 +214,9 @@ module lm_egress
     end
   end
 
+  assign o_view_job = ctrl1_r.tag.job;
+
   // Stage 2
-  assign cfg1 = i_job_cfg[ctrl1_r.tag.job];
-  assign zero_all1 = ctrl1_r.tag.excess || ctrl1_r.tag.zero || ctrl1_r.tag.zero_block;
-
-  always_comb begin
-    for (int n = 0; n < LANES; n++) begin
-      if (ctrl1_r.dir == DIR_UL) begin
-        live1[n] = K_W'(n) < cfg1.k;
-      end else begin
-        live1[n] = (ctrl1_r.half ? M_W'(n + LANES) : M_W'(n)) < cfg1.m;
-      end
-      d1[n] = D_W'($signed(exp1_r[n])) - D_W'(cfg1.out_shift);
-    end
-  end
-
-  // Downlink lanes below K_MAX bypass the multipliers
-  always_comb begin
-    for (int k = 0; k < K_MAX; k++) begin
-      if (ctrl1_r.dir == DIR_UL) begin
-        scaled1[k].re = scale(data1_r[k].re, gain1_r[k]);
-        scaled1[k].im = scale(data1_r[k].im, gain1_r[k]);
-      end else begin
-        scaled1[k].re = PROD_W'(data1_r[k].re);
-        scaled1[k].im = PROD_W'(data1_r[k].im);
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctrl2_r.valid <= 1'b0;
@@ -246,40 +231,37 @@ module lm_egress
       ctrl2_r.half <= ctrl1_r.half;
       ctrl2_r.last <= ctrl1_r.last;
       ctrl2_r.tag <= ctrl1_r.tag;
-      scaled2_r <= scaled1;
-      upper2_r <= data1_r[LANES-1:K_MAX];
-      for (int n = 0; n < LANES; n++) begin
-        zero2_r[n] <= zero_all1 || !live1[n];
-        if (d1[n] > 0) begin
-          round2_r[n] <= 1'b1;
-          shift2_r[n] <= d1[n] > D_W'(ROUND_MAX) ? SHIFT_AMOUNT_W'(SAMPLE_W - 1 + ROUND_MAX)
-              : SHIFT_AMOUNT_W'(SAMPLE_W - 1) + SHIFT_AMOUNT_W'(d1[n]);
-        end else begin
-          round2_r[n] <= 1'b0;
-          shift2_r[n] <= -d1[n] > D_W'(LEFT_MAX) ? '0
-              : SHIFT_AMOUNT_W'(SAMPLE_W) - SHIFT_AMOUNT_W'(-d1[n]);
-        end
-      end
-      user2_r <= '0;
-      user2_r[TUSER_SOJ] <= ctrl1_r.tag.job_first && !ctrl1_r.half;
-      user2_r[TUSER_EXCESS] <= ctrl1_r.tag.excess;
-      user2_r[TUSER_ZERO_BLOCK] <= ctrl1_r.tag.zero_block;
-      user2_r[TUSER_ABORTED] <= ctrl1_r.tag.zero;
-      user2_r[TUSER_CLIP] <= ctrl1_r.tag.clip;
-      user2_r[TUSER_JOBNUM_LSB+:JOBNUM_W] <= cfg1.jobnum;
-      tlast2_r <= ctrl1_r.tag.sym_last && ctrl1_r.last;
+      data2_r <= data1_r;
+      exp2_r <= exp1_r;
+      gain2_r <= gain1_r;
     end
   end
 
-  // Stage 3
+  // The view answers the job that stage 1 showed one cycle ago, which is this stage's job.
+  assign cfg2 = i_view.cfg;
+  assign zero_all2 = ctrl2_r.tag.excess || ctrl2_r.tag.zero || ctrl2_r.tag.zero_block;
+
   always_comb begin
-    for (int n = 0; n < K_MAX; n++) begin
-      clamp_re3[n] = shift_clamp(scaled2_r[n].re, shift2_r[n]);
-      clamp_im3[n] = shift_clamp(scaled2_r[n].im, shift2_r[n]);
+    for (int n = 0; n < LANES; n++) begin
+      if (ctrl2_r.dir == DIR_UL) begin
+        live2[n] = K_W'(n) < cfg2.k;
+      end else begin
+        live2[n] = (ctrl2_r.half ? M_W'(n + LANES) : M_W'(n)) < cfg2.m;
+      end
+      d2[n] = D_W'($signed(exp2_r[n])) - D_W'(cfg2.out_shift);
     end
-    for (int n = K_MAX; n < LANES; n++) begin
-      clamp_re3[n] = shift_clamp(PROD_W'(upper2_r[n].re), shift2_r[n]);
-      clamp_im3[n] = shift_clamp(PROD_W'(upper2_r[n].im), shift2_r[n]);
+  end
+
+  // Downlink lanes below K_MAX bypass the multipliers
+  always_comb begin
+    for (int k = 0; k < K_MAX; k++) begin
+      if (ctrl2_r.dir == DIR_UL) begin
+        scaled2[k].re = scale(data2_r[k].re, gain2_r[k]);
+        scaled2[k].im = scale(data2_r[k].im, gain2_r[k]);
+      end else begin
+        scaled2[k].re = PROD_W'(data2_r[k].re);
+        scaled2[k].im = PROD_W'(data2_r[k].im);
+      end
     end
   end
 
@@ -297,25 +279,40 @@ module lm_egress
       ctrl3_r.half <= ctrl2_r.half;
       ctrl3_r.last <= ctrl2_r.last;
       ctrl3_r.tag <= ctrl2_r.tag;
-      re3_r <= clamp_re3;
-      im3_r <= clamp_im3;
-      round3_r <= round2_r;
-      zero3_r <= zero2_r;
-      user3_r <= user2_r;
-      tlast3_r <= tlast2_r;
+      scaled3_r <= scaled2;
+      upper3_r <= data2_r[LANES-1:K_MAX];
+      for (int n = 0; n < LANES; n++) begin
+        zero3_r[n] <= zero_all2 || !live2[n];
+        if (d2[n] > 0) begin
+          round3_r[n] <= 1'b1;
+          shift3_r[n] <= d2[n] > D_W'(ROUND_MAX) ? SHIFT_AMOUNT_W'(SAMPLE_W - 1 + ROUND_MAX)
+              : SHIFT_AMOUNT_W'(SAMPLE_W - 1) + SHIFT_AMOUNT_W'(d2[n]);
+        end else begin
+          round3_r[n] <= 1'b0;
+          shift3_r[n] <= -d2[n] > D_W'(LEFT_MAX) ? '0
+              : SHIFT_AMOUNT_W'(SAMPLE_W) - SHIFT_AMOUNT_W'(-d2[n]);
+        end
+      end
+      user3_r <= '0;
+      user3_r[TUSER_SOJ] <= ctrl2_r.tag.job_first && !ctrl2_r.half;
+      user3_r[TUSER_EXCESS] <= ctrl2_r.tag.excess;
+      user3_r[TUSER_ZERO_BLOCK] <= ctrl2_r.tag.zero_block;
+      user3_r[TUSER_ABORTED] <= ctrl2_r.tag.zero;
+      user3_r[TUSER_CLIP] <= ctrl2_r.tag.clip;
+      user3_r[TUSER_JOBNUM_LSB+:JOBNUM_W] <= cfg2.jobnum;
+      tlast3_r <= ctrl2_r.tag.sym_last && ctrl2_r.last;
     end
   end
 
-  // Stage 4
+  // Stage 3
   always_comb begin
-    for (int n = 0; n < LANES; n++) begin
-      logic [SAMPLE_W:0] re;
-      logic [SAMPLE_W:0] im;
-      re = round_sat(re3_r[n], round3_r[n]);
-      im = round_sat(im3_r[n], round3_r[n]);
-      out4[n].re = zero3_r[n] ? '0 : re[SAMPLE_W-1:0];
-      out4[n].im = zero3_r[n] ? '0 : im[SAMPLE_W-1:0];
-      sat4[n] = !zero3_r[n] && (re[SAMPLE_W] || im[SAMPLE_W]);
+    for (int n = 0; n < K_MAX; n++) begin
+      clamp_re3[n] = shift_clamp(scaled3_r[n].re, shift3_r[n]);
+      clamp_im3[n] = shift_clamp(scaled3_r[n].im, shift3_r[n]);
+    end
+    for (int n = K_MAX; n < LANES; n++) begin
+      clamp_re3[n] = shift_clamp(PROD_W'(upper3_r[n].re), shift3_r[n]);
+      clamp_im3[n] = shift_clamp(PROD_W'(upper3_r[n].im), shift3_r[n]);
     end
   end
 
@@ -333,23 +330,57 @@ module lm_egress
       ctrl4_r.half <= ctrl3_r.half;
       ctrl4_r.last <= ctrl3_r.last;
       ctrl4_r.tag <= ctrl3_r.tag;
-      out4_r <= out4;
-      sat4_r <= sat4 & {LANES{!ctrl3_r.tag.marker}};
+      re4_r <= clamp_re3;
+      im4_r <= clamp_im3;
+      round4_r <= round3_r;
+      zero4_r <= zero3_r;
       user4_r <= user3_r;
       tlast4_r <= tlast3_r;
     end
   end
 
-  // Result FIFO
-  // Room counts the stages in front of the FIFO as taken, and the array and the issue register
-  // may hold ARRAY_FILT_LAT + 2 more results when the room flag drops.
+  // Stage 4
   always_comb begin
-    push_entry.marker = ctrl4_r.tag.marker;
-    push_entry.dir = ctrl4_r.dir;
-    push_entry.job = ctrl4_r.tag.job;
-    push_entry.last = tlast4_r;
-    push_entry.user = user4_r;
-    push_entry.data = out4_r;
+    for (int n = 0; n < LANES; n++) begin
+      logic [SAMPLE_W:0] re;
+      logic [SAMPLE_W:0] im;
+      re = round_sat(re4_r[n], round4_r[n]);
+      im = round_sat(im4_r[n], round4_r[n]);
+      out4[n].re = zero4_r[n] ? '0 : re[SAMPLE_W-1:0];
+      out4[n].im = zero4_r[n] ? '0 : im[SAMPLE_W-1:0];
+      sat4[n] = !zero4_r[n] && (re[SAMPLE_W] || im[SAMPLE_W]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl5_r.valid <= 1'b0;
+    end else begin
+      ctrl5_r.valid <= ctrl4_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl4_r.valid) begin
+      ctrl5_r.dir <= ctrl4_r.dir;
+      ctrl5_r.half <= ctrl4_r.half;
+      ctrl5_r.last <= ctrl4_r.last;
+      ctrl5_r.tag <= ctrl4_r.tag;
+      out5_r <= out4;
+      sat5_r <= sat4 & {LANES{!ctrl4_r.tag.marker}};
+      user5_r <= user4_r;
+      tlast5_r <= tlast4_r;
+    end
+  end
+
+  // Result FIFO
+  always_comb begin
+    push_entry.marker = ctrl5_r.tag.marker;
+    push_entry.dir = ctrl5_r.dir;
+    push_entry.job = ctrl5_r.tag.job;
+    push_entry.last = tlast5_r;
+    push_entry.user = user5_r;
+    push_entry.data = out5_r;
   end
 
   lm_fifo #(
@@ -359,47 +390,55 @@ module lm_egress
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(ctrl4_r.valid),
+      .i_valid(ctrl5_r.valid),
       .o_ready(fifo_ready),
       .i_data (push_entry),
       .o_valid(fifo_valid),
-      .i_ready(beat_ready),
+      .i_ready(out_free),
       .o_data (head_entry),
       .o_count(fifo_count)
   );
 
-  assign reserved = fifo_count + COUNT_W'(ctrl1_r.valid) + COUNT_W'(ctrl2_r.valid)
-      + COUNT_W'(ctrl3_r.valid) + COUNT_W'(ctrl4_r.valid);
+  // Output register
+  // A marker leaves the FIFO only when the output register is free, so the stream done event
+  // never overtakes the job's last beat.
+  assign out_free = !(mant_valid_r || mlyr_valid_r) || (mant_valid_r && i_mant_tready)
+      || (mlyr_valid_r && i_mlyr_tready);
+  assign pop = fifo_valid && out_free;
+  assign out_load = pop && !head_entry.marker;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      room_r <= 1'b0;
-    end else begin
-      room_r <= reserved + COUNT_W'(EGRESS_ROOM) <= COUNT_W'(FIFO_DEPTH);
+      mant_valid_r <= 1'b0;
+      mlyr_valid_r <= 1'b0;
+    end else if (out_free) begin
+      mant_valid_r <= out_load && head_entry.dir == DIR_DL;
+      mlyr_valid_r <= out_load && head_entry.dir == DIR_UL;
     end
   end
 
-  assign o_room = room_r;
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_data_r <= head_entry.data;
+      out_last_r <= head_entry.last;
+      out_user_r <= head_entry.user;
+    end
+  end
 
-  // Output streams
-  // A marker leaves the FIFO without a beat.
-  assign beat_ready = head_entry.marker
-      || (head_entry.dir == DIR_UL ? i_mlyr_tready : i_mant_tready);
-  assign pop = fifo_valid && beat_ready;
+  assign o_mlyr_tvalid = mlyr_valid_r;
+  assign o_mlyr_tdata  = out_data_r[LYR_DATA_W-1:0];
+  assign o_mlyr_tlast  = out_last_r;
+  assign o_mlyr_tuser  = out_user_r;
 
-  assign o_mlyr_tvalid = i_rst_n && fifo_valid && !head_entry.marker && head_entry.dir == DIR_UL;
-  assign o_mlyr_tdata = head_entry.data[LYR_DATA_W-1:0];
-  assign o_mlyr_tlast = head_entry.last;
-  assign o_mlyr_tuser = head_entry.user;
+  assign o_mant_tvalid = mant_valid_r;
+  assign o_mant_tdata  = out_data_r;
+  assign o_mant_tlast  = out_last_r;
+  assign o_mant_tuser  = out_user_r;
 
-  assign o_mant_tvalid = i_rst_n && fifo_valid && !head_entry.marker && head_entry.dir == DIR_DL;
-  assign o_mant_tdata = head_entry.data;
-  assign o_mant_tlast = head_entry.last;
-  assign o_mant_tuser = head_entry.user;
-
-  // Events
+  // Credits and events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      o_credit <= 1'b0;
       o_stream_done_valid <= 1'b0;
       o_activity_valid <= 1'b0;
       o_stat_valid <= 1'b0;
@@ -407,11 +446,12 @@ module lm_egress
       dl_count_valid_r <= 1'b0;
       o_cnt_dl_sat <= '0;
     end else begin
+      o_credit <= pop;
       o_stream_done_valid <= pop && head_entry.marker;
-      o_activity_valid <= pop && !head_entry.marker;
-      o_stat_valid <= ctrl4_r.valid && sat4_r != '0;
-      o_cnt_sat <= ctrl4_r.valid && ctrl4_r.dir == DIR_UL ? sat4_r[K_MAX-1:0] : '0;
-      dl_count_valid_r <= ctrl4_r.valid && ctrl4_r.dir == DIR_DL;
+      o_activity_valid <= out_load;
+      o_stat_valid <= ctrl5_r.valid && sat5_r != '0;
+      o_cnt_sat <= ctrl5_r.valid && ctrl5_r.dir == DIR_UL ? sat5_r[K_MAX-1:0] : '0;
+      dl_count_valid_r <= ctrl5_r.valid && ctrl5_r.dir == DIR_DL;
       o_cnt_dl_sat <= dl_count_valid_r ? 6'($countones(dl_sat_r)) : '0;
     end
   end
@@ -419,25 +459,39 @@ module lm_egress
   always_ff @(posedge i_clk) begin
     o_stream_done_job <= head_entry.job;
     o_activity_job <= head_entry.job;
-    o_stat_job <= ctrl4_r.tag.job;
+    o_stat_job <= ctrl5_r.tag.job;
     o_stat_flags <= '0;
     o_stat_flags.out_sat <= 1'b1;
-    dl_sat_r <= sat4_r;
+    dl_sat_r <= sat5_r;
   end
 
   // Unused
   logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl4_r.half, ctrl4_r.last, ctrl4_r.tag.t, ctrl4_r.tag.f,
-      ctrl3_r.half, ctrl3_r.last, ctrl2_r.tag, ctrl3_r.tag, cfg1};
+  assign unused_ctrl = ^{ctrl5_r.half, ctrl5_r.last, ctrl5_r.tag.t, ctrl5_r.tag.f, ctrl4_r.half,
+      ctrl4_r.last, ctrl3_r.tag, ctrl4_r.tag, ctrl3_r.half, ctrl3_r.last, cfg2, i_view.job,
+      i_view.state, fifo_count};
+
+  // Depth check
+  if (FIFO_DEPTH < EGRESS_CREDITS) begin : g_depth_check
+    $error("lm_egress: FIFO_DEPTH %0d is below EGRESS_CREDITS %0d", FIFO_DEPTH, EGRESS_CREDITS);
+  end
 
   // Assertions
 `ifndef SYNTHESIS
   a_never_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl4_r.valid |-> fifo_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl5_r.valid |-> fifo_ready)
   else $error("lm_egress: result dropped, FIFO full");
 
+  a_view_echo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctrl2_r.valid |-> i_view.job == ctrl2_r.tag.job)
+  else $error("lm_egress: view of job %0d for a result of job %0d", i_view.job, ctrl2_r.tag.job);
+
+  a_one_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_mant_tvalid && o_mlyr_tvalid));
+
   a_no_tvalid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_mant_tvalid && !o_mlyr_tvalid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_mant_tvalid && !o_mlyr_tvalid && !o_credit);
 
   a_mant_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

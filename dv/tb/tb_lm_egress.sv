@@ -41,8 +41,10 @@ module tb_lm_egress;
   logic clk;
   logic rst_n;
   job_cfg_t job_cfg[JOBS];
+  logic [JOB_W-1:0] view_job;
+  job_view_t view;
   result_t res;
-  logic room;
+  logic credit;
   logic mant_tvalid;
   logic mant_tready;
   logic [ANT_DATA_W-1:0] mant_tdata;
@@ -66,7 +68,8 @@ module tb_lm_egress;
   lm_egress u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
-      .i_job_cfg          (job_cfg),
+      .o_view_job         (view_job),
+      .i_view             (view),
       .i_res_valid        (res.valid),
       .i_res_dir          (res.dir),
       .i_res_half         (res.half),
@@ -75,7 +78,7 @@ module tb_lm_egress;
       .i_res_data         (res.data),
       .i_res_exp          (res.exp),
       .i_res_gain         (res.gain),
-      .o_room             (room),
+      .o_credit           (credit),
       .o_mant_tvalid      (mant_tvalid),
       .i_mant_tready      (mant_tready),
       .o_mant_tdata       (mant_tdata),
@@ -99,6 +102,13 @@ module tb_lm_egress;
 
   initial clk = 1'b0;
   always #CLK_HALF clk = ~clk;
+
+  // Job table read port: the entry of the job shown one cycle earlier
+  always @(posedge clk) begin
+    view.job   <= view_job;
+    view.state <= JOB_READY;
+    view.cfg   <= job_cfg[view_job];
+  end
 
   // Random source
   logic [31:0] state = 32'h1f12_3bb5;
@@ -281,8 +291,26 @@ module tb_lm_egress;
   result_t line[ARRAY_FILT_LAT];
   int issue_percent;
   int ready_percent;
-  int room_low_cycles;
   bit full_rate;
+
+  // Credits as lm_seq keeps them: one per result that makes a FIFO entry
+  int credits;
+  int credit_returns;
+  int entries_issued;
+  int starved_cycles;
+  int held_empty_cycles;
+
+  function automatic bit makes_entry(input result_t r);
+    return r.dir == DIR_DL || r.last || r.tag.marker;
+  endfunction
+
+  function automatic void take_credit();
+    credits++;
+    credit_returns++;
+    if (credits > EGRESS_CREDITS) begin
+      $fatal(1, "tb_lm_egress: credit returned with none outstanding");
+    end
+  endfunction
 
   function automatic result_t make_result(input int job, input dir_e dir, input bit half,
                                           input bit last, input re_tag_t tag);
@@ -415,7 +443,11 @@ module tb_lm_egress;
     markers_out = 0;
     activity_count = 0;
     issued = 0;
-    room_low_cycles = 0;
+    credits = EGRESS_CREDITS;
+    credit_returns = 0;
+    entries_issued = 0;
+    starved_cycles = 0;
+    held_empty_cycles = 0;
 
     rst_n = 1'b0;
     res = '{valid: 1'b0, dir: DIR_UL, default: '0};
@@ -426,25 +458,29 @@ module tb_lm_egress;
       if (c > 0 && (mant_tvalid || mlyr_tvalid)) begin
         $fatal(1, "tb_lm_egress: tvalid high in reset");
       end
-      if (c > 0 && (stat_valid || stream_done_valid || activity_valid)) begin
+      if (c > 0 && (stat_valid || stream_done_valid || activity_valid || credit)) begin
         $fatal(1, "tb_lm_egress: job event in reset");
       end
     end
     rst_n <= 1'b1;
 
     for (cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
-      // Phases: full rate, output stalls, random
-      full_rate = (cycle / 1000) % 4 == 0 && issued < target;
-      case ((cycle / 1000) % 4)
+      // Phases: full rate, outputs held off at full rate, output stalls, random
+      full_rate = (cycle / 1000) % 5 == 0 && issued < target;
+      case ((cycle / 1000) % 5)
         0: begin
           issue_percent = 100;
           ready_percent = 100;
         end
         1: begin
+          issue_percent = 100;
+          ready_percent = 0;
+        end
+        2: begin
           issue_percent = 90;
           ready_percent = 10;
         end
-        2: begin
+        3: begin
           issue_percent = 60;
           ready_percent = 70;
         end
@@ -486,11 +522,9 @@ module tb_lm_egress;
         got_out_sat[int'(stat_job)] = 1'b1;
       end
       activity_count += int'(activity_valid);
-      if (full_rate && cycle % 1000 >= WARMUP && !room) begin
-        room_low_cycles++;
-      end
+      if (credit) take_credit();
 
-      // Array stand-in: an RE issues only with room, and its results come out later
+      // Array stand-in: a result that makes an entry issues only with a credit
       res <= line[ARRAY_FILT_LAT-1];
       if (line[ARRAY_FILT_LAT-1].valid) begin
         expect_result(line[ARRAY_FILT_LAT-1]);
@@ -499,12 +533,23 @@ module tb_lm_egress;
         line[s] = line[s-1];
       end
       line[0] = '{valid: 1'b0, dir: DIR_UL, default: '0};
-      if (issue_q.size() == 0 && room && issued < target && draw(100) < issue_percent) begin
+      if (issue_q.size() == 0 && issued < target && draw(100) < issue_percent) begin
         issue_re();
         issued++;
       end
       if (issue_q.size() != 0) begin
-        line[0] = issue_q.pop_front();
+        if (!makes_entry(issue_q[0])) begin
+          line[0] = issue_q.pop_front();
+        end else if (credits > 0) begin
+          credits--;
+          entries_issued++;
+          line[0] = issue_q.pop_front();
+        end else if (full_rate && cycle % 1000 >= WARMUP) begin
+          starved_cycles++;
+        end
+      end
+      if (credits == 0 && ready_percent == 0) begin
+        held_empty_cycles++;
       end
       mant_tready <= draw(100) < ready_percent;
       mlyr_tready <= draw(100) < ready_percent;
@@ -529,6 +574,7 @@ module tb_lm_egress;
       end
       got_dl_sat += longint'(cnt_dl_sat);
       activity_count += int'(activity_valid);
+      if (credit) take_credit();
       if (stat_valid) got_out_sat[int'(stat_job)] = 1'b1;
       if (mant_tvalid || mlyr_tvalid) begin
         $fatal(1, "tb_lm_egress: beat after the last result");
@@ -553,8 +599,16 @@ module tb_lm_egress;
     if (activity_count != beats_out) begin
       $fatal(1, "tb_lm_egress: %0d activity events for %0d beats", activity_count, beats_out);
     end
-    if (room_low_cycles != 0) begin
-      $fatal(1, "tb_lm_egress: room low in %0d cycles at full rate", room_low_cycles);
+    if (credit_returns != beats_out + markers_out || credit_returns != entries_issued
+        || credits != EGRESS_CREDITS) begin
+      $fatal(1, "tb_lm_egress: %0d credits back for %0d entries issued, %0d beats and %0d markers",
+             credit_returns, entries_issued, beats_out, markers_out);
+    end
+    if (starved_cycles != 0) begin
+      $fatal(1, "tb_lm_egress: out of credits in %0d cycles at full rate", starved_cycles);
+    end
+    if (held_empty_cycles == 0) begin
+      $fatal(1, "tb_lm_egress: the held-off outputs never used up the credits");
     end
     for (int c = 0; c < int'(COVER_COUNT); c++) begin
       cover_e item;
@@ -571,6 +625,8 @@ module tb_lm_egress;
              covered[COVER_UL_GAIN_ZERO], covered[COVER_UL_GAIN_HALF], covered[COVER_UL_GAIN_FULL]);
     $display("tb_lm_egress: %0d REs, %0d beats, %0d markers, %0d downlink saturations", issued,
              beats_out, markers_out, got_dl_sat);
+    $display("tb_lm_egress: %0d credits returned, %0d cycles held off with every credit spent",
+             credit_returns, held_empty_cycles);
     $display("TEST PASSED %s", name);
     $finish;
   end
