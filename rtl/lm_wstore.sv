@@ -3,8 +3,8 @@
 // Each bank is a single-port RAM that holds one time block, as a sideband word and 32 weight words
 // per block slot. Banks go from free through filling and full to reading, with lm_wbuild writing
 // the filling bank and lm_seq opening, loading from and closing the reading one. A load reads the
-// slot's sideband word and then streams the 32 words into the array's shadow set with their
-// exponents.
+// slot's sideband word and words 0 and 1, holds word 0 until the array has reported the swap that
+// frees the shadow set, and then streams the 32 words into the set with their exponents.
 module lm_wstore
   import lm_pkg::*;
 (
@@ -27,17 +27,21 @@ module lm_wstore
     output logic        [ TB_W-1:0] o_bank_t    [BANKS],
 
     // Commands from lm_seq
-    input  logic             i_rd_open_valid,
-    input  logic             i_rd_open_bank,
-    input  logic             i_load_valid,
-    output logic             o_load_ready,
-    input  logic             i_load_bank,
-    input  logic [ FB_W-1:0] i_load_f,
-    input  dir_e             i_load_dir,
-    input  logic             i_rd_close_valid,
-    input  logic             i_rd_close_bank,
-    input  logic             i_free_job_valid,
-    input  logic [JOB_W-1:0] i_free_job,
+    input  logic                  i_rd_open_valid,
+    input  logic                  i_rd_open_bank,
+    input  logic                  i_load_valid,
+    output logic                  o_load_ready,
+    input  logic                  i_load_bank,
+    input  logic [      FB_W-1:0] i_load_f,
+    input  dir_e                  i_load_dir,
+    input  logic [SWAP_SEQ_W-1:0] i_load_swaps,
+    input  logic                  i_rd_close_valid,
+    input  logic                  i_rd_close_bank,
+    input  logic                  i_free_job_valid,
+    input  logic [     JOB_W-1:0] i_free_job,
+
+    // Swaps from lm_array
+    input logic i_swap_done,
 
     // Load stream into the array's shadow set
     output logic                             o_wload_valid,
@@ -59,14 +63,16 @@ module lm_wstore
   localparam int SLOT_WORDS = WORDS_PER_BLOCK + 1;
   localparam int DEPTH = NFB_MAX * SLOT_WORDS;
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam int COUNT_W = $clog2(SLOT_WORDS);
-  localparam logic [COUNT_W-1:0] LAST_READ = COUNT_W'(WORDS_PER_BLOCK);
-  localparam int AHEAD_READS = 3;
+  localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(WORDS_PER_BLOCK - 1);
+  localparam logic [WORD_W-1:0] FIRST_STREAM_WORD = WORD_W'(2);
 
+  // Bank states and write target
   bank_state_e state_r[BANKS];
   bank_state_e state_nxt[BANKS];
   logic [JOB_W-1:0] job_r[BANKS];
+  logic [JOB_W-1:0] job_nxt[BANKS];
   logic [TB_W-1:0] t_r[BANKS];
+  logic [TB_W-1:0] t_nxt[BANKS];
 
   logic [BANKS-1:0] filling;
   logic [BANKS-1:0] free;
@@ -74,6 +80,12 @@ module lm_wstore
   logic [BANKS-1:0] closed_match;
   logic [BANKS-1:0] job_freed;
   logic [BANKS-1:0] turns_full;
+  logic [BANKS-1:0] filling_nxt;
+  logic [BANKS-1:0] free_nxt;
+  logic [BANKS-1:0] fill_match_nxt;
+  logic wr_ready_now;
+  logic wr_ready_nxt;
+  logic wr_ready_r;
   logic wr_accept;
   logic wr_bank;
   logic wr_closes;
@@ -83,36 +95,38 @@ module lm_wstore
   logic [ADDR_W-1:0] write_addr_r;
   logic [ANT_DATA_W-1:0] write_data_r;
 
+  // Load fetch
   typedef enum logic [2:0] {
-    AHEAD_IDLE     = 3'd0,
-    AHEAD_SIDEBAND = 3'd1,
-    AHEAD_WORD0    = 3'd2,
-    AHEAD_WORD1    = 3'd3,
-    AHEAD_READY    = 3'd4
-  } ahead_e;
+    FETCH_IDLE     = 3'd0,
+    FETCH_SIDEBAND = 3'd1,
+    FETCH_WORD0    = 3'd2,
+    FETCH_WORD1    = 3'd3,
+    FETCH_HELD     = 3'd4,
+    FETCH_STREAM   = 3'd5
+  } fetch_e;
 
-  logic read_busy_r;
-  logic read_bank_r;
-  logic [ADDR_W-1:0] read_base_r;
-  logic [FB_W-1:0] read_f_r;
-  dir_e read_dir_r;
-  logic [COUNT_W-1:0] read_count_r;
-  logic [ADDR_W-1:0] read_addr;
+  fetch_e fetch_r;
+  fetch_e fetch_nxt;
+  logic owned_r;
+  logic owned_nxt;
+  logic fetch_bank_r;
+  logic [ADDR_W-1:0] fetch_base_r;
+  logic [FB_W-1:0] fetch_f_r;
+  dir_e fetch_dir_r;
+  logic [WORD_W-1:0] fetch_word_r;
+  logic [SWAP_SEQ_W-1:0] swaps_r;
+  logic fetch_reading;
+  logic fetch_reads;
+  logic [FB_W-1:0] last_slot_r[BANKS];
+  logic [FB_W-1:0] ahead_f;
+  logic ahead_start;
+
+  logic load_ready_r;
   logic load_accept;
   logic load_hit;
-
-  logic [FB_W-1:0] last_slot_r[BANKS];
-  ahead_e ahead_r;
-  logic ahead_bank_r;
-  logic [ADDR_W-1:0] ahead_base_r;
-  logic [FB_W-1:0] ahead_f_r;
-  dir_e ahead_dir_r;
-  logic ahead_reading;
-  logic ahead_busy;
-  logic ahead_read;
-  logic ahead_start;
-  logic [FB_W-1:0] ahead_next_f;
-  logic ahead_data_r;
+  logic [SWAP_SEQ_W-1:0] swap_count_r;
+  logic [SWAP_SEQ_W-1:0] swaps_due;
+  logic release_word0;
 
   logic read_en;
   logic read_sideband;
@@ -120,7 +134,9 @@ module lm_wstore
   logic [ADDR_W-1:0] read_base;
   logic [WORD_W-1:0] read_word;
   dir_e read_dir;
+  logic [ADDR_W-1:0] read_addr;
 
+  // Read data and output stage
   logic data_valid_r;
   logic data_sideband_r;
   logic data_bank_r;
@@ -128,12 +144,10 @@ module lm_wstore
   logic [WORD_W-1:0] data_index_r;
   logic [ANT_DATA_W-1:0] rdata[BANKS];
   logic [ANT_DATA_W-1:0] data;
-  logic ahead_ready;
-  logic stage_word;
   logic stage_sideband;
-  logic stage_bank;
-  dir_e stage_dir;
-  logic [WORD_W-1:0] stage_index;
+  logic stage_word0;
+  logic stage_next;
+  logic flow_r;
   // Only the exponents, gains and zero flags of the sideband are used here
   /* verilator lint_off UNUSEDSIGNAL */
   sideband_t sideband;
@@ -150,6 +164,7 @@ module lm_wstore
   logic [ANT_DATA_W-1:0] wload_data_r;
   logic [1:0][EXP_W-1:0] wload_exp_r;
   logic [GAIN_W-1:0] wload_gain_r;
+  logic load_done_r;
   logic zero_valid_r;
   logic zero_r;
   logic tb_full_valid_r;
@@ -173,8 +188,8 @@ module lm_wstore
     end
   end
 
-  assign o_wr_ready = |fill_match || (!(|filling) && |free);
-  assign wr_accept = i_wr_valid && o_wr_ready;
+  assign wr_ready_now = |fill_match || (!(|filling) && |free);
+  assign wr_accept = i_wr_valid && wr_ready_r;
   assign wr_bank = |fill_match ? fill_match[1] : !free[0];
   assign wr_closes = i_wr_index == WADDR_W'(SIDEBAND_WORD) && i_wr_tb_last;
 
@@ -217,6 +232,17 @@ module lm_wstore
     end
   end
 
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      job_nxt[b] = job_r[b];
+      t_nxt[b]   = t_r[b];
+      if (wr_accept && wr_bank == 1'(b) && free[b]) begin
+        job_nxt[b] = i_wr_job;
+        t_nxt[b]   = i_wr_t;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < BANKS; b++) begin
       if (!i_rst_n) begin
@@ -225,10 +251,8 @@ module lm_wstore
         t_r[b] <= '0;
       end else begin
         state_r[b] <= state_nxt[b];
-        if (wr_accept && wr_bank == 1'(b) && free[b]) begin
-          job_r[b] <= i_wr_job;
-          t_r[b]   <= i_wr_t;
-        end
+        job_r[b] <= job_nxt[b];
+        t_r[b] <= t_nxt[b];
       end
     end
   end
@@ -236,6 +260,30 @@ module lm_wstore
   assign o_bank_state = state_r;
   assign o_bank_job = job_r;
   assign o_bank_t = t_r;
+
+  // Write ready
+  // The flop answers this cycle's job and t against the bank states of the next cycle, so it
+  // follows a bank turning full, a free_job and a close without delay. It is stale only for a
+  // write whose job or t differ from the cycle before, which lm_wbuild never presents.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      filling_nxt[b] = state_nxt[b] == BANK_FILLING;
+      free_nxt[b] = state_nxt[b] == BANK_FREE;
+      fill_match_nxt[b] = filling_nxt[b] && job_nxt[b] == i_wr_job && t_nxt[b] == i_wr_t;
+    end
+  end
+
+  assign wr_ready_nxt = |fill_match_nxt || (!(|filling_nxt) && |free_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ready_r <= 1'b0;
+    end else begin
+      wr_ready_r <= wr_ready_nxt;
+    end
+  end
+
+  assign o_wr_ready = wr_ready_r;
 
   // Time block complete
   always_ff @(posedge i_clk) begin
@@ -274,74 +322,96 @@ module lm_wstore
     end
   end
 
-  // Load reads
-  // A load reads its sideband word in the cycle it is accepted and its 32 words after it. After
-  // the last read we read ahead in the same bank, into the slot that follows (block 0 after the
-  // last block of the time block): its sideband word into the exponent registers, word 0 into the
-  // output register, where it waits without o_wload_valid, and word 1, which waits in the RAM's
-  // read data. A load of that slot skips those three reads and sends word 0 in the cycle it is
-  // accepted, so loads of consecutive blocks take 33 cycles each.
-  assign ahead_reading = state_r[ahead_bank_r] == BANK_READING;
-  assign ahead_busy = ahead_r == AHEAD_SIDEBAND || ahead_r == AHEAD_WORD0 || ahead_r == AHEAD_WORD1;
-  assign ahead_read = ahead_busy && ahead_reading;
+  // Swap count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swap_count_r <= '0;
+    end else begin
+      swap_count_r <= swap_count_r + SWAP_SEQ_W'(i_swap_done);
+    end
+  end
 
-  // A write takes the port only in a bank that has just turned full, which may be opened with its
-  // first load in that cycle, so the load waits for it.
-  assign o_load_ready = !read_busy_r && !ahead_busy
-      && !(write_valid_r && write_bank_r == i_load_bank);
-  assign load_accept = i_load_valid && o_load_ready;
-  assign load_hit = load_accept && ahead_ready && ahead_reading
-      && i_load_bank == ahead_bank_r && i_load_f == ahead_f_r && i_load_dir == ahead_dir_r;
+  // Load fetch
+  // A load reads its sideband word in the cycle it is accepted, then words 0 and 1, and holds
+  // there until the swap count reaches the load's i_load_swaps: word 0 waits in the output
+  // register and word 1 in the RAM's read data. After the last word we read ahead in the same
+  // bank the same way, into the slot that follows (block 0 after the last block of the time
+  // block). A load of that slot is a hit and skips the three reads.
+  assign fetch_reading = state_r[fetch_bank_r] == BANK_READING;
+  assign load_accept = i_load_valid && load_ready_r;
+  assign load_hit = load_accept && fetch_r == FETCH_HELD && !owned_r && fetch_reading
+      && i_load_bank == fetch_bank_r && i_load_f == fetch_f_r && i_load_dir == fetch_dir_r;
+  assign swaps_due = load_accept ? i_load_swaps : swaps_r;
+  assign release_word0 = (owned_r || load_hit) && swap_count_r == swaps_due
+      && (fetch_r == FETCH_WORD1 || fetch_r == FETCH_HELD);
+
+  assign ahead_f = fetch_f_r == last_slot_r[fetch_bank_r] ? '0 : fetch_f_r + 1'b1;
+  assign ahead_start = fetch_r == FETCH_STREAM && fetch_word_r == LAST_WORD
+      && ahead_f < FB_W'(NFB_MAX);
+
+  always_comb begin
+    fetch_nxt = fetch_r;
+    owned_nxt = owned_r;
+    if (load_accept) begin
+      owned_nxt = 1'b1;
+      if (!load_hit) begin
+        fetch_nxt = FETCH_WORD0;
+      end else if (release_word0) begin
+        fetch_nxt = FETCH_STREAM;
+      end
+    end else if (!owned_r && fetch_r != FETCH_IDLE && !fetch_reading) begin
+      fetch_nxt = FETCH_IDLE;
+    end else begin
+      unique case (fetch_r)
+        FETCH_SIDEBAND: fetch_nxt = FETCH_WORD0;
+        FETCH_WORD0: fetch_nxt = FETCH_WORD1;
+        FETCH_WORD1, FETCH_HELD: fetch_nxt = release_word0 ? FETCH_STREAM : FETCH_HELD;
+        FETCH_STREAM: begin
+          if (fetch_word_r == LAST_WORD) begin
+            owned_nxt = 1'b0;
+            fetch_nxt = ahead_start ? FETCH_SIDEBAND : FETCH_IDLE;
+          end
+        end
+        default: fetch_nxt = FETCH_IDLE;
+      endcase
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_busy_r  <= 1'b0;
-      read_count_r <= '0;
-    end else if (load_accept) begin
-      read_busy_r  <= 1'b1;
-      read_count_r <= load_hit ? COUNT_W'(AHEAD_READS + 1) : COUNT_W'(1);
-    end else if (read_busy_r) begin
-      read_busy_r  <= read_count_r != LAST_READ;
-      read_count_r <= read_count_r + 1'b1;
+      fetch_r <= FETCH_IDLE;
+      owned_r <= 1'b0;
+      load_ready_r <= 1'b0;
+    end else begin
+      fetch_r <= fetch_nxt;
+      owned_r <= owned_nxt;
+      // A write takes the port only in a bank that has just turned full, which may be opened with
+      // its first load in the next cycle, so loads wait for that cycle.
+      load_ready_r <= !owned_nxt && (fetch_nxt == FETCH_IDLE || fetch_nxt == FETCH_HELD)
+          && !(|turns_full);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load_accept) begin
-      read_bank_r <= i_load_bank;
-      read_base_r <= read_base;
-      read_f_r    <= i_load_f;
-      read_dir_r  <= i_load_dir;
+    if (load_accept && !load_hit) begin
+      fetch_bank_r <= i_load_bank;
+      fetch_base_r <= ADDR_W'(i_load_f) * ADDR_W'(SLOT_WORDS);
+      fetch_f_r <= i_load_f;
+      fetch_dir_r <= i_load_dir;
+    end else if (ahead_start) begin
+      fetch_base_r <= ADDR_W'(ahead_f) * ADDR_W'(SLOT_WORDS);
+      fetch_f_r <= ahead_f;
     end
-  end
-
-  // Read port, read_count_r - 1 being the word of a running load
-  always_comb begin
-    read_en = load_accept || read_busy_r || ahead_read;
-    read_sideband = 1'b0;
     if (load_accept) begin
-      read_bank = i_load_bank;
-      read_dir = i_load_dir;
-      read_base = load_hit ? ahead_base_r : ADDR_W'(i_load_f) * ADDR_W'(SLOT_WORDS);
-      read_sideband = !load_hit;
-      read_word = WORD_W'(AHEAD_READS - 1);
-    end else if (read_busy_r) begin
-      read_bank = read_bank_r;
-      read_dir  = read_dir_r;
-      read_base = read_base_r;
-      read_word = WORD_W'(read_count_r - 1'b1);
+      swaps_r <= i_load_swaps;
+    end
+    if (fetch_r != FETCH_STREAM) begin
+      fetch_word_r <= FIRST_STREAM_WORD;
     end else begin
-      read_bank = ahead_bank_r;
-      read_dir = ahead_dir_r;
-      read_base = ahead_base_r;
-      read_sideband = ahead_r == AHEAD_SIDEBAND;
-      read_word = ahead_r == AHEAD_WORD1 ? WORD_W'(1) : WORD_W'(0);
+      fetch_word_r <= fetch_word_r + 1'b1;
     end
   end
 
-  assign read_addr = read_base + (read_sideband ? ADDR_W'(SIDEBAND_WORD) : ADDR_W'(read_word));
-
-  // Read-ahead
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < BANKS; b++) begin
       if (!i_rst_n) begin
@@ -352,37 +422,31 @@ module lm_wstore
     end
   end
 
-  assign ahead_next_f = read_f_r == last_slot_r[read_bank_r] ? '0 : read_f_r + 1'b1;
-  assign ahead_start  = read_busy_r && read_count_r == LAST_READ && ahead_next_f < FB_W'(NFB_MAX);
+  // Read port
+  assign fetch_reads = (owned_r || fetch_reading) && (fetch_r == FETCH_SIDEBAND
+      || fetch_r == FETCH_WORD0 || fetch_r == FETCH_WORD1 || fetch_r == FETCH_STREAM);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ahead_r <= AHEAD_IDLE;
-      ahead_data_r <= 1'b0;
-    end else begin
-      ahead_data_r <= ahead_read && ahead_r != AHEAD_WORD1;
-      if (load_accept || (ahead_r != AHEAD_IDLE && !ahead_reading)) begin
-        ahead_r <= AHEAD_IDLE;
-      end else if (ahead_start) begin
-        ahead_r <= AHEAD_SIDEBAND;
-      end else if (ahead_r == AHEAD_SIDEBAND) begin
-        ahead_r <= AHEAD_WORD0;
-      end else if (ahead_r == AHEAD_WORD0) begin
-        ahead_r <= AHEAD_WORD1;
-      end else if (ahead_r == AHEAD_WORD1) begin
-        ahead_r <= AHEAD_READY;
-      end
+  always_comb begin
+    read_en = fetch_reads;
+    read_bank = fetch_bank_r;
+    read_dir = fetch_dir_r;
+    read_base = fetch_base_r;
+    read_sideband = fetch_r == FETCH_SIDEBAND;
+    unique case (fetch_r)
+      FETCH_WORD1: read_word = WORD_W'(1);
+      FETCH_STREAM: read_word = fetch_word_r;
+      default: read_word = '0;
+    endcase
+    if (load_accept && !load_hit) begin
+      read_en = 1'b1;
+      read_bank = i_load_bank;
+      read_dir = i_load_dir;
+      read_base = ADDR_W'(i_load_f) * ADDR_W'(SLOT_WORDS);
+      read_sideband = 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ahead_start) begin
-      ahead_bank_r <= read_bank_r;
-      ahead_base_r <= ADDR_W'(ahead_next_f) * ADDR_W'(SLOT_WORDS);
-      ahead_f_r    <= ahead_next_f;
-      ahead_dir_r  <= read_dir_r;
-    end
-  end
+  assign read_addr = read_base + (read_sideband ? ADDR_W'(SIDEBAND_WORD) : ADDR_W'(read_word));
 
   // Banks
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -404,11 +468,26 @@ module lm_wstore
   end
 
   // Read data
+  // Word 0 goes to the output register as soon as it arrives, and the words after it only once
+  // word 0 has been released. Until then word 1 stays in the RAM's read data, which holds while
+  // its bank is idle.
+  assign data = rdata[data_bank_r];
+  assign sideband = sideband_t'(data);
+  assign stage_sideband = data_valid_r && data_sideband_r;
+  assign stage_word0 = data_valid_r && !data_sideband_r && data_index_r == '0;
+  assign stage_next = data_valid_r && !data_sideband_r && data_index_r != '0 && flow_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_valid_r <= 1'b0;
+      flow_r <= 1'b0;
     end else begin
-      data_valid_r <= load_accept || read_busy_r;
+      data_valid_r <= read_en || (data_valid_r && !stage_sideband && !stage_word0 && !stage_next);
+      if (release_word0) begin
+        flow_r <= 1'b1;
+      end else if (stage_next && data_index_r == LAST_WORD) begin
+        flow_r <= 1'b0;
+      end
     end
   end
 
@@ -420,19 +499,6 @@ module lm_wstore
       data_index_r <= read_word;
     end
   end
-
-  // While a read-ahead waits, its word 1 sits in the RAM's read data, and any request moves that
-  // word into the output register without waiting for the slot compare. A request for another
-  // slot is a miss that drops the read-ahead, and it stays up until it is accepted.
-  assign ahead_ready = ahead_r == AHEAD_READY;
-  assign stage_sideband = (data_valid_r || ahead_data_r) && data_sideband_r;
-  assign stage_word = ((data_valid_r || ahead_data_r) && !data_sideband_r)
-      || (ahead_ready && i_load_valid);
-  assign stage_bank = ahead_ready ? ahead_bank_r : data_bank_r;
-  assign stage_dir = ahead_ready ? ahead_dir_r : data_dir_r;
-  assign stage_index = ahead_ready ? WORD_W'(1) : data_index_r;
-  assign data = rdata[stage_bank];
-  assign sideband = sideband_t'(data);
 
   // Sideband exponents and gains
   always_ff @(posedge i_clk) begin
@@ -446,13 +512,13 @@ module lm_wstore
   // Uplink word 2k + h has F = base_exp[k] - shift[2k + h]. Downlink word w has one F per
   // antenna, base_exp[0] - shift[2w] and base_exp[0] - shift[2w + 1].
   always_comb begin
-    if (stage_dir == DIR_UL) begin
-      word_exp[0] = $signed(base_exp_r[stage_index[WORD_W-1:1]]) -
-          $signed(EXP_W'(shift_r[stage_index]));
+    if (data_dir_r == DIR_UL) begin
+      word_exp[0] = $signed(base_exp_r[data_index_r[WORD_W-1:1]]) -
+          $signed(EXP_W'(shift_r[data_index_r]));
       word_exp[1] = word_exp[0];
     end else begin
-      word_exp[0] = $signed(base_exp_r[0]) - $signed(EXP_W'(shift_r[{stage_index, 1'b0}]));
-      word_exp[1] = $signed(base_exp_r[0]) - $signed(EXP_W'(shift_r[{stage_index, 1'b1}]));
+      word_exp[0] = $signed(base_exp_r[0]) - $signed(EXP_W'(shift_r[{data_index_r, 1'b0}]));
+      word_exp[1] = $signed(base_exp_r[0]) - $signed(EXP_W'(shift_r[{data_index_r, 1'b1}]));
     end
   end
 
@@ -460,31 +526,31 @@ module lm_wstore
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wload_valid_r <= 1'b0;
+      load_done_r   <= 1'b0;
       zero_valid_r  <= 1'b0;
     end else begin
-      wload_valid_r <= (data_valid_r && !data_sideband_r) || load_hit;
-      zero_valid_r  <= (data_valid_r && data_sideband_r) || load_hit;
+      wload_valid_r <= release_word0 || stage_next;
+      load_done_r   <= stage_next && data_index_r == LAST_WORD;
+      zero_valid_r  <= (stage_sideband && owned_r) || load_hit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_word) begin
-      wload_dir_r <= stage_dir;
-      wload_index_r <= stage_index;
+    if (stage_word0 || stage_next) begin
+      wload_dir_r <= data_dir_r;
+      wload_index_r <= data_index_r;
       wload_data_r <= data;
       wload_exp_r[0] <= word_exp[0];
       wload_exp_r[1] <= word_exp[1];
-      wload_gain_r <= stage_dir == DIR_UL ? gain_r[stage_index[WORD_W-1:1]] : '0;
+      wload_gain_r <= data_dir_r == DIR_UL ? gain_r[data_index_r[WORD_W-1:1]] : '0;
     end
     if (stage_sideband) begin
       zero_r <= sideband.failed || sideband.poison;
     end
   end
 
-  // Word 0 of a read-ahead leaves in the cycle its load is accepted, and the shadow set counts as
-  // loaded in the cycle of the last word, because the array writes a word in the cycle after it
-  // takes it and a swap takes effect one cycle later still.
-  assign o_wload_valid = wload_valid_r || load_hit;
+  assign o_load_ready = load_ready_r;
+  assign o_wload_valid = wload_valid_r;
   assign o_wload_dir = wload_dir_r;
   assign o_wload_index = wload_index_r;
   assign o_wload_data = wload_data_r;
@@ -492,7 +558,7 @@ module lm_wstore
   assign o_wload_gain = wload_gain_r;
   assign o_load_zero_valid = zero_valid_r;
   assign o_load_zero = zero_r;
-  assign o_load_done = wload_valid_r && wload_index_r == WORD_W'(WORDS_PER_BLOCK - 1);
+  assign o_load_done = load_done_r;
 
   // Bank rules
 `ifndef SYNTHESIS
@@ -514,10 +580,10 @@ module lm_wstore
       || (write_valid_r && state_r[write_bank_r] == BANK_READING);
   assign rule_load = (load_accept && state_r[i_load_bank] != BANK_READING
       && !(state_r[i_load_bank] == BANK_FULL && i_rd_open_valid && i_rd_open_bank == i_load_bank))
-      || (read_busy_r && state_r[read_bank_r] != BANK_READING);
+      || (owned_r && fetch_r != FETCH_IDLE && !fetch_reading);
   assign rule_open = i_rd_open_valid && state_r[i_rd_open_bank] != BANK_FULL;
   assign rule_close = i_rd_close_valid && state_r[i_rd_close_bank] != BANK_READING;
-  assign rule_read_write = write_valid_r && read_busy_r && write_bank_r == read_bank_r;
+  assign rule_read_write = |(ram_we &{BANKS{read_en}} & (BANKS'(1) << read_bank));
   assign rule_filling = &filling;
   assign rule_flags = {rule_filling, rule_read_write, rule_close, rule_open, rule_load, rule_write};
 
@@ -540,19 +606,42 @@ module lm_wstore
   else $error("lm_wstore: two banks filling");
 
   // Write handshake
+  a_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid && !o_wr_ready |=> i_wr_valid)
   else $error("lm_wstore: write withdrawn before it was taken");
+
+  a_write_ready_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_accept |-> wr_ready_now)
+  else $error("lm_wstore: write of job %0d t %0d taken on a stale ready", i_wr_job, i_wr_t);
+
+  a_write_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_accept |-> fill_match[wr_bank] || (free[wr_bank] && filling == '0))
+  else $error("lm_wstore: write of job %0d t %0d into bank %0d", i_wr_job, i_wr_t, wr_bank);
 `endif
 
-  // Read-ahead
+  // Loads and swaps
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ahead_read |-> !read_busy_r && !ram_we[ahead_bank_r])
-  else $error("lm_wstore: read-ahead beside a load or a write");
+  a_load_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_accept |-> !owned_r)
+  else $error("lm_wstore: load accepted while another is in flight");
 
+  a_word0_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_hit |-> !data_valid_r && !ahead_data_r)
-  else $error("lm_wstore: read-ahead taken while read data is in flight");
+      release_word0 && fetch_r == FETCH_WORD1 |-> stage_word0)
+  else $error("lm_wstore: word 0 released before it was read");
+
+  a_no_swap_past_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owned_r && swap_count_r == swaps_r |-> !i_swap_done)
+  else $error("lm_wstore: swap done beyond the swaps of the load in flight");
+
+  a_load_swaps_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid && !o_load_ready |=> i_load_valid && $stable(
+      {i_load_bank, i_load_f, i_load_dir, i_load_swaps}
+  ))
+  else $error("lm_wstore: load request changed before it was taken");
 `endif
 
 endmodule

@@ -4,7 +4,8 @@ cover
 
 [options]
 prove: mode prove
-# A load is in flight for 36 cycles, so the induction window must be longer than one load
+# The window is longer than one load stream (about 36 cycles). A load may wait for its swap without
+# limit, so helper properties make the proof inductive over that wait.
 prove: depth 40
 cover: mode cover
 cover: depth 16

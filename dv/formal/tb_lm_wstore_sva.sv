@@ -27,6 +27,8 @@ module tb_lm_wstore_sva;
   logic load_bank = 1'b0;
   logic [FB_W-1:0] load_f = '0;
   dir_e load_dir = DIR_UL;
+  logic [SWAP_SEQ_W-1:0] load_swaps = '0;
+  logic swap_done = 1'b0;
   logic rd_close_valid = 1'b0;
   logic rd_close_bank = 1'b0;
   logic free_job_valid = 1'b0;
@@ -65,10 +67,12 @@ module tb_lm_wstore_sva;
       .i_load_bank      (load_bank),
       .i_load_f         (load_f),
       .i_load_dir       (load_dir),
+      .i_load_swaps     (load_swaps),
       .i_rd_close_valid (rd_close_valid),
       .i_rd_close_bank  (rd_close_bank),
       .i_free_job_valid (free_job_valid),
       .i_free_job       (free_job),
+      .i_swap_done      (swap_done),
       .o_wload_valid    (wload_valid),
       .o_wload_dir      (wload_dir),
       .o_wload_index    (wload_index),
@@ -87,6 +91,7 @@ module tb_lm_wstore_sva;
   int blocks;
   int word;
   bit cancelled;
+  bit tag_changed;
   bit write_taken;
   bit free_due;
   logic [JOB_W-1:0] free_pending_job;
@@ -100,11 +105,18 @@ module tb_lm_wstore_sva;
   int frees;
   int time_blocks;
 
+  // Swaps: a new load may follow a swap whose done pulse comes up to nine cycles after the
+  // request, which must hold its word 0
+  int swaps;
+  int done_at[$];
+  int held_loads;
+  int cycle;
+
   // Next time block of the writer; tags advance like queue entries
   task automatic next_time_block();
     if (wr_t == TB_W'(3) || cancelled) begin
       wr_job = wr_job + 1'b1;
-      wr_t = '0;
+      wr_t   = '0;
     end else begin
       wr_t = wr_t + 1'b1;
     end
@@ -112,6 +124,7 @@ module tb_lm_wstore_sva;
     word = 0;
     blocks = $urandom_range(3, 1);
     cancelled = 1'b0;
+    tag_changed = 1'b1;
     time_blocks++;
   endtask
 
@@ -145,7 +158,11 @@ module tb_lm_wstore_sva;
       next_time_block();
     end
 
-    if (wr_valid && !write_taken) begin
+    // Like lm_wbuild, a new job or t is shown for a cycle before its first write
+    if (tag_changed) begin
+      wr_valid = 1'b0;
+      tag_changed = 1'b0;
+    end else if (wr_valid && !write_taken) begin
       // Held until taken
     end else begin
       wr_valid = $urandom_range(3) != 0;
@@ -165,14 +182,36 @@ module tb_lm_wstore_sva;
         (bank_state[b] == BANK_FILLING || bank_state[b] == BANK_FULL);
   endfunction
 
+  // A new request, sometimes behind a swap whose done pulse is still to come
+  task automatic start_load(int bank);
+    load_valid = 1'b1;
+    load_bank = 1'(bank);
+    load_f = FB_W'($urandom_range(2));
+    load_dir = dir_e'($urandom_range(1));
+    if ($urandom_range(2) != 0) begin
+      int at;
+      swaps++;
+      at = cycle + $urandom_range(8);
+      if (done_at.size() != 0 && at <= done_at[$]) at = done_at[$] + 1;
+      done_at.push_back(at);
+      held_loads++;
+    end
+    load_swaps = SWAP_SEQ_W'(swaps);
+  endtask
+
+  task automatic drive_swaps();
+    swap_done = done_at.size() != 0 && done_at[0] <= cycle;
+    if (swap_done) void'(done_at.pop_front());
+  endtask
+
   task automatic drive_reader();
     int pick;
 
-    rd_open_valid = 1'b0;
+    rd_open_valid  = 1'b0;
     rd_close_valid = 1'b0;
     if (load_taken) begin
       load_valid = 1'b0;
-      load_busy = 1'b1;
+      load_busy  = 1'b1;
       loads++;
     end
     // The store counts a load as in flight up to the cycle of o_load_done
@@ -183,10 +222,9 @@ module tb_lm_wstore_sva;
     pick = $urandom_range(BANKS - 1);
     if (bank_state[pick] == BANK_FULL && !freed_now(pick) && $urandom_range(3) == 0) begin
       rd_open_valid = 1'b1;
-      rd_open_bank = 1'(pick);
+      rd_open_bank  = 1'(pick);
       if (!load_busy && !load_valid && $urandom_range(1) == 0) begin
-        load_valid = 1'b1;
-        load_bank = 1'(pick);
+        start_load(pick);
       end
     end
 
@@ -195,16 +233,11 @@ module tb_lm_wstore_sva;
     if (!load_busy && !load_valid && bank_state[pick] == BANK_READING) begin
       if ($urandom_range(5) == 0) begin
         rd_close_valid = 1'b1;
-        rd_close_bank = 1'(pick);
+        rd_close_bank  = 1'(pick);
         closes++;
       end else if ($urandom_range(1) == 0) begin
-        load_valid = 1'b1;
-        load_bank = 1'(pick);
+        start_load(pick);
       end
-    end
-    if (load_valid) begin
-      load_f = FB_W'($urandom_range(2));
-      load_dir = dir_e'($urandom_range(1));
     end
   endtask
 
@@ -234,25 +267,29 @@ module tb_lm_wstore_sva;
     closes = 0;
     frees = 0;
     time_blocks = 0;
+    tag_changed = 1'b0;
+    swaps = 0;
+    held_loads = 0;
     write_taken = 1'b0;
     load_taken = 1'b0;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
+      drive_swaps();
       drive_free();
       drive_writer();
       drive_reader();
       #1;
       write_taken = wr_valid && wr_ready;
-      load_taken = load_valid && load_ready;
+      load_taken  = load_valid && load_ready;
     end
 
-    $display("time blocks %0d, loads %0d, closes %0d, frees %0d", time_blocks, loads, closes,
-             frees);
-    if (loads < 100 || closes < 20 || frees < 5) begin
+    $display("time blocks %0d, loads %0d (%0d behind a later swap), closes %0d, frees %0d",
+             time_blocks, loads, held_loads, closes, frees);
+    if (loads < 100 || held_loads < 50 || closes < 20 || frees < 5) begin
       $error("stimulus too thin");
       $finish;
     end

@@ -4,17 +4,17 @@ module tb_lm_wstore;
   import lm_pkg::*;
 
   localparam int SLOT_WORDS = WORDS_PER_BLOCK + 1;
-  // Cycles from the accept of a load to its zero flag and first word, and to its last word, which
-  // also raises o_load_done. A load of the slot that the store has read ahead is a hit.
+  // Cycles from the accept of a load to its zero flag, and to the earliest release of its word 0,
+  // which leaves one cycle after the release. A load of the slot that the store has read ahead is
+  // a hit. The release waits until the cycle after the swap-done pulse that completes the load's
+  // swaps. The last word, with o_load_done, leaves WORDS_PER_BLOCK cycles after the release, and
+  // back-to-back loads are accepted SLOT_WORDS + 1 cycles after it.
   localparam int LOAD_ZERO_AT = 2;
-  localparam int LOAD_WORDS_AT = 3;
   localparam int HIT_ZERO_AT = 1;
-  localparam int HIT_WORDS_AT = 0;
-  localparam int LOAD_DONE_AT = LOAD_WORDS_AT + WORDS_PER_BLOCK - 1;
-  localparam int HIT_DONE_AT = HIT_WORDS_AT + WORDS_PER_BLOCK - 1;
-  // Accept to accept of back-to-back loads after a miss and after a hit
-  localparam int MISS_PERIOD = SLOT_WORDS + 3;
-  localparam int HIT_PERIOD = SLOT_WORDS;
+  localparam int LOAD_RELEASE_AT = 2;
+  localparam int HIT_RELEASE_AT = 0;
+  localparam int LOAD_DONE_AT = LOAD_RELEASE_AT + WORDS_PER_BLOCK;
+  localparam int NEXT_ACCEPT_AT = SLOT_WORDS + 1;
   localparam int MAX_CYCLES = 40000;
   localparam int RULES = 6;
 
@@ -40,6 +40,8 @@ module tb_lm_wstore;
   logic load_bank;
   logic [FB_W-1:0] load_f;
   dir_e load_dir;
+  logic [SWAP_SEQ_W-1:0] load_swaps;
+  logic swap_done;
   logic rd_close_valid;
   logic rd_close_bank;
   logic free_job_valid;
@@ -78,10 +80,12 @@ module tb_lm_wstore;
       .i_load_bank      (load_bank),
       .i_load_f         (load_f),
       .i_load_dir       (load_dir),
+      .i_load_swaps     (load_swaps),
       .i_rd_close_valid (rd_close_valid),
       .i_rd_close_bank  (rd_close_bank),
       .i_free_job_valid (free_job_valid),
       .i_free_job       (free_job),
+      .i_swap_done      (swap_done),
       .o_wload_valid    (wload_valid),
       .o_wload_dir      (wload_dir),
       .o_wload_index    (wload_index),
@@ -153,6 +157,25 @@ module tb_lm_wstore;
     return bank * 65536 + f * SLOT_WORDS + index;
   endfunction
 
+  // Write target: the filling bank of the time block, or the first free bank if none fills
+  function automatic int target(logic [JOB_W-1:0] job, logic [TB_W-1:0] t);
+    for (int b = 0; b < BANKS; b++) begin
+      if (ref_state[b] == BANK_FILLING && ref_job[b] == job && ref_t[b] == t) return b;
+    end
+    if (ref_state[0] == BANK_FILLING || ref_state[1] == BANK_FILLING) return -1;
+    for (int b = 0; b < BANKS; b++) begin
+      if (ref_state[b] == BANK_FREE) return b;
+    end
+    return -1;
+  endfunction
+
+  // o_wr_ready answers the job and t of the cycle before
+  bit prev_rst_n = 1'b0;
+  logic [JOB_W-1:0] prev_job;
+  logic [TB_W-1:0] prev_t;
+  bit prev_waiting = 1'b0;
+  int ready_waits;
+
   always @(posedge clk) begin
     bit ready;
     int bank;
@@ -182,26 +205,18 @@ module tb_lm_wstore;
       end
       full_due = 1'b0;
 
-      // Write target: the filling bank of this time block, or the first free bank if none fills
-      ready = 1'b0;
-      bank = -1;
-      for (int b = 0; b < BANKS; b++) begin
-        if (ref_state[b] == BANK_FILLING && ref_job[b] == wr_job && ref_t[b] == wr_t) begin
-          ready = 1'b1;
-          bank  = b;
-        end
-      end
-      if (bank < 0 && ref_state[0] != BANK_FILLING && ref_state[1] != BANK_FILLING) begin
-        for (int b = BANKS - 1; b >= 0; b--) begin
-          if (ref_state[b] == BANK_FREE) begin
-            ready = 1'b1;
-            bank  = b;
-          end
-        end
-      end
+      // Write handshake
+      ready = prev_rst_n && target(prev_job, prev_t) >= 0;
+      bank = target(wr_job, wr_t);
       if (wr_ready != ready) begin
         $fatal(1, "cycle %0d: o_wr_ready %0b, expected %0b", cycle, wr_ready, ready);
       end
+      if (wr_valid && ready && bank < 0) begin
+        $fatal(1, "cycle %0d: write of job %0d t %0d taken with no bank for it", cycle, wr_job,
+               wr_t);
+      end
+      if (wr_valid && ready && prev_waiting) ready_waits++;
+      prev_waiting = wr_valid && !ready;
 
       next_state = ref_state;
       closes = wr_index == WADDR_W'(SIDEBAND_WORD) && wr_tb_last;
@@ -234,7 +249,29 @@ module tb_lm_wstore;
       end
       ref_state = next_state;
     end
+    prev_rst_n = rst_n;
+    prev_job = wr_job;
+    prev_t = wr_t;
   end
+
+  // Swaps and their done pulses, one at most per cycle
+  int swaps_issued = 0;
+  int pulse_cycle[$];
+  bit pulse_at[int];
+
+  always @(negedge clk) begin
+    swap_done <= pulse_at.exists(cycle);
+  end
+
+  // A swap whose done pulse comes delay cycles from now, after every earlier pulse
+  task automatic issue_swap(int delay);
+    int at;
+    at = cycle + delay;
+    if (pulse_cycle.size() != 0 && at <= pulse_cycle[$]) at = pulse_cycle[$] + 1;
+    swaps_issued++;
+    pulse_cycle.push_back(at);
+    pulse_at[at] = 1'b1;
+  endtask
 
   // Expected load stream, by cycle
   typedef struct {
@@ -257,10 +294,13 @@ module tb_lm_wstore;
   int poisoned_loads;
   int back_to_back;
   int accepts_seen;
-  int last_accept;
-  bit last_hit;
+  int last_release;
   int hits;
   int wrap_hits;
+  int held_hits;
+  int held_misses;
+  int after_hits;
+  int after_misses;
 
   // Read-ahead: the slot after the last load's in its bank, until that bank closes
   int ahead_bank = -1;
@@ -375,6 +415,12 @@ module tb_lm_wstore;
   // One block of 32 words and the sideband, with random gaps; the valid stays up until taken
   task automatic write_block(int job, int t, int f, bit tb_last, bit zero);
     bit taken;
+    // Like lm_wbuild, show a new job and t for a cycle before the first write
+    if (wr_job != JOB_W'(job) || wr_t != TB_W'(t)) begin
+      wr_job = JOB_W'(job);
+      wr_t   = TB_W'(t);
+      step();
+    end
     for (int i = 0; i < SLOT_WORDS; i++) begin
       wr_valid = 1'b1;
       wr_job = JOB_W'(job);
@@ -399,21 +445,27 @@ module tb_lm_wstore;
     end
   endtask
 
-  // A load, held until accepted; with open set its first cycle also opens the bank
-  task automatic load(int bank, int f, dir_e dir, bit open);
+  // A load, held until accepted; with open set its first cycle also opens the bank. With a swap
+  // delay the load follows a swap whose done pulse comes that many cycles after the request.
+  bit swap_passed;
+
+  task automatic load(int bank, int f, dir_e dir, bit open, int swap_delay = 0);
     load_t l;
     bit taken;
     bit hit;
     int accept;
     int blocks;
+    int pulse;
+    int base;
+    int release_at;
+    if (swap_delay > 0) issue_swap(swap_delay);
     load_valid = 1'b1;
     load_bank = 1'(bank);
     load_f = FB_W'(f);
     load_dir = dir;
+    load_swaps = SWAP_SEQ_W'(swaps_issued);
     rd_open_valid = open;
     rd_open_bank = 1'(bank);
-    // A read-ahead hit sends its first word in the accept cycle, so the expected stream is
-    // entered before that cycle ends
     do begin
       #1 taken = load_ready;
       accept = cycle;
@@ -425,18 +477,31 @@ module tb_lm_wstore;
     l = '{accept: accept, bank: bank, f: f, dir: dir};
     loads.push_back(l);
     hit = ahead_bank == bank && ahead_f == f && ahead_dir == dir;
-    zero_at[accept+(hit ? HIT_ZERO_AT : LOAD_ZERO_AT)] = loads.size() - 1;
+
+    // Word 0 waits for the cycle after the pulse of the load's last swap
+    pulse = swaps_issued == 0 ? -2 : pulse_cycle[swaps_issued-1];
+    base = accept + (hit ? HIT_RELEASE_AT : LOAD_RELEASE_AT);
+    release_at = base > pulse + 1 ? base : pulse + 1;
+    zero_at[accept+(hit?HIT_ZERO_AT : LOAD_ZERO_AT)] = loads.size() - 1;
     for (int i = 0; i < WORDS_PER_BLOCK; i++) begin
-      word_load_at[accept+(hit ? HIT_WORDS_AT : LOAD_WORDS_AT)+i]  = loads.size() - 1;
-      word_index_at[accept+(hit ? HIT_WORDS_AT : LOAD_WORDS_AT)+i] = i;
+      word_load_at[release_at+1+i]  = loads.size() - 1;
+      word_index_at[release_at+1+i] = i;
     end
-    done_at[accept+(hit ? HIT_DONE_AT : LOAD_DONE_AT)] = loads.size() - 1;
-    if (accepts_seen > 0 && accept - last_accept == (last_hit ? HIT_PERIOD : MISS_PERIOD)) begin
+    done_at[release_at+WORDS_PER_BLOCK] = loads.size() - 1;
+
+    if (release_at > base) begin
+      if (hit) held_hits++;
+      else held_misses++;
+    end else if (swap_passed) begin
+      if (hit) after_hits++;
+      else after_misses++;
+    end
+    swap_passed = 1'b0;
+    if (accepts_seen > 0 && accept - last_release == NEXT_ACCEPT_AT) begin
       back_to_back++;
     end
     accepts_seen++;
-    last_accept = accept;
-    last_hit = hit;
+    last_release = release_at;
     hits += int'(hit);
     wrap_hits += int'(hit && f == 0);
     blocks = tb_blocks[16*int'(bank_job[bank])+int'(bank_t[bank])];
@@ -446,6 +511,15 @@ module tb_lm_wstore;
     step();
     rd_open_valid = 1'b0;
     load_valid = 1'b0;
+  endtask
+
+  // A swap whose done pulse has passed by the time of the next request. Like lm_seq, we swap only
+  // once the last load is done.
+  task automatic swap_ahead();
+    while (loads_done != loads.size()) step();
+    issue_swap(1);
+    idle(3);
+    swap_passed = 1'b1;
   endtask
 
   // Until the last read of the current load is issued
@@ -546,6 +620,26 @@ module tb_lm_wstore;
     finish_reads();
     command("close", 0);
     idle(LOAD_DONE_AT + 2);
+
+    // Swap hold: requests ahead of their swap-done pulse wait, requests behind it do not
+    write_time_block(4, 0, 4);
+    wait_state(0, BANK_FULL);
+    load(0, 0, DIR_UL, 1'b1, 6);
+    finish_reads();
+    load(0, 1, DIR_UL, 1'b0, 9);
+    swap_ahead();
+    load(0, 2, DIR_UL, 1'b0);
+    finish_reads();
+    load(0, 3, DIR_UL, 1'b0, 1);
+    swap_ahead();
+    load(0, 1, DIR_DL, 1'b0);
+    finish_reads();
+    load(0, 2, DIR_DL, 1'b0, 4);
+    finish_reads();
+    load(0, 0, DIR_DL, 1'b0, 5);
+    finish_reads();
+    command("close", 0);
+    idle(LOAD_DONE_AT + 2);
   endtask
 
   // Each wrong command must raise its flags
@@ -560,7 +654,29 @@ module tb_lm_wstore;
     clear_flags = 1'b0;
   endtask
 
+  // A load whose swap-done pulse is late sends nothing until the cycle after the pulse's count
+  task automatic run_late_swap();
+    int pulse;
+    write_time_block(2, 0, 1);
+    wait_state(0, BANK_FULL);
+    load(0, 0, DIR_UL, 1'b1, 200);
+    pulse = pulse_cycle[$];
+    while (cycle <= pulse + 1) begin
+      if (wload_valid) $fatal(1, "cycle %0d: word %0d before the swap done", cycle, wload_index);
+      step();
+    end
+    if (!wload_valid || wload_index != '0) begin
+      $fatal(1, "cycle %0d: word 0 not sent after the swap done at %0d", cycle, pulse);
+    end
+    while (!load_done) step();
+    step();
+    command("close", 0);
+    $display("late swap: word 0 left %0d cycles after its accept", pulse + 2 - loads[$].accept);
+  endtask
+
   task automatic run_rules();
+    run_late_swap();
+
     // Legal set-up raises nothing
     write_block(1, 0, 0, 1'b0, 1'b0);
     idle(2);
@@ -621,6 +737,8 @@ module tb_lm_wstore;
     load_bank = 1'b0;
     load_f = '0;
     load_dir = DIR_UL;
+    load_swaps = '0;
+    swap_passed = 1'b0;
     rd_close_valid = 1'b0;
     rd_close_bank = 1'b0;
     free_job_valid = 1'b0;
@@ -636,13 +754,18 @@ module tb_lm_wstore;
     end else begin
       run_normal();
       if (flags_seen != '0) $fatal(1, "rule flags %b in a legal run", flags_seen);
-      $display("loads %0d (back to back %0d, read ahead %0d), failed %0d, poisoned %0d", loads_done,
-               back_to_back, hits, failed_loads, poisoned_loads);
+      $display("loads %0d (back to back %0d, read ahead %0d), failed %0d, poisoned %0d",
+               loads_done, back_to_back, hits, failed_loads, poisoned_loads);
       $display("words %0d (uplink gains %0d), full time blocks %0d", words_checked, gains_checked,
                full_count);
+      $display("swap holds: %0d hits and %0d misses waited, %0d and %0d went behind their swap",
+               held_hits, held_misses, after_hits, after_misses);
+      $display("writes that waited for o_wr_ready: %0d", ready_waits);
       if (loads_done != loads.size() || back_to_back < 10 || hits < 5 || wrap_hits == 0
           || hits == loads.size()
           || failed_loads == 0 || poisoned_loads == 0 || gains_checked == 0
+          || held_hits == 0 || held_misses == 0 || after_hits == 0 || after_misses == 0
+          || ready_waits == 0
           || words_checked != WORDS_PER_BLOCK * loads.size()) begin
         $fatal(1, "traffic missed a case");
       end
