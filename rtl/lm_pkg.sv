@@ -64,7 +64,6 @@ package lm_pkg;
   localparam int ARRAY_FILT_LAT = 8;
   localparam int ARRAY_BLD_LAT = 4;
   localparam int ARRAY_DRAIN_LAT = 2;
-  localparam int EGRESS_ROOM = 16;
 
   // Cycle relations between units, each from a unit's input port to its output port
   localparam int TAB_LAT = 1;  // job table read: job in, entry out
