@@ -3,6 +3,7 @@
 
 #include "cover.h"
 #include "lm_regs.h"
+#include "tests_structure.h"
 
 #include <algorithm>
 #include <cmath>
@@ -1696,5 +1697,12 @@ const TestCase kTests[] = {
     {"top_num_store", test_jobs_from_file, 20000000},
     {"top_gain", test_jobs_from_file, 20000000},
     {"top_accuracy", test_jobs_from_file, 20000000},
+    {"top_pack_shapes", test_pack_shapes, 3000000},
+    {"top_backpressure_ul", test_backpressure_ul, 2000000},
+    {"top_backpressure_dl", test_backpressure_dl, 2000000},
+    {"top_grant_spacing", test_grant_spacing, 2000000},
+    {"top_grant_spacing_dl", test_grant_spacing_dl, 2000000},
+    {"top_issue_tags", test_issue_tags, 2000000},
+    {"top_swap_reset", test_swap_reset, 1500000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);
