@@ -298,7 +298,7 @@ void quick_memory(Env &env) {
 
 // Dense queue of mixed shapes
 
-constexpr int kPackRounds = 3;
+constexpr int kPackRounds = 6;
 constexpr int kPackJobs = 44;
 constexpr int kPackAbortMid = 9;
 constexpr int kPackAbortQueued = 14;
@@ -444,7 +444,10 @@ void test_pack_shapes(Env &env) {
   env.start(6, 6);
   env.driver.write(LM_REG_WDOG_LIMIT, kPackWatchdog);
   for (int round = 0; round < kPackRounds; ++round) {
-    if (round) env.next_batch();
+    if (round) {
+      env.next_batch();
+      env.driver.write(LM_REG_COUNTER_CLEAR, 1);
+    }
     std::printf("round %d from ring index %zu\n", round, env.jobs.size());
     pack_round(env);
   }
@@ -453,6 +456,8 @@ void test_pack_shapes(Env &env) {
 // Output back-pressure
 
 namespace {
+
+constexpr size_t kHeldMissing = 8;
 
 void run_held(Env &env, StreamPort port, const std::vector<JobConfig> &shapes) {
   quick_memory(env);
@@ -464,8 +469,12 @@ void run_held(Env &env, StreamPort port, const std::vector<JobConfig> &shapes) {
   std::vector<Job *> jobs;
   for (const JobConfig &config : shapes) jobs.push_back(&env.make_job(config, {}, job_stream(config)));
   submit_all(env, jobs);
+
+  // One small job gets no stream, so its end marker comes from the next start of job
+  const Job *missing = jobs[kHeldMissing];
   StreamFeeder feeder(env);
-  for (Job *job : jobs) feeder.add(*job);
+  for (Job *job : jobs)
+    if (job != missing) feeder.add(*job);
   hold.start();
   env.source.count_stalls(true);
   run_out(env, &feeder);
@@ -474,7 +483,11 @@ void run_held(Env &env, StreamPort port, const std::vector<JobConfig> &shapes) {
 
   lm::Expected want = env.check_all();
   print_completions(env);
-  for (const Job *job : jobs) require_status(env, want, *job, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
+  for (const Job *job : jobs)
+    if (job == missing)
+      require_status(env, want, *job, lm::kStatusOk, LM_FLAG_MISSING);
+    else
+      require_status(env, want, *job, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
   std::printf("output held %llu times, %llu cycles with a beat waiting, %llu input stall cycles while held, "
               "%llu beats in the longest run\n",
               static_cast<unsigned long long>(hold.holds), static_cast<unsigned long long>(hold.held_with_data),
@@ -516,8 +529,9 @@ void run_grant_spacing(Env &env, int direction) {
   env.reset(10);
   env.start();
 
-  // Several time blocks each, so that the next one builds while this one filters.
-  // Streams are offered at once and at full rate, so a filter beat waits at every grant.
+  // At least three time blocks each, so a bank must be freed by the filter before
+  // the third one builds. Streams are offered at once and at full rate, so a filter
+  // beat waits at every grant.
   const std::vector<JobConfig> interleaved = {
       job_shape(direction, ALG_MMSE, 64, 16, 2, 13, 5, 2), job_shape(direction, ALG_MMSE, 64, 16, 1, 9, 4, 1),
       job_shape(direction, ALG_RZF, 24, 3, 1, 10, 4, 1),  job_shape(direction, ALG_ZF, 16, 1, 2, 7, 6, 2),
@@ -529,7 +543,10 @@ void run_grant_spacing(Env &env, int direction) {
       job_shape(direction, ALG_MMSE, 40, 5, 1, 14, 3, 3)};
 
   for (const std::vector<JobConfig> *part : {&interleaved, &narrow}) {
-    if (part == &narrow) env.next_batch();
+    if (part == &narrow) {
+      env.next_batch();
+      env.driver.write(LM_REG_COUNTER_CLEAR, 1);
+    }
     std::vector<Job *> jobs;
     for (const JobConfig &config : *part) jobs.push_back(&env.make_job(config, {}, job_stream(config)));
     submit_all(env, jobs);
