@@ -208,7 +208,8 @@ CutOutputs check_cut(Env &env, const Job &job, bool may_stop_early) {
     const Beat &beat = got[i];
     if (!(beat.user & kUserAborted)) {
       if (result.aborted)
-        env.bench.fail(where + std::to_string(i) + ": tuser " + hex(beat.user, 4) + " without the aborted flag after an aborted beat");
+        env.bench.fail(where + std::to_string(i) + ": tuser " + hex(beat.user, 4) +
+                       " without the aborted flag after an aborted beat");
       if (!same_beat(beat, model))
         env.bench.fail(where + std::to_string(i) + " before the cut: tuser " + hex(beat.user, 4) + " expected " +
                        hex(model.user, 4) + ", or its lanes or tlast differ");
@@ -370,7 +371,7 @@ void pack_round(Env &env) {
     total += input_beats(*job);
     feeder.add(*job, 0.05);
   }
-  for (int i = 1; i < kPackJobs; ++i) pack_fields_differ(env, *jobs[static_cast<size_t>(i)], *jobs[static_cast<size_t>(i - 1)]);
+  for (size_t i = 1; i < jobs.size(); ++i) pack_fields_differ(env, *jobs[i], *jobs[i - 1]);
 
   // Abort one job in the middle of its stream and a queued one before its stream
   Job &mid = *jobs[kPackAbortMid];
@@ -380,10 +381,11 @@ void pack_round(Env &env) {
   env.source.pause_after(mid_stop);
   wait_for(env, &feeder, kHangCycles, "the middle of job " + std::to_string(kPackAbortMid) + "'s stream",
            [&] { return env.source.accepted() >= mid_stop; });
-  wait_for(env, &feeder, kPackWatchdog / 2, "the first output of job " + std::to_string(kPackAbortMid),
+  wait_for(env, &feeder, kHangCycles, "the first output of job " + std::to_string(kPackAbortMid),
            [&] { return !output_beats(env, mid).empty(); });
   uint32_t head = env.driver.read(LM_REG_DESC_HEAD) & 0xffff;
-  if (head <= static_cast<uint32_t>(queued.ring_index)) env.bench.fail("cover: the job to abort in the queue was not fetched");
+  if (head <= static_cast<uint32_t>(queued.ring_index))
+    env.bench.fail("cover: the job to abort in the queue was not fetched");
   std::printf("abort of jobs %d and %d at cycle %llu, %llu input beats taken, PROGRESS 0x%08x\n", mid.job_number(),
               queued.job_number(), static_cast<unsigned long long>(bench.cycle()),
               static_cast<unsigned long long>(env.source.accepted()), env.driver.read(LM_REG_PROGRESS));
@@ -420,10 +422,12 @@ void pack_round(Env &env) {
   }
   CutOutputs mid_out = check_cut(env, mid, false);
   if (!mid_out.aborted || !mid_out.computed)
-    env.bench.fail("cover: job " + std::to_string(kPackAbortMid) + " gave no computed beat before the abort or no aborted one after it");
+    env.bench.fail("cover: job " + std::to_string(kPackAbortMid) +
+                   " gave no computed beat before the abort or no aborted one after it");
   // Ingress may pass the queued job before its stream arrives and then drop that stream
   CutOutputs queued_out = check_cut(env, queued, true);
-  if (queued_out.computed) env.bench.fail("job " + std::to_string(kPackAbortQueued) + ", aborted before its stream, gave computed beats");
+  if (queued_out.computed)
+    env.bench.fail("job " + std::to_string(kPackAbortQueued) + ", aborted before its stream, gave computed beats");
   CutOutputs late_out = check_cut(env, late, true);
   if (late_out.computed != late_res * static_cast<size_t>(late.config.out_beats_per_re()))
     env.bench.fail("the timed-out job gave " + std::to_string(late_out.computed) + " computed beats for its " +
@@ -506,7 +510,8 @@ std::vector<JobConfig> held_shapes(int direction) {
       job_shape(direction, ALG_MMSE, 64, 16, 12, 96, up ? 8 : 6, 2), job_shape(direction, ALG_ZF, 8, 2, 4, 40, 6, 3),
       job_shape(direction, ALG_RZF, 64, 16, 16, 64, 4, 1),            job_shape(direction, ALG_MMSE, 16, 4, 8, 6, 2, 2),
       job_shape(direction, ALG_MMSE, 8, 1, 3, 3, 14, 7),              job_shape(direction, ALG_ZF, 40, 6, 8, 48, 4, 2)};
-  for (int i = 0; i < 6; ++i) shapes.push_back(job_shape(direction, i % 3, 8 * (1 + i % 8), 1 + i % 4, 2, 1 + i % 2, 1, 1));
+  for (int i = 0; i < 6; ++i)
+    shapes.push_back(job_shape(direction, i % 3, 8 * (1 + i % 8), 1 + i % 4, 2, 1 + i % 2, 1, 1));
   shapes.push_back(job_shape(direction, ALG_MMSE, 64, 16, 16, 96, 6, 3));
   return shapes;
 }
