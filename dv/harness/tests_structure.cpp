@@ -468,7 +468,9 @@ void run_held(Env &env, StreamPort port, const std::vector<JobConfig> &shapes) {
   env.reset(10);
   env.start();
   OutputHold hold(env, port);
+  OutputHold other(env, port == PORT_LAYER ? PORT_ANTENNA : PORT_LAYER);
   env.bench.add(&hold);
+  env.bench.add(&other);
 
   std::vector<Job *> jobs;
   for (const JobConfig &config : shapes) jobs.push_back(&env.make_job(config, {}, job_stream(config)));
@@ -480,9 +482,11 @@ void run_held(Env &env, StreamPort port, const std::vector<JobConfig> &shapes) {
   for (Job *job : jobs)
     if (job != missing) feeder.add(*job);
   hold.start();
+  other.start();
   env.source.count_stalls(true);
   run_out(env, &feeder);
   hold.stop();
+  other.stop();
   env.source.count_stalls(false);
 
   lm::Expected want = env.check_all();
@@ -502,14 +506,15 @@ void run_held(Env &env, StreamPort port, const std::vector<JobConfig> &shapes) {
   if (hold.longest_run < 16) env.bench.fail("cover: no release drained 16 beats in consecutive cycles");
 }
 
-// Large and small jobs, with runs of one- and two-RE jobs whose end markers
-// follow each other closely
+// Large and small jobs, one of the other direction, and a run of one- and
+// two-RE jobs whose end markers follow each other closely
 std::vector<JobConfig> held_shapes(int direction) {
   bool up = direction == DIR_UPLINK;
   std::vector<JobConfig> shapes = {
       job_shape(direction, ALG_MMSE, 64, 16, 12, 96, up ? 8 : 6, 2), job_shape(direction, ALG_ZF, 8, 2, 4, 40, 6, 3),
       job_shape(direction, ALG_RZF, 64, 16, 16, 64, 4, 1),            job_shape(direction, ALG_MMSE, 16, 4, 8, 6, 2, 2),
-      job_shape(direction, ALG_MMSE, 8, 1, 3, 3, 14, 7),              job_shape(direction, ALG_ZF, 40, 6, 8, 48, 4, 2)};
+      job_shape(direction, ALG_MMSE, 8, 1, 3, 3, 14, 7),              job_shape(direction, ALG_ZF, 40, 6, 8, 48, 4, 2),
+      job_shape(1 - direction, ALG_RZF, 64, 8, 8, 32, 4, 2)};
   for (int i = 0; i < 6; ++i)
     shapes.push_back(job_shape(direction, i % 3, 8 * (1 + i % 8), 1 + i % 4, 2, 1 + i % 2, 1, 1));
   shapes.push_back(job_shape(direction, ALG_MMSE, 64, 16, 16, 96, 6, 3));
