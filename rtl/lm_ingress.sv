@@ -1,12 +1,13 @@
 // Stream ingress: job framing of the two input streams and the RE FIFO
 //
-// Ingress walks the jobs in ring order and reads the input stream of the current job's direction.
-// A start of job with the job's number opens its stream, older ones are dropped and a newer one
-// ends the job without a stream. Every accepted beat goes into a 128-entry FIFO with a tag that
-// names its job, time block and frequency block, and every ready job ends with exactly one end
-// marker, flagged short_end when the stream ended early or never started. An RE cut off in the
-// middle (tlast on its first beat, a start of job or a timeout) is completed with a zero beat, so
-// the array only ever sees whole REs.
+// Ingress walks the jobs in ring order, reads each job's entry through its table read port and
+// takes the input stream of the job's direction. A start of job with the job's number opens its
+// stream, older ones are dropped and a newer one ends the job without a stream. Every accepted beat
+// goes into a 128-entry FIFO with a tag that names its job, time block and frequency block, the tag
+// goes ahead to the sequencer, and the beat goes to the array when the sequencer issues it. Every
+// ready job ends with exactly one end marker, flagged short_end when the stream ended early or never
+// started, and an RE cut off in the middle (tlast on its first beat, a start of job or a timeout)
+// is completed with a zero beat, so the array only ever sees whole REs.
 module lm_ingress
   import lm_pkg::*;
 #(
@@ -16,10 +17,10 @@ module lm_ingress
     input logic i_rst_n,
 
     // Job table
-    input job_state_e            i_job_state [JOBS],
-    input job_cfg_t              i_job_cfg   [JOBS],
-    input logic       [JOBS-1:0] i_job_cancel,
-    input logic       [JOBS-1:0] i_job_drop,
+    output logic      [JOB_W-1:0] o_view_job,
+    input  job_view_t             i_view,
+    input  logic      [ JOBS-1:0] i_job_cancel,
+    input  logic      [ JOBS-1:0] i_job_drop,
 
     // Antenna samples in
     input  logic                  i_sant_tvalid,
@@ -35,15 +36,22 @@ module lm_ingress
     input  logic                  i_slyr_tlast,
     input  logic [    USER_W-1:0] i_slyr_tuser,
 
-    // FIFO head
-    output logic                     o_beat_valid,
-    input  logic                     i_beat_ready,
-    output logic    [ANT_DATA_W-1:0] o_beat_data,
-    output logic                     o_beat_half,
-    output logic                     o_beat_first,
-    output logic                     o_beat_last,
-    output re_tag_t                  o_beat_tag,
-    output logic    [           7:0] o_fifo_level,
+    // Beat tags to the sequencer, issues back
+    output logic                           o_tag_valid,
+    output beat_tag_t                      o_tag,
+    input  logic                           i_issue_valid,
+    input  filt_issue_t                    i_issue,
+    output logic        [FIFO_LEVEL_W-1:0] o_fifo_level,
+
+    // Filter beats to the array
+    output logic                     o_filt_valid,
+    output dir_e                     o_filt_dir,
+    output logic                     o_filt_half,
+    output logic                     o_filt_first,
+    output logic                     o_filt_last,
+    output logic                     o_filt_swap,
+    output re_tag_t                  o_filt_tag,
+    output logic    [ANT_DATA_W-1:0] o_filt_data,
 
     // Job events and counters
     output logic                    o_stat_valid,
@@ -57,10 +65,6 @@ module lm_ingress
 
   localparam int ANT_SKID_W = ANT_DATA_W + 1 + USER_W;
   localparam int LYR_SKID_W = LYR_DATA_W + 1 + USER_W;
-  localparam int TAG_W = $bits(re_tag_t);
-  localparam int ENTRY_W = ANT_DATA_W + TAG_W + 3;
-  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int LEVEL_W = 8;
   localparam logic [SAMPLE_W-1:0] SAMPLE_MIN = 16'h8000;
   localparam logic [SAMPLE_W-1:0] SAMPLE_MAX = 16'h7fff;
 
@@ -76,14 +80,6 @@ module lm_ingress
     PUSH_PAD    = 2'd1,
     PUSH_MARKER = 2'd2
   } push_e;
-
-  typedef struct packed {
-    logic [ANT_DATA_W-1:0] data;
-    logic                  half;
-    logic                  first;
-    logic                  last;
-    re_tag_t               tag;
-  } entry_t;
 
   // Input slices
   logic ant_valid;
@@ -106,6 +102,7 @@ module lm_ingress
   logic [JOBNUM_W-1:0] jobnum_r;
   logic cancel_r;
   logic drop_r;
+  logic view_current;
   job_state_e job_state;
   job_cfg_t job_cfg;
 
@@ -166,22 +163,17 @@ module lm_ingress
   stat_flags_t flags_add;
   logic short_event;
   re_tag_t beat_tag;
-  entry_t push_entry;
-  entry_t head_entry;
+  beat_tag_t push_tag;
+  logic [ANT_DATA_W-1:0] push_data;
   logic fifo_ready;
-  logic fifo_valid;
-  logic [COUNT_W-1:0] fifo_count;
-  logic [LEVEL_W-1:0] level_r;
-  logic pop;
 
   // Input slices
-  // Both treadys are held low in reset, whatever the slices hold.
-  lm_skid #(
+  lm_ingress_slice #(
       .WIDTH(ANT_SKID_W)
-  ) u_ant_skid (
+  ) u_ant_slice (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_sant_tvalid && i_rst_n),
+      .i_valid(i_sant_tvalid),
       .o_ready(ant_ready),
       .i_data ({i_sant_tdata, i_sant_tlast, i_sant_tuser}),
       .o_valid(ant_valid),
@@ -189,12 +181,12 @@ module lm_ingress
       .o_data ({ant_data, ant_tlast, ant_user})
   );
 
-  lm_skid #(
+  lm_ingress_slice #(
       .WIDTH(LYR_SKID_W)
-  ) u_lyr_skid (
+  ) u_lyr_slice (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_slyr_tvalid && i_rst_n),
+      .i_valid(i_slyr_tvalid),
       .o_ready(lyr_ready),
       .i_data ({i_slyr_tdata, i_slyr_tlast, i_slyr_tuser}),
       .o_valid(lyr_valid),
@@ -202,12 +194,16 @@ module lm_ingress
       .o_data ({lyr_data, lyr_tlast, lyr_user})
   );
 
-  assign o_sant_tready = ant_ready && i_rst_n;
-  assign o_slyr_tready = lyr_ready && i_rst_n;
+  assign o_sant_tready = ant_ready;
+  assign o_slyr_tready = lyr_ready;
 
   // Current job
-  assign job_state = i_job_state[job_r];
-  assign job_cfg = i_job_cfg[job_r];
+  // The read port answers one cycle late, so in the cycle after the walk moves on it still shows
+  // the previous job. ST_WAIT neither loads, skips nor drops on such an answer.
+  assign o_view_job = job_r;
+  assign view_current = i_view.job == job_r;
+  assign job_state = i_view.state;
+  assign job_cfg = i_view.cfg;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,10 +270,10 @@ module lm_ingress
 
     case (state_r)
       ST_WAIT: begin
-        if (job_state == JOB_READY) begin
+        if (view_current && job_state == JOB_READY) begin
           load = 1'b1;
           state_nxt = ST_SEEK;
-        end else if (job_state == JOB_SKIP) begin
+        end else if (view_current && job_state == JOB_SKIP) begin
           skip = 1'b1;
         end
       end
@@ -360,7 +356,7 @@ module lm_ingress
   // Beats are dropped in ST_WAIT only while the entry is not yet ready, and they count against the
   // waiting job. The cycle in which a ready entry is loaded holds both streams, so the beats in
   // front of a job's start of job are always dropped in its own ST_SEEK.
-  assign wait_drops = job_state == JOB_EMPTY || job_state == JOB_FETCH;
+  assign wait_drops = view_current && (job_state == JOB_EMPTY || job_state == JOB_FETCH);
 
   assign ant_hold = ant_user[TUSER_SOJ] && ((ant_user[TUSER_JOBNUM_LSB+:JOBNUM_W] - jobnum_r)
       < JOBNUM_W'(128)) && (state_r == ST_WAIT
@@ -403,48 +399,36 @@ module lm_ingress
       beat_tag.zero = cancel_r;
     end
 
-    push_entry.tag = beat_tag;
-    push_entry.data = push_kind == PUSH_BEAT ? masked_data : '0;
-    push_entry.half = push_kind == PUSH_PAD || (push_kind == PUSH_BEAT && dir_r == DIR_UL && half_r);
-    push_entry.first = push_kind == PUSH_MARKER || !half_r;
-    push_entry.last = push_kind == PUSH_BEAT ? push_last : 1'b1;
+    push_tag.tag = beat_tag;
+    push_tag.half = push_kind == PUSH_PAD || (push_kind == PUSH_BEAT && dir_r == DIR_UL && half_r);
+    push_tag.first = push_kind == PUSH_MARKER || !half_r;
+    push_tag.last = push_kind == PUSH_BEAT ? push_last : 1'b1;
+    push_data = push_kind == PUSH_BEAT ? masked_data : '0;
   end
 
-  lm_fifo #(
-      .WIDTH  (ENTRY_W),
-      .DEPTH  (FIFO_DEPTH),
-      .USE_RAM(1'b1)
+  lm_ingress_fifo #(
+      .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(push),
-      .o_ready(fifo_ready),
-      .i_data (push_entry),
-      .o_valid(fifo_valid),
-      .i_ready(i_beat_ready),
-      .o_data (head_entry),
-      .o_count(fifo_count)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (push),
+      .o_ready      (fifo_ready),
+      .i_push_data  (push_data),
+      .i_push_tag   (push_tag),
+      .o_tag_valid  (o_tag_valid),
+      .o_tag        (o_tag),
+      .i_issue_valid(i_issue_valid),
+      .i_issue      (i_issue),
+      .o_filt_valid (o_filt_valid),
+      .o_filt_dir   (o_filt_dir),
+      .o_filt_half  (o_filt_half),
+      .o_filt_first (o_filt_first),
+      .o_filt_last  (o_filt_last),
+      .o_filt_swap  (o_filt_swap),
+      .o_filt_tag   (o_filt_tag),
+      .o_filt_data  (o_filt_data),
+      .o_level      (o_fifo_level)
   );
-
-  assign o_beat_valid = fifo_valid;
-  assign o_beat_data = head_entry.data;
-  assign o_beat_half = head_entry.half;
-  assign o_beat_first = head_entry.first;
-  assign o_beat_last = head_entry.last;
-  assign o_beat_tag = head_entry.tag;
-  assign pop = fifo_valid && i_beat_ready;
-
-  // Whole REs held, counted at their last beat
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      level_r <= '0;
-    end else begin
-      level_r <= level_r + LEVEL_W'(push && fifo_ready && push_entry.last)
-          - LEVEL_W'(pop && head_entry.last);
-    end
-  end
-
-  assign o_fifo_level = level_r;
 
   // Walk and grid position
   always_ff @(posedge i_clk) begin
@@ -578,19 +562,18 @@ module lm_ingress
 
   // Unused fields of the job table
   logic unused_cfg;
-  assign unused_cfg = ^{job_cfg.alg, job_cfg.nfb, job_cfg.ntb, job_cfg.out_shift, fifo_count};
+  assign unused_cfg = ^{job_cfg.alg, job_cfg.nfb, job_cfg.ntb, job_cfg.out_shift};
 
   // Assertions
 `ifndef SYNTHESIS
   a_tready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_sant_tready && !o_slyr_tready);
+  assert property (@(posedge i_clk) $past(
+      !i_rst_n
+  ) && !i_rst_n |-> !o_sant_tready && !o_slyr_tready);
 
   a_push_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       own_accept || re_end || finish |-> push && fifo_ready);
-
-  a_level_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(level_r) <= fifo_count);
 
   a_one_drop_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -598,16 +581,15 @@ module lm_ingress
 
   a_short_end_on_marker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && o_beat_tag.short_end |-> o_beat_tag.marker);
+      o_tag_valid && o_tag.tag.short_end |-> o_tag.tag.marker);
 
   a_marker_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push && fifo_ready && push_kind == PUSH_MARKER |-> !half_r);
 
-  a_head_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_valid |-> !$isunknown(
-      {o_beat_tag, o_beat_first, o_beat_last, o_beat_half}
-  ));
+  a_view_from_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load || skip |-> view_current);
+
 `endif
 
 endmodule
