@@ -1,4 +1,5 @@
-// Random job and stream test of lm_ingress against framing rules worked out in the testbench
+// Random job and stream test of lm_ingress against framing rules worked out in the testbench, with
+// models of the job table read port and of the sequencer's tag queue and issue
 module tb_lm_ingress;
   import lm_pkg::*;
 
@@ -8,6 +9,8 @@ module tb_lm_ingress;
   localparam int MAX_JOBS = 256;
   localparam int REUSE_DELAY = 40;
   localparam int LINE_RATE_SKIP = 8;
+  localparam int RATE_HOLD_CYCLES = 400;
+  localparam int RATE_WARMUP = 4;
 
   typedef enum int {
     K_NORMAL,
@@ -36,11 +39,18 @@ module tb_lm_ingress;
     int                    job;
   } entry_t;
 
+  typedef struct {
+    int          due;
+    filt_issue_t issue;
+    beat_tag_t   beat;
+    int          job;
+  } issue_t;
+
   // DUT
   logic clk;
   logic rst_n;
-  job_state_e job_state[JOBS];
-  job_cfg_t job_cfg[JOBS];
+  logic [JOB_W-1:0] view_job;
+  job_view_t view;
   logic [JOBS-1:0] job_cancel;
   logic [JOBS-1:0] job_drop;
   logic sant_tvalid;
@@ -53,14 +63,19 @@ module tb_lm_ingress;
   logic [LYR_DATA_W-1:0] slyr_tdata;
   logic slyr_tlast;
   logic [USER_W-1:0] slyr_tuser;
-  logic beat_valid;
-  logic beat_ready;
-  logic [ANT_DATA_W-1:0] beat_data;
-  logic beat_half;
-  logic beat_first;
-  logic beat_last;
-  re_tag_t beat_tag;
-  logic [7:0] fifo_level;
+  logic tag_valid;
+  beat_tag_t tag;
+  logic issue_valid;
+  filt_issue_t issue;
+  logic [FIFO_LEVEL_W-1:0] fifo_level;
+  logic filt_valid;
+  dir_e filt_dir;
+  logic filt_half;
+  logic filt_first;
+  logic filt_last;
+  logic filt_swap;
+  re_tag_t filt_tag;
+  logic [ANT_DATA_W-1:0] filt_data;
   logic stat_valid;
   logic [JOB_W-1:0] stat_job;
   stat_flags_t stat_flags;
@@ -72,8 +87,8 @@ module tb_lm_ingress;
   lm_ingress u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_job_state     (job_state),
-      .i_job_cfg       (job_cfg),
+      .o_view_job      (view_job),
+      .i_view          (view),
       .i_job_cancel    (job_cancel),
       .i_job_drop      (job_drop),
       .i_sant_tvalid   (sant_tvalid),
@@ -86,14 +101,19 @@ module tb_lm_ingress;
       .i_slyr_tdata    (slyr_tdata),
       .i_slyr_tlast    (slyr_tlast),
       .i_slyr_tuser    (slyr_tuser),
-      .o_beat_valid    (beat_valid),
-      .i_beat_ready    (beat_ready),
-      .o_beat_data     (beat_data),
-      .o_beat_half     (beat_half),
-      .o_beat_first    (beat_first),
-      .o_beat_last     (beat_last),
-      .o_beat_tag      (beat_tag),
+      .o_tag_valid     (tag_valid),
+      .o_tag           (tag),
+      .i_issue_valid   (issue_valid),
+      .i_issue         (issue),
       .o_fifo_level    (fifo_level),
+      .o_filt_valid    (filt_valid),
+      .o_filt_dir      (filt_dir),
+      .o_filt_half     (filt_half),
+      .o_filt_first    (filt_first),
+      .o_filt_last     (filt_last),
+      .o_filt_swap     (filt_swap),
+      .o_filt_tag      (filt_tag),
+      .o_filt_data     (filt_data),
       .o_stat_valid    (stat_valid),
       .o_stat_job      (stat_job),
       .o_stat_flags    (stat_flags),
@@ -133,6 +153,7 @@ module tb_lm_ingress;
   bit exp_short[MAX_JOBS];
   int seek_drops[MAX_JOBS];
   int line_job;
+  bit rate_mode;
 
   // Observed
   bit marker_seen[MAX_JOBS];
@@ -199,7 +220,7 @@ module tb_lm_ingress;
         default: ;
       endcase
       cut_half = beats == 2 && draw(10) == 0;
-      if (i == line_job) begin
+      if (i == line_job || rate_mode) begin
         nre = int'(c.nsc);
         cut_half = 1'b0;
       end
@@ -338,6 +359,57 @@ module tb_lm_ingress;
           else lyr_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
         end
       end
+    end
+  endtask
+
+  // Long streams at full rate: 64 and 32 antennas uplink, and a 64-antenna downlink job that takes
+  // two issues per beat
+  task automatic generate_rate_jobs();
+    njobs = 4;
+    line_job = -1;
+    for (int i = 0; i < njobs; i++) begin
+      job_cfg_t c;
+      c = '0;
+      c.alg = ALG_MMSE;
+      c.k = 5'd16;
+      c.nb = 5'd12;
+      c.nt = 4'd2;
+      c.jobnum = JOBNUM_W'(i);
+      case (i)
+        0: begin
+          c.dir  = DIR_UL;
+          c.m    = 7'd64;
+          c.nsc  = 12'd1200;
+          c.nsym = 4'd4;
+        end
+        1: begin
+          c.dir  = DIR_DL;
+          c.m    = 7'd64;
+          c.nsc  = 12'd600;
+          c.nsym = 4'd2;
+        end
+        2: begin
+          c.dir  = DIR_UL;
+          c.m    = 7'd32;
+          c.nsc  = 12'd1200;
+          c.nsym = 4'd2;
+        end
+        default: begin
+          c.dir  = DIR_UL;
+          c.m    = 7'd64;
+          c.nsc  = 12'd600;
+          c.nsym = 4'd2;
+        end
+      endcase
+      c.nfb = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
+      c.ntb = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
+      cfg[i] = c;
+      skip[i] = 1'b0;
+      abort[i] = 1'b0;
+      kind[i] = K_NORMAL;
+      drop_after[i] = -1;
+      if (c.dir == DIR_UL) gen_stream(i, -1, ant_q);
+      else gen_stream(i, -1, lyr_q);
     end
   endtask
 
@@ -596,18 +668,35 @@ module tb_lm_ingress;
   endtask
 
   // Job table
-  // The testbench edits its own copy with blocking assignments, and the copy reaches the DUT at the
-  // next edge.
+  // The testbench edits its own copy with blocking assignments, and the copy becomes the table at
+  // the next edge.
   job_state_e tb_state[JOBS];
   job_cfg_t tb_cfg[JOBS];
   logic [JOBS-1:0] tb_cancel;
   logic [JOBS-1:0] tb_drop;
+  job_state_e job_state[JOBS];
+  job_cfg_t job_cfg[JOBS];
+  int stray_percent;
 
   always @(posedge clk) begin
     job_state <= tb_state;
     job_cfg <= tb_cfg;
     job_cancel <= tb_cancel;
     job_drop <= tb_drop;
+  end
+
+  // Read port
+  // The entry of the requested job as the table stood in the cycle of the request, one cycle
+  // later. Now and then the port shows another job's entry instead, which the DUT must ignore.
+  always @(posedge clk) begin
+    logic [JOB_W-1:0] job;
+    job = view_job;
+    if (stray_percent > 0 && draw(100) < stray_percent) begin
+      job = view_job + JOB_W'(1 + draw(JOBS - 1));
+    end
+    view.job   <= job;
+    view.state <= job_state[job];
+    view.cfg   <= job_cfg[job];
   end
 
   // Entries of the first 32 jobs are filled at the start. An entry is reused once its job's end
@@ -643,13 +732,20 @@ module tb_lm_ingress;
   int lyr_index;
   int ant_percent;
   int lyr_percent;
-  int ready_percent;
 
   function automatic bit gate_open(input beat_t b);
     return b.gate < 0 || marker_seen[b.gate];
   endfunction
 
   // Checking of the FIFO head
+  // The beat that an issue with pop takes out of the FIFO, as the array sees it, with the half,
+  // first and last bits of its tag
+  logic [ANT_DATA_W-1:0] beat_data;
+  logic beat_half;
+  logic beat_first;
+  logic beat_last;
+  re_tag_t beat_tag;
+
   function automatic bit is_pad_entry(input int i);
     return !beat_tag.marker && beat_half && !beat_first && beat_last && beat_data == '0
         && int'(beat_tag.job) == i % JOBS;
@@ -707,17 +803,151 @@ module tb_lm_ingress;
     end
   endtask
 
-  // Main
+  // Sequencer model
+  // Tags go into a queue that holds what the credits allow and no more. An issue names the queue
+  // head, twice for a downlink beat at M > 32 (the first pass without pop), and its filter beat is
+  // due exactly ISSUE_LAT cycles after the DUT sees the issue.
   int cycle;
+  beat_tag_t tag_q[$];
+  issue_t pending_q[$];
+  int issue_percent;
+  bit issue_hold;
+  bit second_pass;
+  bit first_pass_seen;
+  logic [ANT_DATA_W-1:0] first_pass_data;
+  int tags_received;
+  int tag_q_peak;
+  int issues;
+  int two_pass_beats;
+  int swaps;
+
+  task automatic take_tag();
+    if (!tag_valid) begin
+      return;
+    end
+    tag_q.push_back(tag);
+    tags_received++;
+    if (tag_q.size() > tag_q_peak) begin
+      tag_q_peak = tag_q.size();
+    end
+    if (tag_q.size() > TAGQ_DEPTH) begin
+      $fatal(1, "tb_lm_ingress: %0d tags held, more than the %0d credits", tag_q.size(),
+             TAGQ_DEPTH);
+    end
+  endtask
+
+  task automatic check_filt();
+    issue_t  p;
+    re_tag_t expected;
+    if (pending_q.size() == 0 || pending_q[0].due != cycle) begin
+      if (filt_valid) begin
+        $fatal(1, "tb_lm_ingress: filter beat with no issue %0d cycles before", ISSUE_LAT);
+      end
+      if (pending_q.size() > 0 && pending_q[0].due < cycle) begin
+        $fatal(1, "tb_lm_ingress: issue due in cycle %0d left behind", pending_q[0].due);
+      end
+      return;
+    end
+    p = pending_q.pop_front();
+    if (!filt_valid) begin
+      $fatal(1, "tb_lm_ingress: no filter beat %0d cycles after the issue of job %0d", ISSUE_LAT,
+             p.job);
+    end
+
+    // Control copied from the issue, the tag from the FIFO beat
+    expected = p.beat.tag;
+    expected.zero = p.issue.zero;
+    expected.zero_block = p.issue.zero_block;
+    if (filt_dir !== p.issue.dir || filt_half !== p.issue.half || filt_first !== p.issue.first
+        || filt_last !== p.issue.last || filt_swap !== p.issue.swap || filt_tag !== expected) begin
+      $display("issue %p", p.issue);
+      $display("expected tag %p", expected);
+      $display("got dir %0d half %0b first %0b last %0b swap %0b tag %p", filt_dir, filt_half,
+               filt_first, filt_last, filt_swap, filt_tag);
+      $fatal(1, "tb_lm_ingress: filter beat of job %0d differs from its issue and tag", p.job);
+    end
+
+    // Both passes of a beat carry the same data
+    if (!p.issue.pop) begin
+      first_pass_data = filt_data;
+      first_pass_seen = 1'b1;
+      return;
+    end
+    if (first_pass_seen && filt_data !== first_pass_data) begin
+      $fatal(1, "tb_lm_ingress: second pass of a beat of job %0d has other data", p.job);
+    end
+    first_pass_seen = 1'b0;
+    beat_data = filt_data;
+    beat_half = p.beat.half;
+    beat_first = p.beat.first;
+    beat_last = p.beat.last;
+    beat_tag = p.beat.tag;
+    check_head();
+  endtask
+
+  task automatic drive_issue();
+    filt_issue_t next;
+    beat_tag_t head;
+    job_cfg_t c;
+    int i;
+    bit two;
+    issue_valid <= 1'b0;
+    if (tag_q.size() == 0 || issue_hold || draw(100) >= issue_percent) begin
+      return;
+    end
+    head = tag_q[0];
+    i = slot_job[head.tag.job];
+    c = cfg[i];
+    two = c.dir == DIR_DL && c.m > M_W'(LANES) && !head.tag.marker;
+    next = '0;
+    next.dir = c.dir;
+    next.swap = draw(16) == 0;
+    next.zero = head.tag.zero || draw(8) == 0;
+    next.zero_block = draw(8) == 0;
+    if (two) begin
+      next.pop = second_pass;
+      next.half = second_pass;
+      next.first = !second_pass;
+      next.last = second_pass;
+      second_pass = !second_pass;
+      two_pass_beats += int'(!next.pop);
+    end else begin
+      next.pop   = 1'b1;
+      next.half  = head.half;
+      next.first = head.first;
+      next.last  = head.last;
+    end
+    if (next.pop) begin
+      void'(tag_q.pop_front());
+    end
+    issue_valid <= 1'b1;
+    issue <= next;
+    issues++;
+    swaps += int'(next.swap);
+    pending_q.push_back('{due: cycle + 1 + ISSUE_LAT, issue: next, beat: head, job: i});
+  endtask
+
+  // Main
   int stalled;
+  int total_entries;
+  int rate_release;
+  int rate_window;
+  int rate_bubbles;
 
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
       state = state ^ (32'(seed) * 32'h9e37_79b9);
     end
-    generate_jobs();
+    rate_mode = $test$plusargs("rate");
+    if (rate_mode) begin
+      generate_rate_jobs();
+    end else begin
+      generate_jobs();
+    end
     build_expected();
+    total_entries = exp_q.size();
+    stray_percent = rate_mode ? 0 : 12;
 
     rst_n = 1'b0;
     sant_tvalid = 1'b0;
@@ -728,7 +958,18 @@ module tb_lm_ingress;
     slyr_tlast = 1'b0;
     sant_tuser = '0;
     slyr_tuser = '0;
-    beat_ready = 1'b0;
+    issue_valid = 1'b0;
+    issue = '0;
+    tags_received = 0;
+    tag_q_peak = 0;
+    issues = 0;
+    two_pass_beats = 0;
+    swaps = 0;
+    second_pass = 1'b0;
+    first_pass_seen = 1'b0;
+    rate_release = -1;
+    rate_window = 0;
+    rate_bubbles = 0;
     for (int t = 0; t < JOBS; t++) begin
       tb_state[t] = JOB_EMPTY;
       tb_cfg[t] = '0;
@@ -782,27 +1023,35 @@ module tb_lm_ingress;
         0: begin
           ant_percent   = 100;
           lyr_percent   = 100;
-          ready_percent = 100;
+          issue_percent = 100;
         end
         1: begin
           ant_percent   = 70;
           lyr_percent   = 50;
-          ready_percent = 20;
+          issue_percent = 20;
         end
         2: begin
           ant_percent   = 40;
           lyr_percent   = 90;
-          ready_percent = 80;
+          issue_percent = 80;
         end
         default: begin
           ant_percent   = 90;
           lyr_percent   = 90;
-          ready_percent = 50;
+          issue_percent = 50;
         end
       endcase
+      issue_hold = (cycle / 700) % 4 == 3 && cycle % 700 < 150;
       if (line_phase) begin
         ant_percent   = 100;
-        ready_percent = 100;
+        issue_percent = 100;
+        issue_hold    = 1'b0;
+      end
+      if (rate_mode) begin
+        ant_percent   = 100;
+        lyr_percent   = 100;
+        issue_percent = 100;
+        issue_hold    = cycle < RATE_HOLD_CYCLES;
       end
 
       @(posedge clk);
@@ -824,9 +1073,8 @@ module tb_lm_ingress;
                  u_dut.state_r);
         line_stalls++;
       end
-      if (beat_valid && beat_ready) begin
-        check_head();
-      end
+      check_filt();
+      take_tag();
 
       // Events
       if (stat_valid) begin
@@ -899,9 +1147,21 @@ module tb_lm_ingress;
       end else begin
         slyr_tvalid <= 1'b0;
       end
-      beat_ready <= draw(100) < ready_percent;
 
-      if (exp_q.size() == 0 && ant_index == ant_q.size() && lyr_index == lyr_q.size()) begin
+      // Issue, counting the cycles at full rate in which the sequencer has no tag to issue
+      if (rate_mode && !issue_hold) begin
+        if (rate_release < 0) begin
+          rate_release = cycle;
+        end
+        if (cycle >= rate_release + RATE_WARMUP && tags_received < total_entries) begin
+          rate_window++;
+          rate_bubbles += int'(tag_q.size() == 0);
+        end
+      end
+      drive_issue();
+
+      if (exp_q.size() == 0 && ant_index == ant_q.size() && lyr_index == lyr_q.size()
+          && tag_q.size() == 0 && pending_q.size() == 0) begin
         break;
       end
     end
@@ -913,14 +1173,15 @@ module tb_lm_ingress;
     // Settle, then the counters and job events
     sant_tvalid <= 1'b0;
     slyr_tvalid <= 1'b0;
+    issue_valid <= 1'b0;
     repeat (20) begin
       @(posedge clk);
       clip_count += int'(cnt_clip);
       drop_count += int'(cnt_drop);
       activity_count += int'(activity_valid);
       if (stat_valid) seen_flags[slot_job[stat_job]] |= stat_flags;
-      if (beat_valid) begin
-        $fatal(1, "tb_lm_ingress: unexpected FIFO entry of job %0d", beat_tag.job);
+      if (tag_valid || filt_valid) begin
+        $fatal(1, "tb_lm_ingress: unexpected tag or filter beat of job %0d", tag.tag.job);
       end
     end
 
@@ -960,6 +1221,15 @@ module tb_lm_ingress;
     if (line_stalls != 0) begin
       $fatal(1, "tb_lm_ingress: %0d stalled cycles at line rate", line_stalls);
     end
+    if (issues != tags_received + two_pass_beats || (rate_mode && tags_received != total_entries))
+        begin
+      $fatal(1, "tb_lm_ingress: %0d tags and %0d issues for %0d expected FIFO entries",
+             tags_received, issues, total_entries);
+    end
+    if (rate_mode && (rate_window < 10_000 || rate_bubbles != 0)) begin
+      $fatal(1, "tb_lm_ingress: %0d cycles without a tag to issue in %0d at full rate",
+             rate_bubbles, rate_window);
+    end
     begin
       int kinds[7];
       int pads;
@@ -976,6 +1246,12 @@ module tb_lm_ingress;
                njobs, ant_sent + lyr_sent, real_entries, drop_count, clip_count);
       $display("tb_lm_ingress: kinds %p, %0d zero beats expected, %0d timeouts mid-RE", kinds,
                pads, cut);
+      $display("tb_lm_ingress: %0d issues, %0d first passes, %0d swaps, at most %0d tags held",
+               issues, two_pass_beats, swaps, tag_q_peak);
+      if (rate_mode) begin
+        $display("tb_lm_ingress: %0d cycles at one issue per cycle, %0d without a tag",
+                 rate_window, rate_bubbles);
+      end
     end
     begin
       string name;

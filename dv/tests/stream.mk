@@ -15,6 +15,13 @@ ingress_macros_TOP := tb_lm_ingress
 ingress_macros_FILES := dv/tb/lm_macros.f $(INGRESS_FILES)
 ingress_macros_ARGS := +seed=2 +name=ingress_macros
 
+# Long uplink and downlink streams with the sequencer issuing one beat per cycle after a full FIFO
+TESTS += ingress_rate
+ingress_rate_KIND := sv
+ingress_rate_TOP := tb_lm_ingress
+ingress_rate_FILES := $(INGRESS_FILES)
+ingress_rate_ARGS := +seed=3 +rate +name=ingress_rate
+
 EGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_egress.sv dv/tb/tb_lm_egress.sv
 
 TESTS += egress_random
