@@ -103,6 +103,7 @@ module lm_ingress
   logic cancel_r;
   logic drop_r;
   logic view_current;
+  logic view_ours;
   job_state_e job_state;
   job_cfg_t job_cfg;
 
@@ -202,6 +203,11 @@ module lm_ingress
   // the previous job. ST_WAIT neither loads, skips nor drops on such an answer.
   assign o_view_job = job_r;
   assign view_current = i_view.job == job_r;
+
+  // An entry keeps its old job until that job's completion is written, which can be after we have
+  // walked once round the ring. We take an entry only when it holds the job number that follows
+  // the last one we walked, and treat an older job like an entry that is not fetched yet.
+  assign view_ours = view_current && i_view.cfg.jobnum == jobnum_r;
   assign job_state = i_view.state;
   assign job_cfg = i_view.cfg;
 
@@ -270,10 +276,10 @@ module lm_ingress
 
     case (state_r)
       ST_WAIT: begin
-        if (view_current && job_state == JOB_READY) begin
+        if (view_ours && job_state == JOB_READY) begin
           load = 1'b1;
           state_nxt = ST_SEEK;
-        end else if (view_current && job_state == JOB_SKIP) begin
+        end else if (view_ours && job_state == JOB_SKIP) begin
           skip = 1'b1;
         end
       end
@@ -356,7 +362,8 @@ module lm_ingress
   // Beats are dropped in ST_WAIT only while the entry is not yet ready, and they count against the
   // waiting job. The cycle in which a ready entry is loaded holds both streams, so the beats in
   // front of a job's start of job are always dropped in its own ST_SEEK.
-  assign wait_drops = view_current && (job_state == JOB_EMPTY || job_state == JOB_FETCH);
+  assign wait_drops = view_current
+      && (job_state == JOB_EMPTY || job_state == JOB_FETCH || !view_ours);
 
   assign ant_hold = ant_user[TUSER_SOJ] && ((ant_user[TUSER_JOBNUM_LSB+:JOBNUM_W] - jobnum_r)
       < JOBNUM_W'(128)) && (state_r == ST_WAIT
@@ -588,7 +595,7 @@ module lm_ingress
       push && fifo_ready && push_kind == PUSH_MARKER |-> !half_r);
 
   a_view_from_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load || skip |-> view_current);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load || skip |-> view_ours);
 
 `endif
 

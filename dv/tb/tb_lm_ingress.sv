@@ -154,6 +154,7 @@ module tb_lm_ingress;
   int seek_drops[MAX_JOBS];
   int line_job;
   bit rate_mode;
+  bit ring_mode;
 
   // Observed
   bit marker_seen[MAX_JOBS];
@@ -250,7 +251,7 @@ module tb_lm_ingress;
   // Generation
   task automatic generate_jobs();
     bit pending[2];
-    njobs = 60;
+    njobs = ring_mode ? 150 : 60;
     line_job = njobs - 1;
     pending[0] = 1'b0;
     pending[1] = 1'b0;
@@ -269,6 +270,11 @@ module tb_lm_ingress;
       c.nsym = NSYM_W'(1 + draw(4));
       c.out_shift = 8'(draw(256));
       c.jobnum = JOBNUM_W'(i % 256);
+      // Jobs of one or two REs, so the walk can go round the ring ahead of the issue
+      if (ring_mode) begin
+        c.nsc  = NSC_W'(1 + draw(2));
+        c.nsym = 4'd1;
+      end
       skip[i] = draw(12) == 0;
       abort[i] = draw(10) == 0;
       drop_after[i] = -1;
@@ -701,9 +707,11 @@ module tb_lm_ingress;
 
   // Entries of the first 32 jobs are filled at the start. An entry is reused once its job's end
   // marker has left the FIFO (a skipped job's once a later marker has), after a delay in which it
-  // shows JOB_EMPTY and then JOB_FETCH.
+  // shows the old job for a while, as until its completion is written, then JOB_EMPTY and then
+  // JOB_FETCH.
   int next_fill;
   int reuse_timer[JOBS];
+  int old_entry_waits;
 
   task automatic fill_entry(input int i);
     int tag;
@@ -940,6 +948,7 @@ module tb_lm_ingress;
       state = state ^ (32'(seed) * 32'h9e37_79b9);
     end
     rate_mode = $test$plusargs("rate");
+    ring_mode = $test$plusargs("ring");
     if (rate_mode) begin
       generate_rate_jobs();
     end else begin
@@ -999,6 +1008,7 @@ module tb_lm_ingress;
     line_phase = 1'b0;
     line_beats = 0;
     next_fill = 0;
+    old_entry_waits = 0;
     for (int i = 0; i < JOBS && i < njobs; i++) begin
       fill_entry(i);
       next_fill++;
@@ -1041,7 +1051,7 @@ module tb_lm_ingress;
           issue_percent = 50;
         end
       endcase
-      issue_hold = (cycle / 700) % 4 == 3 && cycle % 700 < 150;
+      issue_hold = (cycle / 700) % 4 == 3 && cycle % 700 < (ring_mode ? 600 : 150);
       if (line_phase) begin
         ant_percent   = 100;
         issue_percent = 100;
@@ -1094,6 +1104,9 @@ module tb_lm_ingress;
       end
 
       // Entry reuse
+      if (reuse_timer[view_job] > REUSE_DELAY) begin
+        old_entry_waits++;
+      end
       for (int t = 0; t < JOBS; t++) begin
         int i;
         i = slot_job[t];
@@ -1103,13 +1116,17 @@ module tb_lm_ingress;
             && job_passed(
                 i
             )) begin
-          reuse_timer[t] = REUSE_DELAY + draw(REUSE_DELAY);
-          tb_state[t] = JOB_EMPTY;
-          tb_cancel[t] = 1'b0;
-          tb_drop[t] = 1'b0;
+          reuse_timer[t] = REUSE_DELAY + 1 + draw(REUSE_DELAY);
+          if (draw(2) == 0) begin
+            reuse_timer[t] += draw(4 * REUSE_DELAY);
+          end
         end else if (reuse_timer[t] > 0) begin
           reuse_timer[t]--;
-          if (reuse_timer[t] == REUSE_DELAY / 2) begin
+          if (reuse_timer[t] == REUSE_DELAY) begin
+            tb_state[t]  = JOB_EMPTY;
+            tb_cancel[t] = 1'b0;
+            tb_drop[t]   = 1'b0;
+          end else if (reuse_timer[t] == REUSE_DELAY / 2) begin
             tb_state[t] = JOB_FETCH;
           end
         end else if (reuse_timer[t] == 0) begin
@@ -1226,6 +1243,9 @@ module tb_lm_ingress;
       $fatal(1, "tb_lm_ingress: %0d tags and %0d issues for %0d expected FIFO entries",
              tags_received, issues, total_entries);
     end
+    if (ring_mode && old_entry_waits == 0) begin
+      $fatal(1, "tb_lm_ingress: the walk never met an entry that still holds its old job");
+    end
     if (rate_mode && (rate_window < 10_000 || rate_bubbles != 0)) begin
       $fatal(1, "tb_lm_ingress: %0d cycles without a tag to issue in %0d at full rate",
              rate_bubbles, rate_window);
@@ -1248,6 +1268,8 @@ module tb_lm_ingress;
                pads, cut);
       $display("tb_lm_ingress: %0d issues, %0d first passes, %0d swaps, at most %0d tags held",
                issues, two_pass_beats, swaps, tag_q_peak);
+      $display("tb_lm_ingress: %0d cycles with the walk at an entry that still holds its old job",
+               old_entry_waits);
       if (rate_mode) begin
         $display("tb_lm_ingress: %0d cycles at one issue per cycle, %0d without a tag",
                  rate_window, rate_bubbles);

@@ -15,6 +15,13 @@ ingress_macros_TOP := tb_lm_ingress
 ingress_macros_FILES := dv/tb/lm_macros.f $(INGRESS_FILES)
 ingress_macros_ARGS := +seed=2 +name=ingress_macros
 
+# Jobs of one or two REs and long issue holds, so the walk meets entries that still hold their old job
+TESTS += ingress_ring
+ingress_ring_KIND := sv
+ingress_ring_TOP := tb_lm_ingress
+ingress_ring_FILES := $(INGRESS_FILES)
+ingress_ring_ARGS := +seed=4 +ring +name=ingress_ring
+
 # Long uplink and downlink streams with the sequencer issuing one beat per cycle after a full FIFO
 TESTS += ingress_rate
 ingress_rate_KIND := sv
