@@ -1,13 +1,12 @@
 // Stream ingress: job framing of the two input streams and the RE FIFO
 //
-// Ingress walks the jobs in ring order, reads each job's entry through its table read port and
+// Ingress walks the jobs in ring order, reads each job's entry through the table read port and
 // takes the input stream of the job's direction. A start of job with the job's number opens its
 // stream, older ones are dropped and a newer one ends the job without a stream. Every accepted beat
-// goes into a 128-entry FIFO with a tag that names its job, time block and frequency block, the tag
-// goes ahead to the sequencer, and the beat goes to the array when the sequencer issues it. Every
-// ready job ends with exactly one end marker, flagged short_end when the stream ended early or never
-// started, and an RE cut off in the middle (tlast on its first beat, a start of job or a timeout)
-// is completed with a zero beat, so the array only ever sees whole REs.
+// goes into a 128-entry FIFO with a tag naming its job, time block and frequency block, the tag
+// goes ahead to the sequencer, and the beat follows to the array when the sequencer issues it. An
+// RE cut off in the middle (tlast on its first beat, a start of job or a timeout) is completed with
+// a zero beat, and every ready job ends with one end marker.
 module lm_ingress
   import lm_pkg::*;
 #(

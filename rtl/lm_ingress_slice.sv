@@ -1,7 +1,4 @@
-// Input register slice of ingress with o_ready from its own flop
-//
-// A two-entry skid buffer, like lm_skid, except that o_ready is a flop of its own that resets to
-// 0, so the stream's tready leaves the block from a register and stays low in reset.
+// Skid buffer whose o_ready is a flop of its own, low in reset
 module lm_ingress_slice #(
     parameter int WIDTH = 32
 ) (

@@ -1,5 +1,4 @@
-// Random job and stream test of lm_ingress against framing rules worked out in the testbench, with
-// models of the job table read port and of the sequencer's tag queue and issue
+// Random test of lm_ingress framing, with models of the job table read port and of the sequencer
 module tb_lm_ingress;
   import lm_pkg::*;
 
