@@ -170,6 +170,7 @@ module tb_lm_ingress;
   int lyr_sent;
   bit drop_pad_seen[MAX_JOBS];
   bit drop_mid[MAX_JOBS];
+  bit timeout_raised[MAX_JOBS];
   int line_stalls;
   bit line_phase;
   int line_beats;
@@ -281,12 +282,12 @@ module tb_lm_ingress;
       kind[i] = r < 55 ? K_NORMAL : r < 64 ? K_JUNK : r < 72 ? K_OLD : r < 78 ? K_MISSING
           : r < 86 ? K_SHORT : r < 93 ? K_DROP_RUN : K_DROP_SEEK;
 
-      // The last two jobs end whatever is still open, and the last one runs at line rate
-      if (i >= njobs - 2) begin
+      // The two jobs before the last end whatever is still open, and the last one runs at line rate
+      if (i >= njobs - 3) begin
         skip[i] = 1'b0;
         abort[i] = 1'b0;
         kind[i] = K_NORMAL;
-        c.dir = i == line_job ? DIR_UL : DIR_DL;
+        c.dir = i == njobs - 2 ? DIR_DL : DIR_UL;
       end
       if (i == line_job) begin
         c.m = 7'd64;
@@ -348,9 +349,16 @@ module tb_lm_ingress;
           pending[s] = 1'b1;
         end
         default: begin
+          int first;
+          first = ant_q.size();
           if (s == 0) gen_stream(i, -1, ant_q);
           else gen_stream(i, -1, lyr_q);
           pending[s] = 1'b0;
+          // The line-rate stream waits until the jobs before it have left the FIFO, because a
+          // downlink backlog drains at half a beat per cycle.
+          if (i == line_job) begin
+            ant_q[first].gate = i - 1;
+          end
           if (kind[i] == K_DROP_RUN) begin
             drop_after[i] = draw(3) == 0 ? 0 : 1 + draw(stream_len(i) / 3);
           end
@@ -788,6 +796,12 @@ module tb_lm_ingress;
       return;
     end
 
+    // Once a timeout is raised the job's cancel bit is set, so the entries that ingress pushes
+    // before it sees the drop bit may carry zero.
+    if (kind[i] == K_DROP_RUN && timeout_raised[i] && beat_tag.zero) begin
+      e.tag.zero = 1'b1;
+    end
+
     if (beat_data !== e.data || beat_half !== e.half || beat_first !== e.first
         || beat_last !== e.last || beat_tag !== e.tag) begin
       $display("expected job %0d: half %0b first %0b last %0b pad %0b tag %p", i, e.half, e.first,
@@ -993,6 +1007,7 @@ module tb_lm_ingress;
       seen_short[i] = 1'b0;
       drop_pad_seen[i] = 1'b0;
       drop_mid[i] = 1'b0;
+      timeout_raised[i] = 1'b0;
     end
     real_entries = 0;
     clip_entries = 0;
@@ -1099,6 +1114,7 @@ module tb_lm_ingress;
             && slot_job[i%JOBS] == i && !tb_drop[i%JOBS]) begin
           tb_drop[i%JOBS]   = 1'b1;
           tb_cancel[i%JOBS] = 1'b1;
+          timeout_raised[i] = 1'b1;
         end
       end
 
