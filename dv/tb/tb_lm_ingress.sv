@@ -1285,6 +1285,8 @@ module tb_lm_ingress;
                issues, two_pass_beats, swaps, tag_q_peak);
       $display("tb_lm_ingress: %0d cycles with the walk at an entry that still holds its old job",
                old_entry_waits);
+      $display("tb_lm_ingress: %0d beats of the line-rate job, %0d stalled cycles", line_beats,
+               line_stalls);
       if (rate_mode) begin
         $display("tb_lm_ingress: %0d cycles at one issue per cycle, %0d without a tag",
                  rate_window, rate_bubbles);
