@@ -1,4 +1,4 @@
-// Random job and stream test of lm_ingress against framing rules worked out in the testbench
+// Random test of lm_ingress framing, with models of the job table read port and of the sequencer
 module tb_lm_ingress;
   import lm_pkg::*;
 
@@ -8,6 +8,8 @@ module tb_lm_ingress;
   localparam int MAX_JOBS = 256;
   localparam int REUSE_DELAY = 40;
   localparam int LINE_RATE_SKIP = 8;
+  localparam int RATE_HOLD_CYCLES = 400;
+  localparam int RATE_WARMUP = 4;
 
   typedef enum int {
     K_NORMAL,
@@ -36,11 +38,18 @@ module tb_lm_ingress;
     int                    job;
   } entry_t;
 
+  typedef struct {
+    int          due;
+    filt_issue_t issue;
+    beat_tag_t   beat;
+    int          job;
+  } issue_t;
+
   // DUT
   logic clk;
   logic rst_n;
-  job_state_e job_state[JOBS];
-  job_cfg_t job_cfg[JOBS];
+  logic [JOB_W-1:0] view_job;
+  job_view_t view;
   logic [JOBS-1:0] job_cancel;
   logic [JOBS-1:0] job_drop;
   logic sant_tvalid;
@@ -53,14 +62,19 @@ module tb_lm_ingress;
   logic [LYR_DATA_W-1:0] slyr_tdata;
   logic slyr_tlast;
   logic [USER_W-1:0] slyr_tuser;
-  logic beat_valid;
-  logic beat_ready;
-  logic [ANT_DATA_W-1:0] beat_data;
-  logic beat_half;
-  logic beat_first;
-  logic beat_last;
-  re_tag_t beat_tag;
-  logic [7:0] fifo_level;
+  logic tag_valid;
+  beat_tag_t tag;
+  logic issue_valid;
+  filt_issue_t issue;
+  logic [FIFO_LEVEL_W-1:0] fifo_level;
+  logic filt_valid;
+  dir_e filt_dir;
+  logic filt_half;
+  logic filt_first;
+  logic filt_last;
+  logic filt_swap;
+  re_tag_t filt_tag;
+  logic [ANT_DATA_W-1:0] filt_data;
   logic stat_valid;
   logic [JOB_W-1:0] stat_job;
   stat_flags_t stat_flags;
@@ -72,8 +86,8 @@ module tb_lm_ingress;
   lm_ingress u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_job_state     (job_state),
-      .i_job_cfg       (job_cfg),
+      .o_view_job      (view_job),
+      .i_view          (view),
       .i_job_cancel    (job_cancel),
       .i_job_drop      (job_drop),
       .i_sant_tvalid   (sant_tvalid),
@@ -86,14 +100,19 @@ module tb_lm_ingress;
       .i_slyr_tdata    (slyr_tdata),
       .i_slyr_tlast    (slyr_tlast),
       .i_slyr_tuser    (slyr_tuser),
-      .o_beat_valid    (beat_valid),
-      .i_beat_ready    (beat_ready),
-      .o_beat_data     (beat_data),
-      .o_beat_half     (beat_half),
-      .o_beat_first    (beat_first),
-      .o_beat_last     (beat_last),
-      .o_beat_tag      (beat_tag),
+      .o_tag_valid     (tag_valid),
+      .o_tag           (tag),
+      .i_issue_valid   (issue_valid),
+      .i_issue         (issue),
       .o_fifo_level    (fifo_level),
+      .o_filt_valid    (filt_valid),
+      .o_filt_dir      (filt_dir),
+      .o_filt_half     (filt_half),
+      .o_filt_first    (filt_first),
+      .o_filt_last     (filt_last),
+      .o_filt_swap     (filt_swap),
+      .o_filt_tag      (filt_tag),
+      .o_filt_data     (filt_data),
       .o_stat_valid    (stat_valid),
       .o_stat_job      (stat_job),
       .o_stat_flags    (stat_flags),
@@ -133,6 +152,8 @@ module tb_lm_ingress;
   bit exp_short[MAX_JOBS];
   int seek_drops[MAX_JOBS];
   int line_job;
+  bit rate_mode;
+  bit ring_mode;
 
   // Observed
   bit marker_seen[MAX_JOBS];
@@ -149,6 +170,7 @@ module tb_lm_ingress;
   int lyr_sent;
   bit drop_pad_seen[MAX_JOBS];
   bit drop_mid[MAX_JOBS];
+  bit timeout_raised[MAX_JOBS];
   int line_stalls;
   bit line_phase;
   int line_beats;
@@ -199,7 +221,7 @@ module tb_lm_ingress;
         default: ;
       endcase
       cut_half = beats == 2 && draw(10) == 0;
-      if (i == line_job) begin
+      if (i == line_job || rate_mode) begin
         nre = int'(c.nsc);
         cut_half = 1'b0;
       end
@@ -229,7 +251,7 @@ module tb_lm_ingress;
   // Generation
   task automatic generate_jobs();
     bit pending[2];
-    njobs = 60;
+    njobs = ring_mode ? 150 : 60;
     line_job = njobs - 1;
     pending[0] = 1'b0;
     pending[1] = 1'b0;
@@ -248,6 +270,11 @@ module tb_lm_ingress;
       c.nsym = NSYM_W'(1 + draw(4));
       c.out_shift = 8'(draw(256));
       c.jobnum = JOBNUM_W'(i % 256);
+      // Jobs of one or two REs, so the walk can go round the ring ahead of the issue
+      if (ring_mode) begin
+        c.nsc  = NSC_W'(1 + draw(2));
+        c.nsym = 4'd1;
+      end
       skip[i] = draw(12) == 0;
       abort[i] = draw(10) == 0;
       drop_after[i] = -1;
@@ -255,12 +282,12 @@ module tb_lm_ingress;
       kind[i] = r < 55 ? K_NORMAL : r < 64 ? K_JUNK : r < 72 ? K_OLD : r < 78 ? K_MISSING
           : r < 86 ? K_SHORT : r < 93 ? K_DROP_RUN : K_DROP_SEEK;
 
-      // The last two jobs end whatever is still open, and the last one runs at line rate
-      if (i >= njobs - 2) begin
+      // The two jobs before the last end whatever is still open, and the last one runs at line rate
+      if (i >= njobs - 3) begin
         skip[i] = 1'b0;
         abort[i] = 1'b0;
         kind[i] = K_NORMAL;
-        c.dir = i == line_job ? DIR_UL : DIR_DL;
+        c.dir = i == njobs - 2 ? DIR_DL : DIR_UL;
       end
       if (i == line_job) begin
         c.m = 7'd64;
@@ -322,9 +349,16 @@ module tb_lm_ingress;
           pending[s] = 1'b1;
         end
         default: begin
+          int first;
+          first = ant_q.size();
           if (s == 0) gen_stream(i, -1, ant_q);
           else gen_stream(i, -1, lyr_q);
           pending[s] = 1'b0;
+          // The line-rate stream waits until the jobs before it have left the FIFO, because a
+          // downlink backlog drains at half a beat per cycle.
+          if (i == line_job) begin
+            ant_q[first].gate = i - 1;
+          end
           if (kind[i] == K_DROP_RUN) begin
             drop_after[i] = draw(3) == 0 ? 0 : 1 + draw(stream_len(i) / 3);
           end
@@ -338,6 +372,57 @@ module tb_lm_ingress;
           else lyr_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
         end
       end
+    end
+  endtask
+
+  // Long streams at full rate: 64 and 32 antennas uplink, and a 64-antenna downlink job that takes
+  // two issues per beat
+  task automatic generate_rate_jobs();
+    njobs = 4;
+    line_job = -1;
+    for (int i = 0; i < njobs; i++) begin
+      job_cfg_t c;
+      c = '0;
+      c.alg = ALG_MMSE;
+      c.k = 5'd16;
+      c.nb = 5'd12;
+      c.nt = 4'd2;
+      c.jobnum = JOBNUM_W'(i);
+      case (i)
+        0: begin
+          c.dir  = DIR_UL;
+          c.m    = 7'd64;
+          c.nsc  = 12'd1200;
+          c.nsym = 4'd4;
+        end
+        1: begin
+          c.dir  = DIR_DL;
+          c.m    = 7'd64;
+          c.nsc  = 12'd600;
+          c.nsym = 4'd2;
+        end
+        2: begin
+          c.dir  = DIR_UL;
+          c.m    = 7'd32;
+          c.nsc  = 12'd1200;
+          c.nsym = 4'd2;
+        end
+        default: begin
+          c.dir  = DIR_UL;
+          c.m    = 7'd64;
+          c.nsc  = 12'd600;
+          c.nsym = 4'd2;
+        end
+      endcase
+      c.nfb = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
+      c.ntb = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
+      cfg[i] = c;
+      skip[i] = 1'b0;
+      abort[i] = 1'b0;
+      kind[i] = K_NORMAL;
+      drop_after[i] = -1;
+      if (c.dir == DIR_UL) gen_stream(i, -1, ant_q);
+      else gen_stream(i, -1, lyr_q);
     end
   endtask
 
@@ -596,12 +681,15 @@ module tb_lm_ingress;
   endtask
 
   // Job table
-  // The testbench edits its own copy with blocking assignments, and the copy reaches the DUT at the
-  // next edge.
+  // The testbench edits its own copy with blocking assignments, and the copy becomes the table at
+  // the next edge.
   job_state_e tb_state[JOBS];
   job_cfg_t tb_cfg[JOBS];
   logic [JOBS-1:0] tb_cancel;
   logic [JOBS-1:0] tb_drop;
+  job_state_e job_state[JOBS];
+  job_cfg_t job_cfg[JOBS];
+  int stray_percent;
 
   always @(posedge clk) begin
     job_state <= tb_state;
@@ -610,11 +698,27 @@ module tb_lm_ingress;
     job_drop <= tb_drop;
   end
 
+  // Read port
+  // The entry of the requested job as the table stood in the cycle of the request, one cycle
+  // later. Now and then the port shows another job's entry instead, which the DUT must ignore.
+  always @(posedge clk) begin
+    logic [JOB_W-1:0] job;
+    job = view_job;
+    if (stray_percent > 0 && draw(100) < stray_percent) begin
+      job = view_job + JOB_W'(1 + draw(JOBS - 1));
+    end
+    view.job   <= job;
+    view.state <= job_state[job];
+    view.cfg   <= job_cfg[job];
+  end
+
   // Entries of the first 32 jobs are filled at the start. An entry is reused once its job's end
   // marker has left the FIFO (a skipped job's once a later marker has), after a delay in which it
-  // shows JOB_EMPTY and then JOB_FETCH.
+  // shows the old job for a while, as until its completion is written, then JOB_EMPTY and then
+  // JOB_FETCH.
   int next_fill;
   int reuse_timer[JOBS];
+  int old_entry_waits;
 
   task automatic fill_entry(input int i);
     int tag;
@@ -643,13 +747,20 @@ module tb_lm_ingress;
   int lyr_index;
   int ant_percent;
   int lyr_percent;
-  int ready_percent;
 
   function automatic bit gate_open(input beat_t b);
     return b.gate < 0 || marker_seen[b.gate];
   endfunction
 
   // Checking of the FIFO head
+  // The beat that an issue with pop takes out of the FIFO, as the array sees it, with the half,
+  // first and last bits of its tag
+  logic [ANT_DATA_W-1:0] beat_data;
+  logic beat_half;
+  logic beat_first;
+  logic beat_last;
+  re_tag_t beat_tag;
+
   function automatic bit is_pad_entry(input int i);
     return !beat_tag.marker && beat_half && !beat_first && beat_last && beat_data == '0
         && int'(beat_tag.job) == i % JOBS;
@@ -685,6 +796,12 @@ module tb_lm_ingress;
       return;
     end
 
+    // Once a timeout is raised the job's cancel bit is set, so the entries that ingress pushes
+    // before it sees the drop bit may carry zero.
+    if (kind[i] == K_DROP_RUN && timeout_raised[i] && beat_tag.zero) begin
+      e.tag.zero = 1'b1;
+    end
+
     if (beat_data !== e.data || beat_half !== e.half || beat_first !== e.first
         || beat_last !== e.last || beat_tag !== e.tag) begin
       $display("expected job %0d: half %0b first %0b last %0b pad %0b tag %p", i, e.half, e.first,
@@ -707,17 +824,152 @@ module tb_lm_ingress;
     end
   endtask
 
-  // Main
+  // Sequencer model
+  // Tags go into a queue that holds what the credits allow and no more. An issue names the queue
+  // head, twice for a downlink beat at M > 32 (the first pass without pop), and its filter beat is
+  // due exactly ISSUE_LAT cycles after the DUT sees the issue.
   int cycle;
+  beat_tag_t tag_q[$];
+  issue_t pending_q[$];
+  int issue_percent;
+  bit issue_hold;
+  bit second_pass;
+  bit first_pass_seen;
+  logic [ANT_DATA_W-1:0] first_pass_data;
+  int tags_received;
+  int tag_q_peak;
+  int issues;
+  int two_pass_beats;
+  int swaps;
+
+  task automatic take_tag();
+    if (!tag_valid) begin
+      return;
+    end
+    tag_q.push_back(tag);
+    tags_received++;
+    if (tag_q.size() > tag_q_peak) begin
+      tag_q_peak = tag_q.size();
+    end
+    if (tag_q.size() > TAGQ_DEPTH) begin
+      $fatal(1, "tb_lm_ingress: %0d tags held, more than the %0d credits", tag_q.size(),
+             TAGQ_DEPTH);
+    end
+  endtask
+
+  task automatic check_filt();
+    issue_t  p;
+    re_tag_t expected;
+    if (pending_q.size() == 0 || pending_q[0].due != cycle) begin
+      if (filt_valid) begin
+        $fatal(1, "tb_lm_ingress: filter beat with no issue %0d cycles before", ISSUE_LAT);
+      end
+      if (pending_q.size() > 0 && pending_q[0].due < cycle) begin
+        $fatal(1, "tb_lm_ingress: issue due in cycle %0d left behind", pending_q[0].due);
+      end
+      return;
+    end
+    p = pending_q.pop_front();
+    if (!filt_valid) begin
+      $fatal(1, "tb_lm_ingress: no filter beat %0d cycles after the issue of job %0d", ISSUE_LAT,
+             p.job);
+    end
+
+    // Control copied from the issue, the tag from the FIFO beat
+    expected = p.beat.tag;
+    expected.zero = p.issue.zero;
+    expected.zero_block = p.issue.zero_block;
+    if (filt_dir !== p.issue.dir || filt_half !== p.issue.half || filt_first !== p.issue.first
+        || filt_last !== p.issue.last || filt_swap !== p.issue.swap || filt_tag !== expected) begin
+      $display("issue %p", p.issue);
+      $display("expected tag %p", expected);
+      $display("got dir %0d half %0b first %0b last %0b swap %0b tag %p", filt_dir, filt_half,
+               filt_first, filt_last, filt_swap, filt_tag);
+      $fatal(1, "tb_lm_ingress: filter beat of job %0d differs from its issue and tag", p.job);
+    end
+
+    // Both passes of a beat carry the same data
+    if (!p.issue.pop) begin
+      first_pass_data = filt_data;
+      first_pass_seen = 1'b1;
+      return;
+    end
+    if (first_pass_seen && filt_data !== first_pass_data) begin
+      $fatal(1, "tb_lm_ingress: second pass of a beat of job %0d has other data", p.job);
+    end
+    first_pass_seen = 1'b0;
+    beat_data = filt_data;
+    beat_half = p.beat.half;
+    beat_first = p.beat.first;
+    beat_last = p.beat.last;
+    beat_tag = p.beat.tag;
+    check_head();
+  endtask
+
+  task automatic drive_issue();
+    filt_issue_t next;
+    beat_tag_t head;
+    job_cfg_t c;
+    int i;
+    bit two;
+    issue_valid <= 1'b0;
+    if (tag_q.size() == 0 || issue_hold || draw(100) >= issue_percent) begin
+      return;
+    end
+    head = tag_q[0];
+    i = slot_job[head.tag.job];
+    c = cfg[i];
+    two = c.dir == DIR_DL && c.m > M_W'(LANES) && !head.tag.marker;
+    next = '0;
+    next.dir = c.dir;
+    next.swap = draw(16) == 0;
+    next.zero = head.tag.zero || draw(8) == 0;
+    next.zero_block = draw(8) == 0;
+    if (two) begin
+      next.pop = second_pass;
+      next.half = second_pass;
+      next.first = !second_pass;
+      next.last = second_pass;
+      second_pass = !second_pass;
+      two_pass_beats += int'(!next.pop);
+    end else begin
+      next.pop   = 1'b1;
+      next.half  = head.half;
+      next.first = head.first;
+      next.last  = head.last;
+    end
+    if (next.pop) begin
+      void'(tag_q.pop_front());
+    end
+    issue_valid <= 1'b1;
+    issue <= next;
+    issues++;
+    swaps += int'(next.swap);
+    pending_q.push_back('{due: cycle + 1 + ISSUE_LAT, issue: next, beat: head, job: i});
+  endtask
+
+  // Main
   int stalled;
+  int total_entries;
+  int rate_release;
+  int rate_window;
+  int rate_bubbles;
 
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
       state = state ^ (32'(seed) * 32'h9e37_79b9);
     end
-    generate_jobs();
+    rate_mode = $test$plusargs("rate");
+    ring_mode = $test$plusargs("ring");
+    if (rate_mode) begin
+      generate_rate_jobs();
+    end else begin
+      generate_jobs();
+    end
     build_expected();
+    total_entries = exp_q.size();
+    stray_percent = rate_mode ? 0 : 12;
 
     rst_n = 1'b0;
     sant_tvalid = 1'b0;
@@ -728,7 +980,18 @@ module tb_lm_ingress;
     slyr_tlast = 1'b0;
     sant_tuser = '0;
     slyr_tuser = '0;
-    beat_ready = 1'b0;
+    issue_valid = 1'b0;
+    issue = '0;
+    tags_received = 0;
+    tag_q_peak = 0;
+    issues = 0;
+    two_pass_beats = 0;
+    swaps = 0;
+    second_pass = 1'b0;
+    first_pass_seen = 1'b0;
+    rate_release = -1;
+    rate_window = 0;
+    rate_bubbles = 0;
     for (int t = 0; t < JOBS; t++) begin
       tb_state[t] = JOB_EMPTY;
       tb_cfg[t] = '0;
@@ -744,6 +1007,7 @@ module tb_lm_ingress;
       seen_short[i] = 1'b0;
       drop_pad_seen[i] = 1'b0;
       drop_mid[i] = 1'b0;
+      timeout_raised[i] = 1'b0;
     end
     real_entries = 0;
     clip_entries = 0;
@@ -758,6 +1022,7 @@ module tb_lm_ingress;
     line_phase = 1'b0;
     line_beats = 0;
     next_fill = 0;
+    old_entry_waits = 0;
     for (int i = 0; i < JOBS && i < njobs; i++) begin
       fill_entry(i);
       next_fill++;
@@ -782,27 +1047,35 @@ module tb_lm_ingress;
         0: begin
           ant_percent   = 100;
           lyr_percent   = 100;
-          ready_percent = 100;
+          issue_percent = 100;
         end
         1: begin
           ant_percent   = 70;
           lyr_percent   = 50;
-          ready_percent = 20;
+          issue_percent = 20;
         end
         2: begin
           ant_percent   = 40;
           lyr_percent   = 90;
-          ready_percent = 80;
+          issue_percent = 80;
         end
         default: begin
           ant_percent   = 90;
           lyr_percent   = 90;
-          ready_percent = 50;
+          issue_percent = 50;
         end
       endcase
+      issue_hold = (cycle / 700) % 4 == 3 && cycle % 700 < (ring_mode ? 600 : 150);
       if (line_phase) begin
         ant_percent   = 100;
-        ready_percent = 100;
+        issue_percent = 100;
+        issue_hold    = 1'b0;
+      end
+      if (rate_mode) begin
+        ant_percent   = 100;
+        lyr_percent   = 100;
+        issue_percent = 100;
+        issue_hold    = cycle < RATE_HOLD_CYCLES;
       end
 
       @(posedge clk);
@@ -824,9 +1097,8 @@ module tb_lm_ingress;
                  u_dut.state_r);
         line_stalls++;
       end
-      if (beat_valid && beat_ready) begin
-        check_head();
-      end
+      check_filt();
+      take_tag();
 
       // Events
       if (stat_valid) begin
@@ -842,10 +1114,14 @@ module tb_lm_ingress;
             && slot_job[i%JOBS] == i && !tb_drop[i%JOBS]) begin
           tb_drop[i%JOBS]   = 1'b1;
           tb_cancel[i%JOBS] = 1'b1;
+          timeout_raised[i] = 1'b1;
         end
       end
 
       // Entry reuse
+      if (reuse_timer[view_job] > REUSE_DELAY) begin
+        old_entry_waits++;
+      end
       for (int t = 0; t < JOBS; t++) begin
         int i;
         i = slot_job[t];
@@ -855,13 +1131,17 @@ module tb_lm_ingress;
             && job_passed(
                 i
             )) begin
-          reuse_timer[t] = REUSE_DELAY + draw(REUSE_DELAY);
-          tb_state[t] = JOB_EMPTY;
-          tb_cancel[t] = 1'b0;
-          tb_drop[t] = 1'b0;
+          reuse_timer[t] = REUSE_DELAY + 1 + draw(REUSE_DELAY);
+          if (draw(2) == 0) begin
+            reuse_timer[t] += draw(4 * REUSE_DELAY);
+          end
         end else if (reuse_timer[t] > 0) begin
           reuse_timer[t]--;
-          if (reuse_timer[t] == REUSE_DELAY / 2) begin
+          if (reuse_timer[t] == REUSE_DELAY) begin
+            tb_state[t]  = JOB_EMPTY;
+            tb_cancel[t] = 1'b0;
+            tb_drop[t]   = 1'b0;
+          end else if (reuse_timer[t] == REUSE_DELAY / 2) begin
             tb_state[t] = JOB_FETCH;
           end
         end else if (reuse_timer[t] == 0) begin
@@ -899,9 +1179,21 @@ module tb_lm_ingress;
       end else begin
         slyr_tvalid <= 1'b0;
       end
-      beat_ready <= draw(100) < ready_percent;
 
-      if (exp_q.size() == 0 && ant_index == ant_q.size() && lyr_index == lyr_q.size()) begin
+      // Issue, counting the cycles at full rate in which the sequencer has no tag to issue
+      if (rate_mode && !issue_hold) begin
+        if (rate_release < 0) begin
+          rate_release = cycle;
+        end
+        if (cycle >= rate_release + RATE_WARMUP && tags_received < total_entries) begin
+          rate_window++;
+          rate_bubbles += int'(tag_q.size() == 0);
+        end
+      end
+      drive_issue();
+
+      if (exp_q.size() == 0 && ant_index == ant_q.size() && lyr_index == lyr_q.size()
+          && tag_q.size() == 0 && pending_q.size() == 0) begin
         break;
       end
     end
@@ -913,14 +1205,15 @@ module tb_lm_ingress;
     // Settle, then the counters and job events
     sant_tvalid <= 1'b0;
     slyr_tvalid <= 1'b0;
+    issue_valid <= 1'b0;
     repeat (20) begin
       @(posedge clk);
       clip_count += int'(cnt_clip);
       drop_count += int'(cnt_drop);
       activity_count += int'(activity_valid);
       if (stat_valid) seen_flags[slot_job[stat_job]] |= stat_flags;
-      if (beat_valid) begin
-        $fatal(1, "tb_lm_ingress: unexpected FIFO entry of job %0d", beat_tag.job);
+      if (tag_valid || filt_valid) begin
+        $fatal(1, "tb_lm_ingress: unexpected tag or filter beat of job %0d", tag.tag.job);
       end
     end
 
@@ -960,6 +1253,18 @@ module tb_lm_ingress;
     if (line_stalls != 0) begin
       $fatal(1, "tb_lm_ingress: %0d stalled cycles at line rate", line_stalls);
     end
+    if (issues != tags_received + two_pass_beats || (rate_mode && tags_received != total_entries))
+        begin
+      $fatal(1, "tb_lm_ingress: %0d tags and %0d issues for %0d expected FIFO entries",
+             tags_received, issues, total_entries);
+    end
+    if (ring_mode && old_entry_waits == 0) begin
+      $fatal(1, "tb_lm_ingress: the walk never met an entry that still holds its old job");
+    end
+    if (rate_mode && (rate_window < 10_000 || rate_bubbles != 0)) begin
+      $fatal(1, "tb_lm_ingress: %0d cycles without a tag to issue in %0d at full rate",
+             rate_bubbles, rate_window);
+    end
     begin
       int kinds[7];
       int pads;
@@ -976,6 +1281,16 @@ module tb_lm_ingress;
                njobs, ant_sent + lyr_sent, real_entries, drop_count, clip_count);
       $display("tb_lm_ingress: kinds %p, %0d zero beats expected, %0d timeouts mid-RE", kinds,
                pads, cut);
+      $display("tb_lm_ingress: %0d issues, %0d first passes, %0d swaps, at most %0d tags held",
+               issues, two_pass_beats, swaps, tag_q_peak);
+      $display("tb_lm_ingress: %0d cycles with the walk at an entry that still holds its old job",
+               old_entry_waits);
+      $display("tb_lm_ingress: %0d beats of the line-rate job, %0d stalled cycles", line_beats,
+               line_stalls);
+      if (rate_mode) begin
+        $display("tb_lm_ingress: %0d cycles at one issue per cycle, %0d without a tag",
+                 rate_window, rate_bubbles);
+      end
     end
     begin
       string name;

@@ -1,7 +1,7 @@
 # Stream path: ingress framing and egress rounding
 
-INGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_skid.sv rtl/lm_ingress.sv \
-  dv/tb/tb_lm_ingress.sv
+INGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_ingress_slice.sv rtl/lm_ingress_fifo.sv \
+  rtl/lm_ingress.sv dv/tb/tb_lm_ingress.sv
 
 TESTS += ingress_random
 ingress_random_KIND := sv
@@ -14,6 +14,20 @@ ingress_macros_KIND := sv
 ingress_macros_TOP := tb_lm_ingress
 ingress_macros_FILES := dv/tb/lm_macros.f $(INGRESS_FILES)
 ingress_macros_ARGS := +seed=2 +name=ingress_macros
+
+# Jobs of one or two REs and long issue holds, so the walk meets entries that still hold their old job
+TESTS += ingress_ring
+ingress_ring_KIND := sv
+ingress_ring_TOP := tb_lm_ingress
+ingress_ring_FILES := $(INGRESS_FILES)
+ingress_ring_ARGS := +seed=4 +ring +name=ingress_ring
+
+# Long uplink and downlink streams with the sequencer issuing one beat per cycle after a full FIFO
+TESTS += ingress_rate
+ingress_rate_KIND := sv
+ingress_rate_TOP := tb_lm_ingress
+ingress_rate_FILES := $(INGRESS_FILES)
+ingress_rate_ARGS := +seed=3 +rate +name=ingress_rate
 
 EGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_egress.sv dv/tb/tb_lm_egress.sv
 
