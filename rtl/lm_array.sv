@@ -1,13 +1,10 @@
 // 16 x 32 complex MAC array for uplink and downlink filtering and for the weight build
 //
-// Every input is registered once at the edge of the array and then broadcast to the rows. A filter
-// beat takes the operand, product, combine and two tree stages in every row, then the row sum and
-// the uplink alignment, and leaves ARRAY_FILT_LAT cycles after it came in. A build step goes
-// through the same first four stages into the cell accumulators, where a drain issued
-// ARRAY_BLD_LAT cycles after the step finds it. Drains read the accumulators only, so they can run
-// beside filter beats. The active weight set is a single select bit, flipped by a swap, and loads
-// always write the other set. The uplink layer gains are kept outside the rows and picked at the
-// output by the set bit that travels with each beat.
+// The rows stand in a column of four groups of four. Everything the rows take passes the input
+// stage, one stage per column half and one per group, so beats, build steps, loads, swaps and drain
+// requests reach every row in input order and at one depth. Results and drained words come back
+// through a register per group, one per half and the output register, and a swap returns
+// o_swap_done once it has reached the rows and the layer gains staged for it are active.
 module lm_array
   import lm_pkg::*;
 (
@@ -33,12 +30,13 @@ module lm_array
     output logic      [     K_MAX-1:0][GAIN_W-1:0] o_res_gain,
 
     // Shadow weight load
-    input logic                             i_wload_valid,
-    input dir_e                             i_wload_dir,
-    input logic [    WORD_W-1:0]            i_wload_index,
-    input logic [ANT_DATA_W-1:0]            i_wload_data,
-    input logic [           1:0][EXP_W-1:0] i_wload_exp,
-    input logic [    GAIN_W-1:0]            i_wload_gain,
+    input  logic                             i_wload_valid,
+    input  dir_e                             i_wload_dir,
+    input  logic [    WORD_W-1:0]            i_wload_index,
+    input  logic [ANT_DATA_W-1:0]            i_wload_data,
+    input  logic [           1:0][EXP_W-1:0] i_wload_exp,
+    input  logic [    GAIN_W-1:0]            i_wload_gain,
+    output logic                             o_swap_done,
 
     // Build
     input logic                i_bld_valid,
@@ -58,9 +56,10 @@ module lm_array
 
   localparam int ROWS = K_MAX;
   localparam int STAGES = ARRAY_FILT_LAT;
-  // The array tracks a build step through its first three stages and the rows carry it on to
-  // the accumulators
-  localparam int BUILD_STAGES = ARRAY_BLD_LAT - 1;
+  localparam int GROUP_ROWS = ARRAY_GROUP_ROWS;
+  localparam int GROUPS = ROWS / GROUP_ROWS;
+  localparam int HALF_GROUPS = GROUPS / HALVES;
+  localparam int HALF_ROWS = ROWS / HALVES;
   localparam int HALF_LANES = LANES / HALVES;
 
   typedef struct packed {
@@ -73,78 +72,150 @@ module lm_array
   } beat_t;
 
   typedef struct packed {
+    dir_e dir;
+    logic half;
+    logic first;
+    logic last;
+    logic marker;
+  } fan_beat_t;
+
+  typedef struct packed {
     logic first;
     logic high;
     logic conj;
   } step_t;
 
+  typedef struct packed {
+    logic [KIDX_W-1:0]            row;
+    logic                         reg_sel;
+    logic [HALVES-1:0][EXP_W-1:0] exp;
+  } load_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              mode;
+    logic [KIDX_W-1:0] index;
+  } drain_t;
+
   cplx16_t [LANES-1:0] data_in;
-  beat_t beat_r[STAGES:1];
-  step_t step_r[BUILD_STAGES:1];
-  logic [STAGES:1] filt_stage_r;
-  logic [BUILD_STAGES:1] bld_stage_r;
   logic active_r;
+  logic [STAGES-1:1] filt_stage_r;
+  beat_t beat_r[STAGES-1:1];
 
-  cplx16_t [LANES-1:0] x_r;
-  cplx16_t [K_MAX-1:0] row_op_r;
-  cplx16_t [LANES-1:0] col_op_r;
-
+  // Input stage
+  logic bld_valid_r;
+  step_t step_r;
+  cplx16_t [LANES-1:0] op_r;
+  cplx16_t [ROWS-1:0] row_op_r;
+  load_t load_in;
   logic load_valid_r;
-  dir_e load_dir_r;
-  logic [WORD_W-1:0] load_index_r;
+  load_t load_r;
   cplx16_t [LANES-1:0] load_data_r;
-  logic [1:0][EXP_W-1:0] load_exp_r;
-  logic [GAIN_W-1:0] load_gain_r;
-  logic [KIDX_W-1:0] load_row;
-  logic load_reg;
-  logic [HALVES-1:0][EXP_W-1:0] load_exp;
+  drain_t drain_r;
 
-  logic swap_r;
+  // Half stages
+  logic [HALVES-1:0] filt_half_r;
+  fan_beat_t beat_half_r[HALVES];
+  logic [HALVES-1:0] bld_half_r;
+  step_t step_half_r[HALVES];
+  cplx16_t [LANES-1:0] op_half_r[HALVES];
+  cplx16_t [HALF_ROWS-1:0] row_half_r[HALVES];
+  logic [HALVES-1:0] active_half_r;
+  logic [HALVES-1:0] load_half_valid_r;
+  load_t load_half_r[HALVES];
+  cplx16_t [LANES-1:0] load_data_half_r[HALVES];
+  drain_t drain_half_r[HALVES];
+
+  // Gathered results and drains
+  cplx_acc_t [GROUP_ROWS-1:0][HALVES-1:0] group_res[GROUPS];
+  logic [GROUP_ROWS-1:0][HALVES-1:0][EXP_W-1:0] group_exp[GROUPS];
+  cplx_acc_t [LANES-1:0] group_drain[GROUPS];
+  cplx_acc_t [HALF_ROWS-1:0][HALVES-1:0] gather_res_r[HALVES];
+  logic [HALF_ROWS-1:0][HALVES-1:0][EXP_W-1:0] gather_exp_r[HALVES];
+  cplx_acc_t [LANES-1:0] drain_gather_r[HALVES];
+  logic [ARRAY_DRAIN_LAT:1] drain_line_r;
+  cplx_acc_t [LANES-1:0] drain_data_r;
+  cplx_acc_t [ROWS-1:0][HALVES-1:0] row_res;
+  logic [ROWS-1:0][HALVES-1:0][EXP_W-1:0] row_exp;
+
+  // Gain staging
+  logic [ARRAY_FAN_LAT:1] gain_load_r;
+  logic [WORD_W-1:0] gain_index_r[ARRAY_FAN_LAT:1];
+  logic [GAIN_W-1:0] gain_value_r[ARRAY_FAN_LAT:1];
+  logic [ARRAY_FAN_LAT:1] swap_line_r;
+  logic [ARRAY_FAN_LAT:1] swap_set_r;
   logic [K_MAX-1:0][GAIN_W-1:0] staged_gain_r;
   logic [K_MAX-1:0][GAIN_W-1:0] gain_r[2];
+  logic swap_done_r;
 
-  logic drain_valid_r;
-  logic drain_mode_r;
-  logic [KIDX_W-1:0] drain_index_r;
-  logic drain_out_valid_r;
-  cplx_acc_t [LANES-1:0] drain_data_r;
+  // Output stage
+  logic res_valid_r;
+  dir_e res_dir_r;
+  logic res_half_r;
+  logic res_last_r;
+  re_tag_t res_tag_r;
+  cplx_acc_t [LANES-1:0] res_data_r;
+  logic [LANES-1:0][EXP_W-1:0] res_exp_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] res_gain_r;
 
-  logic hold_first;
-  logic align_last;
-  logic ul_open_r;
-  logic bias_next;
-  logic round_next;
-  logic load_next;
-  cplx_acc_t [HALVES-1:0] row_res[ROWS];
-  logic [HALVES-1:0][EXP_W-1:0] row_exp[ROWS];
-  cplx_acc_t [LANES-1:0] row_acc[ROWS];
-
-  // Input registers
   assign data_in = i_filt_data;
+
+  // Input stage
+  // Filter samples and build columns share one operand bus. On the downlink the 16 layers go to
+  // both column halves.
+  always_comb begin
+    if (i_wload_dir == DIR_UL) begin
+      load_in.row = i_wload_index[WORD_W-1:1];
+      load_in.reg_sel = i_wload_index[0];
+      load_in.exp = {i_wload_exp[0], i_wload_exp[0]};
+    end else begin
+      load_in.row = i_wload_index[KIDX_W-1:0];
+      load_in.reg_sel = i_wload_index[WORD_W-1];
+      load_in.exp = i_wload_exp;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      swap_r <= 1'b0;
-      load_valid_r <= 1'b0;
-      drain_valid_r <= 1'b0;
-      drain_out_valid_r <= 1'b0;
       filt_stage_r <= '0;
-      bld_stage_r <= '0;
+      bld_valid_r <= 1'b0;
+      load_valid_r <= 1'b0;
+      drain_r.valid <= 1'b0;
     end else begin
       if (i_filt_valid && i_filt_swap) begin
         active_r <= !active_r;
       end
-      swap_r <= i_filt_valid && i_filt_swap;
+      filt_stage_r <= {filt_stage_r[STAGES-2:1], i_filt_valid};
+      bld_valid_r <= i_bld_valid;
       load_valid_r <= i_wload_valid;
-      drain_valid_r <= i_drain_valid;
-      drain_out_valid_r <= drain_valid_r;
-      filt_stage_r <= {filt_stage_r[STAGES-1:1], i_filt_valid};
-      bld_stage_r <= {bld_stage_r[BUILD_STAGES-1:1], i_bld_valid};
+      drain_r.valid <= i_drain_valid;
     end
   end
 
-  // Beat and step controls
+  always_ff @(posedge i_clk) begin
+    if (i_filt_valid) begin
+      for (int c = 0; c < LANES; c++) begin
+        op_r[c] <= i_filt_dir == DIR_DL ? data_in[c%HALF_LANES] : data_in[c];
+      end
+    end else if (i_bld_valid) begin
+      op_r <= i_bld_col;
+    end
+    if (i_bld_valid) begin
+      step_r <= '{first: i_bld_first, high: i_bld_high, conj: i_bld_conj};
+      row_op_r <= i_bld_row;
+    end
+    if (i_wload_valid) begin
+      load_r <= load_in;
+      load_data_r <= i_wload_data;
+    end
+    if (i_drain_valid) begin
+      drain_r.mode  <= i_drain_mode;
+      drain_r.index <= i_drain_index;
+    end
+  end
+
+  // Beat pipeline for the outputs
   always_ff @(posedge i_clk) begin
     if (i_filt_valid) begin
       beat_r[1] <= '{
@@ -156,81 +227,225 @@ module lm_array
           tag: i_filt_tag
       };
     end
-    for (int s = 2; s <= STAGES; s++) begin
+    for (int s = 2; s < STAGES; s++) begin
       if (filt_stage_r[s-1]) begin
         beat_r[s] <= beat_r[s-1];
       end
     end
-    if (i_bld_valid) begin
-      step_r[1] <= '{first: i_bld_first, high: i_bld_high, conj: i_bld_conj};
-    end
-    for (int s = 2; s <= BUILD_STAGES; s++) begin
-      if (bld_stage_r[s-1]) begin
-        step_r[s] <= step_r[s-1];
+  end
+
+  // Half stages
+  // Each half of the column gets its own copy of the input stage, placed between its two groups.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filt_half_r <= '0;
+      bld_half_r <= '0;
+      active_half_r <= '0;
+      load_half_valid_r <= '0;
+      for (int h = 0; h < HALVES; h++) begin
+        drain_half_r[h].valid <= 1'b0;
+      end
+    end else begin
+      for (int h = 0; h < HALVES; h++) begin
+        filt_half_r[h] <= filt_stage_r[1];
+        bld_half_r[h] <= bld_valid_r;
+        active_half_r[h] <= active_r;
+        load_half_valid_r[h] <= load_valid_r;
+        drain_half_r[h].valid <= drain_r.valid;
       end
     end
   end
 
-  // Operand broadcast
-  // On the downlink the 16 layers go to both column halves.
   always_ff @(posedge i_clk) begin
-    if (i_filt_valid) begin
-      for (int c = 0; c < LANES; c++) begin
-        x_r[c] <= i_filt_dir == DIR_DL ? data_in[c%HALF_LANES] : data_in[c];
+    for (int h = 0; h < HALVES; h++) begin
+      if (filt_stage_r[1]) begin
+        beat_half_r[h] <= '{
+            dir: beat_r[1].dir,
+            half: beat_r[1].half,
+            first: beat_r[1].first,
+            last: beat_r[1].last,
+            marker: beat_r[1].tag.marker
+        };
       end
-    end
-    if (i_bld_valid) begin
-      row_op_r <= i_bld_row;
-      col_op_r <= i_bld_col;
+      if (filt_stage_r[1] || bld_valid_r) begin
+        op_half_r[h] <= op_r;
+      end
+      if (bld_valid_r) begin
+        step_half_r[h] <= step_r;
+        row_half_r[h]  <= row_op_r[HALF_ROWS*h+:HALF_ROWS];
+      end
+      if (load_valid_r) begin
+        load_half_r[h] <= load_r;
+        load_data_half_r[h] <= load_data_r;
+      end
+      if (drain_r.valid) begin
+        drain_half_r[h].mode  <= drain_r.mode;
+        drain_half_r[h].index <= drain_r.index;
+      end
     end
   end
 
-  // Weight load
+  // Groups
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int H = g / HALF_GROUPS;
+    localparam int FIRST = GROUP_ROWS * (g % HALF_GROUPS);
+
+    lm_array_group #(
+        .GROUP(g)
+    ) u_group (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_filt_valid (filt_half_r[H]),
+        .i_filt_dir   (beat_half_r[H].dir),
+        .i_filt_half  (beat_half_r[H].half),
+        .i_filt_first (beat_half_r[H].first),
+        .i_filt_last  (beat_half_r[H].last),
+        .i_filt_marker(beat_half_r[H].marker),
+        .i_bld_valid  (bld_half_r[H]),
+        .i_bld_first  (step_half_r[H].first),
+        .i_bld_high   (step_half_r[H].high),
+        .i_bld_conj   (step_half_r[H].conj),
+        .i_op_data    (op_half_r[H]),
+        .i_row        (row_half_r[H][FIRST+:GROUP_ROWS]),
+        .i_active     (active_half_r[H]),
+        .i_load_valid (load_half_valid_r[H]),
+        .i_load_row   (load_half_r[H].row),
+        .i_load_reg   (load_half_r[H].reg_sel),
+        .i_load_data  (load_data_half_r[H]),
+        .i_load_exp   (load_half_r[H].exp),
+        .i_drain_valid(drain_half_r[H].valid),
+        .i_drain_mode (drain_half_r[H].mode),
+        .i_drain_index(drain_half_r[H].index),
+        .o_res        (group_res[g]),
+        .o_exp        (group_exp[g]),
+        .o_drain_data (group_drain[g])
+    );
+  end
+
+  // Gather, one register per half
+  // The groups leave zeros in the drain lanes they do not own, so two of them merge with an OR.
   always_ff @(posedge i_clk) begin
-    if (i_wload_valid) begin
-      load_dir_r   <= i_wload_dir;
-      load_index_r <= i_wload_index;
-      load_data_r  <= i_wload_data;
-      load_exp_r   <= i_wload_exp;
-      load_gain_r  <= i_wload_gain;
+    for (int h = 0; h < HALVES; h++) begin
+      for (int j = 0; j < HALF_GROUPS; j++) begin
+        gather_res_r[h][GROUP_ROWS*j+:GROUP_ROWS] <= group_res[HALF_GROUPS*h+j];
+        gather_exp_r[h][GROUP_ROWS*j+:GROUP_ROWS] <= group_exp[HALF_GROUPS*h+j];
+      end
+      drain_gather_r[h] <= group_drain[HALF_GROUPS*h] | group_drain[HALF_GROUPS*h+1];
     end
   end
 
   always_comb begin
-    if (load_dir_r == DIR_UL) begin
-      load_row = load_index_r[WORD_W-1:1];
-      load_reg = load_index_r[0];
-      load_exp[0] = load_exp_r[0];
-      load_exp[1] = load_exp_r[0];
-    end else begin
-      load_row = load_index_r[KIDX_W-1:0];
-      load_reg = load_index_r[WORD_W-1];
-      load_exp = load_exp_r;
+    for (int r = 0; r < ROWS; r++) begin
+      row_res[r] = gather_res_r[r/HALF_ROWS][r%HALF_ROWS];
+      row_exp[r] = gather_exp_r[r/HALF_ROWS][r%HALF_ROWS];
     end
   end
 
   // Layer gains
-  // The gains are read at the output, long after the cells have taken their weights, and a load
-  // may start in the swap cycle. So a load writes a staging copy by row, which goes into the new
-  // active set one cycle after the swap, and the set that earlier beats still use stays intact.
+  // The gains are read at the output, long after the cells have taken their weights. A load writes
+  // a staging copy by row, which goes into the new active set when the swap reaches the group
+  // stages, so the set that earlier beats still use stays intact. The staging runs on its own
+  // copy of the fan-out, as deep as the rows' own.
   always_ff @(posedge i_clk) begin
-    if (load_valid_r) begin
-      staged_gain_r[load_index_r[WORD_W-1:1]] <= load_gain_r;
-    end
-    if (swap_r) begin
-      gain_r[active_r] <= staged_gain_r;
+    if (!i_rst_n) begin
+      gain_load_r <= '0;
+      swap_line_r <= '0;
+      swap_done_r <= 1'b0;
+    end else begin
+      gain_load_r <= {gain_load_r[ARRAY_FAN_LAT-1:1], i_wload_valid};
+      swap_line_r <= {swap_line_r[ARRAY_FAN_LAT-1:1], i_filt_valid && i_filt_swap};
+      swap_done_r <= swap_line_r[ARRAY_FAN_LAT];
     end
   end
 
-  // Build controls one cycle ahead of the cells
-  // The accumulator is rounded for RHU(acc, 15) in the cycle before the first high step adds, which
-  // is when that step is in stage 3. The step just ahead of it, if there is one, carries the
-  // rounding bias through the combine stage.
-  assign bias_next  = bld_stage_r[1] && step_r[1].first && step_r[1].high && bld_stage_r[2];
-  assign round_next = bld_stage_r[2] && step_r[2].first && step_r[2].high;
-  assign load_next  = bld_stage_r[3] && step_r[3].first && !step_r[3].high;
+  always_ff @(posedge i_clk) begin
+    swap_set_r <= {swap_set_r[ARRAY_FAN_LAT-1:1], !active_r};
+    if (i_wload_valid) begin
+      gain_index_r[1] <= i_wload_index;
+      gain_value_r[1] <= i_wload_gain;
+    end
+    for (int s = 2; s <= ARRAY_FAN_LAT; s++) begin
+      if (gain_load_r[s-1]) begin
+        gain_index_r[s] <= gain_index_r[s-1];
+        gain_value_r[s] <= gain_value_r[s-1];
+      end
+    end
+    if (gain_load_r[ARRAY_FAN_LAT]) begin
+      staged_gain_r[gain_index_r[ARRAY_FAN_LAT][WORD_W-1:1]] <= gain_value_r[ARRAY_FAN_LAT];
+    end
+    if (swap_line_r[ARRAY_FAN_LAT]) begin
+      gain_r[swap_set_r[ARRAY_FAN_LAT]] <= staged_gain_r;
+    end
+  end
 
-  // Uplink RE between its two beats, for the checks only
+  assign o_swap_done = swap_done_r;
+
+  // Output stage
+  // Uplink rows give layers 0 to 15, downlink rows give two antennas each.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_valid_r <= 1'b0;
+    end else begin
+      res_valid_r <= filt_stage_r[STAGES-1] && (beat_r[STAGES-1].dir == DIR_DL
+          || beat_r[STAGES-1].last || beat_r[STAGES-1].tag.marker);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (filt_stage_r[STAGES-1]) begin
+      res_dir_r  <= beat_r[STAGES-1].dir;
+      res_half_r <= beat_r[STAGES-1].half;
+      res_last_r <= beat_r[STAGES-1].last;
+      res_tag_r  <= beat_r[STAGES-1].tag;
+      res_gain_r <= gain_r[beat_r[STAGES-1].set];
+      for (int n = 0; n < LANES; n++) begin
+        if (beat_r[STAGES-1].dir == DIR_DL) begin
+          res_data_r[n] <= row_res[n/HALVES][n%HALVES];
+          res_exp_r[n]  <= row_exp[n/HALVES][n%HALVES];
+        end else if (n < ROWS) begin
+          res_data_r[n] <= row_res[n][0];
+          res_exp_r[n]  <= row_exp[n][0];
+        end else begin
+          res_data_r[n] <= '0;
+          res_exp_r[n]  <= '0;
+        end
+      end
+    end
+  end
+
+  assign o_res_valid = res_valid_r;
+  assign o_res_dir   = res_dir_r;
+  assign o_res_half  = res_half_r;
+  assign o_res_last  = res_last_r;
+  assign o_res_tag   = res_tag_r;
+  assign o_res_data  = res_data_r;
+  assign o_res_exp   = res_exp_r;
+  assign o_res_gain  = res_gain_r;
+
+  // Drain output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_line_r <= '0;
+    end else begin
+      drain_line_r <= {drain_line_r[ARRAY_DRAIN_LAT-1:1], i_drain_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drain_data_r <= drain_gather_r[0] | drain_gather_r[1];
+  end
+
+  assign o_drain_valid = drain_line_r[ARRAY_DRAIN_LAT];
+  assign o_drain_data  = drain_data_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic ul_open_r;
+  logic [SWAP_SEQ_W:0] swaps_open_r;
+  logic [WORDS_PER_BLOCK-1:0] shadow_words_r;
+  logic [WORDS_PER_BLOCK-1:0] shadow_words;
+
+  // Uplink RE between its two beats
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ul_open_r <= 1'b0;
@@ -239,126 +454,77 @@ module lm_array
     end
   end
 
-  // Uplink alignment controls
-  assign align_last = filt_stage_r[6] && beat_r[6].dir == DIR_UL && beat_r[6].last
-      && !beat_r[6].first && !beat_r[6].tag.marker;
-  assign hold_first = filt_stage_r[7] && beat_r[7].dir == DIR_UL && beat_r[7].first
-      && !beat_r[7].last && !beat_r[7].tag.marker;
-
-  // Rows
-  for (genvar r = 0; r < ROWS; r++) begin : g_row
-    lm_array_row u_row (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_load_en   (load_valid_r && load_row == KIDX_W'(r)),
-        .i_load_set  (!active_r),
-        .i_load_reg  (load_reg),
-        .i_load_data (load_data_r),
-        .i_load_exp  (load_exp),
-        .i_filt_stage(filt_stage_r),
-        .i_bld_stage (bld_stage_r),
-        .i_active    (active_r),
-        .i_half      (beat_r[1].half),
-        .i_x         (x_r),
-        .i_row       (row_op_r[r]),
-        .i_col       (col_op_r),
-        .i_conj      (step_r[1].conj),
-        .i_bias_next (bias_next),
-        .i_round_next(round_next),
-        .i_load_next (load_next),
-        .i_ul5       (beat_r[5].dir == DIR_UL),
-        .i_align_last(align_last),
-        .i_hold_first(hold_first),
-        .o_res       (row_res[r]),
-        .o_exp       (row_exp[r]),
-        .o_acc       (row_acc[r])
-    );
+  // Swaps that entered the array and have not yet returned o_swap_done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swaps_open_r <= '0;
+    end else begin
+      swaps_open_r <= swaps_open_r + (SWAP_SEQ_W + 1)'(i_filt_valid && i_filt_swap)
+          - (SWAP_SEQ_W + 1)'(swap_done_r);
+    end
   end
 
-  // Results
-  // Uplink rows give layers 0 to 15, downlink rows give two antennas each.
-  assign o_res_valid = filt_stage_r[STAGES]
-      && (beat_r[STAGES].dir == DIR_DL || beat_r[STAGES].last || beat_r[STAGES].tag.marker);
-  assign o_res_dir = beat_r[STAGES].dir;
-  assign o_res_half = beat_r[STAGES].half;
-  assign o_res_last = beat_r[STAGES].last;
-  assign o_res_tag = beat_r[STAGES].tag;
-  assign o_res_gain = gain_r[beat_r[STAGES].set];
-
+  // Words in the shadow set at the group stages since the last swap. A load starts with word 0, so
+  // word 0 begins a new set of words, which also covers a reload of a shadow set before its swap.
   always_comb begin
-    for (int n = 0; n < LANES; n++) begin
-      if (beat_r[STAGES].dir == DIR_DL) begin
-        o_res_data[n] = row_res[n/HALVES][n%HALVES];
-        o_res_exp[n]  = row_exp[n/HALVES][n%HALVES];
-      end else if (n < ROWS) begin
-        o_res_data[n] = row_res[n][0];
-        o_res_exp[n]  = row_exp[n][0];
-      end else begin
-        o_res_data[n] = '0;
-        o_res_exp[n]  = '0;
+    shadow_words = shadow_words_r;
+    if (gain_load_r[ARRAY_FAN_LAT]) begin
+      if (gain_index_r[ARRAY_FAN_LAT] == '0) begin
+        shadow_words = '0;
       end
+      shadow_words[gain_index_r[ARRAY_FAN_LAT]] = 1'b1;
     end
   end
-
-  // Drain
-  always_ff @(posedge i_clk) begin
-    if (i_drain_valid) begin
-      drain_mode_r  <= i_drain_mode;
-      drain_index_r <= i_drain_index;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (drain_valid_r) begin
-      for (int n = 0; n < LANES; n++) begin
-        if (drain_mode_r) begin
-          drain_data_r[n] <= row_acc[n%HALF_LANES][HALVES*drain_index_r+n/HALF_LANES];
-        end else begin
-          drain_data_r[n] <= row_acc[drain_index_r][n];
-        end
-      end
-    end
-  end
-
-  assign o_drain_valid = drain_out_valid_r;
-  assign o_drain_data  = drain_data_r;
-
-  // A swap must find the gains of every row staged since the last one
-`ifndef SYNTHESIS
-  logic [K_MAX-1:0] staged_rows_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      staged_rows_r <= '0;
-    end else if (swap_r) begin
-      staged_rows_r <= load_valid_r ? K_MAX'(1) << load_index_r[WORD_W-1:1] : '0;
-    end else if (load_valid_r) begin
-      staged_rows_r[load_index_r[WORD_W-1:1]] <= 1'b1;
+      shadow_words_r <= '0;
+    end else if (swap_line_r[ARRAY_FAN_LAT]) begin
+      shadow_words_r <= '0;
+    end else begin
+      shadow_words_r <= shadow_words;
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_r |-> &staged_rows_r)
-  else $error("lm_array: swap to a set whose gains are not all staged");
-`endif
+  // The array's latencies are the depths of its stages
+  initial begin
+    if (ARRAY_FILT_LAT != ARRAY_FAN_LAT + ARRAY_ROW_LAT - 1 + ARRAY_GATHER_LAT
+        || ARRAY_DRAIN_LAT != ARRAY_FAN_LAT + ARRAY_GATHER_LAT || ARRAY_FAN_LAT != 3
+        || ARRAY_GATHER_LAT != 3 || GROUPS != HALVES * HALF_GROUPS || HALF_GROUPS != 2) begin
+      $fatal(1, "lm_array: package latencies do not match the array's stages");
+    end
+  end
 
-  // Filter and build share the multipliers
+  // Filter and build share the operand bus and the multipliers
+  a_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_filt_valid && i_bld_valid))
   else $error("lm_array: filter beat and build step in one cycle");
 
-  // A drain must not see a build step still on its way to the accumulators
+  // No load word may enter between a swap and its o_swap_done, because it could only belong to the
+  // set that the swap frees.
+  a_load_after_swap_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drain_valid |-> !(i_bld_valid || bld_stage_r[1] || bld_stage_r[2] || bld_stage_r[3]))
-  else $error("lm_array: drain during a build");
+      i_wload_valid |-> swaps_open_r == '0 && !(i_filt_valid && i_filt_swap))
+  else $error("lm_array: load word before the swap that frees its set has passed");
+
+  // A swap must find one whole load in the shadow set, so no word of the next block reached it early
+  a_swap_whole_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      swap_line_r[ARRAY_FAN_LAT] |-> &shadow_words)
+  else $error("lm_array: swap to a set without one whole load, words %h", shadow_words);
 
   // The two beats of an uplink RE come in order, with no other uplink beat between them
+  a_uplink_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_filt_valid && i_filt_dir == DIR_UL && !i_filt_tag.marker |-> ul_open_r == !i_filt_first)
   else $error("lm_array: uplink beats out of order");
 
   // Uplink beats of a two-beat RE come as half 0 then half 1
+  a_uplink_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_filt_valid && i_filt_dir == DIR_UL && !i_filt_tag.marker && i_filt_first != i_filt_last
       |-> i_filt_half == i_filt_last)
   else $error("lm_array: uplink beat with the wrong half");
+`endif
 
 endmodule

@@ -1,9 +1,9 @@
 // One cell of the MAC array
 //
 // The cell multiplies a weight by an antenna or layer sample when filtering, and a G^-1 word by an
-// H word when building. Both modes share the operand register, the four real multipliers and the
-// complex combine, and only the build adds the product into the 40-bit accumulator. The weights
-// sit in two sets of two registers. Loads write the set that is not active.
+// H word when building. Both modes share the operand bus, the operand register, the four real
+// multipliers and the complex combine, and only the build adds the product into the 40-bit
+// accumulator. The weights sit in two sets of two registers. Loads write the set that is not active.
 module lm_array_cell
   import lm_pkg::*;
 #(
@@ -24,9 +24,8 @@ module lm_array_cell
     input logic    i_op_conj,
     input logic    i_active,
     input logic    i_half,
-    input cplx16_t i_x,
+    input cplx16_t i_op_data,
     input cplx16_t i_row,
-    input cplx16_t i_col,
 
     // Product and combine stages
     input logic i_mul_en,
@@ -51,7 +50,6 @@ module lm_array_cell
   cplx16_t weight_r[2][2];
   cplx16_t weight;
   cplx16_t a_r;
-  cplx16_t b;
   logic signed [SAMPLE_W-1:0] b_re_r;
   logic signed [NEG_W-1:0] b_im;
   logic signed [NEG_W-1:0] b_im_neg;
@@ -88,14 +86,13 @@ module lm_array_cell
   // needs, so the combine is two plain adds and -(-32768) still fits.
   // re = a.re b.re + a.im (-b.im)  and  im = a.im b.re + a.re b.im  for a b
   // re = a.re b.re + a.im b.im     and  im = a.im b.re + a.re (-b.im)  for a conj(b)
-  assign b = i_op_build ? i_col : i_x;
-  assign b_im = NEG_W'(b.im);
+  assign b_im = NEG_W'(i_op_data.im);
   assign b_im_neg = -b_im;
 
   always_ff @(posedge i_clk) begin
     if (i_op_en) begin
       a_r <= i_op_build ? i_row : weight;
-      b_re_r <= b.re;
+      b_re_r <= i_op_data.re;
       b_im_for_re_r <= i_op_conj ? b_im : b_im_neg;
       b_im_for_im_r <= i_op_conj ? b_im_neg : b_im;
     end

@@ -8,7 +8,7 @@
 module lm_array_row
   import lm_pkg::*;
 #(
-    localparam int STAGES = ARRAY_FILT_LAT
+    localparam int STAGES = ARRAY_ROW_LAT
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,16 +20,15 @@ module lm_array_row
     input cplx16_t [ LANES-1:0]            i_load_data,
     input logic    [HALVES-1:0][EXP_W-1:0] i_load_exp,
 
-    // Filter and build stage valids, stage 1 being the operand broadcast
+    // Filter and build stage valids, stage 1 being the group stage in front of the row
     input logic [STAGES:1] i_filt_stage,
     input logic [ARRAY_BLD_LAT-1:1] i_bld_stage,
 
     // Operands and controls
     input logic                i_active,
     input logic                i_half,
-    input cplx16_t [LANES-1:0] i_x,
+    input cplx16_t [LANES-1:0] i_op_data,
     input cplx16_t             i_row,
-    input cplx16_t [LANES-1:0] i_col,
     input logic                i_conj,
     input logic                i_bias_next,
     input logic                i_round_next,
@@ -151,9 +150,8 @@ module lm_array_row
           .i_op_conj  (i_bld_stage[1] && i_conj),
           .i_active   (i_active),
           .i_half     (i_half),
-          .i_x        (i_x[C]),
+          .i_op_data  (i_op_data[C]),
           .i_row      (i_row),
-          .i_col      (i_col[C]),
           .i_mul_en   (ctrl_r.mul_en),
           .i_sum_en   (ctrl_r.sum_en),
           .i_sum_bias (ctrl_r.sum_bias),

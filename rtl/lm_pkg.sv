@@ -61,9 +61,16 @@ package lm_pkg;
   localparam int FMA_LAT = 5;
   localparam int SFU_LAT = 32;
   localparam int HRD_LAT = 2;
-  localparam int ARRAY_FILT_LAT = 8;
+  // Array, from its input ports: a filter beat takes the fan-out, seven row stages and the gather
+  // (3 + 7 + 3), a drain the fan-out and the gather (3 + 3). The build depth is counted in the rows,
+  // because drains ride the same fan-out stages as the build steps.
+  localparam int ARRAY_FILT_LAT = 13;
   localparam int ARRAY_BLD_LAT = 4;
-  localparam int ARRAY_DRAIN_LAT = 2;
+  localparam int ARRAY_DRAIN_LAT = 6;
+  localparam int ARRAY_GROUP_ROWS = 4;  // rows behind one group stage
+  localparam int ARRAY_FAN_LAT = 3;  // array input to the row inputs: input, half and group stage
+  localparam int ARRAY_ROW_LAT = 8;  // row input stage to the row result register
+  localparam int ARRAY_GATHER_LAT = 3;  // row outputs to the array outputs: group, half and output
   localparam int EGRESS_ROOM = 16;
 
   // Cycle relations between units, each from a unit's input port to its output port
