@@ -92,7 +92,6 @@ module lm_array
   } load_t;
 
   typedef struct packed {
-    logic              valid;
     logic              mode;
     logic [KIDX_W-1:0] index;
   } drain_t;
@@ -111,6 +110,7 @@ module lm_array
   logic load_valid_r;
   load_t load_r;
   cplx16_t [LANES-1:0] load_data_r;
+  logic drain_valid_r;
   drain_t drain_r;
 
   // Half stages
@@ -124,6 +124,7 @@ module lm_array
   logic [HALVES-1:0] load_half_valid_r;
   load_t load_half_r[HALVES];
   cplx16_t [LANES-1:0] load_data_half_r[HALVES];
+  logic [HALVES-1:0] drain_half_valid_r;
   drain_t drain_half_r[HALVES];
 
   // Gathered results and drains
@@ -181,7 +182,7 @@ module lm_array
       filt_stage_r <= '0;
       bld_valid_r <= 1'b0;
       load_valid_r <= 1'b0;
-      drain_r.valid <= 1'b0;
+      drain_valid_r <= 1'b0;
     end else begin
       if (i_filt_valid && i_filt_swap) begin
         active_r <= !active_r;
@@ -189,7 +190,7 @@ module lm_array
       filt_stage_r <= {filt_stage_r[STAGES-2:1], i_filt_valid};
       bld_valid_r <= i_bld_valid;
       load_valid_r <= i_wload_valid;
-      drain_r.valid <= i_drain_valid;
+      drain_valid_r <= i_drain_valid;
     end
   end
 
@@ -210,8 +211,7 @@ module lm_array
       load_data_r <= i_wload_data;
     end
     if (i_drain_valid) begin
-      drain_r.mode  <= i_drain_mode;
-      drain_r.index <= i_drain_index;
+      drain_r <= '{mode: i_drain_mode, index: i_drain_index};
     end
   end
 
@@ -242,16 +242,14 @@ module lm_array
       bld_half_r <= '0;
       active_half_r <= '0;
       load_half_valid_r <= '0;
-      for (int h = 0; h < HALVES; h++) begin
-        drain_half_r[h].valid <= 1'b0;
-      end
+      drain_half_valid_r <= '0;
     end else begin
       for (int h = 0; h < HALVES; h++) begin
         filt_half_r[h] <= filt_stage_r[1];
         bld_half_r[h] <= bld_valid_r;
         active_half_r[h] <= active_r;
         load_half_valid_r[h] <= load_valid_r;
-        drain_half_r[h].valid <= drain_r.valid;
+        drain_half_valid_r[h] <= drain_valid_r;
       end
     end
   end
@@ -278,9 +276,8 @@ module lm_array
         load_half_r[h] <= load_r;
         load_data_half_r[h] <= load_data_r;
       end
-      if (drain_r.valid) begin
-        drain_half_r[h].mode  <= drain_r.mode;
-        drain_half_r[h].index <= drain_r.index;
+      if (drain_valid_r) begin
+        drain_half_r[h] <= drain_r;
       end
     end
   end
@@ -313,7 +310,7 @@ module lm_array
         .i_load_reg   (load_half_r[H].reg_sel),
         .i_load_data  (load_data_half_r[H]),
         .i_load_exp   (load_half_r[H].exp),
-        .i_drain_valid(drain_half_r[H].valid),
+        .i_drain_valid(drain_half_valid_r[H]),
         .i_drain_mode (drain_half_r[H].mode),
         .i_drain_index(drain_half_r[H].index),
         .o_res        (group_res[g]),

@@ -7,8 +7,6 @@ module tb_lm_array;
   localparam int ROWS = K_MAX;
   localparam int WORDS = WORDS_PER_BLOCK;
   localparam int HALF_LANES = LANES / HALVES;
-  localparam int RE_COUNT = 600;
-  localparam int BUILD_COUNT = 10;
   localparam int MAX_CYCLES = 100000;
 
   // Reference model, through the glue
@@ -79,6 +77,7 @@ module tb_lm_array;
   logic [LANES-1:0][EXP_W-1:0] res_exp;
   logic [K_MAX-1:0][GAIN_W-1:0] res_gain;
   logic wload_valid;
+  logic swap_done;
   dir_e wload_dir;
   logic [WORD_W-1:0] wload_index;
   cplx16_t [LANES-1:0] wload_data;
@@ -121,6 +120,7 @@ module tb_lm_array;
       .i_wload_data (wload_data),
       .i_wload_exp  (wload_exp),
       .i_wload_gain (wload_gain),
+      .o_swap_done  (swap_done),
       .i_bld_valid  (bld_valid),
       .i_bld_first  (bld_first),
       .i_bld_high   (bld_high),
@@ -207,6 +207,21 @@ module tb_lm_array;
   int conj_builds;
   int mode_drains[2];
   int overlapped_drains;
+  int earliest_drains[2];
+  int reloads;
+  int held_loads;
+  int first_word_gap;
+  int beat_before_build;
+  int beat_after_build;
+  int back_to_back_builds;
+
+  // Traffic mix: random, narrow (one RE per block, every RE swaps, loads at full rate) or tight
+  // (builds at the tightest spacing, drains from the earliest cycle)
+  string mix;
+  bit narrow;
+  bit tight;
+  int re_count;
+  int build_count;
 
   // Filter reference
   // Uplink beat h of row k uses word 2k + h; downlink pass h of row r uses word 16h + r.
@@ -311,6 +326,10 @@ module tb_lm_array;
   int dl_f[M_MAX];
 
   bit load_active;
+  int load_swaps;
+  int swaps_done;
+  int load_swap_cycle;
+  bit load_at_swap;
   bit set_ready;
   int load_sets_left;
   int load_order[WORDS];
@@ -333,6 +352,9 @@ module tb_lm_array;
   bit bld_conj_now;
   int bld_step;
   bit bld_gaps;
+  bit bld_tight;
+  int last_step_cycle;
+  bit drain_first;
   int gappy_builds;
   int bld_wait;
   int drain_count;
@@ -345,9 +367,14 @@ module tb_lm_array;
   int col_re[ROWS][LANES];
   int col_im[ROWS][LANES];
 
-  task automatic start_load();
+  // A load asked for after a swap holds its word 0 until the array has returned o_swap_done for
+  // that swap, as the weight store does.
+  task automatic start_load(input bit at_swap);
     load_active = 1'b1;
+    load_at_swap = at_swap;
     load_count = 0;
+    load_swaps = swaps;
+    load_swap_cycle = cycle;
     load_dir = chance(50) ? DIR_UL : DIR_DL;
     // Uplink gains as the store sends them, zero with downlink words
     for (int k = 0; k < ROWS; k++) begin
@@ -362,8 +389,9 @@ module tb_lm_array;
         blk_im[i][n] = draw16();
       end
     end
-    for (int i = WORDS - 1; i > 0; i--) begin
-      int j = int'(draw() % (i + 1));
+    // The store sends word 0 first
+    for (int i = WORDS - 1; i > 1; i--) begin
+      int j = 1 + int'(draw() % i);
       int t = load_order[i];
       load_order[i] = load_order[j];
       load_order[j] = t;
@@ -374,6 +402,10 @@ module tb_lm_array;
   task automatic load_word();
     int i = load_order[load_count];
     int shadow = 1 - active;
+    if (load_count == 0 && load_at_swap) begin
+      int gap = cycle - load_swap_cycle;
+      if (first_word_gap == 0 || gap < first_word_gap) first_word_gap = gap;
+    end
     for (int n = 0; n < LANES; n++) begin
       w_re[shadow][i][n] = blk_re[i][n];
       w_im[shadow][i][n] = blk_im[i][n];
@@ -536,8 +568,9 @@ module tb_lm_array;
 
   // A new build: operands and the accumulators it leaves
   task automatic start_build();
-    bld_k = builds_left == BUILD_COUNT ? 1 : 1 + int'(draw() % ROWS);
-    bld_gaps = builds_left == BUILD_COUNT || chance(40);
+    bld_k = builds_left == build_count ? 1 : 1 + int'(draw() % ROWS);
+    bld_tight = tight || chance(30);
+    bld_gaps = !bld_tight && (builds_left == build_count || chance(40));
     if (bld_gaps) gappy_builds++;
     bld_conj_now = chance(50);
     if (bld_conj_now) conj_builds++;
@@ -642,6 +675,8 @@ module tb_lm_array;
     end
     drain_queue.push_back(e);
     mode_drains[mode]++;
+    if (drain_first && cycle - last_step_cycle == ARRAY_BLD_LAT) earliest_drains[mode]++;
+    drain_first = 1'b0;
     if (overlapped) overlapped_drains++;
   endtask
 
@@ -717,6 +752,10 @@ module tb_lm_array;
   bit swap;
   logic mode;
   bit filter_busy;
+  bit beat_before;
+  bit steps_done_now;
+  bit after_steps;
+  bit drains_done_now;
 
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
@@ -725,6 +764,16 @@ module tb_lm_array;
     if (!$value$plusargs("name=%s", name)) begin
       name = "array_random";
     end
+    if (!$value$plusargs("mix=%s", mix)) begin
+      mix = "random";
+    end
+    narrow = mix == "narrow";
+    tight = mix == "tight";
+    if (!narrow && !tight && mix != "random") begin
+      $fatal(1, "unknown mix %s", mix);
+    end
+    re_count = narrow ? 150 : 600;
+    build_count = tight ? 40 : 10;
     if (tb_array_model_linked() == 0) begin
       $fatal(1, "the reference model is not linked");
     end
@@ -736,14 +785,14 @@ module tb_lm_array;
     bld_valid = 1'b0;
     drain_valid = 1'b0;
     active = 0;
-    re_left = RE_COUNT;
-    builds_left = BUILD_COUNT;
-    load_sets_left = RE_COUNT / 24;
+    re_left = re_count;
+    builds_left = build_count;
+    load_sets_left = narrow ? 2 * re_count : re_count / 24;
     bstate = B_IDLE;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    start_load();
+    start_load(1'b0);
 
     while (re_left > 0 || re_active || builds_left > 0 || bstate != B_IDLE) begin
       filt_valid  <= 1'b0;
@@ -751,7 +800,11 @@ module tb_lm_array;
       wload_valid <= 1'b0;
       bld_valid   <= 1'b0;
       drain_valid <= 1'b0;
+      beat_before = filter_busy;
       filter_busy = 1'b0;
+      after_steps = steps_done_now;
+      steps_done_now = 1'b0;
+      if (swap_done) swaps_done++;
 
       // Build steps hold the array for 2K cycles
       if (bstate == B_STEPS) begin
@@ -760,19 +813,27 @@ module tb_lm_array;
           build_step();
         end
         if (bld_step == 2 * bld_k) begin
-          bstate   = B_WAIT;
-          bld_wait = ARRAY_BLD_LAT - 1 + (chance(50) ? 0 : int'(draw() % 4));
+          bstate = B_WAIT;
+          bld_wait = ARRAY_BLD_LAT - 1 + (bld_tight || chance(50) ? 0 : int'(draw() % 4));
+          last_step_cycle = cycle;
+          drain_first = 1'b1;
+          steps_done_now = 1'b1;
         end
-      end else if (bstate == B_IDLE && builds_left > 0 && !re_active && chance(4)) begin
+      end else if (bstate == B_IDLE && builds_left > 0 && !re_active
+                   && (bld_tight && drains_done_now || tight || chance(4))) begin
+        if (drains_done_now) back_to_back_builds++;
+        if (beat_before) beat_before_build++;
         start_build();
         builds_left--;
         bstate = B_STEPS;
         build_step();
-      end else if (re_active || (re_left > 0 && (have_active || set_ready) && chance(75))) begin
+      end else if (re_active || (re_left > 0 && (narrow ? set_ready : have_active || set_ready)
+                                 && (narrow || chance(75)))) begin
         swap = 1'b0;
+        if (after_steps) beat_after_build++;
         if (!re_active) begin
           // Swap on the first beat of a new RE once the shadow set is complete
-          if (set_ready && (!have_active || chance(40))) begin
+          if (set_ready && (narrow || !have_active || chance(40))) begin
             swap = 1'b1;
             active = 1 - active;
             have_active = 1'b1;
@@ -780,7 +841,7 @@ module tb_lm_array;
             swaps++;
             if (load_sets_left > 0) begin
               load_sets_left--;
-              start_load();
+              start_load(1'b1);
             end
           end
           start_re();
@@ -793,6 +854,7 @@ module tb_lm_array;
       end
 
       // Drains, one word per request, beside filter beats
+      drains_done_now = 1'b0;
       if (bstate == B_WAIT) begin
         if (bld_wait == 0) begin
           bstate = B_DRAIN;
@@ -802,16 +864,28 @@ module tb_lm_array;
         end else begin
           bld_wait--;
         end
-      end else if (bstate == B_DRAIN && chance(70)) begin
+      end else if (bstate == B_DRAIN && (bld_tight || chance(70))) begin
         mode = drain_count < ROWS ? drain_mode_now : !drain_mode_now;
         drain_request(mode, drain_count % ROWS, filter_busy);
         drain_count++;
-        if (drain_count == drain_total) bstate = B_IDLE;
+        if (drain_count == drain_total) begin
+          bstate = B_IDLE;
+          drains_done_now = 1'b1;
+        end
       end
 
-      // Loads into the shadow set, also in the cycle of a swap
-      if (load_active && chance(60)) begin
-        load_word();
+      // Loads into the shadow set. A complete shadow set is sometimes loaded again before its swap.
+      if (load_active) begin
+        if (load_count == 0 && swaps_done != load_swaps) begin
+          held_loads++;
+        end else if (narrow || chance(60)) begin
+          load_word();
+        end
+      end else if (set_ready && load_sets_left > 0 && chance(narrow ? 10 : 2)) begin
+        set_ready = 1'b0;
+        load_sets_left--;
+        reloads++;
+        start_load(1'b0);
       end
 
       @(posedge clk);
@@ -833,15 +907,33 @@ module tb_lm_array;
     $display("swaps %0d, loaded sets %0d", swaps, loads);
     $display("uplink gain checks %0d (set reloaded in flight %0d, swapping RE %0d)", gain_checks,
              stale_gain_checks, swap_gain_checks);
-    $display("builds %0d (conjugate %0d, with gaps %0d)", BUILD_COUNT, conj_builds, gappy_builds);
-    $display("drains %0d (mode 0 %0d, mode 1 %0d, beside a beat %0d)", drain_checked,
-             mode_drains[0], mode_drains[1], overlapped_drains);
+    $display("builds %0d (conjugate %0d, with gaps %0d)", build_count, conj_builds, gappy_builds);
+    $display("reloads %0d, load cycles held for o_swap_done %0d, fewest cycles swap to word 0 %0d",
+             reloads, held_loads, first_word_gap);
+    $display("builds %0d back to back, beat before the first step %0d, after the last step %0d",
+             back_to_back_builds, beat_before_build, beat_after_build);
+    $display("drains %0d (mode 0 %0d, mode 1 %0d, beside a beat %0d, earliest %0d and %0d)",
+             drain_checked, mode_drains[0], mode_drains[1], overlapped_drains, earliest_drains[0],
+             earliest_drains[1]);
     $display("model comparisons %0d", model_checks);
     if (one_beat_ul == 0 || two_beat_ul == 0 || dl_passes == 0 || markers == 0 || swaps < 5
         || mode_drains[0] == 0 || mode_drains[1] == 0 || overlapped_drains == 0 || big_shifts == 0
-        || conj_builds == 0 || conj_builds == BUILD_COUNT || gappy_builds == 0
-        || gappy_builds == BUILD_COUNT || stale_gain_checks == 0 || swap_gain_checks == 0) begin
+        || conj_builds == 0 || conj_builds == build_count || swap_gain_checks == 0
+        || held_loads == 0 || reloads == 0) begin
       $fatal(1, "traffic missed a case");
+    end
+    if (!tight && (gappy_builds == 0 || gappy_builds == build_count)) begin
+      $fatal(1, "traffic missed a case");
+    end
+    if (!tight && !narrow && stale_gain_checks == 0) begin
+      $fatal(1, "traffic missed a case");
+    end
+    if (tight && (back_to_back_builds == 0 || beat_before_build == 0 || beat_after_build == 0
+                  || earliest_drains[0] == 0 || earliest_drains[1] == 0)) begin
+      $fatal(1, "traffic missed a case");
+    end
+    if (narrow && swaps < re_count - markers) begin
+      $fatal(1, "narrow mix swapped %0d times for %0d REs", swaps, re_count);
     end
     $display("TEST PASSED %s", name);
     $finish;

@@ -1,6 +1,7 @@
 # MAC array and weight store
 
-ARRAY_RTL := rtl/lm_pkg.sv rtl/lm_array_cell.sv rtl/lm_array_row.sv rtl/lm_array.sv
+ARRAY_RTL := rtl/lm_pkg.sv rtl/lm_array_cell.sv rtl/lm_array_row.sv rtl/lm_array_group.sv \
+  rtl/lm_array.sv
 WSTORE_RTL := rtl/lm_pkg.sv rtl/lm_ram_sp.sv rtl/lm_wstore.sv
 
 TESTS += array_random
@@ -11,6 +12,24 @@ array_random_CSRC := dv/tb/tb_lm_array_dpi.cpp dv/model/lm_model.cpp
 array_random_CFLAGS := -Idv/model
 array_random_ARGS := +seed=1 +name=array_random
 array_random_TIMEOUT := 1200
+
+TESTS += array_narrow
+array_narrow_KIND := sv
+array_narrow_TOP := tb_lm_array
+array_narrow_FILES := $(ARRAY_RTL) dv/tb/tb_lm_array.sv
+array_narrow_CSRC := dv/tb/tb_lm_array_dpi.cpp dv/model/lm_model.cpp
+array_narrow_CFLAGS := -Idv/model
+array_narrow_ARGS := +seed=2 +name=array_narrow +mix=narrow
+array_narrow_TIMEOUT := 1200
+
+TESTS += array_tight
+array_tight_KIND := sv
+array_tight_TOP := tb_lm_array
+array_tight_FILES := $(ARRAY_RTL) dv/tb/tb_lm_array.sv
+array_tight_CSRC := dv/tb/tb_lm_array_dpi.cpp dv/model/lm_model.cpp
+array_tight_CFLAGS := -Idv/model
+array_tight_ARGS := +seed=3 +name=array_tight +mix=tight
+array_tight_TIMEOUT := 1200
 
 TESTS += wstore_normal
 wstore_normal_KIND := sv
