@@ -114,18 +114,20 @@ module lm_array
   drain_t drain_r;
 
   // Half stages
-  logic [HALVES-1:0] filt_half_r;
-  fan_beat_t beat_half_r[HALVES];
-  logic [HALVES-1:0] bld_half_r;
-  step_t step_half_r[HALVES];
-  cplx16_t [LANES-1:0] op_half_r[HALVES];
-  cplx16_t [HALF_ROWS-1:0] row_half_r[HALVES];
-  logic [HALVES-1:0] active_half_r;
-  logic [HALVES-1:0] load_half_valid_r;
-  load_t load_half_r[HALVES];
-  cplx16_t [LANES-1:0] load_data_half_r[HALVES];
-  logic [HALVES-1:0] drain_half_valid_r;
-  drain_t drain_half_r[HALVES];
+  // The copies are marked keep because synthesis joins equal registers, and one register would
+  // then drive both halves again.
+  (* keep *) logic [HALVES-1:0] filt_half_r;
+  (* keep *) fan_beat_t beat_half_r[HALVES];
+  (* keep *) logic [HALVES-1:0] bld_half_r;
+  (* keep *) step_t step_half_r[HALVES];
+  (* keep *) cplx16_t [LANES-1:0] op_half_r[HALVES];
+  (* keep *) cplx16_t [HALF_ROWS-1:0] row_half_r[HALVES];
+  (* keep *) logic [HALVES-1:0] active_half_r;
+  (* keep *) logic [HALVES-1:0] load_half_valid_r;
+  (* keep *) load_t load_half_r[HALVES];
+  (* keep *) cplx16_t [LANES-1:0] load_data_half_r[HALVES];
+  (* keep *) logic [HALVES-1:0] drain_half_valid_r;
+  (* keep *) drain_t drain_half_r[HALVES];
 
   // Gathered results and drains
   cplx_acc_t [GROUP_ROWS-1:0][HALVES-1:0] group_res[GROUPS];
@@ -161,9 +163,7 @@ module lm_array
 
   assign data_in = i_filt_data;
 
-  // Input stage
-  // Filter samples and build columns share one operand bus. On the downlink the 16 layers go to
-  // both column halves.
+  // Load word to row, register and exponents
   always_comb begin
     if (i_wload_dir == DIR_UL) begin
       load_in.row = i_wload_index[WORD_W-1:1];
@@ -176,6 +176,7 @@ module lm_array
     end
   end
 
+  // Input stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
@@ -187,13 +188,15 @@ module lm_array
       if (i_filt_valid && i_filt_swap) begin
         active_r <= !active_r;
       end
-      filt_stage_r <= {filt_stage_r[STAGES-2:1], i_filt_valid};
-      bld_valid_r <= i_bld_valid;
-      load_valid_r <= i_wload_valid;
+      filt_stage_r  <= {filt_stage_r[STAGES-2:1], i_filt_valid};
+      bld_valid_r   <= i_bld_valid;
+      load_valid_r  <= i_wload_valid;
       drain_valid_r <= i_drain_valid;
     end
   end
 
+  // Filter samples and build columns share one operand bus. On the downlink the 16 layers go to
+  // both column halves.
   always_ff @(posedge i_clk) begin
     if (i_filt_valid) begin
       for (int c = 0; c < LANES; c++) begin
@@ -203,7 +206,7 @@ module lm_array
       op_r <= i_bld_col;
     end
     if (i_bld_valid) begin
-      step_r <= '{first: i_bld_first, high: i_bld_high, conj: i_bld_conj};
+      step_r   <= '{first: i_bld_first, high: i_bld_high, conj: i_bld_conj};
       row_op_r <= i_bld_row;
     end
     if (i_wload_valid) begin

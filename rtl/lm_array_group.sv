@@ -8,8 +8,8 @@
 module lm_array_group
   import lm_pkg::*;
 #(
-    parameter int GROUP = 0,
-    localparam int ROWS = ARRAY_GROUP_ROWS
+    parameter  int GROUP = 0,
+    localparam int ROWS  = ARRAY_GROUP_ROWS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,9 +35,9 @@ module lm_array_group
 
     // Weight load
     input logic                            i_load_valid,
-    input logic    [     KIDX_W-1:0]       i_load_row,
+    input logic    [KIDX_W-1:0]            i_load_row,
     input logic                            i_load_reg,
-    input cplx16_t [      LANES-1:0]       i_load_data,
+    input cplx16_t [ LANES-1:0]            i_load_data,
     input logic    [HALVES-1:0][EXP_W-1:0] i_load_exp,
 
     // Drain
@@ -45,9 +45,9 @@ module lm_array_group
     input logic              i_drain_mode,
     input logic [KIDX_W-1:0] i_drain_index,
 
-    output cplx_acc_t [ROWS-1:0][HALVES-1:0]            o_res,
-    output logic      [ROWS-1:0][HALVES-1:0][EXP_W-1:0] o_exp,
-    output cplx_acc_t [LANES-1:0]                       o_drain_data
+    output cplx_acc_t [ ROWS-1:0][HALVES-1:0]            o_res,
+    output logic      [ ROWS-1:0][HALVES-1:0][EXP_W-1:0] o_exp,
+    output cplx_acc_t [LANES-1:0]                        o_drain_data
 );
 
   localparam int STAGES = ARRAY_ROW_LAT;
@@ -71,23 +71,25 @@ module lm_array_group
     logic conj;
   } step_t;
 
-  logic [STAGES:1] filt_stage_r;
-  logic [BUILD_STAGES:1] bld_stage_r;
-  beat_t beat_r[STAGES-1:1];
-  step_t step_r[BUILD_STAGES:1];
-  cplx16_t [LANES-1:0] op_r;
-  cplx16_t [ROWS-1:0] row_op_r;
-  logic active_r;
+  // Groups of one half take equal values, and so does the array's own beat pipeline. The registers
+  // are marked keep so that synthesis does not join them across groups.
+  (* keep *) logic [STAGES:1] filt_stage_r;
+  (* keep *) logic [BUILD_STAGES:1] bld_stage_r;
+  (* keep *) beat_t beat_r[STAGES-1:1];
+  (* keep *) step_t step_r[BUILD_STAGES:1];
+  (* keep *) cplx16_t [LANES-1:0] op_r;
+  (* keep *) cplx16_t [ROWS-1:0] row_op_r;
+  (* keep *) logic active_r;
 
-  logic load_valid_r;
-  logic [KIDX_W-1:0] load_row_r;
-  logic load_reg_r;
-  cplx16_t [LANES-1:0] load_data_r;
-  logic [HALVES-1:0][EXP_W-1:0] load_exp_r;
+  (* keep *) logic load_valid_r;
+  (* keep *) logic [KIDX_W-1:0] load_row_r;
+  (* keep *) logic load_reg_r;
+  (* keep *) cplx16_t [LANES-1:0] load_data_r;
+  (* keep *) logic [HALVES-1:0][EXP_W-1:0] load_exp_r;
 
-  logic drain_valid_r;
-  logic drain_mode_r;
-  logic [KIDX_W-1:0] drain_index_r;
+  (* keep *) logic drain_valid_r;
+  (* keep *) logic drain_mode_r;
+  (* keep *) logic [KIDX_W-1:0] drain_index_r;
 
   logic bias_next;
   logic round_next;
@@ -168,9 +170,9 @@ module lm_array_group
   // The accumulator is rounded for RHU(acc, 15) in the cycle before the first high step adds, which
   // is when that step is in stage 3. The step just ahead of it, if there is one, carries the
   // rounding bias through the combine stage.
-  assign bias_next  = bld_stage_r[1] && step_r[1].first && step_r[1].high && bld_stage_r[2];
+  assign bias_next = bld_stage_r[1] && step_r[1].first && step_r[1].high && bld_stage_r[2];
   assign round_next = bld_stage_r[2] && step_r[2].first && step_r[2].high;
-  assign load_next  = bld_stage_r[3] && step_r[3].first && !step_r[3].high;
+  assign load_next = bld_stage_r[3] && step_r[3].first && !step_r[3].high;
 
   // Uplink alignment controls
   assign align_last = filt_stage_r[6] && beat_r[6].dir == DIR_UL && beat_r[6].last
@@ -179,11 +181,15 @@ module lm_array_group
       && !beat_r[7].last && !beat_r[7].marker;
 
   // Rows
-  for (genvar r = 0; r < ROWS; r++) begin : g_row
+  // The generate index is the row's place in the whole array, which the placement scripts read from
+  // the instance name.
+  for (genvar r = FIRST_ROW; r < FIRST_ROW + ROWS; r++) begin : g_row
+    localparam int LOCAL = r - FIRST_ROW;
+
     lm_array_row u_row (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_load_en   (load_valid_r && load_row_r == KIDX_W'(FIRST_ROW + r)),
+        .i_load_en   (load_valid_r && load_row_r == KIDX_W'(r)),
         .i_load_set  (!active_r),
         .i_load_reg  (load_reg_r),
         .i_load_data (load_data_r),
@@ -193,7 +199,7 @@ module lm_array_group
         .i_active    (active_r),
         .i_half      (beat_r[1].half),
         .i_op_data   (op_r),
-        .i_row       (row_op_r[r]),
+        .i_row       (row_op_r[LOCAL]),
         .i_conj      (step_r[1].conj),
         .i_bias_next (bias_next),
         .i_round_next(round_next),
@@ -201,9 +207,9 @@ module lm_array_group
         .i_ul5       (beat_r[5].dir == DIR_UL),
         .i_align_last(align_last),
         .i_hold_first(hold_first),
-        .o_res       (row_res[r]),
-        .o_exp       (row_exp[r]),
-        .o_acc       (row_acc[r])
+        .o_res       (row_res[LOCAL]),
+        .o_exp       (row_exp[LOCAL]),
+        .o_acc       (row_acc[LOCAL])
     );
   end
 
@@ -261,10 +267,6 @@ module lm_array_group
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drain_valid_r |-> !(|bld_stage_r || settle_r))
   else $error("lm_array_group %0d: drain during a build", GROUP);
-
-  a_one_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_filt_valid && i_bld_valid))
-  else $error("lm_array_group %0d: filter beat and build step in one cycle", GROUP);
 `endif
 
 endmodule

@@ -756,6 +756,8 @@ module tb_lm_array;
   bit steps_done_now;
   bit after_steps;
   bit drains_done_now;
+  bit build_now;
+  bit re_now;
 
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
@@ -768,7 +770,7 @@ module tb_lm_array;
       mix = "random";
     end
     narrow = mix == "narrow";
-    tight = mix == "tight";
+    tight  = mix == "tight";
     if (!narrow && !tight && mix != "random") begin
       $fatal(1, "unknown mix %s", mix);
     end
@@ -805,6 +807,8 @@ module tb_lm_array;
       after_steps = steps_done_now;
       steps_done_now = 1'b0;
       if (swap_done) swaps_done++;
+      build_now = bstate == B_IDLE && builds_left > 0 && !re_active;
+      re_now = re_left > 0 && (narrow ? set_ready : have_active || set_ready);
 
       // Build steps hold the array for 2K cycles
       if (bstate == B_STEPS) begin
@@ -819,16 +823,14 @@ module tb_lm_array;
           drain_first = 1'b1;
           steps_done_now = 1'b1;
         end
-      end else if (bstate == B_IDLE && builds_left > 0 && !re_active
-                   && (bld_tight && drains_done_now || tight || chance(4))) begin
+      end else if (build_now && (bld_tight && drains_done_now || tight || chance(4))) begin
         if (drains_done_now) back_to_back_builds++;
         if (beat_before) beat_before_build++;
         start_build();
         builds_left--;
         bstate = B_STEPS;
         build_step();
-      end else if (re_active || (re_left > 0 && (narrow ? set_ready : have_active || set_ready)
-                                 && (narrow || chance(75)))) begin
+      end else if (re_active || re_now && (narrow || chance(75))) begin
         swap = 1'b0;
         if (after_steps) beat_after_build++;
         if (!re_active) begin
