@@ -1,8 +1,9 @@
 // Registers, descriptor queue and completions
 //
 // Software rings the doorbell and we fetch its descriptors in ring order into a 32-entry queue,
-// whose entry number is the job tag that every unit uses. Decoded entries are published as a
-// table. The oldest entry completes once its weight path and its stream have reported done, or at
+// whose entry number is the job tag that every unit uses. Units read decoded entries through
+// registered read ports, one tag per port and cycle, and learn of freed entries from a retire
+// pulse. The oldest entry completes once its weight path and its stream have reported done, or at
 // once when its descriptor was malformed or unreadable: we write its completion record, free the
 // entry on the write response and coalesce the interrupt. Abort, short streams and the watchdog
 // raise cancel on an entry; the entry still completes through the normal path.
@@ -46,13 +47,15 @@ module lm_regs_jobq
     input  logic                  i_cwr_done_valid,
     input  logic                  i_cwr_done_err,
 
-    // Job table
-    output job_state_e            o_job_state [JOBS],
-    output job_cfg_t              o_job_cfg   [JOBS],
-    output job_load_t             o_job_load  [JOBS],
-    output job_addr_t             o_job_addr  [JOBS],
-    output logic       [JOBS-1:0] o_job_cancel,
-    output logic       [JOBS-1:0] o_job_drop,
+    // Job table read ports
+    input  logic       [     JOB_W-1:0]            i_fetch_job,
+    output job_entry_t                             o_fetch,
+    input  logic       [VIEW_PORTS-1:0][JOB_W-1:0] i_view_job,
+    output job_view_t  [VIEW_PORTS-1:0]            o_view,
+    output logic                                   o_retire_valid,
+    output logic       [     JOB_W-1:0]            o_retire_job,
+    output logic       [      JOBS-1:0]            o_job_cancel,
+    output logic       [      JOBS-1:0]            o_job_drop,
 
     // Job events
     input logic        [NSTAT-1:0]            i_stat_valid,
@@ -144,6 +147,7 @@ module lm_regs_jobq
   logic [JOBS-1:0] cpl_error_r;
   logic [JOBS-1:0] tb_first_r;
   logic [PROGRESS_TBS_W-1:0] tb_count_r[JOBS];
+  job_cfg_t entry_cfg[JOBS];
 
   // Descriptor fetch
   logic [RING_PTR_W-1:0] desc_head_r;
@@ -459,19 +463,63 @@ module lm_regs_jobq
       end
     end
 
-    // Table
+    // Entry as the read ports show it
     always_comb begin
-      o_job_cfg[e] = cfg_r[e];
-      o_job_cfg[e].jobnum = jobnum_r[e];
+      entry_cfg[e] = cfg_r[e];
+      entry_cfg[e].jobnum = jobnum_r[e];
     end
-
-    assign o_job_state[e] = state_r[e];
-    assign o_job_load[e]  = load_r[e];
-    assign o_job_addr[e]  = addr_r[e];
   end
 
+  // Read ports, one cycle behind their tags
+  job_entry_t fetch_r;
+  job_view_t [VIEW_PORTS-1:0] view_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_r.view.job   <= '0;
+      fetch_r.view.state <= JOB_EMPTY;
+    end else begin
+      fetch_r.view.job   <= i_fetch_job;
+      fetch_r.view.state <= state_r[i_fetch_job];
+    end
+    fetch_r.view.cfg <= entry_cfg[i_fetch_job];
+    fetch_r.load     <= load_r[i_fetch_job];
+    fetch_r.addr     <= addr_r[i_fetch_job];
+  end
+
+  for (genvar p = 0; p < VIEW_PORTS; p++) begin : g_view
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        view_r[p].job   <= '0;
+        view_r[p].state <= JOB_EMPTY;
+      end else begin
+        view_r[p].job   <= i_view_job[p];
+        view_r[p].state <= state_r[i_view_job[p]];
+      end
+      view_r[p].cfg <= entry_cfg[i_view_job[p]];
+    end
+  end
+
+  assign o_fetch = fetch_r;
+  assign o_view  = view_r;
+
+  // Retire pulse, in the first cycle that the entry is empty
+  logic retire_valid_r;
+  logic [JOB_W-1:0] retire_job_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_valid_r <= 1'b0;
+    end else begin
+      retire_valid_r <= retire;
+    end
+    retire_job_r <= free_index;
+  end
+
+  assign o_retire_valid = retire_valid_r;
+  assign o_retire_job = retire_job_r;
   assign o_job_cancel = cancel_r;
-  assign o_job_drop   = drop_r;
+  assign o_job_drop = drop_r;
 
   // Counters
   logic [COUNTER_W-1:0] counts[COUNTERS];

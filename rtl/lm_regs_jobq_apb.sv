@@ -215,6 +215,7 @@ module lm_regs_jobq_apb
   logic read_hit;
   logic [APB_DATA_W-1:0] prdata_r;
   logic miss_r;
+  logic pready_r;
   logic [4:0] counter_index;
   logic [COUNTER_W-1:0] counter_slots[32];
 
@@ -272,6 +273,8 @@ module lm_regs_jobq_apb
     endcase
   end
 
+  // PSLVERR holds from the setup phase until the next one, which APB allows outside the access
+  // phase, so no input reaches it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prdata_r <= '0;
@@ -282,10 +285,18 @@ module lm_regs_jobq_apb
     end
   end
 
-  // Ready in every cycle out of reset, so an access never waits
-  assign o_pready  = i_rst_n;
+  // Ready in every cycle from the first clock edge out of reset, so an access never waits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r <= 1'b0;
+    end else begin
+      pready_r <= 1'b1;
+    end
+  end
+
+  assign o_pready  = pready_r;
   assign o_prdata  = prdata_r;
-  assign o_pslverr = miss_r && i_psel && i_penable;
+  assign o_pslverr = miss_r;
 
   // Unused inputs
   logic unused_inputs;

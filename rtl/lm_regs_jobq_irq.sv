@@ -31,6 +31,7 @@ module lm_regs_jobq_irq
   logic fire;
   logic [IRQ_BITS-1:0] status_r;
   logic [IRQ_BITS-1:0] events;
+  logic irq_r;
 
   // A count of 0 behaves as 1
   assign threshold = i_coal_count == '0 ? COAL_COUNT_W'(1) : i_coal_count;
@@ -71,8 +72,16 @@ module lm_regs_jobq_irq
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_r <= 1'b0;
+    end else begin
+      irq_r <= |(status_r & i_enable);
+    end
+  end
+
   assign o_status = status_r;
-  assign o_irq = |(status_r & i_enable);
+  assign o_irq = irq_r;
 
   // Assertions
 `ifndef SYNTHESIS

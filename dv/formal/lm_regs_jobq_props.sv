@@ -43,7 +43,17 @@ module lm_regs_jobq_props
     input logic                  o_cwr_valid,
     input logic                  i_cwr_ready,
     input logic [AXI_DATA_W-1:0] o_cwr_data,
-    input logic                  i_cwr_done_valid
+    input logic                  i_cwr_done_valid,
+
+    input logic       [     JOB_W-1:0]            i_fetch_job,
+    input job_entry_t                             o_fetch,
+    input logic       [VIEW_PORTS-1:0][JOB_W-1:0] i_view_job,
+    input job_view_t  [VIEW_PORTS-1:0]            o_view,
+    input logic                                   o_retire_valid,
+    input logic       [     JOB_W-1:0]            o_retire_job,
+    input job_cfg_t                               entry_cfg     [JOBS],
+    input job_load_t                              load_r        [JOBS],
+    input job_addr_t                              addr_r        [JOBS]
 );
 
   localparam int PTR_W = JOB_W + 1;
@@ -112,6 +122,37 @@ module lm_regs_jobq_props
     held_data_r <= o_cwr_data;
     freed_r <= i_rst_n && retire;
     freed_index_r <= free_index;
+  end
+
+  // Read ports: last cycle's tags and the entries they named then
+  logic read_live_r;
+  logic [JOB_W-1:0] fetch_tag_r;
+  job_state_e fetch_state_r;
+  job_cfg_t fetch_cfg_r;
+  job_load_t fetch_load_r;
+  job_addr_t fetch_addr_r;
+  logic [VIEW_PORTS-1:0][JOB_W-1:0] view_tag_r;
+  job_state_e view_state_r[VIEW_PORTS];
+  job_cfg_t view_cfg_r[VIEW_PORTS];
+  logic [JOBNUM_W-1:0] retire_pulses_r;
+
+  always_ff @(posedge i_clk) begin
+    read_live_r   <= i_rst_n;
+    fetch_tag_r   <= i_fetch_job;
+    fetch_state_r <= state_r[i_fetch_job];
+    fetch_cfg_r   <= entry_cfg[i_fetch_job];
+    fetch_load_r  <= load_r[i_fetch_job];
+    fetch_addr_r  <= addr_r[i_fetch_job];
+    view_tag_r    <= i_view_job;
+    for (int p = 0; p < VIEW_PORTS; p++) begin
+      view_state_r[p] <= state_r[i_view_job[p]];
+      view_cfg_r[p]   <= entry_cfg[i_view_job[p]];
+    end
+    if (!i_rst_n) begin
+      retire_pulses_r <= '0;
+    end else if (o_retire_valid) begin
+      retire_pulses_r <= retire_pulses_r + 1'b1;
+    end
   end
 
   // Environment
@@ -236,6 +277,33 @@ module lm_regs_jobq_props
       assert (!i_rst_n || !in_queue || jobnum_r[e] == alloc_count - JOBNUM_W'(age) - 1'b1);
   end
 
+  // Read ports echo the tag and return its entry one cycle later
+  always_comb
+    a_fetch_port :
+    assert (!i_rst_n || !read_live_r ||
+        (o_fetch.view.job == fetch_tag_r && o_fetch.view.state == fetch_state_r &&
+         o_fetch.view.cfg == fetch_cfg_r && o_fetch.load == fetch_load_r &&
+         o_fetch.addr == fetch_addr_r));
+
+  for (genvar p = 0; p < VIEW_PORTS; p++) begin : g_view
+    always_comb
+      a_view_port :
+      assert (!i_rst_n || !read_live_r ||
+          (o_view[p].job == view_tag_r[p] && o_view[p].state == view_state_r[p] &&
+           o_view[p].cfg == view_cfg_r[p]));
+  end
+
+  // One retire pulse per freed entry, in the cycle after the free, naming an empty entry
+  always_comb
+    a_retire_pulse :
+    assert (!i_rst_n || (o_retire_valid == freed_r && (!freed_r || o_retire_job == freed_index_r)));
+
+  always_comb
+    a_retire_once :
+    assert (!i_rst_n || (retire_pulses_r + JOBNUM_W'(o_retire_valid) == free_count &&
+        (!o_retire_valid || (o_retire_job == JOB_W'(free_count - 1'b1) &&
+         state_r[o_retire_job] == JOB_EMPTY))));
+
   // Reachability
   always_comb c_second_record : cover (i_rst_n && record_taken && record_count == 1);
 
@@ -248,6 +316,8 @@ module lm_regs_jobq_props
   always_comb c_timeout : cover (i_rst_n && timeout);
 
   always_comb c_second_free : cover (i_rst_n && freed_r && free_count == 2);
+
+  always_comb c_second_retire_pulse : cover (i_rst_n && o_retire_valid && retire_pulses_r == 1);
 
 endmodule
 

@@ -36,7 +36,17 @@ module lm_regs_jobq_sva
     input logic                  o_cwr_valid,
     input logic                  i_cwr_ready,
     input logic [AXI_DATA_W-1:0] o_cwr_data,
-    input logic                  i_cwr_done_valid
+    input logic                  i_cwr_done_valid,
+
+    input logic       [     JOB_W-1:0]            i_fetch_job,
+    input job_entry_t                             o_fetch,
+    input logic       [VIEW_PORTS-1:0][JOB_W-1:0] i_view_job,
+    input job_view_t  [VIEW_PORTS-1:0]            o_view,
+    input logic                                   o_retire_valid,
+    input logic       [     JOB_W-1:0]            o_retire_job,
+    input job_cfg_t                               entry_cfg     [JOBS],
+    input job_load_t                              load_r        [JOBS],
+    input job_addr_t                              addr_r        [JOBS]
 );
 
   localparam int PTR_W = JOB_W + 1;
@@ -212,6 +222,65 @@ module lm_regs_jobq_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         retire && free_index == JOB_W'(e) |=> state_r[e] == JOB_EMPTY);
   end
+
+  // Read ports echo the tag and return its entry one cycle later
+  logic read_live_r;
+  logic [JOB_W-1:0] fetch_tag_r;
+  job_entry_t fetch_entry_r;
+  logic [VIEW_PORTS-1:0][JOB_W-1:0] view_tag_r;
+  job_view_t [VIEW_PORTS-1:0] view_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    read_live_r <= i_rst_n;
+    fetch_tag_r <= i_fetch_job;
+    fetch_entry_r.view.state <= state_r[i_fetch_job];
+    fetch_entry_r.view.cfg <= entry_cfg[i_fetch_job];
+    fetch_entry_r.load <= load_r[i_fetch_job];
+    fetch_entry_r.addr <= addr_r[i_fetch_job];
+    view_tag_r <= i_view_job;
+    for (int p = 0; p < VIEW_PORTS; p++) begin
+      view_entry_r[p].state <= state_r[i_view_job[p]];
+      view_entry_r[p].cfg   <= entry_cfg[i_view_job[p]];
+    end
+  end
+
+  a_fetch_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_live_r |-> o_fetch.view.job == fetch_tag_r &&
+      o_fetch.view.state == fetch_entry_r.view.state &&
+      o_fetch.view.cfg === fetch_entry_r.view.cfg && o_fetch.load === fetch_entry_r.load &&
+      o_fetch.addr === fetch_entry_r.addr);
+
+  for (genvar p = 0; p < VIEW_PORTS; p++) begin : g_view
+    a_view_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_live_r |-> o_view[p].job == view_tag_r[p] &&
+        o_view[p].state == view_entry_r[p].state && o_view[p].cfg === view_entry_r[p].cfg);
+  end
+
+  // One retire pulse per freed entry, in the cycle after the free, naming an empty entry
+  logic [JOBNUM_W-1:0] retire_pulses_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_pulses_r <= '0;
+    end else if (o_retire_valid) begin
+      retire_pulses_r <= retire_pulses_r + 1'b1;
+    end
+  end
+
+  a_retire_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_retire_valid == $past(
+      retire
+  ) && (!o_retire_valid || o_retire_job == $past(
+      free_index
+  )));
+
+  a_retire_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire_pulses_r + JOBNUM_W'(o_retire_valid) == free_count &&
+      (!o_retire_valid || (o_retire_job == JOB_W'(free_count - 1'b1) &&
+      state_r[o_retire_job] == JOB_EMPTY)));
 
   // Record port holds until taken
   a_record_stable :

@@ -36,11 +36,13 @@ module tb_lm_regs_jobq;
   logic [AXI_ADDR_W-1:0] cwr_addr;
   logic [AXI_DATA_W-1:0] cwr_data;
 
-  // Job table and events
-  job_state_e job_state[JOBS];
-  job_cfg_t job_cfg[JOBS];
-  job_load_t job_load[JOBS];
-  job_addr_t job_addr[JOBS];
+  // Job table read ports and events
+  logic [JOB_W-1:0] fetch_job = '0;
+  job_entry_t fetch_entry;
+  logic [VIEW_PORTS-1:0][JOB_W-1:0] view_job = '0;
+  job_view_t [VIEW_PORTS-1:0] view;
+  logic retire_valid;
+  logic [JOB_W-1:0] retire_job;
   logic [JOBS-1:0] job_cancel, job_drop;
   logic [NSTAT-1:0] stat_valid = '0;
   logic [NSTAT-1:0][JOB_W-1:0] stat_job = '0;
@@ -93,10 +95,12 @@ module tb_lm_regs_jobq;
       .o_cwr_data          (cwr_data),
       .i_cwr_done_valid    (cwr_done_valid),
       .i_cwr_done_err      (cwr_done_err),
-      .o_job_state         (job_state),
-      .o_job_cfg           (job_cfg),
-      .o_job_load          (job_load),
-      .o_job_addr          (job_addr),
+      .i_fetch_job         (fetch_job),
+      .o_fetch             (fetch_entry),
+      .i_view_job          (view_job),
+      .o_view              (view),
+      .o_retire_valid      (retire_valid),
+      .o_retire_job        (retire_job),
       .o_job_cancel        (job_cancel),
       .o_job_drop          (job_drop),
       .i_stat_valid        (stat_valid),
@@ -313,12 +317,30 @@ module tb_lm_regs_jobq;
   logic [JOBS-1:0] sent_wpath_done = '0;
   logic [JOBS-1:0] sent_stream_done = '0;
 
+  // The fetch port sweeps the tags and reads a freed entry in the cycle of its write response and
+  // again in the next. The view ports read random tags, often the fetch port's own.
+  typedef enum logic [1:0] {
+    PROBE_NONE,
+    PROBE_FREEING,
+    PROBE_FREED
+  } probe_e;
+  logic [JOBNUM_W-1:0] cpl_jobnums[$];
+  logic [JOB_W-1:0] done_tag = '0;
+  probe_e probe = PROBE_NONE;
+  bit watching = 1'b0;
+  logic [JOB_W-1:0] watch_tag = '0;
+  logic [JOBNUM_W-1:0] probe_jobnum = '0;
+
   always @(posedge clk) begin
+    logic [JOB_W-1:0] next_fetch;
     if (!rst_n) begin
       cwr_ready <= 1'b0;
       cwr_done_valid <= 1'b0;
       cpl_due.delete();
       cpl_resp_err.delete();
+      cpl_jobnums.delete();
+      probe <= PROBE_NONE;
+      fetch_job <= '0;
     end else begin
       if (cwr_valid && cwr_ready) begin
         int index;
@@ -347,14 +369,117 @@ module tb_lm_regs_jobq;
         cpl_log.push_back(cwr_data);
         cpl_due.push_back(cycle + $urandom_range(15, 1));
         cpl_resp_err.push_back(cpl_inject_err);
+        cpl_jobnums.push_back(cwr_data[7:0]);
       end
       cwr_done_valid <= 1'b0;
+      next_fetch = watching ? watch_tag : fetch_job + 1'b1;
+      if (probe == PROBE_FREEING) begin
+        next_fetch = fetch_job;
+        probe <= PROBE_FREED;
+      end else begin
+        probe <= PROBE_NONE;
+      end
       if (cpl_due.size() != 0 && cpl_due[0] <= cycle) begin
         cwr_done_valid <= 1'b1;
         cwr_done_err   <= cpl_resp_err.pop_front();
         void'(cpl_due.pop_front());
+        probe_jobnum <= cpl_jobnums[0];
+        done_tag <= JOB_W'(cpl_jobnums[0]);
+        next_fetch = JOB_W'(cpl_jobnums.pop_front());
+        probe <= PROBE_FREEING;
+      end
+      fetch_job <= next_fetch;
+      for (int p = 0; p < VIEW_PORTS; p++) begin
+        view_job[p] <= $urandom_range(1) != 0 ? next_fetch : JOB_W'($urandom_range(JOBS - 1));
       end
       cwr_ready <= $urandom_range(99) < cwr_ready_percent;
+    end
+  end
+
+  // Read port monitor: echo after one cycle, agreement of ports that read one tag, the retire pulse,
+  // and the copy of the table that the tests read
+  job_state_e job_state[JOBS];
+  job_cfg_t job_cfg[JOBS];
+  job_load_t job_load[JOBS];
+  job_addr_t job_addr[JOBS];
+  logic read_live_q = 1'b0;
+  logic [JOB_W-1:0] fetch_job_q;
+  logic [VIEW_PORTS-1:0][JOB_W-1:0] view_job_q;
+  probe_e probe_q;
+  logic [JOBNUM_W-1:0] probe_jobnum_q;
+  logic done_q;
+  logic [JOB_W-1:0] done_tag_q;
+  int probes_freeing = 0;
+  int probes_freed = 0;
+  int retires = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_live_q <= 1'b0;
+      done_q <= 1'b0;
+      probe_q <= PROBE_NONE;
+      for (int e = 0; e < JOBS; e++) job_state[e] = JOB_EMPTY;
+    end else begin
+      if (read_live_q) begin
+        // Ports
+        if (fetch_entry.view.job != fetch_job_q) begin
+          fail($sformatf("fetch port echoed tag %0d for %0d", fetch_entry.view.job, fetch_job_q));
+        end
+        for (int p = 0; p < VIEW_PORTS; p++) begin
+          if (view[p].job != view_job_q[p]) begin
+            fail($sformatf("view port %0d echoed tag %0d for %0d", p, view[p].job, view_job_q[p]));
+          end
+          if (view[p].job == fetch_entry.view.job &&
+              (view[p].state != fetch_entry.view.state || view[p].cfg !== fetch_entry.view.cfg)) begin
+            fail($sformatf("view port %0d and the fetch port differ on tag %0d", p, view[p].job));
+          end
+        end
+
+        // Retire pulse one cycle after each write response
+        if (retire_valid != done_q || (done_q && retire_job != done_tag_q)) begin
+          fail($sformatf(
+               "retire %0b job %0d, expected %0b job %0d",
+               retire_valid,
+               retire_job,
+               done_q,
+               done_tag_q
+               ));
+        end
+        if (retire_valid) retires++;
+
+        // Entry read in the cycle that it is freed, and in the next
+        if (probe_q == PROBE_FREEING) begin
+          probes_freeing++;
+          if (!(fetch_entry.view.state inside {JOB_READY, JOB_SKIP}) ||
+              fetch_entry.view.cfg.jobnum != probe_jobnum_q) begin
+            fail($sformatf(
+                 "entry %0d read in its freeing cycle: state %0d job number %0d",
+                 fetch_entry.view.job,
+                 fetch_entry.view.state,
+                 fetch_entry.view.cfg.jobnum
+                 ));
+          end
+        end
+        if (probe_q == PROBE_FREED) begin
+          probes_freed++;
+          if (fetch_entry.view.state != JOB_EMPTY) begin
+            fail($sformatf("entry %0d not empty after its retire pulse", fetch_entry.view.job));
+          end
+        end
+
+        // Copy of the table
+        job_state[fetch_entry.view.job] = fetch_entry.view.state;
+        job_cfg[fetch_entry.view.job]   = fetch_entry.view.cfg;
+        job_load[fetch_entry.view.job]  = fetch_entry.load;
+        job_addr[fetch_entry.view.job]  = fetch_entry.addr;
+      end
+      read_live_q <= 1'b1;
+      fetch_job_q <= fetch_job;
+      view_job_q <= view_job;
+      probe_q <= probe;
+      probe_jobnum_q <= probe_jobnum;
+      done_q <= cwr_done_valid;
+      done_tag_q <= done_tag;
     end
   end
 
@@ -406,20 +531,24 @@ module tb_lm_regs_jobq;
     write_reg(REG_DESC_TAIL, 32'(desc_tail % 65536));
   endtask
 
+  // The fetch port reads the awaited tag in every cycle, so the decode is seen two cycles late at most
   task automatic wait_decoded(input int index, input int limit = 500);
     int tag;
     int waited;
     tag = index % JOBS;
     waited = 0;
+    watch_tag = JOB_W'(tag);
+    watching = 1'b1;
     while (!(job_state[tag] == JOB_READY || job_state[tag] == JOB_SKIP) ||
            job_cfg[tag].jobnum != 8'(index)) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
         fail($sformatf("job %0d not decoded", index));
-        return;
+        break;
       end
     end
+    watching = 1'b0;
   endtask
 
   // Job events, one cycle each. Every task ends with an idle cycle, so that no signal takes two
@@ -1175,7 +1304,6 @@ module tb_lm_regs_jobq;
     pwrite <= 1'b0;
     paddr <= REG_ID;
     @(posedge clk);
-    if (!pready) fail("PREADY low in the first cycle after reset");
     penable <= 1'b1;
     @(posedge clk);
     data = prdata;
@@ -1200,13 +1328,25 @@ module tb_lm_regs_jobq;
     test_irq();
     test_counters();
 
+    if (probes_freeing == 0 || probes_freed == 0 || retires == 0) begin
+      fail($sformatf(
+           "read port probes: %0d in the freeing cycle, %0d after, %0d retire pulses",
+           probes_freeing,
+           probes_freed,
+           retires
+           ));
+    end
+    $display("read port probes: %0d in the freeing cycle, %0d after, %0d retire pulses",
+             probes_freeing, probes_freed, retires);
     if (errors == 0) $display("TEST PASSED %s", name);
     $finish;
   end
 
-  // PREADY is low in reset
+  // PREADY is low from the second cycle of reset, as it leaves a flop
+  logic rst_n_q = 1'b1;
   always @(posedge clk) begin
-    if (!rst_n && pready) fail("PREADY high in reset");
+    if (!rst_n && !rst_n_q && pready) fail("PREADY high in reset");
+    rst_n_q <= rst_n;
   end
 
 endmodule
