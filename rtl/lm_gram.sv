@@ -11,10 +11,8 @@ module lm_gram
     input logic i_clk,
     input logic i_rst_n,
 
-    // Job table
-    input job_cfg_t  [JOBS-1:0] i_job_cfg,
-    input job_load_t [JOBS-1:0] i_job_load,
-    input logic      [JOBS-1:0] i_job_cancel,
+    // Job cancel bits
+    input logic [JOBS-1:0] i_job_cancel,
 
     // Block tokens
     input  logic      i_blk_valid,
@@ -115,7 +113,10 @@ module lm_gram
     end
   endfunction
 
-  // Token FIFO
+  // Token FIFO, behind a register slice so that ready leaves a flop
+  logic token_in_valid;
+  logic token_in_ready;
+  blk_info_t token_in;
   logic token_valid;
   logic token_take;
   blk_info_t token_head;
@@ -123,23 +124,36 @@ module lm_gram
   logic [K_W-1:0] token_k;
   logic [$clog2(HSLOTS+1)-1:0] token_count;
 
+  lm_skid #(
+      .WIDTH($bits(blk_info_t))
+  ) u_token_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_blk_valid),
+      .o_ready(o_blk_ready),
+      .i_data (i_blk_info),
+      .o_valid(token_in_valid),
+      .i_ready(token_in_ready),
+      .o_data (token_in)
+  );
+
   lm_fifo #(
       .WIDTH($bits(blk_info_t)),
       .DEPTH(HSLOTS)
   ) u_token_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_blk_valid),
-      .o_ready(o_blk_ready),
-      .i_data (i_blk_info),
+      .i_valid(token_in_valid),
+      .o_ready(token_in_ready),
+      .i_data (token_in),
       .o_valid(token_valid),
       .i_ready(token_take),
       .o_data (token_head),
       .o_count(token_count)
   );
 
-  assign token_m = i_job_cfg[token_head.job].m;
-  assign token_k = i_job_cfg[token_head.job].k;
+  assign token_m = token_head.cfg.m;
+  assign token_k = token_head.cfg.k;
 
   // Fill
   blk_info_t fill_token_r;
@@ -155,6 +169,39 @@ module lm_gram
   energy_t energy_result;
 
   assign token_take = token_valid && !fill_busy && areas_used_r != AREA_COUNT_W'(AREAS);
+
+  // H beats, behind a register slice so that ready leaves a flop
+  typedef struct packed {
+    logic [HSLOT_W-1:0]    slot;
+    logic [HBEAT_W-1:0]    index;
+    logic [AXI_DATA_W-1:0] data;
+    logic                  err;
+    logic                  last;
+  } hbeat_t;
+
+  hbeat_t hbeat_in;
+  hbeat_t hbeat;
+  logic   hbeat_valid;
+  logic   hbeat_ready;
+
+  assign hbeat_in.slot  = i_hbeat_slot;
+  assign hbeat_in.index = i_hbeat_index;
+  assign hbeat_in.data  = i_hbeat_data;
+  assign hbeat_in.err   = i_hbeat_err;
+  assign hbeat_in.last  = i_hbeat_last;
+
+  lm_skid #(
+      .WIDTH($bits(hbeat_t))
+  ) u_hbeat_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_hbeat_valid),
+      .o_ready(o_hbeat_ready),
+      .i_data (hbeat_in),
+      .o_valid(hbeat_valid),
+      .i_ready(hbeat_ready),
+      .o_data (hbeat)
+  );
 
   always_ff @(posedge i_clk) begin
     if (token_take) begin
@@ -174,13 +221,13 @@ module lm_gram
       .o_busy        (fill_busy),
       .o_done        (fill_done),
       .o_poison      (fill_poison),
-      .i_hbeat_valid (i_hbeat_valid),
-      .o_hbeat_ready (o_hbeat_ready),
-      .i_hbeat_slot  (i_hbeat_slot),
-      .i_hbeat_index (i_hbeat_index),
-      .i_hbeat_data  (i_hbeat_data),
-      .i_hbeat_err   (i_hbeat_err),
-      .i_hbeat_last  (i_hbeat_last),
+      .i_hbeat_valid (hbeat_valid),
+      .o_hbeat_ready (hbeat_ready),
+      .i_hbeat_slot  (hbeat.slot),
+      .i_hbeat_index (hbeat.index),
+      .i_hbeat_data  (hbeat.data),
+      .i_hbeat_err   (hbeat.err),
+      .i_hbeat_last  (hbeat.last),
       .i_hrd_valid   (i_hrd_valid),
       .i_hrd_slot    (i_hrd_slot),
       .i_hrd_layer   (i_hrd_layer),
@@ -279,10 +326,8 @@ module lm_gram
   logic [31:0] filled_load;
   logic next_take;
 
-  assign filled_load = loading_of(
-      i_job_cfg[filled_head.info.job].alg, i_job_load[filled_head.info.job]
-  );
-  assign diag_take = filled_valid && energy_head_valid && (!diag_valid_r || next_take);
+  assign filled_load = loading_of(filled_head.info.cfg.alg, filled_head.info.cfg.load);
+  assign diag_take   = filled_valid && energy_head_valid && (!diag_valid_r || next_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,7 +357,7 @@ module lm_gram
   logic start;
   logic [K_W-1:0] diag_k;
 
-  assign diag_k = i_job_cfg[diag_block_r.info.job].k;
+  assign diag_k = diag_block_r.info.cfg.k;
   assign next_take = diag_valid_r && (!next_valid_r || start);
 
   always_ff @(posedge i_clk) begin
@@ -358,6 +403,9 @@ module lm_gram
   blk_info_t info_head;
   logic [1:0] info_count;
   logic out_pop;
+  mat_beat_t out_head;
+  logic out_head_valid;
+  logic mat_in_ready;
 
   assign issue = busy_r && credit_r != '0;
   assign issue_last = issue && row_r == LAST_INDEX && col_r == LAST_INDEX;
@@ -430,7 +478,7 @@ module lm_gram
       .o_ready(info_ready),
       .i_data (info_in),
       .o_valid(info_valid),
-      .i_ready(out_pop && o_mat_last),
+      .i_ready(out_pop && out_head.last),
       .o_data (info_head),
       .o_count(info_count)
   );
@@ -550,7 +598,6 @@ module lm_gram
 
   // Output FIFO, with credits for every entry in flight
   mat_beat_t out_in;
-  mat_beat_t out_head;
   logic out_ready;
   logic [CREDIT_W-1:0] out_count;
 
@@ -574,17 +621,43 @@ module lm_gram
       .i_valid(out_valid),
       .o_ready(out_ready),
       .i_data (out_in),
-      .o_valid(o_mat_valid),
-      .i_ready(i_mat_ready),
+      .o_valid(out_head_valid),
+      .i_ready(mat_in_ready),
       .o_data (out_head),
       .o_count(out_count)
   );
 
-  assign out_pop = o_mat_valid && i_mat_ready;
-  assign o_mat_first = out_head.first;
-  assign o_mat_last = out_head.last;
-  assign o_mat_data = out_head.data;
-  assign o_mat_info = info_head;
+  assign out_pop = out_head_valid && mat_in_ready;
+
+  // Matrix port, a register slice that carries the block info with every beat
+  typedef struct packed {
+    blk_info_t info;
+    mat_beat_t beat;
+  } mat_port_t;
+
+  mat_port_t mat_in;
+  mat_port_t mat_out;
+
+  assign mat_in.info = info_head;
+  assign mat_in.beat = out_head;
+
+  lm_skid #(
+      .WIDTH($bits(mat_port_t))
+  ) u_mat_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_head_valid),
+      .o_ready(mat_in_ready),
+      .i_data (mat_in),
+      .o_valid(o_mat_valid),
+      .i_ready(i_mat_ready),
+      .o_data (mat_out)
+  );
+
+  assign o_mat_first = mat_out.beat.first;
+  assign o_mat_last  = mat_out.beat.last;
+  assign o_mat_data  = mat_out.beat.data;
+  assign o_mat_info  = mat_out.info;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -608,7 +681,7 @@ module lm_gram
 
   a_beat_has_token :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hbeat_valid |-> fill_busy || token_valid);
+      hbeat_valid |-> fill_busy || token_valid);
 
   a_job_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -634,7 +707,7 @@ module lm_gram
   assert property (@(posedge i_clk) disable iff (!i_rst_n) areas_used_r <= AREA_COUNT_W'(AREAS));
 
   a_info_with_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mat_valid |-> info_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_head_valid |-> info_valid)
   else $error("matrix beat without block info, %0d infos", info_count);
 
   // verilog_format: off

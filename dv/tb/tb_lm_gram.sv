@@ -30,8 +30,6 @@ module tb_lm_gram;
   // DUT
   logic clk;
   logic rst_n;
-  job_cfg_t [JOBS-1:0] job_cfg;
-  job_load_t [JOBS-1:0] job_load;
   logic [JOBS-1:0] job_cancel;
   logic blk_valid;
   logic blk_ready;
@@ -61,8 +59,6 @@ module tb_lm_gram;
   lm_gram u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_job_cfg    (job_cfg),
-      .i_job_load   (job_load),
       .i_job_cancel (job_cancel),
       .i_blk_valid  (blk_valid),
       .o_blk_ready  (blk_ready),
@@ -190,6 +186,15 @@ module tb_lm_gram;
     blk_token[b].f = FB_W'($urandom());
     blk_token[b].last_in_tb = 1'($urandom());
     blk_token[b].last_in_job = 1'($urandom());
+    blk_token[b].cfg.dir = dir_e'($urandom_range(1));
+    blk_token[b].cfg.alg = alg;
+    blk_token[b].cfg.m = M_W'(m);
+    blk_token[b].cfg.k = K_W'(k);
+    blk_token[b].cfg.nfb = FB_W'($urandom());
+    blk_token[b].cfg.jobnum = JOBNUM_W'($urandom());
+    blk_token[b].cfg.load.noise_var = noise;
+    blk_token[b].cfg.load.reg_term = regterm;
+    blk_token[b].cfg.rec_base = {8'($urandom()), 32'($urandom())};
 
     lm_model_gram(h, m, k, int'(alg), noise, regterm, int'(poison), a_out, s, dead);
     blk_expect_info[b] = blk_token[b];
@@ -345,14 +350,6 @@ module tb_lm_gram;
         blk_slot[tokens_sent] = slot;
         blk_token[tokens_sent].slot = HSLOT_W'(slot);
         blk_expect_info[tokens_sent].slot = HSLOT_W'(slot);
-        job_cfg[job] <= '0;
-        job_cfg[job].m <= M_W'(blk_m[tokens_sent]);
-        job_cfg[job].k <= K_W'(blk_k[tokens_sent]);
-        job_cfg[job].alg <= blk_alg[tokens_sent];
-        job_cfg[job].dir <= dir_e'($urandom_range(1));
-        job_cfg[job].nb <= NB_W'($urandom());
-        job_load[job].noise_var <= blk_noise[tokens_sent];
-        job_load[job].reg_term <= blk_reg[tokens_sent];
         job_cancel[job] <= blk_cancel[tokens_sent];
         blk_valid <= 1'b1;
         blk_info <= blk_token[tokens_sent];
@@ -538,8 +535,6 @@ module tb_lm_gram;
     mat_ready = 1'b0;
     blk_valid = 1'b0;
     blk_info = '0;
-    job_cfg = '0;
-    job_load = '0;
     job_cancel = '0;
     tokens_sent = 0;
     hbeat_valid = 1'b0;

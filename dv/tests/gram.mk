@@ -1,6 +1,6 @@
 # Gram unit
 
-GRAM_FILES := rtl/lm_pkg.sv rtl/lm_ram_sp.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_gram_tree.sv \
+GRAM_FILES := rtl/lm_pkg.sv rtl/lm_ram_sp.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_skid.sv rtl/lm_gram_tree.sv \
   rtl/lm_gram_mac.sv rtl/lm_gram_cvt.sv rtl/lm_gram_energy.sv rtl/lm_gram_fill.sv rtl/lm_gram.sv dv/tb/tb_lm_gram.sv
 
 TESTS += gram_random
