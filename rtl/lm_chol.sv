@@ -13,9 +13,8 @@ module lm_chol
     input logic i_clk,
     input logic i_rst_n,
 
-    // Jobs
-    input job_cfg_t [JOBS-1:0] i_job_cfg,
-    input logic     [JOBS-1:0] i_job_cancel,
+    // Job cancel bits
+    input logic [JOBS-1:0] i_job_cancel,
 
     // Matrix in from lm_gram
     input  logic      i_mat_valid,
@@ -61,17 +60,44 @@ module lm_chol
   logic      [KEPT_ADDR_W-1:0] kept_waddr;
   cplx_fp_t                    kept_wdata;
 
+  // Matrix input slice, so that ready leaves a flop
+  typedef struct packed {
+    logic      first;
+    logic      last;
+    blk_info_t info;
+    cplx_fp_t  data;
+  } mat_beat_t;
+
+  mat_beat_t mat_in;
+  mat_beat_t mat;
+  logic mat_valid;
+  logic mat_ready;
+
+  assign mat_in = '{first: i_mat_first, last: i_mat_last, info: i_mat_info, data: i_mat_data};
+
+  lm_skid #(
+      .WIDTH($bits(mat_beat_t))
+  ) u_mat_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_mat_valid),
+      .o_ready(o_mat_ready),
+      .i_data (mat_in),
+      .o_valid(mat_valid),
+      .i_ready(mat_ready),
+      .o_data (mat)
+  );
+
   lm_chol_intake u_intake (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_job_cfg     (i_job_cfg),
       .i_job_cancel  (i_job_cancel),
-      .i_mat_valid   (i_mat_valid),
-      .o_mat_ready   (o_mat_ready),
-      .i_mat_first   (i_mat_first),
-      .i_mat_last    (i_mat_last),
-      .i_mat_info    (i_mat_info),
-      .i_mat_data    (i_mat_data),
+      .i_mat_valid   (mat_valid),
+      .o_mat_ready   (mat_ready),
+      .i_mat_first   (mat.first),
+      .i_mat_last    (mat.last),
+      .i_mat_info    (mat.info),
+      .i_mat_data    (mat.data),
       .i_retire_room (retire_room),
       .i_retire_tail (retire_tail),
       .o_push_valid  (push_valid),

@@ -214,6 +214,8 @@ module lm_chol_drain
   logic     [BEAT_W-1:0] fifo_in;
   logic     [BEAT_W-1:0] fifo_out;
   logic                  fifo_ready;
+  logic                  fifo_valid;
+  logic                  slice_ready;
 
   assign read_data = read_masked_r ? '0 : i_obuf_rdata[read_lane_r];
   assign fifo_in   = {read_first_r, read_last_r, cur_info_r, read_data};
@@ -228,13 +230,29 @@ module lm_chol_drain
       .i_valid(read_valid_r),
       .o_ready(fifo_ready),
       .i_data (fifo_in),
-      .o_valid(o_inv_valid),
-      .i_ready(i_inv_ready),
+      .o_valid(fifo_valid),
+      .i_ready(slice_ready),
       .o_data (fifo_out),
       .o_count(fifo_count)
   );
 
-  assign {o_inv_first, o_inv_last, o_inv_info, o_inv_data} = fifo_out;
+  // Output register slice, so that valid and the beat leave flops
+  logic [BEAT_W-1:0] slice_out;
+
+  lm_skid #(
+      .WIDTH(BEAT_W)
+  ) u_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo_valid),
+      .o_ready(slice_ready),
+      .i_data (fifo_out),
+      .o_valid(o_inv_valid),
+      .i_ready(i_inv_ready),
+      .o_data (slice_out)
+  );
+
+  assign {o_inv_first, o_inv_last, o_inv_info, o_inv_data} = slice_out;
 
   // Status of a retried or failed block as it leaves
   logic                    stat_valid_r;

@@ -1,6 +1,6 @@
 // Matrix intake of the decomposition engine
 //
-// Beats arrive in row order. At the first beat of a matrix we take K from its job and decide
+// Beats arrive in row order. At the first beat of a matrix we take K from its token and decide
 // whether it is computed: a cancelled job or K = 0 gives a zero block that takes no kept slot.
 // A computed matrix goes into the next of the kept slots, each beat into the lane that owns its
 // position, and the slot is marked full after its last beat. Every matrix gets a retire entry.
@@ -11,9 +11,8 @@ module lm_chol_intake
     input logic i_clk,
     input logic i_rst_n,
 
-    // Jobs
-    input job_cfg_t [JOBS-1:0] i_job_cfg,
-    input logic     [JOBS-1:0] i_job_cancel,
+    // Job cancel bits
+    input logic [JOBS-1:0] i_job_cancel,
 
     // Matrix in
     input  logic      i_mat_valid,
@@ -70,7 +69,7 @@ module lm_chol_intake
   logic              zero_now;
   logic [KEPT_W-1:0] kept_now;
 
-  assign layers = i_job_cfg[i_mat_info.job].k;
+  assign layers = i_mat_info.cfg.k;
   assign zero = i_job_cancel[i_mat_info.job] || layers == '0;
   assign zero_now = first ? zero : zero_r;
   assign kept_now = first ? next_kept_r : current_r;

@@ -52,7 +52,6 @@ module tb_lm_chol;
   // DUT
   logic                    clk;
   logic                    rst_n;
-  job_cfg_t    [ JOBS-1:0] job_cfg;
   logic        [ JOBS-1:0] job_cancel;
   logic                    mat_valid;
   logic                    mat_ready;
@@ -75,7 +74,6 @@ module tb_lm_chol;
   lm_chol u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .i_job_cfg   (job_cfg),
       .i_job_cancel(job_cancel),
       .i_mat_valid (mat_valid),
       .o_mat_ready (mat_ready),
@@ -149,6 +147,8 @@ module tb_lm_chol;
     if (count >= MAX_MATRICES) $fatal(1, "too many matrices");
     token = $bits(blk_info_t)'({$urandom, $urandom});
     token.job = JOB_W'(count % JOBS);
+    token.cfg = $bits(blk_cfg_t)'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    token.cfg.k = K_W'(k);
     token.poison = poison;
     token.dead_mask = K_MAX'(dead);
     mat_a[count] = a;
@@ -293,7 +293,6 @@ module tb_lm_chol;
       if (rst_n && drive_matrix < count &&
           !(gaps && drive_matrix < count - STEADY_MATRICES && $urandom % 8 == 0)) begin
         if (drive_beat == 0) begin
-          job_cfg[mat_token[drive_matrix].job].k  <= K_W'(mat_k[drive_matrix]);
           job_cancel[mat_token[drive_matrix].job] <= mat_cancel[drive_matrix];
         end
         mat_valid <= 1'b1;
@@ -311,9 +310,8 @@ module tb_lm_chol;
   end
 
   initial begin
-    mat_valid = 1'b0;
-    mat_info = '0;
-    job_cfg = '0;
+    mat_valid  = 1'b0;
+    mat_info   = '0;
     job_cancel = '0;
   end
 
@@ -396,13 +394,13 @@ module tb_lm_chol;
   // because a failed pivot check withdraws it. A matrix that has begun its last step ranks level
   // with the oldest one that has not, so it is left out of the check.
   issue_t issue;
-  int     slot_uses      [KEPT_SLOTS];
-  int     ctx_entry      [CONTEXTS];
-  bit     ctx_last       [CONTEXTS];
-  bit     ctx_waiting    [CONTEXTS];
-  issue_t ctx_next       [CONTEXTS];
-  int     ctx_passed     [CONTEXTS];
-  longint ctx_passed_at  [CONTEXTS];
+  int     slot_uses    [KEPT_SLOTS];
+  int     ctx_entry    [  CONTEXTS];
+  bit     ctx_last     [  CONTEXTS];
+  bit     ctx_waiting  [  CONTEXTS];
+  issue_t ctx_next     [  CONTEXTS];
+  int     ctx_passed   [  CONTEXTS];
+  longint ctx_passed_at[  CONTEXTS];
   int     contended;
   int     order_errors;
 

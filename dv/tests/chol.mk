@@ -1,6 +1,6 @@
 # Decomposition engine
 
-CHOL_FILES := rtl/lm_pkg.sv rtl/lm_chol_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_fp32_fma.sv \
+CHOL_FILES := rtl/lm_pkg.sv rtl/lm_chol_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_skid.sv rtl/lm_fp32_fma.sv \
   rtl/lm_sfu_table.sv rtl/lm_sfu.sv rtl/lm_chol_lane.sv rtl/lm_chol_sched.sv rtl/lm_chol_pivot.sv \
   rtl/lm_chol_intake.sv rtl/lm_chol_drain.sv rtl/lm_chol.sv dv/tb/tb_lm_chol.sv
 
