@@ -184,9 +184,9 @@ module lm_dma
 
   // Assertions
 `ifndef SYNTHESIS
-  a_no_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid
-      && !o_axi_rready && !o_axi_bready);
+  a_no_valid_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |->
+      !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid && !o_axi_rready && !o_axi_bready);
 `endif
 
 endmodule

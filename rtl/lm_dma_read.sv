@@ -88,24 +88,32 @@ module lm_dma_read
   assign h_last_burst = burst_beats == h_left_r;
 
   // Address stage and tags
+  // The request readies leave flops, so each one is set a cycle ahead from the state that the
+  // address register and the tag FIFO will have then.
   logic ar_valid_r;
+  logic ar_valid_nxt;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
   logic [AXI_LEN_W-1:0] ar_len_r;
   logic ar_free;
   logic tag_room;
+  logic tag_room_nxt;
   logic take_desc;
   logic take_h;
+  logic take_hreq;
+  logic h_active_nxt;
+  logic dreq_ready_r;
+  logic hreq_ready_r;
   tag_t tag_in;
   tag_t tag_head;
   logic tag_valid;
   logic tag_pop;
   logic [TAG_COUNT_W-1:0] tag_count;
+  logic [TAG_COUNT_W-1:0] tag_count_nxt;
 
   assign ar_free = !ar_valid_r || i_axi_arready;
-  assign take_desc = i_rst_n && i_dreq_valid && ar_free && tag_room;
-  assign take_h = i_rst_n && !i_dreq_valid && h_active_r && ar_free && tag_room;
-  assign o_dreq_ready = i_rst_n && ar_free && tag_room;
-  assign o_hreq_ready = i_rst_n && !h_active_r;
+  assign take_desc = i_dreq_valid && dreq_ready_r;
+  assign take_h = !i_dreq_valid && h_active_r && ar_free && tag_room;
+  assign take_hreq = i_hreq_valid && hreq_ready_r;
 
   always_comb begin
     tag_in = '0;
@@ -121,18 +129,43 @@ module lm_dma_read
     end
   end
 
+  always_comb begin
+    h_active_nxt = h_active_r;
+    if (take_hreq) begin
+      h_active_nxt = 1'b1;
+    end else if (take_h && h_last_burst) begin
+      h_active_nxt = 1'b0;
+    end
+  end
+
+  always_comb begin
+    ar_valid_nxt = ar_valid_r;
+    if (take_desc || take_h) begin
+      ar_valid_nxt = 1'b1;
+    end else if (i_axi_arready) begin
+      ar_valid_nxt = 1'b0;
+    end
+  end
+
+  assign tag_count_nxt = tag_count + TAG_COUNT_W'(take_desc || take_h) - TAG_COUNT_W'(tag_pop);
+  assign tag_room_nxt  = tag_count_nxt != TAG_COUNT_W'(OUTSTANDING_MAX);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      h_active_r <= 1'b0;
-    end else if (o_hreq_ready && i_hreq_valid) begin
-      h_active_r <= 1'b1;
-    end else if (take_h && h_last_burst) begin
-      h_active_r <= 1'b0;
+      h_active_r   <= 1'b0;
+      ar_valid_r   <= 1'b0;
+      dreq_ready_r <= 1'b0;
+      hreq_ready_r <= 1'b0;
+    end else begin
+      h_active_r   <= h_active_nxt;
+      ar_valid_r   <= ar_valid_nxt;
+      dreq_ready_r <= !ar_valid_nxt && tag_room_nxt;
+      hreq_ready_r <= !h_active_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_hreq_ready && i_hreq_valid) begin
+    if (take_hreq) begin
       h_addr_r  <= i_hreq_addr;
       h_left_r  <= i_hreq_beats;
       h_index_r <= '0;
@@ -141,16 +174,6 @@ module lm_dma_read
       h_addr_r  <= h_addr_r + AXI_ADDR_W'({burst_beats, 5'b0});
       h_left_r  <= h_left_r - burst_beats;
       h_index_r <= h_index_r + HBEAT_W'(burst_beats);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-    end else if (take_desc || take_h) begin
-      ar_valid_r <= 1'b1;
-    end else if (i_axi_arready) begin
-      ar_valid_r <= 1'b0;
     end
   end
 
@@ -164,7 +187,9 @@ module lm_dma_read
     end
   end
 
-  assign o_axi_arvalid = ar_valid_r && i_rst_n;
+  assign o_dreq_ready  = dreq_ready_r;
+  assign o_hreq_ready  = hreq_ready_r;
+  assign o_axi_arvalid = ar_valid_r;
   assign o_axi_araddr  = ar_addr_r;
   assign o_axi_arlen   = ar_len_r;
 
@@ -183,8 +208,15 @@ module lm_dma_read
       .o_count(tag_count)
   );
 
-  // Read data, registered in both directions
-  logic skid_ready;
+  // Read data buffer of two entries. RREADY leaves a flop and promises room for the next cycle,
+  // which two entries give at full rate.
+  logic rready_r;
+  logic r_push;
+  logic [1:0] r_count_r;
+  logic [1:0] r_count_nxt;
+  logic r_write_r;
+  logic r_read_r;
+  logic [R_W-1:0] r_entry_r[2];
   logic r_valid;
   logic r_pop;
   logic [R_W-1:0] r_data;
@@ -194,25 +226,41 @@ module lm_dma_read
   logic [BURST_W-1:0] beat_r;
   logic last_in_burst;
 
-  lm_skid #(
-      .WIDTH(R_W)
-  ) u_rskid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_axi_rvalid && i_rst_n),
-      .o_ready(skid_ready),
-      .i_data ({i_axi_rdata, i_axi_rresp, i_axi_rlast}),
-      .o_valid(r_valid),
-      .i_ready(r_pop),
-      .o_data (r_data)
-  );
+  assign r_push = i_axi_rvalid && rready_r;
+  assign r_count_nxt = r_count_r + 2'(r_push) - 2'(r_pop);
 
-  assign o_axi_rready = i_rst_n && skid_ready;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_r  <= 1'b0;
+      r_count_r <= '0;
+      r_write_r <= 1'b0;
+      r_read_r  <= 1'b0;
+    end else begin
+      rready_r  <= r_count_nxt != 2'd2;
+      r_count_r <= r_count_nxt;
+      if (r_push) r_write_r <= !r_write_r;
+      if (r_pop) r_read_r <= !r_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_push) begin
+      r_entry_r[r_write_r] <= {i_axi_rdata, i_axi_rresp, i_axi_rlast};
+    end
+  end
+
+  assign o_axi_rready = rready_r;
+  assign r_valid = r_count_r != '0;
+  assign r_data = r_entry_r[r_read_r];
   assign {r_beat, r_resp, r_last} = r_data;
   assign last_in_burst = beat_r == tag_head.last_beat;
 
   // Routing by the head tag; descriptor beats never wait
-  assign r_pop = r_valid && tag_valid && (tag_head.desc || i_hbeat_ready);
+  logic hbeat_ready;
+  logic hbeat_take;
+
+  assign hbeat_take = r_valid && tag_valid && !tag_head.desc;
+  assign r_pop = r_valid && tag_valid && (tag_head.desc || hbeat_ready);
   assign tag_pop = r_pop && last_in_burst;
 
   always_ff @(posedge i_clk) begin
@@ -223,18 +271,66 @@ module lm_dma_read
     end
   end
 
-  assign o_dbeat_valid = r_valid && tag_valid && tag_head.desc;
-  assign o_dbeat_job   = tag_head.job;
-  assign o_dbeat_index = beat_r[0];
-  assign o_dbeat_data  = r_beat;
-  assign o_dbeat_err   = r_resp != 2'b00;
+  // Descriptor beats, registered
+  logic dbeat_valid_r;
 
-  assign o_hbeat_valid = r_valid && tag_valid && !tag_head.desc;
-  assign o_hbeat_slot  = tag_head.slot;
-  assign o_hbeat_index = tag_head.first_index + HBEAT_W'(beat_r);
-  assign o_hbeat_data  = r_beat;
-  assign o_hbeat_err   = r_resp != 2'b00;
-  assign o_hbeat_last  = tag_head.block_last && last_in_burst;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dbeat_valid_r <= 1'b0;
+    end else begin
+      dbeat_valid_r <= r_pop && tag_head.desc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_pop && tag_head.desc) begin
+      o_dbeat_job   <= tag_head.job;
+      o_dbeat_index <= beat_r[0];
+      o_dbeat_data  <= r_beat;
+      o_dbeat_err   <= r_resp != 2'b00;
+    end
+  end
+
+  assign o_dbeat_valid = dbeat_valid_r;
+
+  // H beats, through a register slice
+  typedef struct packed {
+    logic [HSLOT_W-1:0]    slot;
+    logic [HBEAT_W-1:0]    index;
+    logic [AXI_DATA_W-1:0] data;
+    logic                  err;
+    logic                  last;
+  } hbeat_t;
+
+  hbeat_t hbeat_in;
+  hbeat_t hbeat_out;
+
+  assign hbeat_in = '{
+          slot: tag_head.slot,
+          index: tag_head.first_index + HBEAT_W'(beat_r),
+          data: r_beat,
+          err: r_resp != 2'b00,
+          last: tag_head.block_last && last_in_burst
+      };
+
+  lm_skid #(
+      .WIDTH($bits(hbeat_t))
+  ) u_hbeat_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(hbeat_take),
+      .o_ready(hbeat_ready),
+      .i_data (hbeat_in),
+      .o_valid(o_hbeat_valid),
+      .i_ready(i_hbeat_ready),
+      .o_data (hbeat_out)
+  );
+
+  assign o_hbeat_slot  = hbeat_out.slot;
+  assign o_hbeat_index = hbeat_out.index;
+  assign o_hbeat_data  = hbeat_out.data;
+  assign o_hbeat_err   = hbeat_out.err;
+  assign o_hbeat_last  = hbeat_out.last;
 
   // Unused inputs
   logic unused_inputs;
@@ -269,6 +365,12 @@ module lm_dma_read
 
   a_beat_has_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid |-> tag_valid);
+
+  a_read_buffer_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_push |-> r_count_r != 2'd2);
+
+  a_desc_take_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_desc |-> ar_free && tag_room);
 
   a_rlast_matches_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

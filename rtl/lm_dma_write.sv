@@ -53,32 +53,59 @@ module lm_dma_write
   } route_t;
 
   // Acceptance
+  // The readies leave flops and are granted a cycle ahead to one requester at a time, from the
+  // state the write side will be in. Completions keep priority: with no request pending the grant
+  // goes to them, so a record waits one extra cycle.
   logic   aw_valid_r;
+  logic   aw_valid_nxt;
   logic   w_busy_r;
-  logic   route_room;
-  logic   idle;
+  logic   w_busy_nxt;
+  logic   route_room_nxt;
+  logic   idle_nxt;
+  logic   cwr_ready_r;
+  logic   rwr_ready_r;
   logic   take_cwr;
   logic   take_rwr;
+  logic   take;
   route_t route_in;
 
-  assign idle = i_rst_n && !aw_valid_r && !w_busy_r && route_room;
-  assign o_cwr_ready = idle;
-  assign o_rwr_ready = idle && !i_cwr_valid;
-  assign take_cwr = idle && i_cwr_valid;
-  assign take_rwr = idle && !i_cwr_valid && i_rwr_valid;
+  assign take_cwr = i_cwr_valid && cwr_ready_r;
+  assign take_rwr = i_rwr_valid && rwr_ready_r;
+  assign take = take_cwr || take_rwr;
+  assign idle_nxt = !aw_valid_nxt && !w_busy_nxt && route_room_nxt;
   assign route_in = '{completion: take_cwr, job: take_cwr ? '0 : i_rwr_job};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cwr_ready_r <= 1'b0;
+      rwr_ready_r <= 1'b0;
+    end else begin
+      cwr_ready_r <= idle_nxt && (i_cwr_valid && !take_cwr || !(i_rwr_valid && !take_rwr));
+      rwr_ready_r <= idle_nxt && !(i_cwr_valid && !take_cwr) && i_rwr_valid && !take_rwr;
+    end
+  end
+
+  assign o_cwr_ready = cwr_ready_r;
+  assign o_rwr_ready = rwr_ready_r;
 
   // Address
   logic [AXI_ADDR_W-1:0] aw_addr_r;
   logic [ AXI_LEN_W-1:0] aw_len_r;
 
+  always_comb begin
+    aw_valid_nxt = aw_valid_r;
+    if (take) begin
+      aw_valid_nxt = 1'b1;
+    end else if (i_axi_awready) begin
+      aw_valid_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_valid_r <= 1'b0;
-    end else if (take_cwr || take_rwr) begin
-      aw_valid_r <= 1'b1;
-    end else if (i_axi_awready) begin
-      aw_valid_r <= 1'b0;
+    end else begin
+      aw_valid_r <= aw_valid_nxt;
     end
   end
 
@@ -92,7 +119,7 @@ module lm_dma_write
     end
   end
 
-  assign o_axi_awvalid = aw_valid_r && i_rst_n;
+  assign o_axi_awvalid = aw_valid_r;
   assign o_axi_awaddr  = aw_addr_r;
   assign o_axi_awlen   = aw_len_r;
 
@@ -100,17 +127,25 @@ module lm_dma_write
   logic [BUFFER_W-1:0] buffer_r;
   logic [BEAT_W-1:0] beat_r;
   logic [BEAT_W-1:0] last_beat_r;
+  logic wlast_r;
   logic w_fire;
 
   assign w_fire = w_busy_r && i_axi_wready;
 
+  always_comb begin
+    w_busy_nxt = w_busy_r;
+    if (take) begin
+      w_busy_nxt = 1'b1;
+    end else if (w_fire && wlast_r) begin
+      w_busy_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_busy_r <= 1'b0;
-    end else if (take_cwr || take_rwr) begin
-      w_busy_r <= 1'b1;
-    end else if (w_fire && o_axi_wlast) begin
-      w_busy_r <= 1'b0;
+    end else begin
+      w_busy_r <= w_busy_nxt;
     end
   end
 
@@ -119,25 +154,31 @@ module lm_dma_write
       buffer_r <= BUFFER_W'(i_cwr_data);
       beat_r <= '0;
       last_beat_r <= '0;
+      wlast_r <= 1'b1;
     end else if (take_rwr) begin
       buffer_r <= i_rwr_data;
       beat_r <= '0;
       last_beat_r <= BEAT_W'(BEATS_PER_RECORD - 1);
+      wlast_r <= 1'b0;
     end else if (w_fire) begin
       buffer_r <= buffer_r >> AXI_DATA_W;
       beat_r   <= beat_r + 1'b1;
+      wlast_r  <= beat_r + 1'b1 == last_beat_r;
     end
   end
 
-  assign o_axi_wvalid = w_busy_r && i_rst_n;
+  assign o_axi_wvalid = w_busy_r;
   assign o_axi_wdata  = buffer_r[AXI_DATA_W-1:0];
-  assign o_axi_wlast  = beat_r == last_beat_r;
+  assign o_axi_wlast  = wlast_r;
 
   // Responses
   route_t route_head;
   logic route_valid;
+  logic route_room;
   logic b_fire;
+  logic bready_r;
   logic [ROUTE_COUNT_W-1:0] route_count;
+  logic [ROUTE_COUNT_W-1:0] route_count_nxt;
 
   lm_fifo #(
       .WIDTH($bits(route_t)),
@@ -145,7 +186,7 @@ module lm_dma_write
   ) u_routes (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(take_cwr || take_rwr),
+      .i_valid(take),
       .o_ready(route_room),
       .i_data (route_in),
       .o_valid(route_valid),
@@ -154,8 +195,20 @@ module lm_dma_write
       .o_count(route_count)
   );
 
-  assign o_axi_bready = i_rst_n && route_valid;
-  assign b_fire = i_axi_bvalid && o_axi_bready;
+  // BREADY leaves a flop, high while a write will be in flight
+  assign b_fire = i_axi_bvalid && bready_r;
+  assign route_count_nxt = route_count + ROUTE_COUNT_W'(take) - ROUTE_COUNT_W'(b_fire);
+  assign route_room_nxt = route_count_nxt != ROUTE_COUNT_W'(OUTSTANDING_MAX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bready_r <= 1'b0;
+    end else begin
+      bready_r <= route_count_nxt != '0;
+    end
+  end
+
+  assign o_axi_bready = bready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -217,6 +270,16 @@ module lm_dma_write
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       route_count <= ROUTE_COUNT_W'(OUTSTANDING_MAX));
+
+  a_take_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> !aw_valid_r && !w_busy_r && route_room);
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cwr_ready_r && rwr_ready_r));
+
+  a_bready_with_route :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_bready == route_valid);
 
   a_bid_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> i_axi_bid == '0);

@@ -558,14 +558,17 @@ module tb_lm_dma;
     end
   end
 
-  // Reset behaviour
+  // Reset behaviour: every valid and ready leaves a flop, so they are low from the second cycle
+  // of reset
+  logic rst_n_q = 1'b1;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && !rst_n_q) begin
       if (arvalid || awvalid || wvalid || rready || bready || dreq_ready || hreq_ready ||
-          rwr_ready || cwr_ready) begin
+          rwr_ready || cwr_ready || hbeat_valid || dbeat_valid) begin
         fail("a valid or ready is high in reset");
       end
     end
+    rst_n_q <= rst_n;
   end
 
   // Cycle watchdog
