@@ -273,8 +273,8 @@ module lm_regs_jobq_apb
     endcase
   end
 
-  // PSLVERR holds from the setup phase until the next one, which APB allows outside the access
-  // phase, so no input reaches it.
+  // PSLVERR is held from one setup phase to the next rather than gated with the access phase. APB
+  // reads it only in the access phase, and the hold keeps every input off the output.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prdata_r <= '0;

@@ -72,6 +72,7 @@ module lm_regs_jobq_irq
     end
   end
 
+  // Interrupt line
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_r <= 1'b0;

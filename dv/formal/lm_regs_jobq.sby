@@ -15,7 +15,7 @@ smtbmc bitwuzla
 read_slang --top lm_regs_jobq lm_pkg.sv lm_regs_pkg.sv lm_regs_jobq_decode.sv lm_regs_jobq_counters.sv lm_regs_jobq_irq.sv lm_regs_jobq_apb.sv lm_regs_jobq.sv lm_regs_jobq_shadow.sv lm_regs_jobq_props.sv
 # Decode results become free inputs, constrained by the assumptions in lm_regs_jobq_props
 cutpoint lm_regs_jobq/w:u_decode.o_*
-# Outputs that no property reads are dropped, so the table and register data leave the model
+# Outputs that no property reads are dropped, so the register data leave the model
 delete -port lm_regs_jobq/o:*
 prep -top lm_regs_jobq
 

@@ -1,5 +1,5 @@
-// lm_regs_jobq with an APB master, a descriptor memory behind a stand-in DMA port and a
-// completion ring model
+// lm_regs_jobq with an APB master, a descriptor memory behind a stand-in DMA port, a completion
+// ring model and readers on the job table ports
 
 module tb_lm_regs_jobq;
   import lm_pkg::*;
