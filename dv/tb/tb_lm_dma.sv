@@ -507,6 +507,20 @@ module tb_lm_dma;
     if (err) write_errors_seen++;
   endtask
 
+  // A new write never reuses the address of one still in flight, whose check would then read the
+  // newer data
+  function automatic logic [AXI_ADDR_W-1:0] free_write_addr(input bit completion);
+    logic [AXI_ADDR_W-1:0] addr;
+    bit busy;
+    do begin
+      if (completion) addr = CPL_REGION + AXI_ADDR_W'({$urandom_range(1 << 16), 5'b0});
+      else addr = REC_REGION + AXI_ADDR_W'({$urandom_range(1 << 16), 7'b0});
+      busy = 1'b0;
+      foreach (writes_expected[i]) busy |= writes_expected[i].addr == addr;
+    end while (busy);
+    return addr;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rwr_valid <= 1'b0;
@@ -542,7 +556,7 @@ module tb_lm_dma;
         rwr_valid <= 1'b0;
         if (run_writes && $urandom_range(99) < 30) begin
           rwr_valid <= 1'b1;
-          rwr_addr  <= REC_REGION + AXI_ADDR_W'({$urandom_range(1 << 16), 7'b0});
+          rwr_addr  <= free_write_addr(1'b0);
           rwr_job   <= JOB_W'($urandom_range(31));
           for (int w = 0; w < RECORD_W / 32; w++) rwr_data[32*w+:32] <= $urandom;
         end
@@ -551,7 +565,7 @@ module tb_lm_dma;
         cwr_valid <= 1'b0;
         if (run_writes && $urandom_range(99) < 10) begin
           cwr_valid <= 1'b1;
-          cwr_addr  <= CPL_REGION + AXI_ADDR_W'({$urandom_range(1 << 16), 5'b0});
+          cwr_addr  <= free_write_addr(1'b1);
           for (int w = 0; w < AXI_DATA_W / 32; w++) cwr_data[32*w+:32] <= $urandom;
         end
       end
