@@ -10,10 +10,7 @@ module lm_wbuild_input
     input logic i_clk,
     input logic i_rst_n,
 
-    input job_cfg_t             i_job_cfg   [JOBS],
-    input job_load_t            i_job_load  [JOBS],
-    input job_addr_t            i_job_addr  [JOBS],
-    input logic      [JOBS-1:0] i_job_cancel,
+    input logic [JOBS-1:0] i_job_cancel,
 
     // G^-1 from lm_chol
     input  logic      i_inv_valid,
@@ -48,23 +45,20 @@ module lm_wbuild_input
   logic [COL_BANK_W-1:0] in_bank_r;
   logic [ COL_BANKS-1:0] col_busy_r;
   logic [KIDX_W-1:0] row_r, col_r;
+  logic inv_ready_r;
   wb_ctx_t in_ctx_r;
   logic in_take;
   logic in_first_take;
   logic [KIDX_W-1:0] beat_row, beat_col;
-  wb_ctx_t first_ctx;
-  logic in_to_post;
+  wb_ctx_t  first_ctx;
+  blk_cfg_t cfg;
 
-  assign o_inv_ready = !in_full_r && (in_recv_r || !col_busy_r[in_bank_r]);
-  assign in_take = i_inv_valid && o_inv_ready;
+  assign o_inv_ready = inv_ready_r;
+  assign in_take = i_inv_valid && inv_ready_r;
   assign in_first_take = in_take && !in_recv_r;
   assign beat_row = in_recv_r ? row_r : '0;
   assign beat_col = in_recv_r ? col_r : '0;
-  assign in_to_post = i_blk_take;
-
-  job_cfg_t cfg;
-
-  assign cfg = i_job_cfg[i_inv_info.job];
+  assign cfg = i_inv_info.cfg;
 
   always_comb begin
     first_ctx.info = i_inv_info;
@@ -75,29 +69,55 @@ module lm_wbuild_input
     first_ctx.k = cfg.k;
     first_ctx.nfb = cfg.nfb;
     first_ctx.jobnum = cfg.jobnum;
-    first_ctx.noise_var = i_job_load[i_inv_info.job].noise_var;
-    first_ctx.reg_term = i_job_load[i_inv_info.job].reg_term;
-    first_ctx.rec_base = i_job_addr[i_inv_info.job].rec_base;
+    first_ctx.noise_var = cfg.load.noise_var;
+    first_ctx.reg_term = cfg.load.reg_term;
+    first_ctx.rec_base = cfg.rec_base;
   end
 
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg.nb, cfg.nt, cfg.nsc, cfg.nsym, cfg.ntb, cfg.out_shift};
+  // Next state of the receive side. The ready flop is loaded from it, so it always equals
+  // what the receive side will accept in the cycle it is shown.
+  logic in_recv_nxt, in_full_nxt;
+  logic [COL_BANK_W-1:0] in_bank_nxt;
+  logic [ COL_BANKS-1:0] col_busy_nxt;
+
+  always_comb begin
+    in_recv_nxt = in_recv_r;
+    in_full_nxt = in_full_r;
+    in_bank_nxt = in_bank_r;
+    if (in_take) begin
+      in_recv_nxt = !i_inv_last;
+      in_full_nxt = i_inv_last;
+    end
+    if (i_blk_take) begin
+      in_full_nxt = 1'b0;
+      in_bank_nxt = next_bank(in_bank_r);
+    end
+    for (int b = 0; b < COL_BANKS; b++) begin
+      col_busy_nxt[b] = col_busy_r[b];
+      if (in_first_take && in_bank_r == COL_BANK_W'(b)) begin
+        col_busy_nxt[b] = 1'b1;
+      end else if (i_bank_free_valid && i_bank_free == COL_BANK_W'(b)) begin
+        col_busy_nxt[b] = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_recv_r <= 1'b0;
       in_full_r <= 1'b0;
       in_bank_r <= '0;
+      col_busy_r <= '0;
+      inv_ready_r <= 1'b0;
       row_r <= '0;
       col_r <= '0;
     end else begin
+      in_recv_r   <= in_recv_nxt;
+      in_full_r   <= in_full_nxt;
+      in_bank_r   <= in_bank_nxt;
+      col_busy_r  <= col_busy_nxt;
+      inv_ready_r <= !in_full_nxt && (in_recv_nxt || !col_busy_nxt[in_bank_nxt]);
       if (in_take) begin
-        if (i_inv_last) begin
-          in_recv_r <= 1'b0;
-          in_full_r <= 1'b1;
-        end else begin
-          in_recv_r <= 1'b1;
-        end
         if (beat_col == LAST_INDEX) begin
           row_r <= beat_row + 1'b1;
           col_r <= beat_row + 1'b1;
@@ -105,10 +125,6 @@ module lm_wbuild_input
           row_r <= beat_row;
           col_r <= beat_col + 1'b1;
         end
-      end
-      if (in_to_post) begin
-        in_full_r <= 1'b0;
-        in_bank_r <= next_bank(in_bank_r);
       end
     end
   end
@@ -158,22 +174,6 @@ module lm_wbuild_input
     end
   end
 
-  // Bank ownership
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_busy_r <= '0;
-    end else begin
-      for (int b = 0; b < COL_BANKS; b++) begin
-        if (in_first_take && in_bank_r == COL_BANK_W'(b)) begin
-          col_busy_r[b] <= 1'b1;
-        end else if (i_bank_free_valid && i_bank_free == COL_BANK_W'(b)) begin
-          col_busy_r[b] <= 1'b0;
-        end
-      end
-    end
-  end
-
   assign o_blk_valid = in_full_r;
   assign o_blk_ctx   = in_ctx_r;
   assign o_blk_bank  = in_bank_r;
@@ -188,6 +188,11 @@ module lm_wbuild_input
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_take |-> i_inv_last == (beat_row == LAST_INDEX && beat_col == LAST_INDEX))
   else $error("lm_wbuild_input: last flag out of place");
+
+  a_ready_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_inv_ready |-> !in_full_r && (in_recv_r || !col_busy_r[in_bank_r]))
+  else $error("lm_wbuild_input: ready shown while the receive side is full");
 
   a_inv_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

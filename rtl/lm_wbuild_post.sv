@@ -13,10 +13,7 @@ module lm_wbuild_post
     input logic i_clk,
     input logic i_rst_n,
 
-    input job_cfg_t             i_job_cfg   [JOBS],
-    input job_load_t            i_job_load  [JOBS],
-    input job_addr_t            i_job_addr  [JOBS],
-    input logic      [JOBS-1:0] i_job_cancel,
+    input logic [JOBS-1:0] i_job_cancel,
 
     // G^-1 from lm_chol
     input  logic      i_inv_valid,
@@ -62,9 +59,6 @@ module lm_wbuild_post
   lm_wbuild_input u_input (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_job_cfg        (i_job_cfg),
-      .i_job_load       (i_job_load),
-      .i_job_addr       (i_job_addr),
       .i_job_cancel     (i_job_cancel),
       .i_inv_valid      (i_inv_valid),
       .o_inv_ready      (o_inv_ready),

@@ -64,10 +64,12 @@ module tb_lm_wbuild;
     return low + int'(rnd() % $unsigned(high - low + 1));
   endfunction
 
-  // DUT
+  // Job fields of the plan, sent with every block in its token
   job_cfg_t job_cfg[JOBS];
   job_load_t job_load[JOBS];
   job_addr_t job_addr[JOBS];
+
+  // DUT
   logic [JOBS-1:0] job_cancel = '0;
 
   logic inv_valid = 1'b0;
@@ -125,9 +127,6 @@ module tb_lm_wbuild;
   lm_wbuild u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_job_cfg         (job_cfg),
-      .i_job_load        (job_load),
-      .i_job_addr        (job_addr),
       .i_job_cancel      (job_cancel),
       .i_inv_valid       (inv_valid),
       .o_inv_ready       (inv_ready),
@@ -662,6 +661,19 @@ module tb_lm_wbuild;
   int feed_col = 0;
   bit feed_active = 1'b0;
 
+  function automatic blk_cfg_t token_cfg(input int job);
+    blk_cfg_t cfg;
+    cfg.dir = job_cfg[job].dir;
+    cfg.alg = job_cfg[job].alg;
+    cfg.m = job_cfg[job].m;
+    cfg.k = job_cfg[job].k;
+    cfg.nfb = job_cfg[job].nfb;
+    cfg.jobnum = job_cfg[job].jobnum;
+    cfg.load = job_load[job];
+    cfg.rec_base = job_addr[job].rec_base;
+    return cfg;
+  endfunction
+
   task automatic present_beat(input int b, input int beat, input int row, input int col);
     blk_info_t info;
     info = '0;
@@ -676,6 +688,7 @@ module tb_lm_wbuild;
     info.dead_mask = K_MAX'(blk_dead[b]);
     info.retries = 2'(blk_retries[b]);
     info.failed = blk_failed[b] != 0;
+    info.cfg = token_cfg(blk_job[b]);
     inv_valid <= 1'b1;
     inv_first <= beat == 0;
     inv_last <= beat == TRI - 1;
@@ -1207,7 +1220,10 @@ module tb_lm_wbuild;
         if (blk_pending[b]) drop_pending(b);
         blk_left[b] = 1'b1;
         if (int'(blk_done_info.job) != blk_job[b] || int'(blk_done_info.t) != blk_t[b]
-            || int'(blk_done_info.f) != blk_f[b] || int'(blk_done_info.slot) != blk_slot[b]) begin
+            || int'(blk_done_info.f) != blk_f[b] || int'(blk_done_info.slot) != blk_slot[b]
+            || blk_done_info.cfg != token_cfg(
+                blk_job[b]
+            )) begin
           $fatal(1, "cycle %0d: block done %0d/%0d/%0d, expected block %0d", cycle,
                  blk_done_info.job, blk_done_info.t, blk_done_info.f, b);
         end

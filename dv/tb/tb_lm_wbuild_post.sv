@@ -41,9 +41,6 @@ module tb_lm_wbuild_post;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT
-  job_cfg_t job_cfg[JOBS];
-  job_load_t job_load[JOBS];
-  job_addr_t job_addr[JOBS];
   logic [JOBS-1:0] job_cancel = '0;
   logic inv_valid = 1'b0;
   logic inv_ready;
@@ -65,9 +62,6 @@ module tb_lm_wbuild_post;
   lm_wbuild_post u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
-      .i_job_cfg           (job_cfg),
-      .i_job_load          (job_load),
-      .i_job_addr          (job_addr),
       .i_job_cancel        (job_cancel),
       .i_inv_valid         (inv_valid),
       .o_inv_ready         (inv_ready),
@@ -133,14 +127,13 @@ module tb_lm_wbuild_post;
     end
     tb_wbp_block(h, m, k, int'(dir), alg, noise_var, reg_term, poison, blk_ginv[b], s, dead_mask,
                  retries, failed, blk_hi[b], blk_lo[b], blk_e[b]);
-    job_cfg[b%JOBS] = '0;
-    job_cfg[b%JOBS].dir = dir;
-    job_cfg[b%JOBS].alg = alg_e'(alg);
-    job_cfg[b%JOBS].m = M_W'(m);
-    job_cfg[b%JOBS].k = K_W'(k);
-    job_load[b%JOBS].noise_var = noise_var;
-    job_load[b%JOBS].reg_term = reg_term;
     blk_info[b] = '0;
+    blk_info[b].cfg.dir = dir;
+    blk_info[b].cfg.alg = alg_e'(alg);
+    blk_info[b].cfg.m = M_W'(m);
+    blk_info[b].cfg.k = K_W'(k);
+    blk_info[b].cfg.load.noise_var = noise_var;
+    blk_info[b].cfg.load.reg_term = reg_term;
     blk_info[b].job = JOB_W'(b % JOBS);
     blk_info[b].poison = poison != 0;
     blk_info[b].s = NORM_W'(s);
@@ -265,12 +258,6 @@ module tb_lm_wbuild_post;
     int worst_gap;
     if (!$value$plusargs("name=%s", name)) name = "wbpost_random";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    for (int j = 0; j < JOBS; j++) begin
-      job_cfg[j]  = '0;
-      job_load[j] = '0;
-      job_addr[j] = '0;
-    end
-
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
