@@ -353,7 +353,8 @@ module lm_wbuild
   lm_wbuild_probe #(
       .DIAG_W  (DIAG_W),
       .INTF_W  (INTF_W),
-      .ROWPOW_W(POW_W)
+      .ROWPOW_W(POW_W),
+      .READ_LAT(HRD_TRIP)
   ) u_probe (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -382,11 +383,31 @@ module lm_wbuild
   );
 
   // H store port: the build's reads come at fixed steps and keep priority over the probe's
+  logic hrd_valid_r;
+  logic [HSLOT_W-1:0] hrd_slot_r;
+  logic [KIDX_W-1:0] hrd_layer_r;
+  logic hrd_half_r;
+
   assign probe_hrd_ready = !build_hrd_valid;
-  assign o_hrd_valid = build_hrd_valid || probe_hrd_valid;
-  assign o_hrd_slot = build_hrd_valid ? build_hrd_slot : probe_hrd_slot;
-  assign o_hrd_layer = build_hrd_valid ? build_hrd_layer : probe_hrd_layer;
-  assign o_hrd_half = build_hrd_valid ? build_hrd_half : probe_hrd_half;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hrd_valid_r <= 1'b0;
+    end else begin
+      hrd_valid_r <= build_hrd_valid || probe_hrd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hrd_slot_r  <= build_hrd_valid ? build_hrd_slot : probe_hrd_slot;
+    hrd_layer_r <= build_hrd_valid ? build_hrd_layer : probe_hrd_layer;
+    hrd_half_r  <= build_hrd_valid ? build_hrd_half : probe_hrd_half;
+  end
+
+  assign o_hrd_valid = hrd_valid_r;
+  assign o_hrd_slot  = hrd_slot_r;
+  assign o_hrd_layer = hrd_layer_r;
+  assign o_hrd_half  = hrd_half_r;
 
   // Factors
   logic fac_valid;
@@ -600,6 +621,38 @@ module lm_wbuild
   a_slot_wait_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_wait_r |-> !measure_slot_free_valid)
   else $error("lm_wbuild: H slot release overrun");
+
+  // The store answers the job and t of the cycle before, so they must not move under a write,
+  // and they move only when the scaling stage takes its next block
+  logic [JOB_W+TB_W-1:0] wr_tag_r;
+  logic wr_taken_r;
+  logic wr_tag_known_r;
+  logic wr_tag_moved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_taken_r <= 1'b0;
+      wr_tag_known_r <= 1'b0;
+    end else begin
+      wr_taken_r <= scale_in_valid && scale_in_ready;
+      wr_tag_known_r <= wr_tag_known_r || wr_taken_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_tag_r <= {o_wr_job, o_wr_t};
+  end
+
+  assign wr_tag_moved = wr_tag_known_r && {o_wr_job, o_wr_t} != wr_tag_r;
+
+  a_wr_tag_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid |-> wr_tag_known_r && !wr_tag_moved)
+  else $error("lm_wbuild: store write with a job or t that changed since the cycle before");
+
+  a_wr_tag_per_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_tag_moved |-> wr_taken_r)
+  else $error("lm_wbuild: store job or t changed within a block");
 
   a_probe_read_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,11 +1,11 @@
 // Array passes and drain of one block for lm_wbuild
 //
 // For each antenna half we prefetch the first steps' operands, ask lm_seq for the array, drive the
-// low and the high pass from the cycle after the grant, let the accumulators settle and drain the
-// 16 words, masked, into a slot of the hold RAM. While the words go in we keep the largest
-// magnitude of every layer, which gives each layer's row shift Z_k once the block is drained.
-// Failed and poisoned blocks, and blocks whose job is cancelled when they arrive, skip the array
-// and pass on at once. A built uplink block starts the probe on its way in.
+// low and the high pass from BLD_GRANT_LAT cycles after the grant, let the accumulators settle
+// and drain the 16 words, masked, into a slot of the hold RAM. While the words go in we keep the
+// largest magnitude of every layer, which gives each layer's row shift Z_k once the block is
+// drained. Failed and poisoned blocks, and blocks whose job is cancelled when they arrive, skip
+// the array and pass on at once. A built uplink block starts the probe on its way in.
 module lm_wbuild_build
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -75,11 +75,13 @@ module lm_wbuild_build
 );
 
   localparam int PREFETCH_ROW = 2;
-  localparam int PREFETCH_COL = HRD_LAT + 1;
-  localparam int PREFETCH_END = PREFETCH_COL + HRD_LAT - 1;
+  localparam int PREFETCH_COL = HRD_TRIP + 1;
+  localparam int PREFETCH_END = PREFETCH_COL + HRD_TRIP - 1;
   localparam int PREFETCH_W = $clog2(PREFETCH_END + 1);
   localparam int STEP_W = K_W + 1;
-  localparam int SETTLE_W = $clog2(ARRAY_BLD_LAT + 1);
+  localparam int SETTLE_LAST = ARRAY_BLD_LAT > 2 ? ARRAY_BLD_LAT - 2 : 0;
+  localparam int SETTLE_W = $clog2(SETTLE_LAST + 2);
+  localparam int GRANT_DELAY = BLD_GRANT_LAT - 1;
   localparam int FLIGHT_W = $clog2(K_MAX + ARRAY_DRAIN_LAT + 8);
   localparam int LEN_W = $clog2(ACC_W + 1);
   localparam int FIT_BITS = SAMPLE_W - 1;
@@ -90,6 +92,7 @@ module lm_wbuild_build
     S_START,
     S_PREFETCH,
     S_REQ,
+    S_GRANT,
     S_RUN,
     S_SETTLE,
     S_HOLD,
@@ -137,11 +140,29 @@ module lm_wbuild_build
   logic [KIDX_W-1:0] drain_index_r;
   logic [FLIGHT_W-1:0] flight_r;
   logic grant_take;
+  logic grant_due;
   logic settled;
 
   assign steps = {ctx_r.k, 1'b0};
-  assign grant_take = state_r == S_REQ && i_bld_grant;
-  assign settled = settle_r == SETTLE_W'(ARRAY_BLD_LAT - 2);
+  assign grant_take = (state_r == S_REQ || state_r == S_GRANT) && grant_due;
+  assign settled = settle_r == SETTLE_W'(SETTLE_LAST);
+
+  // Step 0 loads into the output registers GRANT_DELAY cycles after the grant
+  if (GRANT_DELAY == 0) begin : g_grant_now
+    assign grant_due = i_bld_grant;
+  end else begin : g_grant_delay
+    logic [GRANT_DELAY-1:0] grant_line_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        grant_line_r <= '0;
+      end else begin
+        grant_line_r <= (grant_line_r << 1) | GRANT_DELAY'(i_bld_grant);
+      end
+    end
+
+    assign grant_due = grant_line_r[GRANT_DELAY-1];
+  end
 
   function automatic logic [KIDX_W-1:0] step_layer(input logic [STEP_W-1:0] step,
                                                    input logic [K_W-1:0] k);
@@ -189,7 +210,14 @@ module lm_wbuild_build
         end
         S_REQ: begin
           next_step_r <= STEP_W'(1);
-          if (i_bld_grant) state_r <= S_RUN;
+          if (grant_due) begin
+            state_r <= S_RUN;
+          end else if (i_bld_grant) begin
+            state_r <= S_GRANT;
+          end
+        end
+        S_GRANT: begin
+          if (grant_due) state_r <= S_RUN;
         end
         S_RUN: begin
           next_step_r <= next_step_r + 1'b1;
@@ -249,7 +277,7 @@ module lm_wbuild_build
       && (state_r == S_SETTLE && settled || state_r == S_HOLD);
 
   // Prefetch of the first steps, and reads during the pass: the operand word of step i is read
-  // one cycle and its H word HRD_LAT cycles before it is loaded into the output registers
+  // one cycle and its H word HRD_TRIP cycles before it is loaded into the output registers
   cplx16_t [PREFETCH_ROW-1:0][K_MAX-1:0] prefetch_row_r;
   cplx16_t [PREFETCH_COL-1:0][LANES-1:0] prefetch_col_r;
   logic [STEP_W-1:0] operand_step;
@@ -269,7 +297,7 @@ module lm_wbuild_build
       hrd_read = prefetch_r < PREFETCH_W'(PREFETCH_COL) && STEP_W'(prefetch_r) < steps;
     end else if (state_r == S_RUN) begin
       operand_step = next_step_r + 1'b1;
-      hrd_step = next_step_r + STEP_W'(HRD_LAT);
+      hrd_step = next_step_r + STEP_W'(HRD_TRIP);
       operand_read = operand_step < steps && operand_step >= STEP_W'(PREFETCH_ROW);
       hrd_read = hrd_step < steps && hrd_step >= STEP_W'(PREFETCH_COL);
     end
@@ -290,16 +318,17 @@ module lm_wbuild_build
         if (prefetch_r == PREFETCH_W'(i + 1)) prefetch_row_r[i] <= i_operand_rdata;
       end
       for (int i = 0; i < PREFETCH_COL; i++) begin
-        if (prefetch_r == PREFETCH_W'(i + HRD_LAT)) prefetch_col_r[i] <= i_hrd_data;
+        if (prefetch_r == PREFETCH_W'(i + HRD_TRIP)) prefetch_col_r[i] <= i_hrd_data;
       end
     end
   end
 
-  // Build operands, registered; step 0 loads in the grant cycle
+  // Build operands, registered
   logic load_step;
   logic [STEP_W-1:0] load_index;
   logic bld_req_r;
-  logic bld_valid_r, bld_first_r, bld_high_r;
+  logic [BLD_LEN_W-1:0] bld_len_r;
+  logic bld_valid_r, bld_first_r, bld_high_r, bld_conj_r;
   cplx16_t [K_MAX-1:0] bld_row_r;
   cplx16_t [LANES-1:0] bld_col_r;
 
@@ -321,6 +350,7 @@ module lm_wbuild_build
     if (load_step) begin
       bld_first_r <= load_index == '0 || load_index == STEP_W'(ctx_r.k);
       bld_high_r <= step_high(load_index, ctx_r.k);
+      bld_conj_r <= uplink;
       bld_row_r <= load_index < STEP_W'(PREFETCH_ROW) ? prefetch_row_r[load_index[0]]
           : i_operand_rdata;
       bld_col_r <= load_index < STEP_W'(PREFETCH_COL) ? prefetch_col_r[load_index[$clog2(
@@ -329,12 +359,18 @@ module lm_wbuild_build
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_START) begin
+      bld_len_r <= BLD_LEN_W'(steps);
+    end
+  end
+
   assign o_bld_req   = bld_req_r;
-  assign o_bld_len   = BLD_LEN_W'(steps);
+  assign o_bld_len   = bld_len_r;
   assign o_bld_valid = bld_valid_r;
   assign o_bld_first = bld_first_r;
   assign o_bld_high  = bld_high_r;
-  assign o_bld_conj  = uplink;
+  assign o_bld_conj  = bld_conj_r;
   assign o_bld_row   = bld_row_r;
   assign o_bld_col   = bld_col_r;
 
@@ -366,6 +402,7 @@ module lm_wbuild_build
 
   // Drain requests and what each returns
   logic drain_valid_r;
+  logic drain_mode_r;
   logic [KIDX_W-1:0] drain_req_index_r;
   logic drain_load;
   logic [WORD_W-1:0] drain_word;
@@ -400,6 +437,7 @@ module lm_wbuild_build
 
   always_ff @(posedge i_clk) begin
     if (drain_load) begin
+      drain_mode_r <= !uplink;
       drain_req_index_r <= drain_index_r;
     end
     meta_word_r <= {meta_word_r[ARRAY_DRAIN_LAT-1:0], drain_word};
@@ -407,7 +445,7 @@ module lm_wbuild_build
   end
 
   assign o_drain_valid = drain_valid_r;
-  assign o_drain_mode  = !uplink;
+  assign o_drain_mode  = drain_mode_r;
   assign o_drain_index = drain_req_index_r;
 
   // Masking
@@ -527,6 +565,19 @@ module lm_wbuild_build
   a_steps_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bld_valid == (window_r != '0))
   else $error("lm_wbuild_build: build steps outside the granted window");
+
+  a_first_step_after_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bld_grant |-> ##BLD_GRANT_LAT o_bld_valid && o_bld_first && !o_bld_high)
+  else $error("lm_wbuild_build: first build step not BLD_GRANT_LAT cycles after the grant");
+
+  a_steps_start_at_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bld_valid && !$past(
+      o_bld_valid
+  ) |-> $past(
+      i_bld_grant, BLD_GRANT_LAT
+  ))
+  else $error("lm_wbuild_build: build steps without a grant BLD_GRANT_LAT cycles before");
 
   a_one_grant_per_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bld_grant |-> window_r == '0)

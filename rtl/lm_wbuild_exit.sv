@@ -3,7 +3,8 @@
 // A block leaves through one exit register: its record is handed to lm_dma (cancelled blocks
 // have none) and the block is reported done. Record acknowledgements return in order, so a small
 // queue of the blocks that wait for one, or that end their job, tells when a job's weight path is
-// done.
+// done. A block enters the exit register only while that queue has room for it, so the record
+// write can be offered straight from a flop.
 module lm_wbuild_exit
   import lm_pkg::*;
 (
@@ -47,6 +48,7 @@ module lm_wbuild_exit
 
   // Exit register
   logic exit_valid_r;
+  logic rwr_valid_r;
   blk_info_t exit_info_r;
   logic exit_record_r;
   logic exit_weak_r;
@@ -54,27 +56,30 @@ module lm_wbuild_exit
   logic [AXI_ADDR_W-1:0] exit_addr_r;
   logic [RECORD_W-1:0] exit_data_r;
   logic exit_tracked;
+  logic exit_take;
   logic exit_leave;
   logic queue_ready;
 
   assign exit_tracked = exit_record_r || exit_info_r.last_in_job;
-  assign o_rwr_valid = exit_valid_r && exit_record_r && queue_ready;
-  assign exit_leave = exit_valid_r && (!exit_tracked || queue_ready)
-      && (!exit_record_r || i_rwr_ready);
-  assign o_exit_ready = !exit_valid_r;
+  assign exit_take = i_exit_valid && o_exit_ready;
+  assign exit_leave = exit_valid_r && (!exit_record_r || i_rwr_ready);
+  assign o_exit_ready = !exit_valid_r && queue_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       exit_valid_r <= 1'b0;
-    end else if (i_exit_valid && o_exit_ready) begin
+      rwr_valid_r  <= 1'b0;
+    end else if (exit_take) begin
       exit_valid_r <= 1'b1;
+      rwr_valid_r  <= i_exit_record;
     end else if (exit_leave) begin
       exit_valid_r <= 1'b0;
+      rwr_valid_r  <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_exit_valid && o_exit_ready) begin
+    if (exit_take) begin
       exit_info_r   <= i_exit_info;
       exit_record_r <= i_exit_record;
       exit_weak_r   <= i_exit_weak;
@@ -84,9 +89,10 @@ module lm_wbuild_exit
     end
   end
 
-  assign o_rwr_addr = exit_addr_r;
-  assign o_rwr_job  = exit_info_r.job;
-  assign o_rwr_data = exit_data_r;
+  assign o_rwr_valid = rwr_valid_r;
+  assign o_rwr_addr  = exit_addr_r;
+  assign o_rwr_job   = exit_info_r.job;
+  assign o_rwr_data  = exit_data_r;
 
   // Block done
   logic blk_done_r;
@@ -232,6 +238,15 @@ module lm_wbuild_exit
           - (ACK_W + 3)'(i_rwr_done_valid);
     end
   end
+
+  a_record_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rwr_valid == (exit_valid_r && exit_record_r))
+  else $error("lm_wbuild_exit: record write out of step with the exit register");
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_leave && exit_tracked |-> queue_ready)
+  else $error("lm_wbuild_exit: block leaves with no room in the acknowledgement queue");
 
   a_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rwr_done_valid |-> records_out_r != '0)

@@ -68,6 +68,10 @@ package lm_wbuild_pkg;
   localparam int T_POST_END_DL = T_SCAN_DL + POST_TAIL;
   localparam int POST_T_W = $clog2(T_POST_END_DL + 2);
 
+  // H store read as the stages see it, one cycle longer than the store because lm_wbuild registers
+  // the merged read port
+  localparam int HRD_TRIP = HRD_LAT + 1;
+
   // Hold RAM: raw accumulators of both antenna halves, two blocks
   localparam int HOLD_SLOTS = 2;
   localparam int HOLD_ADDR_W = 1 + WORD_W;

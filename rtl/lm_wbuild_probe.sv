@@ -11,7 +11,8 @@ module lm_wbuild_probe
 #(
     parameter int DIAG_W   = 40,
     parameter int INTF_W   = 82,
-    parameter int ROWPOW_W = 38
+    parameter int ROWPOW_W = 38,
+    parameter int READ_LAT = HRD_LAT
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -58,7 +59,7 @@ module lm_wbuild_probe
     logic [M_W-1:0]     m;
     logic [K_W-1:0]     k;
     logic [HSLOT_W-1:0] slot;
-  } blk_cfg_t;
+  } probe_blk_t;
 
   function automatic logic last_half_of(input logic [M_W-1:0] m);
     return m > M_W'(LANES);
@@ -69,7 +70,7 @@ module lm_wbuild_probe
   endfunction
 
   // Block entries, one per H buffer
-  blk_cfg_t blk_cfg_r[2];
+  probe_blk_t blk_cfg_r[2];
   logic [1:0] blk_busy_r;
   logic [1:0] blk_fetched_r;
   logic [1:0] blk_loaded_r;
@@ -120,7 +121,7 @@ module lm_wbuild_probe
   end
 
   // H reads
-  blk_cfg_t fetch_cfg;
+  probe_blk_t fetch_cfg;
   logic [KIDX_W-1:0] fetch_layer_r;
   logic fetch_half_r;
   logic fetch_grant;
@@ -154,11 +155,11 @@ module lm_wbuild_probe
   end
 
   // H returns, written into the bank of the layer
-  logic [HRD_LAT-1:0] ret_valid_r;
-  logic [HRD_LAT-1:0] ret_last_r;
-  logic [HRD_LAT-1:0] ret_entry_r;
-  logic [HRD_LAT-1:0][KIDX_W-1:0] ret_layer_r;
-  logic [HRD_LAT-1:0] ret_half_r;
+  logic [READ_LAT-1:0] ret_valid_r;
+  logic [READ_LAT-1:0] ret_last_r;
+  logic [READ_LAT-1:0] ret_entry_r;
+  logic [READ_LAT-1:0][KIDX_W-1:0] ret_layer_r;
+  logic [READ_LAT-1:0] ret_half_r;
   logic [HBUF_ADDR_W-1:0] hbuf_waddr;
   logic [BANK_W-1:0] hbuf_wbank;
 
@@ -166,23 +167,23 @@ module lm_wbuild_probe
     if (!i_rst_n) begin
       ret_valid_r <= '0;
     end else begin
-      ret_valid_r <= {ret_valid_r[HRD_LAT-2:0], fetch_grant};
+      ret_valid_r <= {ret_valid_r[READ_LAT-2:0], fetch_grant};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ret_last_r  <= {ret_last_r[HRD_LAT-2:0], fetch_last};
-    ret_entry_r <= {ret_entry_r[HRD_LAT-2:0], fetch_ptr_r};
-    ret_layer_r <= {ret_layer_r[HRD_LAT-2:0], fetch_layer_r};
-    ret_half_r  <= {ret_half_r[HRD_LAT-2:0], fetch_half_r};
+    ret_last_r  <= {ret_last_r[READ_LAT-2:0], fetch_last};
+    ret_entry_r <= {ret_entry_r[READ_LAT-2:0], fetch_ptr_r};
+    ret_layer_r <= {ret_layer_r[READ_LAT-2:0], fetch_layer_r};
+    ret_half_r  <= {ret_half_r[READ_LAT-2:0], fetch_half_r};
   end
 
-  assign hbuf_wbank = ret_layer_r[HRD_LAT-1][BANK_W-1:0];
+  assign hbuf_wbank = ret_layer_r[READ_LAT-1][BANK_W-1:0];
   assign hbuf_waddr = {
-    ret_entry_r[HRD_LAT-1], ret_layer_r[HRD_LAT-1][BANK_W+:GROUP_W], ret_half_r[HRD_LAT-1]
+    ret_entry_r[READ_LAT-1], ret_layer_r[READ_LAT-1][BANK_W+:GROUP_W], ret_half_r[READ_LAT-1]
   };
-  assign load_done = ret_valid_r[HRD_LAT-1] && ret_last_r[HRD_LAT-1];
-  assign load_entry = ret_entry_r[HRD_LAT-1];
+  assign load_done = ret_valid_r[READ_LAT-1] && ret_last_r[READ_LAT-1];
+  assign load_entry = ret_entry_r[READ_LAT-1];
 
   // Row intake, antennas at or beyond M cleared
   logic [M_W-1:0] intake_m;
@@ -328,7 +329,7 @@ module lm_wbuild_probe
     ) u_hbuf (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_wen  (ret_valid_r[HRD_LAT-1] && hbuf_wbank == BANK_W'(b)),
+        .i_wen  (ret_valid_r[READ_LAT-1] && hbuf_wbank == BANK_W'(b)),
         .i_waddr(hbuf_waddr),
         .i_wdata(i_hrd_data),
         .i_ren  (issue),
@@ -409,7 +410,7 @@ module lm_wbuild_probe
 
   a_h_write_unloaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ret_valid_r[HRD_LAT-1] |-> blk_busy_r[load_entry] && !blk_loaded_r[load_entry])
+      ret_valid_r[READ_LAT-1] |-> blk_busy_r[load_entry] && !blk_loaded_r[load_entry])
   else $error("lm_wbuild_probe: H word written into a buffer in use");
 
   a_issue_in_block :

@@ -1043,7 +1043,14 @@ module tb_lm_wbuild;
   bit words_seen[WORDS_PER_BLOCK];
   int sideband_cycle[$];
 
-  assign wr_ready = wr_job == bank_job && wr_t == bank_t && bank_wait == 0 && !bank_held;
+  // The store's ready is a flop: it answers the job and t shown in the cycle before
+  logic wr_ready_r = 1'b0;
+
+  always @(posedge clk) begin
+    wr_ready_r <= rst_n && wr_job == bank_job && wr_t == bank_t && bank_wait == 0 && !bank_held;
+  end
+
+  assign wr_ready = wr_ready_r;
 
   always @(posedge clk) begin
     if (rst_n) begin
