@@ -946,9 +946,9 @@ module tb_lm_wbuild;
         if (pass_queue.size() == 0)
           $fatal(1, "cycle %0d: build request with no block to build", cycle);
         window_pass  = pass_queue.pop_front();
-        window_start = cycle + 1;
+        window_start = cycle + BLD_GRANT_LAT;
         window_len   = int'(bld_len);
-        window_end   = cycle + window_len;
+        window_end   = cycle + BLD_GRANT_LAT + window_len - 1;
         if (window_len != 2 * int'(job_cfg[blk_job[window_pass/2]].k)) begin
           $fatal(1, "cycle %0d: build length %0d for K = %0d", cycle, window_len,
                  job_cfg[blk_job[window_pass/2]].k);
