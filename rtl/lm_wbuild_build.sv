@@ -92,7 +92,6 @@ module lm_wbuild_build
     S_START,
     S_PREFETCH,
     S_REQ,
-    S_GRANT,
     S_RUN,
     S_SETTLE,
     S_HOLD,
@@ -141,15 +140,17 @@ module lm_wbuild_build
   logic [FLIGHT_W-1:0] flight_r;
   logic grant_take;
   logic grant_due;
+  logic grant_pending;
   logic settled;
 
   assign steps = {ctx_r.k, 1'b0};
-  assign grant_take = (state_r == S_REQ || state_r == S_GRANT) && grant_due;
+  assign grant_take = state_r == S_REQ && grant_due;
   assign settled = settle_r == SETTLE_W'(SETTLE_LAST);
 
   // Step 0 loads into the output registers GRANT_DELAY cycles after the grant
   if (GRANT_DELAY == 0) begin : g_grant_now
     assign grant_due = i_bld_grant;
+    assign grant_pending = 1'b0;
   end else begin : g_grant_delay
     logic [GRANT_DELAY-1:0] grant_line_r;
 
@@ -162,6 +163,7 @@ module lm_wbuild_build
     end
 
     assign grant_due = grant_line_r[GRANT_DELAY-1];
+    assign grant_pending = |grant_line_r;
   end
 
   function automatic logic [KIDX_W-1:0] step_layer(input logic [STEP_W-1:0] step,
@@ -210,13 +212,6 @@ module lm_wbuild_build
         end
         S_REQ: begin
           next_step_r <= STEP_W'(1);
-          if (grant_due) begin
-            state_r <= S_RUN;
-          end else if (i_bld_grant) begin
-            state_r <= S_GRANT;
-          end
-        end
-        S_GRANT: begin
           if (grant_due) state_r <= S_RUN;
         end
         S_RUN: begin
@@ -341,7 +336,7 @@ module lm_wbuild_build
       bld_valid_r <= 1'b0;
     end else begin
       bld_req_r <= state_r == S_PREFETCH && prefetch_r == PREFETCH_W'(PREFETCH_END)
-          || state_r == S_REQ && !i_bld_grant;
+          || state_r == S_REQ && !i_bld_grant && !grant_pending;
       bld_valid_r <= load_step;
     end
   end
