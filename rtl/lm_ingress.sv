@@ -572,10 +572,9 @@ module lm_ingress
 
   // Assertions
 `ifndef SYNTHESIS
+  // The ready flops clear at the first clock edge of a reset
   a_tready_low_in_reset :
-  assert property (@(posedge i_clk) $past(
-      !i_rst_n
-  ) && !i_rst_n |-> !o_sant_tready && !o_slyr_tready);
+  assert property (@(posedge i_clk) !i_rst_n |=> i_rst_n || !o_sant_tready && !o_slyr_tready);
 
   a_push_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

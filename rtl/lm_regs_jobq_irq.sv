@@ -73,11 +73,13 @@ module lm_regs_jobq_irq
   end
 
   // Interrupt line
+  // The line follows the next status, so a clear or an event shows on it in the same cycle as in
+  // the status register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_r <= 1'b0;
     end else begin
-      irq_r <= |(status_r & i_enable);
+      irq_r <= |(((status_r & ~i_clear) | events) & i_enable);
     end
   end
 

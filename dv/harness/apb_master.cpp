@@ -15,9 +15,13 @@ void ApbMaster::sample(Vlm_top &top) {
   completed_ = false;
   if (!top.i_rst_n) {
     if (top.o_pready) bench_.fail("o_pready is high while reset is asserted");
+    first_out_of_reset_ = true;
     return;
   }
-  if (!top.o_pready) bench_.fail("o_pready is low out of reset");
+  // PREADY comes from a register that leaves reset one cycle after the port, before any access
+  // can reach its access phase
+  if (!top.o_pready && !first_out_of_reset_) bench_.fail("o_pready is low out of reset");
+  first_out_of_reset_ = false;
   if (phase_ != Phase::Access || !top.o_pready) return;
 
   ApbAccess &access = *queue_.front();

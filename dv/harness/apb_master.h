@@ -36,6 +36,7 @@ class ApbMaster : public Component {
   std::deque<std::shared_ptr<ApbAccess>> queue_;
   Phase phase_ = Phase::Idle;
   bool completed_ = false;
+  bool first_out_of_reset_ = false;
 };
 
 #endif
