@@ -9,20 +9,72 @@ filter in the bank that is being filled. The stream path (``lm_ingress``,
 ``lm_regs_jobq`` holds the jobs, and ``lm_seq`` keeps both halves busy and
 in order. Types and fixed latencies are in ``rtl/lm_pkg.sv``.
 
+Every unit is laid out as a block of its own, and the array's rows are
+blocks inside ``lm_array``. Every output of a unit leaves a flop, no path
+runs from an input port of a unit to one of its output ports, and every
+loop between units is closed by credits or a handshake. Where two streams
+must meet in a fixed cycle relation, the relation is checked where they
+meet and the skew between their paths is a named package constant.
+
 Jobs and tags
 -------------
 
 A job's tag is its queue entry, and entries are taken in ring order, so
-tag = ring index mod 32. Every unit that walks jobs in order (``lm_seq``
-for fetches, ``lm_ingress`` for streams, ``lm_egress``) keeps its own
-pointer, waits while the entry is ``JOB_EMPTY`` or ``JOB_FETCH``, skips
-``JOB_SKIP`` entries (malformed or unreadable descriptors) and works on
-``JOB_READY`` entries. ``lm_regs_jobq`` publishes per entry the state, the
-decoded shape (``job_cfg_t``), the loading terms (``job_load_t``), the
-addresses (``job_addr_t``) and two flags: ``cancel`` (aborted, timed out or
-stream ended short) and ``drop`` (timed out: its remaining input beats are
-dropped). An entry is freed only when its completion is written, which is
-after every walker has passed it.
+tag = ring index mod 32. The table of the 32 entries stays inside
+``lm_regs_jobq`` and no other unit sees it whole. A unit gets the job
+fields it needs in one of three ways: through a read port of the table,
+with the work it receives (the weight-path token), or from the two bit
+vectors that every unit may see, ``cancel`` (aborted, timed out or stream
+ended short) and ``drop`` (timed out, its remaining input beats are
+dropped).
+
+A read port takes a tag and returns the entry ``TAB_LAT`` (1) cycle later.
+The requester drives the tag from a flop, and in cycle n+1 the port shows
+the entry as it stood in cycle n, with the tag echoed in ``job``. The
+fetch port returns the whole entry (``job_entry_t``: state, shape
+``job_cfg_t``, loading terms ``job_load_t`` and addresses ``job_addr_t``).
+The four view ports return the state and the shape (``job_view_t``).
+
+================  ==============  ==========================================
+Port              Requester       Used for
+================  ==============  ==========================================
+fetch             ``lm_seq``      the job that the fetch walk starts
+``VIEW_INGRESS``  ``lm_ingress``  the job that the ingress walk waits for
+``VIEW_HEAD``     ``lm_seq``      the shape of every tag entering the tag
+                                  queue
+``VIEW_NEXT``     ``lm_seq``      the job of the next full bank
+``VIEW_EGRESS``   ``lm_egress``   ``out_shift``, K and M of a result
+================  ==============  ==========================================
+
+A walker that moves on sees one more response for the tag it left, so
+every requester uses a response only when the echoed tag is the one it
+wants. For example, when the ingress walk moves from tag 4 to tag 5 in
+cycle n, the port still shows tag 4 in cycle n+1, and ingress acts on the
+entry of tag 5 from cycle n+2.
+
+The fetch walk of ``lm_seq`` and the ingress walk each keep their own
+pointer. They wait while the entry is ``JOB_EMPTY`` or ``JOB_FETCH``, skip
+``JOB_SKIP`` entries (malformed or unreadable descriptors) and work on
+``JOB_READY`` entries. An entry keeps its old job until its completion is
+written, so a walk that has gone round the ring can meet the previous
+occupant of a tag. Ingress therefore takes an entry only when its job
+number is the one it expects next.
+
+An entry is freed when the write of its completion record is
+acknowledged, which is after every walker has passed it. In the next
+cycle, the first in which the entry is empty, ``lm_regs_jobq`` pulses
+``o_retire_valid`` with the tag in ``o_retire_job``. From that cycle on a
+read of the tag may show the next occupant. The fetch walk clears the
+state it keeps per tag on this pulse, so it no longer scans the states of
+all 32 entries.
+
+The fetch walk reads a job's entry when it starts the job and fills the
+``cfg`` field of every block token (``blk_cfg_t``: direction, algorithm,
+M, K, nfb, job number, loading terms and record base) from it.
+``lm_gram``, ``lm_chol`` and ``lm_wbuild`` take every job field from the
+token of the block they work on and pass the token on unchanged apart from
+the fields they fill in (``s``, ``poison``, ``dead_mask``, ``retries`` and
+``failed``).
 
 A job completes when its weight path is done (``lm_wbuild`` reports its
 last block and every record write acknowledged) and its stream is done
@@ -58,7 +110,8 @@ Weight path
 Step                     Interface
 =======================  ============================================
 fetch request            ``lm_seq`` to ``lm_dma``: address, beats,
-                         slot; token (``blk_info_t``) to ``lm_gram``
+                         slot; token (``blk_info_t``, with the job's
+                         ``cfg``) to ``lm_gram``
 H beats                  ``lm_dma`` to ``lm_gram``, slot and index,
                          in order, with back-pressure
 matrix                   ``lm_gram`` to ``lm_chol``: 136 beats in
@@ -79,15 +132,23 @@ A matrix or inverse beat carries one upper-triangle position ``(a, b)``,
 ``a <= b``, in row order, so beat ``n`` is ``tri_index(a, b)``. All 136
 beats are always sent, with zeros at and beyond K.
 
+Every handshake of the weight path has a ready that leaves a flop. A
+unit either puts a register slice on the interface or sets its ready a
+cycle ahead from the next state of what receives the data. ``lm_wstore``
+answers a write with a ready that refers to the job and time block of the
+cycle before. ``lm_wbuild`` holds both from its commit to the block's
+sideband word, and a bank that is ready for a block stays ready until the
+block's last word, so the one-cycle-old answer is always right.
+
 A build pass pair is one antenna half: the low pass of ``K`` cycles then
 the high pass of ``K`` cycles. ``lm_wbuild`` raises ``bld_req`` with the
 length ``2K`` once its operands are ready. ``lm_seq`` answers with a
-one-cycle ``bld_grant`` and treats the array as busy for the next ``2K``
-cycles, in which
-``lm_wbuild`` drives ``bld_valid`` every cycle. A drain request issued
-more than ``ARRAY_BLD_LAT`` cycles after the last step sees the final
-accumulators. Words are drained one per cycle, each returned
-``ARRAY_DRAIN_LAT`` cycles after its request. A
+one-cycle ``bld_grant`` from a flop, and ``lm_wbuild`` drives its first
+step ``BLD_GRANT_LAT`` (1) cycle after it sees the grant and the other
+steps in the following cycles, so ``bld_valid`` is high for ``2K``
+consecutive cycles. A drain request issued ``ARRAY_BLD_LAT`` cycles after
+the last step or later sees the final accumulators. Words are drained one
+per cycle, each returned ``ARRAY_DRAIN_LAT`` cycles after its request. A
 drain can overlap filter work but not another build.
 
 Weight build
@@ -127,7 +188,9 @@ Build
 The build prefetches the first operands, asks ``lm_seq`` for the array and
 drives the passes as described under Weight path. It no longer waits for
 the weight store bank, because the store words are written by the scaling
-stage much later. Each half's 16 words are drained with antennas at or
+stage much later. Its H store reads are merged with the probe's and then
+registered, so both see the data ``HRD_TRIP`` (``HRD_LAT + 1``) cycles
+after their own request. Each half's 16 words are drained with antennas at or
 beyond M, layers at or beyond K and layers that are not live masked to
 zero, and written to the hold RAM ``ARRAY_DRAIN_LAT + 2`` cycles after
 the drain request. On the way we OR the magnitudes of every layer's
@@ -318,54 +381,238 @@ In the macro build the four RAMs take 16, 8, 40 and 64
 Stream path
 -----------
 
-``lm_ingress`` writes beats into its FIFO with a tag per RE
-(``re_tag_t``). ``lm_seq`` looks at the head beat and pops it into
-``lm_array`` when it can issue: the RE's time block is in a reading bank
-and its block's weights are in the active or shadow set, and ``lm_egress``
-shows room (``EGRESS_ROOM`` results). REs that will come out as zeros
-(excess, aborted, end markers) need no weights. Results leave
-``lm_array`` ``ARRAY_FILT_LAT`` cycles after the RE's last beat.
+Tags ahead, data behind
+~~~~~~~~~~~~~~~~~~~~~~~
 
-While a block filters, ``lm_seq`` has ``lm_wstore`` stream the next
-block's 32 words into the shadow set and swaps the sets on the first beat
-of the next block's first RE. A load reads the sideband word first and
-sends each weight word with its exponent ``F`` and, on the uplink, the
-gain ``g_k`` of its layer (0 with downlink words).
+``lm_ingress`` writes every accepted beat into its FIFO of 128 beats with
+a tag (``re_tag_t``: job, time block, frequency block and the RE's flags)
+and sends the tag ahead to ``lm_seq`` as a ``beat_tag_t`` (the tag with
+the beat's half, first and last bits). The data stay in ingress.
+``lm_seq`` decides every array beat from its queue of these tags and sends
+the decision back as an issue (``filt_issue_t``), and ingress then puts
+the head beat on the filter port of ``lm_array``. The decision never
+waits for the FIFO head to come round a loop between the two units, and
+the data follow it by a fixed number of cycles.
 
-The rows of ``lm_array`` hold two weight sets with their exponents and
-read the active set with the operands, so the exponents travel down the
-pipeline with the beat. The gains are needed only at the output, so we keep them
-beside the rows, two sets of 16, and every beat carries the bit of its set
-to pick them there. A load writes each row's gain into a staging register
-first, which is copied into the newly active set one cycle after the swap.
-The staging is needed because the next load may start in the swap cycle,
-while beats of the old set are still in the pipeline and will read its
-gains. This costs about 790 flip-flops, against about 2,300 if the gains
-travelled with the beat like the exponents.
+Ingress starts with ``TAGQ_DEPTH`` (8) credits and sends a tag only while
+it holds one. Every issue with ``pop`` set returns a credit. A beat's tag
+leaves ingress 3 cycles after the beat is pushed at the earliest. The tag
+queue of ``lm_seq`` (``lm_seq_tagq``) has ``TAGQ_DEPTH`` entries, so it
+never overflows. As a tag enters the queue, its job is looked up on the
+``VIEW_HEAD`` port, and the job's shape (direction, M above 32 or not,
+last frequency block, nt, nsym and the number of time blocks) is in the
+entry two cycles later, normally long before the tag reaches the head. A
+head whose lookup came back for another job is looked up again. A tag that
+enters ``lm_seq`` in cycle p can issue from cycle p+3, and the 8 credits
+cover the whole loop, so the filter keeps one beat per cycle.
 
-The copy sets one rule for the loads. The next block's first word may
-reach the array in the swap cycle but not before it, or it would overwrite
-a staged gain before the copy. ``lm_seq`` starts that load in the swap
-cycle, and its first word arrives one cycle later at the earliest (a load
-of the read-ahead slot), so the margin is one cycle. The array cannot tell
-an early load from a restarted one, so the check sits in ``lm_top``, which
-sees the load requests, the words into the array and the swaps. At every
-swap it asserts that the last load into the array is whole and is the
-block being swapped in.
+The head issues when it has an egress credit and its block's weights are
+in the active set, or fully loaded in the shadow set, in which case its
+first beat carries ``swap``. Markers and REs that come out as zeros need
+no weights. One issue is one array beat. An uplink RE at M > 32 is two
+FIFO beats. A downlink RE at M > 32 is one FIFO beat that is issued twice,
+once per antenna half, the first time without ``pop``. The first beat of
+each new job waits one cycle for its cancel bit.
 
-``lm_egress`` takes each result through four register stages into its
-result FIFO. The first registers the result with its exponents and
-gains. The second looks up the job's ``out_shift``, K and M, and
-multiplies each uplink layer lane by its gain ``g_k`` (40 by 16 bits,
-exact in 56 bits). Downlink lanes and lanes 16 to 31 pass through, so
-there are 32 multipliers (16 layers, real and imaginary). The third
-stage shifts ``u 2^16`` right by ``15 + d`` when ``d > 0`` or by ``16 +
-d`` otherwise and clamps it to 18 bits, and the fourth rounds off the
-last bit, saturates to int16 and clears the lanes that are not live. For
-example, with ``d = 3`` a value ``u = 44`` becomes ``44 2^16 >> 18 = 11``
-and then ``(11 + 1) >> 1 = 6``, which is ``RHU(44, 3)``. The room flag
-counts the four stages as taken, so the ``ARRAY_FILT_LAT + 2`` results
-that can still arrive after it drops always fit.
+Ingress reads its data RAM at the head address in every cycle in which it
+holds a beat, so the read in the cycle of an issue returns the issued
+beat. One more register puts it on ``o_filt_*`` exactly ``ISSUE_LAT`` (2)
+cycles after the issue reaches ingress, with the issue's ``dir``,
+``half``, ``first``, ``last`` and ``swap``, and with the issue's ``zero``
+and ``zero_block`` in place of the FIFO tag's. Control and data therefore
+reach the array in the same cycle by construction. A filter beat reaches
+the array ``FILT_PATH_LAT`` = 1 + ``ISSUE_LAT`` = 3 cycles after
+``lm_seq`` decides it.
+
+``o_fifo_level`` is registered and only sets the build threshold, so a few
+cycles of age do no harm. Build pass pairs get the array whenever the
+filter cannot issue or the FIFO holds fewer than ``BUILD_LEVEL`` (32)
+beats.
+
+Build windows
+~~~~~~~~~~~~~
+
+Filter beats and build steps share the array's operand bus, so they must
+never reach the array input in the same cycle. The two paths from a
+decision in ``lm_seq`` differ. A filter beat takes ``FILT_PATH_LAT`` (the
+issue flop, then ``ISSUE_LAT`` in ingress) and a build step
+``BLD_PATH_LAT`` = 1 + ``BLD_GRANT_LAT`` (the grant flop, then
+``lm_wbuild``). ``BUILD_SKEW`` = ``FILT_PATH_LAT - BLD_PATH_LAT`` is +1,
+and ``lm_seq`` uses only these constants:
+
+* A grant decided in cycle g holds filter decisions off from
+  g - ``BUILD_SKEW`` to g + 2K - ``BUILD_SKEW`` - 1.
+* No grant is decided within ``BUILD_SKEW`` cycles after an issue, so a
+  beat decided just before a grant never lands on its first steps.
+
+For example, a grant decided in cycle 100 for K = 16 puts its steps on
+the array input in cycles 102 to 133. A beat decided in cycle 99 would
+also land in 102, so there is no grant in cycle 100 after an issue in
+cycle 99. The first beat after the build is decided in cycle 131 and
+lands in 134. The filter thus loses exactly 2K decision cycles per grant.
+
+``lm_array`` asserts at its operand input that ``i_filt_valid`` and
+``i_bld_valid`` are never high together (``a_one_owner``), and
+``lm_seq_filt`` asserts the same on its own copy of both paths
+(``a_array_one_owner``).
+
+Loads and swaps
+~~~~~~~~~~~~~~~
+
+While a block filters, ``lm_seq`` has ``lm_wstore`` load the next block's
+32 words into the shadow set, and the first beat of the next block's
+first RE swaps the sets. A load reads the sideband word first and sends
+each weight word with its exponent ``F`` and, on the uplink, the gain
+``g_k`` of its layer (0 with downlink words).
+
+The order of a swap and the next load's first word does not rest on path
+lengths. Every load request carries ``o_load_swaps``, the number of issues
+with ``swap`` that ``lm_seq`` has sent up to and including the cycle in
+which it first presents the request, modulo 2^``SWAP_SEQ_W`` (8).
+``lm_array`` returns ``o_swap_done``, a registered pulse, once a swap has
+passed its input stages and the staged gains have been copied into the
+new active set. This happens 4 cycles after the swap beat reaches the
+array input, a delay we call S below. ``lm_wstore`` counts the pulses
+modulo 8 and holds word 0 of a load until its count equals the load's
+``i_load_swaps``. While it waits it reads the sideband word and words 0
+and 1, so word 0 leaves 2 cycles after the pulse and the last word 33
+cycles after it.
+
+The rows hold two weight sets with their exponents and read the active
+set with the operands, so the exponents travel down the pipeline with the
+beat. The gains are needed only at the output, so we keep them beside the
+rows, two sets of 16, and every beat carries the bit of its set to pick
+them there. A load writes each row's gain into a staging register first.
+The swap and the gains run on a line of their own that is as deep as the
+stages in front of the rows, and the staging and the copy into the newly
+active set sit at that depth. The staging is needed because beats of the
+old set are still in the rows when the next load starts, and they read
+the old gains at the output.
+
+Three assertions check the order. In ``lm_array``,
+``a_load_after_swap_done`` fires on a load word between a swap and its
+pulse, and ``a_swap_whole_set`` on a swap to a set that does not hold one
+whole load. The array cannot tell an early load from a restarted one, so
+``lm_top`` keeps ``a_swap_whole_load``, which checks at every swap that
+the last load into the array is whole and is the block being swapped in.
+
+Array stages
+~~~~~~~~~~~~
+
+The 16 rows stand in four groups of four (rows 0 to 3, 4 to 7, 8 to 11
+and 12 to 15) and two halves of two groups (rows 0 to 7 and 8 to 15, the
+two columns of rows on the floorplan). Everything the rows take passes
+``ARRAY_FAN_LAT`` (3) stages: the input stage, one copy per half and one
+per group (``lm_array_group``). That holds for the shared operand bus
+(filter samples or build columns, 1,024 bits), the build row operands,
+the load data with its row, register and exponents, the beat and step
+controls, the active set and the drain requests, so beats, steps, loads,
+swaps and drains reach every row in input order and at one depth. Each
+group decodes its own load enables and derives the bias, round, load and
+alignment controls from its own copy of the beat and step pipelines. A
+row takes ``ARRAY_ROW_LAT`` (8) stages from the group stage to its result
+register.
+
+Results leave through ``ARRAY_GATHER_LAT`` (3) registers: one per group,
+one per half and the output register. A drain selects its word inside
+each group (a row in mode 0, two columns in mode 1) and clears the lanes
+that another group supplies, so the half and output registers merge the
+groups with an OR. No select gathers all 16 rows in one place, and every
+group's return path has the same depth. Each group also checks that no
+drain reads its accumulators while a build step is still in them
+(``a_drain_after_build``).
+
+=================== ======  ======  ==========================================
+Constant            Before  Now     Depth
+=================== ======  ======  ==========================================
+``ARRAY_FILT_LAT``  8       13      3 in front, 8 in the row, 3 behind, where
+                                    the group stage counts as the row's first
+``ARRAY_BLD_LAT``   4       4       counted in the rows, because drains ride
+                                    the same stages as the steps
+``ARRAY_DRAIN_LAT`` 2       6       3 in front, 3 behind
+=================== ======  ======  ==========================================
+
+``lm_array`` stops at elaboration if these do not match ``ARRAY_FAN_LAT``,
+``ARRAY_ROW_LAT`` and ``ARRAY_GATHER_LAT``. The stage copies carry keep
+attributes, so synthesis does not merge the copies of a half or a group.
+
+Egress
+~~~~~~
+
+``lm_egress`` takes each result through five registers into its result
+FIFO:
+
+========  ====================================================================
+Register  Holds
+========  ====================================================================
+1         the result as it left the array, its job sent to ``VIEW_EGRESS``
+2         the result again, while the job's ``out_shift``, K and M come back
+3         uplink layer lanes times ``g_k`` (40 by 16 bits, exact in 56),
+          shift amounts and lane masks
+4         the lanes shifted and clamped to 18 bits
+5         the lanes rounded, saturated to int16 and cleared where not live
+========  ====================================================================
+
+Downlink lanes and lanes 16 to 31 pass the multipliers by, so there are
+32 of them (16 layers, real and imaginary). The shift takes ``u 2^16``
+right by ``15 + d`` when ``d > 0`` or by ``16 + d`` otherwise, and the
+last step rounds off one bit. For example, with ``d = 3`` a value ``u =
+44`` becomes ``44 2^16 >> 18 = 11`` and then ``(11 + 1) >> 1 = 6``, which
+is ``RHU(44, 3)``.
+
+The FIFO holds ``EGRESS_CREDITS`` (32) entries of 1,048 bits (data,
+marker, direction, job, ``tlast`` and ``tuser``). Behind it an output
+register drives ``tvalid``, ``tdata``, ``tlast`` and ``tuser`` of both
+output streams. A marker leaves the FIFO only when the output register is
+free, so the stream done event never overtakes the job's last beat.
+
+``lm_seq`` starts with ``EGRESS_CREDITS`` credits and spends one for every
+issue that makes an entry in the result FIFO: the last beat of an RE or of
+a marker, and each pass of a two-pass downlink RE, which starts only with
+two credits in hand. ``lm_egress`` returns one with a registered pulse on
+``o_credit`` for every entry that leaves the FIFO, whether sent or dropped
+as a marker. The FIFO therefore never overflows, whatever the depth of the
+array and of the five registers, and egress asserts it
+(``a_never_full``).
+
+Memories of the stream path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============  ===================  =============  ===============  ======
+Memory          Module               Words x bits   Kind             Macros
+==============  ===================  =============  ===============  ======
+ingress data    ``lm_ingress_fifo``  128 x 1,053    ``lm_ram_1r1w``  17
+ingress tags    ``lm_ingress_fifo``  128 x 29       ``lm_ram_1r1w``  1
+egress results  ``lm_egress``        32 x 1,048     ``lm_ram_1r1w``  17
+tag queue       ``lm_seq_tagq``      8 entries      flops
+==============  ===================  =============  ===============  ======
+
+An ingress data word holds the beat and its ``beat_tag_t``. The tag RAM
+holds the tag alone, because the tags leave the FIFO ahead of the data.
+The ingress RAMs are tiled from ``fakeregfile_128x64`` macros. The
+egress FIFO uses half the depth of its ``fakeregfile_64x64`` macros, and
+a two-entry prefetch behind it and the output register are flops.
+
+Array budget
+~~~~~~~~~~~~
+
+At 64x16 with nb = 16 and nt = 5 an uplink time block carries 16,500 REs
+(3,300 subcarriers by 5 symbols) and lasts 62,700 cycles at one RE every
+3.8 cycles. Its REs visit each of the 207 frequency blocks once per
+symbol, which makes 1,035 block visits, and each visit loads the next
+block's weights into the shadow set. Meanwhile the array builds the next
+time block, 207 blocks of two antenna halves, which is 414 build pass
+pairs.
+
+A load takes 36 + S cycles from its request to its last word, which is 40
+cycles with S = 4. A visit filters 16 REs of two beats, 32 cycles (8 at
+the 4-subcarrier band edge), so the load and not the filter sets the
+length of a visit. A build pass pair holds the filter off for at most
+2K + ``BUILD_SKEW`` = 33 cycles, and the load goes on during it. We
+therefore count 1,035 visits of 40 cycles (41,400 cycles) and 414 pass
+pairs of 33 cycles (13,662 cycles), 55,062 of the 62,700 cycles in all.
+The count is an upper bound, because a build granted while the filter
+waits for a load overlaps that wait.
 
 Bank states
 -----------
@@ -384,11 +631,134 @@ FILLING or FULL   ``free_job`` for its job            FREE
 it may do once the last load from the other bank is issued. Writes go only
 to a filling bank and loads only from a reading bank.
 
+Bundles between units
+---------------------
+
+Every unit is a block of the floorplan, so every bundle below runs
+between blocks. Each leaves a flop in its source unit, and the top adds
+no register on the way, because ``lm_top`` is wiring apart from the
+reset gate of the port handshakes and the decode of the watchdog
+activity. The last column counts the registers that the bundle passes in
+its sink before it meets any logic other than a select or a mask, where
+that is not 0. Every ``lm_sfu`` sits inside ``lm_chol`` or ``lm_wbuild``
+and is not listed. A ready that answers a
+valid of the same bundle is listed with it. Widths are the ``$bits`` of
+the package types and of the port declarations.
+
+Job table and job events:
+
+======================  ================  ===================  =====  ====
+Bundle                  From              To                   Bits   Sink
+======================  ================  ===================  =====  ====
+fetch tag               ``lm_seq``        ``lm_regs_jobq``     5
+fetch entry             ``lm_regs_jobq``  ``lm_seq``           243
+head view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75
+                        and back
+next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75
+                        and back
+ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75
+                        and back
+egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75
+                        and back
+retire                  ``lm_regs_jobq``  ``lm_seq``           6
+cancel                  ``lm_regs_jobq``  ``lm_seq``,          32
+                                          ``lm_gram``,
+                                          ``lm_chol``,
+                                          ``lm_wbuild``,
+                                          ``lm_ingress``
+drop                    ``lm_regs_jobq``  ``lm_ingress``       32
+status event            each of           ``lm_regs_jobq``     23
+                        ``lm_gram``,
+                        ``lm_chol``,
+                        ``lm_wbuild``,
+                        ``lm_ingress``,
+                        ``lm_egress``
+weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6
+stream done             ``lm_egress``     ``lm_regs_jobq``     6
+short stream            ``lm_seq``        ``lm_regs_jobq``     6
+time block full         ``lm_wstore``     ``lm_regs_jobq``     10
+activity                ``lm_ingress``,   ``lm_regs_jobq``     6, 6
+                        ``lm_egress``
+counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,
+                        ``lm_chol``,                           22
+                        ``lm_egress``
+descriptor request      ``lm_regs_jobq``  ``lm_dma``           46
+descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264
+completion write        ``lm_regs_jobq``  ``lm_dma``           297
+completion response     ``lm_dma``        ``lm_regs_jobq``     2
+======================  ================  ===================  =====  ====
+
+Weight path:
+
+======================  ================  ===================  =====  ====
+Bundle                  From              To                   Bits   Sink
+======================  ================  ===================  =====  ====
+H request               ``lm_seq``        ``lm_dma``           58
+H beats                 ``lm_dma``        ``lm_gram``          270    1
+block token             ``lm_seq``        ``lm_gram``          186    1
+matrix                  ``lm_gram``       ``lm_chol``          252    1
+inverse                 ``lm_chol``       ``lm_wbuild``        252
+H store read            ``lm_wbuild``     ``lm_gram``          10
+H store data            ``lm_gram``       ``lm_wbuild``        1,024
+build request           ``lm_wbuild``     ``lm_seq``           7
+build grant             ``lm_seq``        ``lm_wbuild``        1
+slot release            ``lm_wbuild``     ``lm_seq``           5
+block done              ``lm_wbuild``     ``lm_seq``           186
+build steps             ``lm_wbuild``     ``lm_array``         1,540  3
+drain request           ``lm_wbuild``     ``lm_array``         6      3
+drain words             ``lm_array``      ``lm_wbuild``        2,561  1
+weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1
+record writes           ``lm_wbuild``     ``lm_dma``           1,070
+record response         ``lm_dma``        ``lm_wbuild``        7
+======================  ================  ===================  =====  ====
+
+Weight store and stream path:
+
+======================  ================  ===================  =====  ====
+Bundle                  From              To                   Bits   Sink
+======================  ================  ===================  =====  ====
+bank states             ``lm_wstore``     ``lm_seq``           22
+bank commands           ``lm_seq``        ``lm_wstore``        24
+load status             ``lm_wstore``     ``lm_seq``           3
+load words              ``lm_wstore``     ``lm_array``         1,063  3
+swap done               ``lm_array``      ``lm_wstore``        1
+beat tags               ``lm_ingress``    ``lm_seq``           30
+FIFO level              ``lm_ingress``    ``lm_seq``           8
+issues                  ``lm_seq``        ``lm_ingress``       9
+filter beats            ``lm_ingress``    ``lm_array``         1,056  3
+results                 ``lm_array``      ``lm_egress``        3,102  1
+egress credit           ``lm_egress``     ``lm_seq``           1
+======================  ================  ===================  =====  ====
+
+The bank commands are ``rd_open`` (2 bits), the load request with its
+swap count (14), ``rd_close`` (2) and ``free_job`` (6). In the weight
+writes only the data are registered at the sink, because the store
+decides on ``i_wr_valid`` in the same cycle.
+
+Inside ``lm_array`` the rows are blocks of their own. A row takes 2,119
+bits from its group stage and returns 2,736 (its two result lanes with
+their exponents and its 32 accumulators for the drain), both from flops.
+
+The widest bundle is the result bundle from ``lm_array`` to
+``lm_egress`` at 3,102 bits: 32 lanes of 80-bit sums, 32 exponents, 16
+gains and the tag. It is just above 3,000 bits. The drain words (2,561)
+and the row outputs (2,736) come next, and every other bundle is at most
+1,540 bits. The bundles of more than 1,000 bits are the five at the array
+(build steps, drain words, load words, filter beats and results), the H
+store data, the weight writes and the record writes.
+
+The ``cancel`` bits reach five units and are the only bundle with such a
+fan-out. They leave a flop in ``lm_regs_jobq`` and have no further stage
+on the way. ``drop`` goes to ``lm_ingress`` alone. The watchdog activity
+is decoded in ``lm_top`` into 32 bits from the activity of ingress and
+egress, the block done of ``lm_wbuild`` and the first beat of every
+matrix handshake between ``lm_gram`` and ``lm_chol``.
+
 Unit ports
 ----------
 
-Ports use the house prefixes. Arrays indexed by job tag have one entry per
-queue entry, ``[JOBS]``.
+Ports use the house prefixes. Vectors indexed by job tag have one bit per
+queue entry, ``[JOBS]``. The top's own ports are in the interface chapter.
 
 lm_regs_jobq
 ~~~~~~~~~~~~
@@ -396,14 +766,17 @@ lm_regs_jobq
 ==========================  ===  ==========================================
 Port                        Dir  Meaning
 ==========================  ===  ==========================================
-APB4 slave                  in   ``i_psel`` ... ``o_pslverr`` as the top
+APB4 slave                  in   ``i_psel`` ... ``o_pslverr`` as the top,
+                                 ``o_pready`` before the top's reset gate
 o_dreq_valid/ready/addr     out  descriptor read (2 beats), ``o_dreq_job``
 i_dbeat_valid/job/index     in   descriptor beats, ``i_dbeat_data``,
                                  ``i_dbeat_err``
 o_cwr_valid/ready/addr      out  completion write, ``o_cwr_data`` (256)
 i_cwr_done_valid/err        in   its response
-o_job_state                 out  ``job_state_e [JOBS]``
-o_job_cfg/load/addr         out  per entry
+i_fetch_job, o_fetch        --   fetch port, ``job_entry_t``
+i_view_job, o_view          --   ``[VIEW_PORTS]`` view ports,
+                                 ``job_view_t``
+o_retire_valid/job          out  an entry was freed
 o_job_cancel, o_job_drop    out  ``[JOBS]``
 i_stat_valid/job/flags      in   ``[NSTAT]`` events ORed into job status
 i_wpath_done_valid/job      in   from ``lm_wbuild``
@@ -421,7 +794,9 @@ lm_dma
 ==========================  ===  ==========================================
 Port                        Dir  Meaning
 ==========================  ===  ==========================================
-AXI4 master                 out  ``o_axi_*`` / ``i_axi_*`` as the top
+AXI4 master                 out  ``o_axi_*`` / ``i_axi_*`` as the top, the
+                                 valids and readies before the top's reset
+                                 gate
 i_dreq_*, o_dbeat_*         --   descriptor reads for ``lm_regs_jobq``
 i_hreq_valid/ready          in   H read: ``addr``, ``beats`` (1 to 128),
                                  ``slot``, ``job``
@@ -439,40 +814,51 @@ lm_seq
 ==========================  ===  ==========================================
 Port                        Dir  Meaning
 ==========================  ===  ==========================================
-i_job_state/cfg/addr        in   job table, ``i_job_cancel``
+o_fetch_job, i_fetch        --   fetch port of the job table
+o_head_view_job,            --   ``VIEW_HEAD`` port, for the tag queue
+i_head_view
+o_next_view_job,            --   ``VIEW_NEXT`` port, for the next bank
+i_next_view
+i_retire_valid/job          in   freed entry
+i_job_cancel                in   ``[JOBS]``
 o_hreq_*                    out  H fetch to ``lm_dma``
-o_blk_valid/ready/info      out  token to ``lm_gram``
+o_blk_valid/ready/info      out  token to ``lm_gram``, ``cfg`` filled
 i_slot_free_valid/slot      in   from ``lm_wbuild``
 i_blk_done_valid/info       in   from ``lm_wbuild``
 i_bld_req/len               in   from ``lm_wbuild``
 o_bld_grant                 out  one cycle
-i_beat_*                    in   ingress head: valid, tag, half, first, last
-o_beat_ready                out  pop into the array
-o_filt_*                    out  array filter control: valid, dir, half,
-                                 first, last, swap, tag
-i_egress_room               in   from ``lm_egress``
+i_tag_valid/tag             in   ``beat_tag_t`` from ``lm_ingress``
+i_fifo_level                in   ingress FIFO level
+o_issue_valid/issue         out  ``filt_issue_t`` to ``lm_ingress``
+i_egress_credit             in   one pulse per entry leaving egress
 i_bank_state/job/t          in   ``[BANKS]`` from ``lm_wstore``
 o_rd_open_valid/bank        out  FULL to READING
-o_load_valid/ready          out  load block: ``bank``, ``f``, ``dir``
+o_load_valid/ready          out  load block: ``bank``, ``f``, ``dir``,
+                                 ``swaps``
 i_load_zero_valid/zero      in   loaded block failed or poisoned
 i_load_done                 in   last word of the load sent to the array
 o_rd_close_valid/bank       out  READING to FREE
 o_free_job_valid/job        out  free a cancelled job's banks
+o_stream_short_valid/job    out  short job's end marker issued
 ==========================  ===  ==========================================
 
 lm_gram, lm_chol, lm_wbuild
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The three units take their job fields from the token and have no port to
+the job table. Each sees ``i_job_cancel``.
+
 ==========================  ===  ==========================================
 Port                        Dir  Meaning
 ==========================  ===  ==========================================
 i_blk_* / o_blk_ready       --   ``lm_gram``: token from ``lm_seq``
-i_hbeat_* / o_hbeat_rdy     --   ``lm_gram``: H beats from ``lm_dma``
+i_hbeat_* / o_hbeat_ready   --   ``lm_gram``: H beats from ``lm_dma``
 o_mat_valid/ready           --   ``lm_gram`` out, ``lm_chol`` in:
                                  ``first``, ``last``, ``info``, ``data``
 o_inv_valid/ready           --   ``lm_chol`` out, ``lm_wbuild`` in, same
 i_hrd_valid/slot/layer/     in   ``lm_gram`` H store read, ``o_hrd_data``
 half                             after ``HRD_LAT``
+o_bld_req/len, i_bld_grant  --   ``lm_wbuild`` build request and grant
 o_bld_*                     out  ``lm_wbuild`` to ``lm_array``: valid,
                                  first, high, conj, row (16), col (32)
 o_drain_valid/mode/index    out  ``lm_wbuild`` to ``lm_array``, and
@@ -481,6 +867,10 @@ o_wr_*                      out  ``lm_wbuild`` to ``lm_wstore``: valid,
                                  job, t, f, index, data, tb_last;
                                  ``i_wr_ready``
 o_rwr_*                     out  ``lm_wbuild`` record writes to ``lm_dma``
+o_slot_free_*,              out  ``lm_wbuild`` to ``lm_seq``
+o_blk_done_*
+o_wpath_done_valid/job      out  ``lm_wbuild`` to ``lm_regs_jobq``
+o_retry_inc, o_fail_inc     out  ``lm_chol`` counter increments
 o_stat_valid/job/flags      out  every unit that finds a condition
 ==========================  ===  ==========================================
 
@@ -498,6 +888,8 @@ o_res_*                     out  valid, dir, half, last, tag, ``data``
                                  (16 layer lanes of ``GAIN_W``, uplink)
 i_wload_*                   in   valid, dir, index, data, ``exp`` (2
                                  lanes), ``gain``
+o_swap_done                 out  a swap has passed and its gains are
+                                 active
 i_bld_*                     in   as driven by ``lm_wbuild``
 i_drain_*, o_drain_*        --   mode 0: row ``index``; mode 1: columns
                                  ``2 index`` (lanes 0 to 15) and
@@ -519,17 +911,29 @@ Port                        Dir  Meaning
 ==========================  ===  ==========================================
 i_wr_* / o_wr_ready         --   ``lm_wstore`` writes from ``lm_wbuild``
 o_bank_state/job/t          out  ``lm_wstore`` state per bank
-i_rd_open/load/rd_close/    in   ``lm_wstore`` commands from ``lm_seq``
-free_job                    
+i_rd_open/load/rd_close/    in   ``lm_wstore`` commands from ``lm_seq``,
+free_job                         ``i_load_swaps`` with every load
+i_swap_done                 in   ``lm_wstore``: swap pulse from
+                                 ``lm_array``
 o_wload_*                   out  ``lm_wstore`` to ``lm_array``, each word
                                  with its exponents and its layer's gain
+o_load_zero_*, o_load_done  out  ``lm_wstore`` to ``lm_seq``
 o_tb_full_valid/job/t       out  ``lm_wstore``: a bank turned full
-i_sant_*, i_slyr_*          in   ``lm_ingress`` stream inputs
-o_beat_*                    out  ``lm_ingress`` FIFO head, data and tag
-o_stream_short_*            out  ``lm_seq``: short job's end marker issued
+o_view_job, i_view          --   ``lm_ingress`` and ``lm_egress``: view
+                                 port of the job table
+i_job_cancel, i_job_drop    in   ``lm_ingress``
+i_sant_*, i_slyr_*          in   ``lm_ingress`` stream inputs, the
+                                 ``tready`` before the top's reset gate
+o_tag_valid/tag             out  ``lm_ingress`` beat tags to ``lm_seq``
+i_issue_valid/issue         in   ``lm_ingress`` issues from ``lm_seq``
+o_fifo_level                out  ``lm_ingress`` FIFO level
+o_filt_*                    out  ``lm_ingress`` filter beats to the array
 i_res_*                     in   ``lm_egress`` results, with
                                  ``gain`` (``g_k`` per layer lane)
-o_mant_*, o_mlyr_*          out  ``lm_egress`` stream outputs
-o_room                      out  ``lm_egress`` room for ``EGRESS_ROOM``
+o_credit                    out  ``lm_egress`` one entry left its FIFO
+o_mant_*, o_mlyr_*          out  ``lm_egress`` stream outputs, the
+                                 ``tvalid`` before the top's reset gate
 o_stream_done_valid/job     out  ``lm_egress``: end marker left
+o_activity_*, o_cnt_*       out  ``lm_ingress`` and ``lm_egress``
+                                 watchdog activity and counters
 ==========================  ===  ==========================================
