@@ -5,8 +5,10 @@ The plan was reviewed before design work by reviewers who worked concrete
 cases through it: ordinary operation, limits, errors and mode changes, and
 the budgets. Each finding below was shown with a failing case and the plan
 was fixed. A second set of cases, found later by reading the plan against
-the requirements, is listed with the prefix SR. The last column names the
-test or run that covers the case, or says that none does yet.
+the requirements, is listed with the prefix SR, and the cases found when
+the physical structure was read against the RTL with the prefix PS. The
+last column names the test or run that covers the case, or says that none
+does yet.
 
 First review
 ------------
@@ -222,3 +224,102 @@ test-wbuild_random``), the H store port per 64x16 block, the precoding of
 207 blocks (45,900 cycles against 54,000, ``make test-top_precode_207``)
 and the line-rate uplink slot (0 stall cycles, ``make
 test-top_linerate_slot``), both run on the RTL with the measured factors.
+
+Physical structure
+------------------
+
+The units are laid out as blocks, so every unit output now leaves a flop,
+no input reaches an output in the same cycle, and the array distributes
+and gathers through registered stages. These registers use up margins of
+0 to 6 cycles that the RTL relied on. The cases below were found by
+reading the planned structure against the RTL and the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - PS-1
+     - high
+     - The sequencer decided each filter beat from the head of the ingress
+       FIFO in the same cycle. With registered ports in both directions
+       the next head is known only 4 cycles after a pop, which gives 8
+       cycles per 64-antenna RE against 3.8 on the line, so the slot is
+       back-pressured. A skid buffer does not help, because the pop
+       depends on the head's tag.
+     - Ingress sends the tag of every beat ahead into a queue of
+       ``TAGQ_DEPTH`` entries in the sequencer, on credits. The sequencer
+       decides from that queue and returns registered issues, and ingress
+       puts the beat on the array exactly ``ISSUE_LAT`` cycles after each
+       issue.
+     - seq_issue, ingress_rate, top_linerate_slot, top_issue_tags,
+       ``a_tagq_no_overflow`` and ``a_filt_on_time``
+   * - PS-2
+     - high
+     - The build grant and the next filter beat met at the array with no
+       margin. A registered grant adds two flops on the build path but
+       one on the filter path, so the last build step and the first
+       filter beat land in one cycle and one of them is lost on the
+       shared operand bus. An RE and a block of weights are then wrong
+       with no error.
+     - The sequencer holds the filter off for the build steps and keeps
+       the beats decided just before a grant off its first steps, both
+       from ``BUILD_SKEW``, which the package derives from the two path
+       latencies. The array checks for one owner at its operand input.
+     - top_grant_spacing, top_grant_spacing_dl, array_tight,
+       ``a_one_owner`` in the array and ``a_array_one_owner`` in the
+       sequencer
+   * - PS-3
+     - high
+     - The next block's load starts in the swap cycle and its word 0
+       reached the array one cycle after the swap. With more flops on
+       the swap path than on the load path, word 0 arrives while the old
+       set is still active and overwrites word 0 and the staged gain of
+       the block about to be used. Layer 0 then takes the next block's
+       weights and gain at every visit.
+     - The array returns a registered swap-done pulse once the swap and
+       the gain copy have passed, and the weight store holds word 0 of
+       each load until it has counted the swaps that the load names. A
+       block load grows to 36 + S cycles (40 in the RTL), which the
+       array budget in the Microarchitecture chapter accounts for.
+     - array_narrow, wstore_normal, wstore_rules, the formal proof of
+       lm_wstore, top_grant_spacing, top_grant_spacing_dl,
+       top_issue_tags, top_swap_reset, ``a_load_after_swap_done``,
+       ``a_swap_whole_set`` and ``a_swap_whole_load``
+   * - PS-4
+     - high
+     - Egress raised its room flag while reserved + 16 <= 32, which
+       covered a loop of 10 cycles. The pipelined path adds 7 to 9, so
+       with the output held off 17 to 19 results arrive for 16 free
+       entries and one is dropped. A lost end marker hangs the job.
+     - Credits. The sequencer spends one on every beat that makes an
+       egress entry and gets one back with a registered pulse for every
+       entry that leaves the FIFO, which holds ``EGRESS_CREDITS``
+       entries.
+     - seq_credit, egress_random, egress_macros, top_backpressure_ul,
+       top_backpressure_dl, ``a_never_full``
+   * - PS-5
+     - high
+     - A drain was issued a fixed 5 cycles after the last build step. With
+       the build operands staged per group and the drain request not, a
+       downlink drain word, which takes two columns of every row, reads a
+       deep group before its last step has landed. Unequal group depths
+       also break the fixed drain latency. Whole blocks get wrong W or P,
+       which only the ZF residual check would see.
+     - Drain requests and the round, load and bias controls ride the
+       same per-group stages as the build steps, every group returns
+       through the same depth, and the package takes the build and drain
+       latencies from those depths. Each group checks that no drain
+       reads it during a build.
+     - array_tight, top_grant_spacing, top_grant_spacing_dl,
+       ``a_drain_after_build``
+
+The job table read ports showed no fault of this kind. An entry is freed
+only after both the stream and the weight path of its job are done, so
+every read finds its job still in the table, and the fetch walk now
+learns of freed entries from the retire pulse instead of scanning all 32
+job states (top_pack_shapes, regs_jobq_basic).
