@@ -31,6 +31,10 @@ Make target           What it runs
                       hand
 ``make gatesim-top``  gate_top_ul and gate_top_dl on the netlist of
                       ``lm_top`` (Gate-level replay, below), by hand
+``make portpaths``    every unit read by Yosys with the RAM wrappers as black
+                      boxes, failing on a path from an input port to an output
+                      port that passes no flop, a latch, a loop or a unit that
+                      cannot be read
 ====================  ========================================================
 
 Unit tests
@@ -83,20 +87,48 @@ wbprobe_macros         testbench, 200 blocks with the corner shapes first,
 wbprobe_throughput     steady-state cycles per 64x16 uplink block, at most
                        160
 array_random           all three modes, exponent alignment, both build
-                       passes, drains beside filter beats, swaps with loads
+                       passes, drains beside filter beats, swaps with loads,
+                       word 0 of every load held until ``o_swap_done``
+array_narrow           one RE per block, so every RE swaps and the loads run
+                       at full rate, with whole shadow sets reloaded before
+                       their swap
+array_tight            builds back to back with filter beats just before and
+                       after them, and drains exactly ``ARRAY_BLD_LAT`` after
+                       the last step in both drain modes and beside beats
 wstore_normal,         bank sequences including the early open at a time
 wstore_rules           block boundary, and wrong sequences that must raise
-                       the bank-rule flags
+                       the bank-rule flags; ``o_wr_ready`` against a
+                       reference in every cycle, loads that wait for a late
+                       swap-done pulse (200 cycles in wstore_rules)
 ingress_random,        framing rules, job numbers, drops, short and excess
-ingress_macros         symbols, clipping, timeouts, line-rate intake
+ingress_macros         symbols, clipping, timeouts, line-rate intake, with
+                       models of the table read port and of the sequencer's
+                       issues: tags within their credits, every filter beat
+                       ``ISSUE_LAT`` after its issue and equal to its tag
+ingress_ring           jobs of one or two REs, so the walk goes round the
+                       ring ahead of the issues; fails unless it met an
+                       entry that still held its old job
+ingress_rate           a full FIFO, then one issue per cycle; fails on any
+                       cycle without a tag to issue
 egress_random,         rounding and saturation against the model, lane
-egress_macros          zeroing, tuser and tlast, markers
+egress_macros          zeroing, tuser and tlast, markers, one credit for
+                       every entry; egress_macros also holds the output for
+                       1,000 cycles at one result per cycle
 seq_smoke, seq_random  44 and 160 jobs with short, missing and aborted
-                       streams, tag reuse, flush tokens, bank rules
+                       streams, tag reuse, flush tokens, bank rules, swap
+                       counts of the loads, no build step meeting a filter
+                       beat at the array
 seq_rate               a 64x16 uplink time block: filter cycles per RE and
                        the stall at every block boundary
+seq_issue              the time block of seq_rate, failing when a beat
+                       inside a block waits for the tag loop
+seq_credit             48 jobs with the egress output stopped for long
+                       holds; fails unless every credit was in use and the
+                       egress never held more than ``EGRESS_CREDITS``
 regs_jobq_basic        register map, fetch, every malformed rule, completion
-                       order, ring full, abort, watchdog, interrupts, races
+                       order, ring full, abort, watchdog, interrupts, races;
+                       the table read through its ports, including an entry
+                       read in the cycle it is freed
 dma_basic              burst splitting, 4 KiB rule, routing, outstanding
                        limit, error containment, throughput
 regs_jobq_sva,         the formally proved properties as concurrent
@@ -379,112 +411,137 @@ Test plan
 Seeds are fixed. ``make test`` runs every test below. All tests share one
 build of the top.
 
-==================  ===========================================  ==============
-Test                Stimulus                                     Covers
-==================  ===========================================  ==============
-top_regs            reset value and access type of every         register map,
-                    register, writes to read-only and            reset
-                    write-only registers, PSLVERR and read 0
-                    outside the map, an access in the first
-                    cycle after each of two resets
-top_ul_small        uplink MMSE, M = 8, K = 2, nb = 4, nt = 2,   end to end
-                    10 and 6 subcarriers, back-pressure
-top_ul_64x16        uplink MMSE 64x16, six frequency blocks      band edge,
-                    (last 4 wide), time blocks of 3, 3, 1        time blocks
-top_dl_small        downlink RZF, M = 8, K = 2, layer powers     DR-01, DR-05
-                    30 dB apart, neighbouring blocks one
-                    binade apart in their largest diagonal
-top_dl_64x16        the same at 64x16 with 5 frequency blocks    DR-01, DR-05
-top_ul_dl_mix       uplink, then a 40-block downlink job whose   DR-02, mode
-                    stream follows at full rate before its       switch
-                    weights can be ready, then uplink ZF
-top_reset_mid       reset with the source between the two        DR-07, reset
-                    beats of an RE in mid-symbol, STATUS read
-                    in the first cycle after reset, a new job
-top_sizes           32 jobs of random M, K, nb, nt, nsc, nsym,   case 4, DR-04
-                    direction and algorithm, large and small
-                    alternating, random lanes beyond M and K,
-                    back-pressure and AXI gaps changing
-                    between batches of 8
-top_sizes_100       100 jobs drawing M from 8 to 64 in steps of  case 4
-                    8, K from 1 to min(M, 16), nb from 1 to
-                    16, nt from 1 to 14, direction and
-                    algorithm, with nsc and nsym at random;
-                    memory timing and back-pressure drawn
-                    again for every batch of 10; fails unless
-                    every value of each field and every
-                    direction and algorithm pair is reached
-top_sizes_500       the same with 500 jobs (``make test-long``)  case 4
-top_faults          18 malformed descriptors, a descriptor       case 3,
-                    read error with its stream still sent,       DR-08 to
-                    SLVERR and DECERR on H beats, zero layer     DR-10, SR-1
-                    columns, singular ZF Grams, clipped
-                    samples, short and overlong symbols; then
-                    the unfaulted jobs again alone after a
-                    reset, which must give the same outputs
-top_precode_207     downlink RZF 64x16 with 207 frequency        case 2, DR-12
-                    blocks, cycles from the doorbell to
-                    ``PROGRESS`` first time block ready, at
-                    most 54,000
-top_linerate_slot   uplink MMSE 64x16, 3300 subcarriers, 14      case 1, DR-03,
-                    symbols, nt = 5, one RE every 3.8 cycles     DR-11
-                    once the first time block is ready; no
-                    cycle with ``tvalid`` high and ``tready``
-                    low on the antenna input
-top_abort_switch    abort of a 4-time-block uplink job during    case 5, DR-06
-                    its weight build with a downlink and an
-                    uplink job behind it, and of a job before
-                    its stream; followers against a
-                    fault-free run
-top_watchdog        a job cut off mid-symbol times out, its      DR-07, SR-5
-                    late beats are dropped, the next job's
-                    output starts with start of job; a queued
-                    job and a job waiting for completion-ring
-                    room do not time out
-top_short_stream    four jobs whose streams end after 3 of 14    SR-2
-                    symbols with a later time block already
-                    built, each followed by a job that must
-                    match a fault-free run
-top_errors          SLVERR on a record and a completion write,   errors, IRQ
-                    DECERR on an H read, interrupt coalescing
-                    by count and timer, TB_READY and PROGRESS
-top_robust_shardN   1,250 single-block jobs with the faults of   case 3
-                    the robustness case injected at random,
-                    from seeds 1600 + 50N to 1649 + 50N for N
-                    = 0 to 7; statuses equal to the model and
-                    unfaulted jobs identical to a fault-free
-                    run
-top_robust          the eight shards added up; fails if one is   case 3
-                    missing or failed, if two share a seed or
-                    if they do not come to 10,000 jobs
-top_num_ul          uplink blocks at loaded condition numbers    SR-3, SINR
-                    up to 10^6, identical, scaled and nearly     and gain
-                    equal layers, retried and failed ZF, at
-                    64x16, 16x4 and 8x2, weights read at the
-                    ports and judged in float64
-top_num_store       uplink ZF blocks whose layer 1 is layer 0    SR-6, SINR
-                    divided by 16 to 128, at noise variance 0    and gain of
-                    and 1, at 64x16, 16x4 and 8x2, weights       the stored
-                    read at the ports and judged in float64      rows
-top_num_dl          the same blocks on the downlink; column      SR-4, column
-                    powers read at the ports                     power
-top_dl_direction    the 64 blocks of model_dl_direction as       SR-4,
-                    downlink jobs that read every precoder       precoder
-                    word exactly; words and records against      direction
-                    the model, column power and direction
-                    against float64
-top_accuracy        384 uplink MMSE blocks at 64x16, loaded      accuracy
-                    condition numbers 10^3 and 10^5, against a
-                    float64 MMSE
-top_gain            uplink MMSE, ZF and RZF blocks at 8x4,       SR-6, egress
-                    40x6 and 64x16 whose layer gains carry to    gains
-                    2^15 or end at 65535, a weak and a dead
-                    layer, output shifts that give d > 0,
-                    d = 0, d < 0 and d past 63, filter sums on
-                    rounding ties and at both rails, and two
-                    downlink jobs. Every output is also
-                    derived from the numerics recipe.
-==================  ===========================================  ==============
+=====================  ===========================================  ==============
+Test                   Stimulus                                     Covers
+=====================  ===========================================  ==============
+top_regs               reset value and access type of every         register map,
+                       register, writes to read-only and            reset
+                       write-only registers, PSLVERR and read 0
+                       outside the map, an access in the first
+                       cycle after each of two resets
+top_ul_small           uplink MMSE, M = 8, K = 2, nb = 4, nt = 2,   end to end
+                       10 and 6 subcarriers, back-pressure
+top_ul_64x16           uplink MMSE 64x16, six frequency blocks      band edge,
+                       (last 4 wide), time blocks of 3, 3, 1        time blocks
+top_dl_small           downlink RZF, M = 8, K = 2, layer powers     DR-01, DR-05
+                       30 dB apart, neighbouring blocks one
+                       binade apart in their largest diagonal
+top_dl_64x16           the same at 64x16 with 5 frequency blocks    DR-01, DR-05
+top_ul_dl_mix          uplink, then a 40-block downlink job whose   DR-02, mode
+                       stream follows at full rate before its       switch
+                       weights can be ready, then uplink ZF
+top_reset_mid          reset with the source between the two        DR-07, reset
+                       beats of an RE in mid-symbol, STATUS read
+                       in the first cycle after reset, a new job
+top_sizes              32 jobs of random M, K, nb, nt, nsc, nsym,   case 4, DR-04
+                       direction and algorithm, large and small
+                       alternating, random lanes beyond M and K,
+                       back-pressure and AXI gaps changing
+                       between batches of 8
+top_sizes_100          100 jobs drawing M from 8 to 64 in steps of  case 4
+                       8, K from 1 to min(M, 16), nb from 1 to
+                       16, nt from 1 to 14, direction and
+                       algorithm, with nsc and nsym at random;
+                       memory timing and back-pressure drawn
+                       again for every batch of 10; fails unless
+                       every value of each field and every
+                       direction and algorithm pair is reached
+top_sizes_500          the same with 500 jobs (``make test-long``)  case 4
+top_faults             18 malformed descriptors, a descriptor       case 3,
+                       read error with its stream still sent,       DR-08 to
+                       SLVERR and DECERR on H beats, zero layer     DR-10, SR-1
+                       columns, singular ZF Grams, clipped
+                       samples, short and overlong symbols; then
+                       the unfaulted jobs again alone after a
+                       reset, which must give the same outputs
+top_precode_207        downlink RZF 64x16 with 207 frequency        case 2, DR-12
+                       blocks, cycles from the doorbell to
+                       ``PROGRESS`` first time block ready, at
+                       most 54,000
+top_linerate_slot      uplink MMSE 64x16, 3300 subcarriers, 14      case 1, DR-03,
+                       symbols, nt = 5, one RE every 3.8 cycles     DR-11, PS-1
+                       once the first time block is ready; no
+                       cycle with ``tvalid`` high and ``tready``
+                       low on the antenna input
+top_abort_switch       abort of a 4-time-block uplink job during    case 5, DR-06
+                       its weight build with a downlink and an
+                       uplink job behind it, and of a job before
+                       its stream; followers against a
+                       fault-free run
+top_watchdog           a job cut off mid-symbol times out, its      DR-07, SR-5
+                       late beats are dropped, the next job's
+                       output starts with start of job; a queued
+                       job and a job waiting for completion-ring
+                       room do not time out
+top_short_stream       four jobs whose streams end after 3 of 14    SR-2
+                       symbols with a later time block already
+                       built, each followed by a job that must
+                       match a fault-free run
+top_errors             SLVERR on a record and a completion write,   errors, IRQ
+                       DECERR on an H read, interrupt coalescing
+                       by count and timer, TB_READY and PROGRESS
+top_robust_shardN      1,250 single-block jobs with the faults of   case 3
+                       the robustness case injected at random,
+                       from seeds 1600 + 50N to 1649 + 50N for N
+                       = 0 to 7; statuses equal to the model and
+                       unfaulted jobs identical to a fault-free
+                       run
+top_robust             the eight shards added up; fails if one is   case 3
+                       missing or failed, if two share a seed or
+                       if they do not come to 10,000 jobs
+top_num_ul             uplink blocks at loaded condition numbers    SR-3, SINR
+                       up to 10^6, identical, scaled and nearly     and gain
+                       equal layers, retried and failed ZF, at
+                       64x16, 16x4 and 8x2, weights read at the
+                       ports and judged in float64
+top_num_store          uplink ZF blocks whose layer 1 is layer 0    SR-6, SINR
+                       divided by 16 to 128, at noise variance 0    and gain of
+                       and 1, at 64x16, 16x4 and 8x2, weights       the stored
+                       read at the ports and judged in float64      rows
+top_num_dl             the same blocks on the downlink; column      SR-4, column
+                       powers read at the ports                     power
+top_dl_direction       the 64 blocks of model_dl_direction as       SR-4,
+                       downlink jobs that read every precoder       precoder
+                       word exactly; words and records against      direction
+                       the model, column power and direction
+                       against float64
+top_accuracy           384 uplink MMSE blocks at 64x16, loaded      accuracy
+                       condition numbers 10^3 and 10^5, against a
+                       float64 MMSE
+top_gain               uplink MMSE, ZF and RZF blocks at 8x4,       SR-6, egress
+                       40x6 and 64x16 whose layer gains carry to    gains
+                       2^15 or end at 65535, a weak and a dead
+                       layer, output shifts that give d > 0,
+                       d = 0, d < 0 and d past 63, filter sums on
+                       rounding ties and at both rails, and two
+                       downlink jobs. Every output is also
+                       derived from the numerics recipe.
+top_pack_shapes        six rounds of 44 queued jobs, each job       job table
+                       differing in every descriptor field from     read ports
+                       the one before, directions alternating;
+                       per round one job aborted mid-stream, one
+                       aborted while queued and one uplink job
+                       ended by the watchdog
+top_backpressure_ul,   outputs held off for 200 to 900 cycles and   PS-4
+top_backpressure_dl    then released at one beat per cycle, with
+                       the inputs full, 64x16 and small jobs and
+                       one of the other direction; fails unless
+                       the holds stall the input for at least
+                       1,000 cycles and one release sends at
+                       least 16 beats in consecutive cycles
+top_grant_spacing,     nb = 1 and 2 with band-edge blocks and at    PS-2, PS-3,
+top_grant_spacing_dl   least three time blocks, streams at full     PS-5
+                       rate, so a beat waits at every grant; then
+                       single-time-block jobs with nb = 1, so a
+                       swap and a load come at every RE; uplink
+                       and downlink
+top_issue_tags         a poisoned block among narrow blocks,        PS-1, PS-3
+                       excess REs, a short symbol, an abort
+                       mid-stream, and two-pass downlink REs at
+                       M = 40 and 64
+top_swap_reset         reset between the two beats of an RE in a    PS-3
+                       narrow-block stream, then narrow jobs
+=====================  ===========================================  ==============
 
 Cover points
 ~~~~~~~~~~~~
