@@ -137,10 +137,12 @@ Registers
 All registers are 32 bits wide and word aligned, and address bits [1:0]
 are ignored. An access to an address outside this map completes with
 ``o_pslverr`` set and reads 0. A write to a read-only register is ignored
-without error, and a write-only register reads 0. ``o_pready`` is high in
-every cycle out of reset, so every access takes two cycles. Read data is
-sampled in the setup phase and a write takes effect at the end of the
-access phase.
+without error, and a write-only register reads 0. ``o_pready`` is low in
+the first cycle after reset and high in every cycle after that, so every
+access takes two cycles, also one whose setup phase is that first cycle.
+``o_pslverr`` is valid in the access phase and keeps its value until the
+next setup phase. Read data is sampled in the setup phase and a write
+takes effect at the end of the access phase.
 
 =======  ================  ======  ===========  ===================================
 Offset   Name              Access  Reset        Fields
@@ -231,8 +233,9 @@ completion when the timer is not 0. Either event clears the pending count
 and the timer. ERROR is set at once for a completion whose code is not OK
 or whose flags include PIVOT_FAIL, H_ERR or REC_ERR, and for an error
 response on a completion write. TB_READY is set every time a weight bank
-turns full. ``o_irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE
-is set in both.
+turns full. ``o_irq`` leaves a register. It rises in the cycle after a
+bit is first set in both IRQ_STATUS and IRQ_ENABLE, and it falls in the
+cycle after no bit is.
 
 PROGRESS describes the oldest job whose completion has not been started.
 Bit 9 is set once the first time block (t = 0) of that job is in a full
