@@ -233,9 +233,10 @@ completion when the timer is not 0. Either event clears the pending count
 and the timer. ERROR is set at once for a completion whose code is not OK
 or whose flags include PIVOT_FAIL, H_ERR or REC_ERR, and for an error
 response on a completion write. TB_READY is set every time a weight bank
-turns full. ``o_irq`` leaves a register. It rises in the cycle after a
-bit is first set in both IRQ_STATUS and IRQ_ENABLE, and it falls in the
-cycle after no bit is.
+turns full. ``o_irq`` leaves a register that follows the status as it is
+written, so it rises and falls in the same cycle as the IRQ_STATUS bits
+that set or clear it. A write to IRQ_ENABLE shows on ``o_irq`` one cycle
+after the register takes it.
 
 PROGRESS describes the oldest job whose completion has not been started.
 Bit 9 is set once the first time block (t = 0) of that job is in a full
