@@ -199,8 +199,19 @@ def draw(args):
     table_path = ROOT / args.table
     units = read_units(ROOT / args.units_file)
     rows = read_table(table_path)
-    if args.count <= 0 or args.count % 2:
+    if args.class_count:
+        # Rows removed from one class are replaced in that class, so the split stays half and half
+        counts = {name: 0 for name in CLASSES}
+        for name, count in args.class_count:
+            if name not in CLASSES or not count.isdigit():
+                sys.exit(f"draw: bad --class-count {name} {count}")
+            counts[name] = int(count)
+        if args.count is not None or not sum(counts.values()):
+            sys.exit("draw: give either --count or a nonzero --class-count")
+    elif args.count is None or args.count <= 0 or args.count % 2:
         sys.exit("draw: --count must be even, half control and half datapath")
+    else:
+        counts = {name: args.count // 2 for name in CLASSES}
 
     # Lines already in the table, where they were and where they are now
     taken = set()
@@ -232,8 +243,10 @@ def draw(args):
     work.mkdir(parents=True, exist_ok=True)
     drawn = []
     for name in CLASSES:
-        wanted = args.count // 2
+        wanted = counts[name]
         lines = pool[name]
+        if not wanted:
+            continue
         if args.every_unit:
             for unit in sorted({c[4]["unit"] for c in lines}):
                 own = [c for c in lines if c[4]["unit"] == unit]
@@ -478,7 +491,9 @@ def main():
     parser.add_argument("--units-file", default=UNITS)
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
-    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--count", type=int, help="rows to add, half control and half datapath")
+    draw_parser.add_argument("--class-count", nargs=2, action="append", metavar=("CLASS", "COUNT"),
+                             help="rows to add in one class, instead of --count")
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--exclude", action="append", help="skip files matching this pattern")
     draw_parser.add_argument("--every-unit", action="store_true", help="at least one row in every unit")
