@@ -2,7 +2,8 @@
 
 # Both FIFO RAMs become flops, so each word's next value is compared with its write enable in view.
 # The FIFO is 4 entries deep here instead of 128: the mutated line is in the framing logic, whose
-# behaviour does not depend on the depth, and at full depth the proof took over an hour.
+# behaviour does not depend on the depth, and at full depth the proof of the earlier FIFO took
+# over an hour.
 [gold]
 plugin -i slang
 read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress -G FIFO_DEPTH=4 gold/rtl/lm_pkg.sv gold/rtl/lm_ram_1r1w.sv gold/rtl/lm_ingress_slice.sv gold/rtl/lm_ingress_fifo.sv gold/rtl/lm_ingress.sv

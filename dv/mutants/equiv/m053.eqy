@@ -41,7 +41,7 @@ join *
 amend o_axi_wvalid
 
 # Those partitions are sequential, so a SAT check of one cycle cannot show them and ABC's PDR
-# proves them from reset instead
+# proves them over every reachable state instead
 [strategy sat]
 use sat
 depth 1
