@@ -826,6 +826,8 @@ line number, the old and new text and the test that must catch the fault. Rows a
 and a line already in the table is never drawn again. Three options shape a draw: ``--exclude``
 skips files that match a pattern, ``--every-unit`` first takes one line from each unit of a class
 and draws the rest from the lines left, and ``--test`` names one test for all the new rows.
+``--count`` is split evenly between control and datapath. When the rows that leave the table are not
+split evenly, ``--class-count`` gives each class its own number of new rows instead.
 
 ``make mutants`` runs the rows of the units marked ``yes`` in ``dv/mutants/units.tsv`` against their
 unit's own test, and a unit is marked in the landing where its own tests first pass. Each row is
@@ -854,19 +856,74 @@ as ``removed:`` when it does not build or its line is gone.
 Unit rows
 ~~~~~~~~~
 
-Every unit's tests pass, so every unit is marked ``yes``. The first draw
-(seed 20261220) gave 30 rows. Two of them (m008 and m022) left as line gone
-because their lines were rewritten after the draw, three (m001, m009 and
-m018) were re-anchored to the lines they had moved to, and a second draw
-(seed 20261221) added m031 and m032. m015 moved with the register read mux
-into ``lm_regs_jobq_apb`` and was re-anchored there with the same text,
-and the three rows of that unit were rerun after the split and are still
-killed. Of
-the 30 rows that run, ``make mutants`` reports 27 killed and 3 survivors
-proved equivalent with eqy (m014, m019 and m023, proofs in
-``dv/mutants/equiv/``), with no waiver. m024, which only changed which
-context wins the lanes, is killed by the decomposition test's check that an
-older matrix is never passed over.
+Every unit's tests pass, so every unit is marked ``yes``. The first draw (seed 20261220) gave 30
+rows. m008 and m022 left as line gone when their lines were rewritten, and a second draw (seed
+20261221) added m031 and m032 in their place.
+
+When the units were changed to drive every output from a flop, most lines moved by more than the
+five lines the run searches. We looked up each row's exact old text in its file and moved 16 unit
+rows to the nearest line that holds it. Three unit rows lost their text and were removed:
+
+- m012, because ``o_axi_rready`` of lm_dma_read now comes from a flop
+- m018, because the read step in lm_wbuild_build now adds ``HRD_TRIP``
+- m028, because the formatter realigned its line in lm_gram
+
+That left 14 control and 13 datapath rows. A fourth draw (seed 20261223, ``--class-count control 1
+--class-count datapath 2 --every-unit`` and an ``--exclude`` for the files of every other unit) took
+one line from each unit that had lost a row, and added m053 (lm_dma_write), m054 (lm_gram_fill) and
+m055 (lm_wbuild_post). The table was committed before these rows ran.
+
+``make mutants JOBS=3`` ran the 30 rows in about two minutes. 26 were killed and four survived.
+m014, m019 and m023 are the known equivalent rows. m053 was new and also survived, and was then
+proved equivalent with eqy (see below). The proofs then passed under ``make mutants-equiv``, so no
+row is waived.
+
+====  =========  ========  ==============================================  ==========
+Row   Unit       Class     Line and fault                                  Outcome
+====  =========  ========  ==============================================  ==========
+m001  wstore     control   lm_wstore 219, ``==`` to ``!=``                 killed
+m002  ingress    control   lm_ingress 225, ``==`` to ``!=``                killed
+m003  ingress    control   lm_ingress 303, ``1'b1`` to ``1'b0``            killed
+m004  regs_jobq  control   lm_regs_jobq_decode 236, ``1'b1`` to ``1'b0``   killed
+m005  seq        control   lm_seq_fetch 237, ``+`` to ``-``                killed
+m006  ingress    control   lm_ingress 308, ``&&`` to ``||``                killed
+m007  ingress    control   lm_ingress 379, ``&&`` to ``||``                killed
+m009  seq        control   lm_seq_filt 417, ``1'b1`` to ``1'b0``           killed
+m010  ingress    control   lm_ingress 538, ``<`` to ``<=``                 killed
+m011  regs_jobq  control   lm_regs_jobq_counters 41, ``1'b0`` to ``1'b1``  killed
+m013  ingress    control   lm_ingress 482, ``1'b0`` to ``1'b1``            killed
+m014  ingress    control   lm_ingress 264, ``1'b1`` to ``1'b0``            equivalent
+m015  regs_jobq  control   lm_regs_jobq_apb 233, ``1'b1`` to ``1'b0``      killed
+m031  egress     control   lm_egress 444, ``1'b0`` to ``1'b1``             killed
+m053  dma        control   lm_dma_write 165, ``+`` to ``-``                equivalent
+m016  gram       datapath  lm_gram_energy 67, ``+`` to ``-``               killed
+m017  gram       datapath  lm_gram_fill 180, ``1'b1`` to ``1'b0``          killed
+m019  gram       datapath  lm_gram_fill 168, ``<`` to ``<=``               equivalent
+m020  chol       datapath  lm_chol_intake 107, ``+`` to ``-``              killed
+m021  wbuild     datapath  lm_wbuild_post 248, ``<`` to ``<=``             killed
+m023  fp32_fma   datapath  lm_fp32_fma 122, ``<`` to ``<=``                equivalent
+m024  chol       datapath  lm_chol_sched 108, ``&&`` to ``||``             killed
+m025  fp32_fma   datapath  lm_fp32_fma 68, ``==`` to ``!=``                killed
+m026  chol       datapath  lm_chol_sched 323, ``+`` to ``-``               killed
+m027  gram       datapath  lm_gram 347, ``+`` to ``-``                     killed
+m029  chol       datapath  lm_chol_drain 90, ``-`` to ``+``                killed
+m030  chol       datapath  lm_chol_sched 196, ``1'b0`` to ``1'b1``         killed
+m032  array      datapath  lm_array_row 204, ``+`` to ``-``                killed
+m054  gram       datapath  lm_gram_fill 162, ``&&`` to ``||``              killed
+m055  wbuild     datapath  lm_wbuild_post 106, ``1'b1`` to ``1'b0``        killed
+====  =========  ========  ==============================================  ==========
+
+Most kills are a mismatch against the model or a watchdog in the testbench. m016 and m054 are
+caught earlier by concurrent assertions in lm_gram_energy and lm_gram_fill. m024, which only changes which context wins the lanes, is killed by the
+decomposition test's check that an older matrix is never passed over.
+
+m053 counts the beats of a record down instead of up. The 2-bit count starts at 0 and the last beat
+is 3, and WLAST is set for the next beat when the count plus one equals 3. Counting up, that happens
+at a count of 2. Counting down it happens at -2, which is the same 2-bit value, so WLAST still comes
+on the fourth beat. A completion is a single beat that starts with WLAST set, so it never looks at
+the count. The proof (``dv/mutants/equiv/m053.eqy``) leaves the W state and the takes unmatched and
+proves the partitions that read them with ABC's PDR. To check that it can fail, we ran it once
+against a copy that adds 2 instead, and it failed on ``o_axi_wlast``.
 
 Top-level rows
 ~~~~~~~~~~~~~~
@@ -891,13 +948,16 @@ because every row needs its own build of the top.
 
 The rows were last run on the RTL with the uplink layer gains and the
 stored uplink rows, with ``make mutants-top MUTANT_ROWS=2
-MUTANT_BUILD_JOBS=1 MUTANT_TEST_JOBS=1``. That RTL differs from the
-current one only by the swap assertion in ``lm_top``, which is not
-synthesized. Every row's text was still on its recorded line, so no row
-needed a new anchor. The unmutated copy passed all 21 top-level tests, and
-19 of the 20 rows were killed. m047 survived again and stays in the table as
-equivalent. One test ran at a time, so each killed row stopped at the first
-test it failed, which the table gives:
+MUTANT_BUILD_JOBS=1 MUTANT_TEST_JOBS=1``. That was before the units were
+changed to drive every output from a flop, and they have not been run
+since. The change moved 12 of their lines, which were re-anchored in the
+table, and removed m037 (``head_known`` in lm_seq_filt now also checks the
+cancel register) and m038 (``read_busy_r`` is gone from lm_wstore). The
+table below gives the lines as they were in that run. The unmutated copy
+passed all 21 top-level tests, and 19 of the 20 rows were killed. m047
+survived again and stays in the table as equivalent. One test ran at a
+time, so each killed row stopped at the first test it failed, which the
+table gives:
 
 =====  =========  ==============================  ========  ==================
 Row    Unit       Line and fault                  Outcome   First failing test
@@ -965,9 +1025,13 @@ alone also failed top_num_dl, where the reference flags
 and m048 were re-anchored in earlier runs to the lines their text had moved
 to, which the table gives.
 
-The equivalence proofs of m014, m019 and m023 took 96 minutes at two jobs
-on the shared machine, 83 of them for m014, whose 128 FIFO words each
-make a partition.
+The ingress now has its own beat FIFO with a data RAM and a tag RAM,
+so the proof of m014 was rewritten for it. It still uses a 4-entry FIFO
+and leaves the pushed tag unmatched, so that every word of both RAMs is
+compared with its write enable in view. The four proofs took 10 minutes
+at three jobs on the shared machine: m014 3 minutes, m019 6, and m023
+and m053 under a minute each. The proof of m014 also fails as it should
+on a copy in which the last-beat flag of a data beat is wrong.
 
 Coverage
 --------
