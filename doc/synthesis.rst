@@ -63,34 +63,42 @@ Unit results
 ------------
 
 Each row was measured by ``make synth SYNTH_TOP=<unit>`` with the
-constraints above. The row of ``lm_array`` is older. It was measured when
-the port delays referred to ``core_clock`` and the reset was timed as an
-ordinary input. Area is in µm² and includes the macros, whose count is
-given separately. Register counts are flip-flop bits after synthesis
-removed constant and duplicate bits.
+constraints above, on the RTL with the job table read ports, registered
+unit outputs and the pipelined array. ``lm_sfu`` and ``lm_fp32_fma`` did
+not change and keep their earlier rows. ``lm_array`` was synthesized with
+its 16 rows as blocks (``make synth SYNTH_TOP=lm_array
+SYNTH_BLOCKS=lm_array_row``), so its row counts the logic outside the rows
+and its area includes the 16 row blocks. Area is in µm² and includes the
+macros, whose count is given separately. Register counts are flip-flop bits
+after synthesis removed constant and duplicate bits.
 
 ============== ========= ========== ====== ========== ========
 Unit           Cells     Registers  Macros Area       Slack
 ============== ========= ========== ====== ========== ========
-lm_regs_jobq   41,165    11,330     0      5,942.5    +18 ps
-lm_dma         9,471     2,634      0      1,400.8    +415 ps
-lm_seq         4,228     329        0      546.6      +229 ps
-lm_gram        182,044   26,115     40     56,510.0   +0 ps
-lm_chol        375,948   64,588     48     64,241.6   +78 ps
+lm_regs_jobq   50,402    11,881     0      7,268.2    +21 ps
+lm_dma         11,957    3,447      0      1,783.9    +143 ps
+lm_seq         4,418     979        0      601.4      +578 ps
+lm_gram        195,822   30,834     40     58,778.3   +1 ps
+lm_chol        383,463   67,293     48     65,525.3   +53 ps
 lm_sfu         22,117    3,814      0      2,999.6    +19 ps
 lm_fp32_fma    4,235     545        0      563.8      +2 ps
-lm_wbuild      751,659   122,093    128    140,244.3  +14 ps
-lm_wstore      34,338    2,932      216    599,483.8  +227 ps
-lm_array       see below                                     +2 ps
-lm_ingress     20,349    5,430      17     7,674.1    +190 ps
-lm_egress      97,293    10,977     17     17,117.0   +31 ps
+lm_wbuild      756,870   123,985    128    141,224.6  +43 ps
+lm_wstore      34,200    2,917      216    599,422.8  +58 ps
+lm_array       142,401   44,189     0      356,795.3  +358 ps
+lm_array_row   124,273   16,863     0      17,713.8   +10 ps
+lm_ingress     16,538    4,431      18     7,342.8    +403 ps
+lm_egress      109,899   15,108     17     18,986.5   +39 ps
 ============== ========= ========== ====== ========== ========
 
-``lm_array`` was measured before the accumulator change described under
-paths to fix.
+Against the rows before this change, the read ports and the registered
+outputs add about 9,000 cells to ``lm_regs_jobq`` and 650 registers to
+``lm_seq`` (mostly its tag queue). The array's stages add about 36,900
+register bits outside the rows (counted on the elaborated RTL before and
+after), and ``lm_egress`` gains its output register and the stage that
+waits for the job table read.
 
 The macros are ``fakeram7_256x256`` (8 in ``lm_gram``, 216 in
-``lm_wstore``), ``fakeregfile_128x64`` (16 in ``lm_chol``, 17 in
+``lm_wstore``), ``fakeregfile_128x64`` (16 in ``lm_chol``, 18 in
 ``lm_ingress``) and ``fakeregfile_64x64`` (the rest, 128 of them in
 ``lm_wbuild``). ``lm_wstore`` is almost all macro area.
 
@@ -101,26 +109,25 @@ first.
 ============== ============================================ ====================================================
 Unit           Start and end                                Logic
 ============== ============================================ ====================================================
-lm_regs_jobq   ``u_decode.stage2_r`` to                     second half of the unrolled block count division
-               ``u_decode.o_done_cfg``                      (``rtl/lm_regs_jobq_decode.sv:263-268``)
-lm_dma         ``u_read.h_left_r`` to ``u_read.h_addr_r``   H fetch address update
-lm_seq         ``i_beat_tag`` to ``o_filt_swap``            combinational, FIFO head to the array issue
-                                                            (``rtl/lm_seq_filt.sv``, ``use_swap``)
-lm_gram        ``tag_r[0]`` to ``u_mac.re_re_r``            ``tag_r[0].diag`` selects 2,048 bits of column a
-                                                            (``rtl/lm_gram.sv:515``), then the 16 x 16 products
-lm_chol        ``u_second_re.product_r`` to                 add stage of an FMA (``rtl/lm_fp32_fma.sv:200-203``)
-               ``u_second_re.magnitude_r``
+lm_regs_jobq   ``cpl_next_r`` to ``wdog_count_r``           completion ring pointer into the watchdog counter
+lm_dma         ``i_cwr_valid`` to ``u_write.beat_r``        completion write request into the beat counter
+lm_seq         ``u_filt.u_tagq.rd_ptr_r`` to                tag queue head into the load request of the
+               ``u_filt.load_dir_r``                        filter side
+lm_gram        ``u_columns.read_row_r`` to                  column read select, then the 16 x 16 products
+               ``u_mac.re_im_r``
+lm_chol        ``u_first_re.addend_r`` to                   add stage of an FMA (``rtl/lm_fp32_fma.sv``)
+               ``u_first_re.magnitude_r``
 lm_sfu         ``u_fma.addend_r`` to ``u_fma.magnitude_r``  add stage of an FMA
 lm_fp32_fma    ``i_a`` to ``part_hi_r``                     operand zero test, then a 24 x 12 partial product
-lm_wbuild      ``u_factor.u_fma.addend_r`` to               add stage of the factor stage's FMA
-               ``u_factor.u_fma.magnitude_r``
-lm_wstore      ``i_load_bank`` to the chip enable of a      bank select into the macro enables
-               ``fakeram7_256x256`` macro
-lm_array       row 9 alignment                              uplink alignment shift of a row sum
-lm_ingress     ``dir_r`` to ``u_ant_skid`` data             take logic into the load enable of the 1,041-bit
-                                                            antenna skid buffer
-lm_egress      ``data1_r[1120]`` to ``scaled2_r[1623]``     40 x 17 gain product of the real part of lane 14
-                                                            (``rtl/lm_egress.sv:226``)
+lm_wbuild      ``u_scale.blk_r`` to ``u_scale.product_r``   block context into the scaling product
+lm_wstore      ``g_bank[0].u_ram.row_r`` to                 read select of the 54 macros of a bit into the
+               ``wload_data_r``                             load data register
+lm_array       ``bld_valid_r`` to ``op_half_r``             select of the shared operand bus into a half
+                                                            stage
+lm_array_row   ``shift_first_r`` to ``res_r``               uplink alignment shift of a row sum
+lm_ingress     ``dir_r`` to ``u_ant_slice`` data            take logic into the load enable of the 1,041-bit
+                                                            antenna input slice
+lm_egress      ``gain2_r`` to ``scaled3_r``                 40 x 17 gain product of an uplink lane
 ============== ============================================ ====================================================
 
 Whole design
