@@ -1124,8 +1124,11 @@ none.
 
 ``make coverage`` is run by hand and is not part of CI. It was last run on
 the RTL with the uplink layer gains and the stored uplink rows, the same
-RTL as the top-level mutation rows, which differs from the current one only
-by the swap assertion in ``lm_top``. The 54 tests were split over seven
+RTL as the top-level mutation rows. That RTL came before the job table
+read ports, the registered unit outputs, the tags sent ahead of the
+ingress data, the egress credits and the pipelined array, so the figures
+below are of the earlier RTL and ``make coverage`` has not been run on the
+current one. The 54 tests were split over seven
 make runs with ``COVERAGE_TESTS`` and ``COVERAGE_BUILD_JOBS=1``, with at
 most three tests at once, on a machine shared with layouts. The top's
 coverage build took 14 minutes, its 17 tests 7 minutes and the five script
