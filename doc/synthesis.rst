@@ -134,21 +134,35 @@ Whole design
 ------------
 
 ``make synth SYNTH_TOP=lm_top`` synthesizes the full-size design in 11 to
-13 minutes on 8 threads and needs about 20 GB of memory. It was run three
-times as the array RTL changed, once on the measured-factor weight build
-and once on the stored uplink rows.
+18 minutes on 8 threads and needs 20 to 22.5 GB of memory. It was run three
+times as the array RTL changed, once on the measured-factor weight build,
+once on the stored uplink rows and once on the present RTL with the job
+table read ports, registered unit outputs and the pipelined array.
 
 ================== ========= ========== ====== ============ ========
 Run                Cells     Registers  Macros Area         Slack
 ================== ========= ========== ====== ============ ========
-lm_top, current    3,534,703 499,685    466    1,182,449.6  +15 ps
+lm_top, present    3,615,870 552,876    467    1,197,660.8  **-23 ps**
+lm_top, stored     3,534,703 499,685    466    1,182,449.6  +15 ps
 lm_top, measured   3,471,239 497,541    466    1,174,759.8  +35 ps
 lm_top, final      2,968,022 422,079    362    1,074,313.5  +82 ps
 lm_top, second     2,952,173 422,087    362    1,072,248.0  +20 ps
 lm_top, first      2,869,784 422,331    362    1,066,581.5  **-12 ps**
 ================== ========= ========== ====== ============ ========
 
-The current run is on the RTL that stores the measured uplink rows with a
+The present run took 17.5 minutes and peaked at 22.5 GB, beside a layout
+and a test run. Against the stored run it adds 81,000 cells and 53,000
+registers, most of them in the array's fan-out and gather stages, and one
+register-file macro for the ingress tags. The estimate misses the clock
+by 23 ps (0.8 %) on the accumulator loop of one array cell
+(``u_array.g_group[1].u_group.g_row[6].u_row.g_group[0].g_cell[1].u_cell.acc_r``,
+bit 1 to bit 38), the same loop as in the stored run. The row synthesized
+alone meets the clock by 10 ps, and its layout (section Hierarchical
+layout) meets setup by 107 ps at the slow corner. The top is laid out with
+its rows as blocks, so the row's layout is the figure that holds for this
+path, and the flat estimate is listed as a known issue.
+
+The stored run is on the RTL that stores the measured uplink rows with a
 gain per layer and multiplies by it in the egress, with the present
 constraints. It took 11 minutes and peaked at about 20.7 GB. Its latest
 path is the accumulator loop of one array cell
