@@ -1,12 +1,13 @@
 # MAC array, laid out with its 16 rows as blocks (make pnr PNR_BLOCKS=lm_array_row)
 
 # Die
-# A row abstract is 300.36 um by 151.18 um. The column of rows is 2,484 um high, with a 120 um
-# channel on its left for the input registers and one of 155 um on its right for the drain and
-# result select.
+# A row abstract is 300.36 um by 151.18 um. Two columns of eight rows are 1,244 um high, with a
+# 160 um channel below and above them. The channel left of the left column is 140 um, the one
+# between the columns 300 um (the left half's gather and the right half's fan-out) and the one
+# right of the right column 155 um.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 578.88 2552.0
-export CORE_AREA = 2.16 2.16 576.72 2549.84
+export DIE_AREA = 0 0 1200.96 1572.48
+export CORE_AREA = 2.16 2.16 1198.80 1570.32
 
 # Rows and supply
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/array_place.tcl
