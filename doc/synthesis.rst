@@ -910,6 +910,63 @@ spans the whole 2.5 mm column, on M3, M5 and M7 in the channels and on M7
 alone over the rows. Two columns of eight rows, with the drain select
 between them, would halve those wires.
 
+Pipelined array
+~~~~~~~~~~~~~~~
+
+The figures above are of the array before its distribution and gather
+were pipelined. With the stages by half and group of rows the row has one
+shared operand port (``i_op_data``) instead of two, and 4,859 pins. Its
+abstract is 299.6 µm by 150.8 µm.
+
+``make pnr PNR_UNIT=lm_array_row`` on the present RTL (124,273 cells
+after synthesis) took about 21 minutes beside other jobs and meets both
+corners with no routing violation:
+
+============== ======== ======= ======== ======= ============= =============
+Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
+                                                 WC / BC       WC / BC
+============== ======== ======= ======== ======= ============= =============
+lm_array_row   +107.5   +8.5    +1037.3  +0.5    +1119 / +1392 +71 / +99
+============== ======== ======= ======== ======= ============= =============
+
+The layout has 162,966 cells without fillers and tap cells, 20,983 µm² at
+47 % utilization. ``make pnr-abstract PNR_UNIT=lm_array_row`` wrote its
+abstract and timing models, and ``make synth SYNTH_TOP=lm_array
+SYNTH_BLOCKS=lm_array_row`` gives 142,401 cells (44,189 registers) around
+the 16 rows, with an estimate that meets the clock by 358 ps.
+
+``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_row`` was tried twice
+on the present RTL, with placement neither timing nor routability driven,
+and both attempts were stopped in global routing:
+
+* The first kept the single column of 16 rows. Repair after placement
+  inserted 175,811 buffers on 79,487 nets. After the clock tree the worst
+  setup slack was -140 ps (TNS -274 ps), on the reset from ``i_rst_n`` to
+  row 15, and the worst hold slack -913 ps. The placer's routing estimate
+  gave 13.8 for the worst 5 % of the die in the vertical direction, and
+  the first global routes left 25.0 million tracks of overflow on 849,063
+  gcell edges, still 21.1 million after three more iterations, when the
+  run was stopped after about 30 minutes to free memory for the
+  synthesis of the top.
+* The second put the rows in two columns of eight, one per half, with a
+  channel for each half's stages (``syn/array_place.tcl``, die 1,201 µm
+  by 1,572 µm in ``syn/unit_lm_array.mk``). Repair after placement
+  inserted 188,551 buffers on 76,606 nets, and the vertical estimate of
+  the worst 5 % fell to 7.1. After the clock tree the worst setup slack
+  was -305 ps on the reset to row 15 and -202 ps between registers (the
+  half register of the drain gather into the drain output register), with
+  a TNS of -14.3 ns, and the worst hold slack -882 ps, on the input
+  ``i_filt_data[567]`` into the operand input register. The first global
+  routes left 22.8 million tracks of overflow on 1,235,044 gcell edges,
+  and the run was stopped after about 20 minutes.
+
+Neither attempt reached a routed design, so the array has no figures
+after routing. The overflow is still far beyond what the router can
+repair, and it is the first thing to look at. The rows block M2 to M6,
+so every bundle that crosses them runs on M7 alone, and the fan-out and
+gather stages carry about 2,300 bits to each half and each group and
+about 2,700 back.
+
 Whole top
 ~~~~~~~~~
 

@@ -1,7 +1,7 @@
 # MAC array, laid out with its 16 rows as blocks (make pnr PNR_BLOCKS=lm_array_row)
 
 # Die
-# A row abstract is 300.36 um by 151.18 um. Two columns of eight rows are 1,244 um high, with a
+# A row abstract is about 300 um by 151 um. Two columns of eight rows are 1,244 um high, with a
 # 160 um channel below and above them. The channel left of the left column is 140 um, the one
 # between the columns 300 um (the left half's gather and the right half's fan-out) and the one
 # right of the right column 155 um.
