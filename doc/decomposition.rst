@@ -195,7 +195,15 @@ beats each, in row order.
 A failed pivot check stops the attempt. The context waits until its groups
 in flight are written, then starts the next attempt from the kept input
 with the next loading. A failure in attempt 2 ends the matrix
-with a zero inverse, ``retries = 2`` and ``failed = 1``. Each retry pulses
+with a zero inverse, ``retries = 2`` and ``failed = 1``.
+
+A retry also raises the pivot threshold from 2^-20 to 2^-9 of the loaded
+diagonal. ``lm_chol_pivot`` keeps the attempt of each context itself,
+from its own check results. A failed check that leaves a retry marks the
+context, and the first pivot of the context's next attempt takes the mark
+and counts the attempt up. Any other first pivot starts attempt 0. This
+works because the first pivot of a retry always comes after the failed
+check that caused it, which an assertion checks. Each retry pulses
 ``o_retry_inc`` and each failed block ``o_fail_inc``, and a block that was
 retried or failed reports its flags on the status port when it leaves.
 

@@ -142,22 +142,48 @@ Decomposition
 ``lm_chol`` makes up to three attempts ``r = 0, 1, 2`` on the kept input
 ``A``. Attempt ``r`` uses ``A_r``, which is ``A`` with
 ``add(A[k][k], delta_r)`` on every live diagonal entry, where ``delta_0 =
-0`` (no add), ``delta_1 = 2^-26`` and ``delta_2 = 2^-23``. Dead layers are
-not loaded. The loadings do not accumulate.
+0`` (no add), ``delta_1 = 2^-15`` and ``delta_2 = 2^-12``. Dead layers are
+not loaded. The loadings do not accumulate. The pivot check of attempt
+``r`` uses the exponent ``p_r``, with ``p_0 = 20`` and ``p_1 = p_2 = 9``.
 
 Cholesky, right-looking in column order, for ``j = 0 .. K-1``::
 
     d    = A[j][j].re                     (current value)
-    fail if not (d >= A_r[j][j].re * 2^-20) or d is not finite
+    fail if not (d >= A_r[j][j].re * 2^-p_r) or d is not finite
     r_j  = rsqrt(d)
     U[j][i] = mul(A[j][i], r_j)           each component, i = j+1 .. K-1
     A[a][b] = A[a][b] - U[j][b] conj(U[j][a])
                                           j < a <= b < K
 
-``A_r[j][j] * 2^-20`` is an exact scaling. A failed pivot ends the
+``A_r[j][j] * 2^-p_r`` is an exact scaling. A failed pivot ends the
 attempt. If attempt 2 fails too, the block has failed: its G^-1 is all
 zero, ``retries = 2`` and the failure flag is set. Otherwise ``retries``
 is the number of the attempt that succeeded.
+
+The largest live diagonal of ``A`` lies in [1, 2), so a loading is
+between half and all of ``delta_r`` relative to it. A retried matrix
+therefore has a loaded condition number of about 2^15 or 2^12 in the pair
+that failed, and the FP32 Cholesky, the inverse and the rows ``t`` keep
+the direction of every column (section Filter rows). The loading is added
+to every live layer, so a retried block is solved for ``G + lam I`` with
+``lam = L0 + delta_r 2^s``. The first attempt has no loading and the
+threshold of 2^-20 passes every matrix with a loaded condition number up
+to 10^5.
+
+On a retry the threshold is raised with the loading, so that a layer that
+is too close to the others still fails. With layer ``b`` of H equal to
+layer ``a`` times ``c``, the pivot of ``b`` is about ``delta_r (1 + c^2)``
+against a loaded diagonal of about ``c^2 D + delta_r``, where ``D`` is the
+normalized diagonal of ``a``. For ``D`` between 1/2 and 2 this gives:
+
+=======================  ==============================
+Layer b of H             Outcome
+=======================  ==============================
+independent of layer a   success at once
+layer a over 16          success after one retry
+layer a over 4           success after two retries
+equal to layer a         failure
+=======================  ==============================
 
 Forward substitution for ``X = L^-1``, where ``L[i][k] = conj(U[k][i])``,
 per column ``j`` and row ``i > j``::
@@ -186,9 +212,7 @@ Post-processing
 and keeps ``s`` for the exponents. It computes no gains or record values
 from G^-1. Terms such as ``1 - lam g``, with ``lam`` the total loading,
 are small differences of large FP32 numbers for nearly dependent layers,
-and after a retry the
-rounding of the decomposition itself is larger than the retry loading, so
-nothing computed from G^-1 in FP32 predicts ``W H`` there. We measure the
+so nothing computed from G^-1 in FP32 predicts ``W H`` there. We measure the
 gains, the SINR and the column powers instead, with exact integers, on the
 rounded rows that are actually stored (see Measurement and factors).
 
@@ -269,14 +293,16 @@ The precision of a downlink column is set by ``t``. When the largest
 component of ``t(k, .)`` is at least ``2^(b-1)``, and every component is off
 by at most 1/2, the rounding turns the column by an angle ``theta`` with
 ``1 - |cos theta| <= sin^2 theta <= M 2^(1-2b)``. After a retry on
-dependent columns ``E_k`` is set by the large entries of C rather than by
-the small column of P0, and we take ``b = 7`` for such a column. Every
-live column should therefore keep ``1 - |cos theta| <= M 2^-13`` (-21 dB at
-M = 64, -30 dB at M = 8) against the float64 precoder ``H (G + lam I)^-1``
-of the integer Gram, where ``lam`` is ``L0`` plus the retry loading
-``delta_r 2^s``. This is a property of the recipe, not a requirement. On
-exactly dependent columns the recipe does not keep it (Verification,
-section Known issues).
+dependent columns ``E_k`` is set by the large entries of C along the
+dependent direction, which cancel in ``H C``, so the accumulators of such
+a column are smaller than 2^29 by roughly the loaded condition number.
+With the loadings above, ``t`` kept at least 10 bits in the direction
+tests on a layer equal to another over 4 or 16, and we take ``b = 7``. Every live column should
+therefore keep ``1 - |cos theta| <= M 2^-13`` (-21 dB at M = 64, -30 dB at
+M = 8) against the float64 precoder ``H (G + lam I)^-1`` of the integer
+Gram, where ``lam`` is ``L0`` plus the retry loading ``delta_r 2^s``. This
+is a property of the recipe, not a requirement. A faint exact copy of
+another layer keeps fewer bits (Verification, section Known issues).
 
 Measurement and factors
 -----------------------
@@ -315,8 +341,7 @@ in the units of G (integer H squared). ``sinr`` is therefore the SINR
 ``|(W H)kk|^2 / (sum_{j!=k} |(W H)kj|^2 + noise_var ||w_k||^2)`` of the
 rounded row, evaluated once in FP32 from exact sums. The factor is real,
 so it leaves ``(W H)[k][k] = 1 + j B_k / A_k``. A layer whose effective
-gain is turned by more than about 14 degrees (an exactly dependent layer
-rescued by a ZF retry can reach 66 degrees) is excluded rather than sent
+gain is turned by more than about 14 degrees is excluded rather than sent
 on with a gain error above 0.25.
 
 A live downlink layer is dead when ``Pw_k = 0``, because nothing of it

@@ -1,9 +1,10 @@
 // Pivot checks and inverse square roots of the decomposition engine
 //
 // A pivot arrives in the write stage of the group that produced it. In the next cycle we compare
-// it with its loaded diagonal scaled by 2^PIVOT_REL_EXP and issue its inverse square root to our
-// own lm_sfu, tagged with the context, unless the check fails. The result lands in the context's
-// r register, where the scale group of the step picks it up.
+// it with its loaded diagonal, scaled by 2^PIVOT_REL_EXP on a first attempt and by
+// 2^RETRY_PIVOT_REL_EXP on a retry, and issue its inverse square root to our own lm_sfu, tagged
+// with the context, unless the check fails. The result lands in the context's r register, where
+// the scale group of the step picks it up.
 module lm_chol_pivot
   import lm_pkg::*;
   import lm_chol_pkg::*;
@@ -38,7 +39,8 @@ module lm_chol_pivot
   localparam int FRAC_W = 23;
   localparam int MAG_W = FP_W - 1;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic [EXP_W-1:0] SHIFT = EXP_W'(-PIVOT_REL_EXP);
+  localparam logic [EXP_W-1:0] FIRST_SHIFT = EXP_W'(-PIVOT_REL_EXP);
+  localparam logic [EXP_W-1:0] RETRY_SHIFT = EXP_W'(-RETRY_PIVOT_REL_EXP);
   localparam logic [MAG_W-1:0] TINY = MAG_W'(1);
 
   // Thresholds
@@ -58,11 +60,38 @@ module lm_chol_pivot
   end
 
   // Check stage
-  logic             valid_r;
-  logic [CTX_W-1:0] ctx_r;
-  logic             poison_r;
-  logic [ FP_W-1:0] value_r;
-  logic [ FP_W-1:0] diag_r;
+  logic                 valid_r;
+  logic [    CTX_W-1:0] ctx_r;
+  logic                 poison_r;
+  logic                 retry_r;
+  logic [     FP_W-1:0] value_r;
+  logic [     FP_W-1:0] diag_r;
+  logic                 pass;
+
+  // Attempt of each context
+  // We follow the attempts from our own check results rather than from the scheduler, because the
+  // first pivot of the next attempt always comes after the failed check that caused it. A failed
+  // check of the last attempt ends the matrix, so the next first pivot starts attempt 0.
+  logic [ATTEMPT_W-1:0] attempt_r [CONTEXTS];
+  logic [ CONTEXTS-1:0] pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        attempt_r[c] <= '0;
+      end
+      pending_r <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (i_pivot_valid && i_pivot_first && i_pivot_ctx == CTX_W'(c)) begin
+          attempt_r[c] <= pending_r[c] ? attempt_r[c] + 1'b1 : '0;
+          pending_r[c] <= 1'b0;
+        end else if (valid_r && !pass && ctx_r == CTX_W'(c)) begin
+          pending_r[c] <= attempt_r[c] != ATTEMPT_W'(MAX_RETRIES);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,12 +105,14 @@ module lm_chol_pivot
   always_ff @(posedge i_clk) begin
     ctx_r <= i_pivot_ctx;
     poison_r <= i_pivot_poison;
+    retry_r <= i_pivot_first ? pending_r[i_pivot_ctx] : attempt_r[i_pivot_ctx] != '0;
     value_r <= i_pivot_value;
     diag_r <= i_pivot_first ? i_pivot_value : thr_r[i_pivot_ctx][i_pivot_index];
   end
 
-  // d >= diag * 2^-20 and finite; a scaled threshold below the normal range counts as the
-  // smallest positive number, which no normal d falls below
+  // d >= diag * 2^-20 (2^-9 on a retry) and finite; a scaled threshold below the normal range
+  // counts as the smallest positive number, which no normal d falls below
+  logic [EXP_W-1:0] shift;
   logic [EXP_W-1:0] diag_exp;
   logic [EXP_W-1:0] value_exp;
   logic             value_nan;
@@ -91,8 +122,8 @@ module lm_chol_pivot
   logic             value_sign;
   logic             thr_sign;
   logic             at_least;
-  logic             pass;
 
+  assign shift      = retry_r ? RETRY_SHIFT : FIRST_SHIFT;
   assign diag_exp   = diag_r[FP_W-2-:EXP_W];
   assign value_exp  = value_r[FP_W-2-:EXP_W];
   assign value_nan  = value_exp == EXP_MAX && value_r[FRAC_W-1:0] != '0;
@@ -106,8 +137,8 @@ module lm_chol_pivot
       thr_mag = '0;
     end else if (diag_exp == EXP_MAX) begin
       thr_mag = diag_r[MAG_W-1:0];
-    end else if (diag_exp > SHIFT) begin
-      thr_mag = {diag_exp - SHIFT, diag_r[FRAC_W-1:0]};
+    end else if (diag_exp > shift) begin
+      thr_mag = {diag_exp - shift, diag_r[FRAC_W-1:0]};
     end else begin
       thr_mag = TINY;
     end
@@ -185,6 +216,11 @@ module lm_chol_pivot
   a_one_rsqrt_per_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && pass |-> !waiting_r[ctx_r])
   else $error("context %0d: second inverse square root in flight", ctx_r);
+
+  a_no_first_pivot_at_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && !pass && i_pivot_valid && i_pivot_first |-> i_pivot_ctx != ctx_r)
+  else $error("context %0d: first pivot of an attempt while its previous check fails", ctx_r);
 
   a_rsqrt_was_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sfu_valid |-> waiting_r[sfu_tag])

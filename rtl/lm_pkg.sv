@@ -53,8 +53,9 @@ package lm_pkg;
 
   // Pivot check and retry loadings (FP32, normalized scale)
   localparam int PIVOT_REL_EXP = -20;
-  localparam logic [FP_W-1:0] RETRY1_LOADING = 32'h3280_0000;  // 2^-26
-  localparam logic [FP_W-1:0] RETRY2_LOADING = 32'h3400_0000;  // 2^-23
+  localparam int RETRY_PIVOT_REL_EXP = -9;
+  localparam logic [FP_W-1:0] RETRY1_LOADING = 32'h3800_0000;  // 2^-15
+  localparam logic [FP_W-1:0] RETRY2_LOADING = 32'h3980_0000;  // 2^-12
   localparam int MAX_RETRIES = 2;
 
   // Fixed latencies that several units rely on

@@ -289,7 +289,7 @@ bool decompose(const Cfp input[16][16], int k, uint32_t dead_mask, int attempt, 
     uint32_t d = a[j][j].re;
     if (check) {
       double pivot = fp_value(d);
-      double threshold = std::ldexp(fp_value(loaded_diag[j]), kPivotRelExp);
+      double threshold = std::ldexp(fp_value(loaded_diag[j]), kPivotRelExp[attempt]);
       if (!(pivot >= threshold) || !std::isfinite(pivot)) return false;
     }
     r[j] = lm_rsqrt(d);
