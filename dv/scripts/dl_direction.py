@@ -16,11 +16,14 @@ ALGORITHMS = ((ALG_ZF, "ZF"), (ALG_RZF, "RZF"))
 # Layer 1 is layer 0 over the divisor plus integer noise up to the given size. Divisor 16 is
 # rescued by one retry, divisor 4 by two (Numerics, section Decomposition).
 CHANNELS = (("exact /16", 16, 0), ("exact /4", 4, 0), ("near /16", 16, 1), ("near /4", 4, 4))
+# Faint exact copies, with layer 0 on a grid of the divisor. The first attempt can pass on them
+# because the pivot threshold is relative to the copy's own small diagonal.
+FAINT_CHANNELS = (("exact /64", 64, 0), ("exact /256", 256, 0), ("exact /1024", 1024, 0))
 TRIALS = 2
 # RZF regularization relative to the largest Gram diagonal, far below the pivot threshold, so
 # that RZF retries like ZF
 RZF_LOADING = 2.0**-32
-RETRY_LOADING = (0.0, 2.0**-26, 2.0**-23)
+RETRY_LOADING = (0.0, 2.0**-15, 2.0**-12)
 POWER_TOLERANCE_DB = 0.1
 # Direction bound of a live column, 1 - |cos| <= M 2^(1 - 2 BITS) (Numerics, section Filter rows)
 BITS = 7
@@ -43,16 +46,17 @@ def complex_h(h, m, k):
     return h[:m, :k, 0].astype(np.float64) + 1j * h[:m, :k, 1].astype(np.float64)
 
 
-def make_cases(seed):
+def make_cases(seed, channels):
     rng = np.random.default_rng(seed)
     cases = []
     for m, k in SHAPES:
         for algorithm, name in ALGORITHMS:
-            for channel, divisor, noise in CHANNELS:
+            for channel, divisor, noise in channels:
+                grid = max(16, divisor)
                 for trial in range(TRIALS):
                     h = np.zeros((64, 16, 2), dtype=np.int16)
                     h[:m, :k, :] = rng.integers(-20000, 20001, size=(m, k, 2))
-                    base = rng.integers(-2047, 2048, size=(m, 2)) * 16
+                    base = rng.integers(-(32767 // grid), 32767 // grid + 1, size=(m, 2)) * grid
                     h[:m, 0, :] = base
                     h[:m, 1, :] = base // divisor + rng.integers(-noise, noise + 1, size=(m, 2))
                     reg_term = 0
@@ -127,6 +131,7 @@ class Tally:
         self.columns = []
         self.blocks = {}
         self.dropped = 0
+        self.dropped_layers = []
         self.worst_power = 0.0
 
     def error(self, text):
@@ -152,6 +157,7 @@ def check_block(case, block, p, tally, stages=None):
                 tally.error(f"{case.label} layer {layer}: dead layer with precoder words")
             if np.linalg.norm(ref[:, layer]) > 0.0:
                 tally.dropped += 1
+                tally.dropped_layers.append(f"{case.label} layer {layer}")
                 print(f"  layer {layer}: dropped as dead, float64 column norm {np.linalg.norm(ref[:, layer]):.3e}")
             continue
         power = float(np.sum(np.abs(p[:, layer]) ** 2))
@@ -310,10 +316,12 @@ def main():
     parser.add_argument("--harness")
     parser.add_argument("--runner", default="top_num_dl", help="harness test that runs a job file")
     parser.add_argument("--only", help="run only the cases whose label contains this text")
+    parser.add_argument("--faint", action="store_true", help="faint exact copies instead of the retried channels")
     args = parser.parse_args()
 
     tally = Tally()
-    cases = [case for case in make_cases(args.seed) if not args.only or args.only in case.label]
+    channels = FAINT_CHANNELS if args.faint else CHANNELS
+    cases = [case for case in make_cases(args.seed, channels) if not args.only or args.only in case.label]
     if not cases:
         print(f"FAIL: no case matches {args.only!r}")
         return 1
@@ -330,7 +338,9 @@ def main():
         return 1
 
     summary(tally)
-    if not args.only:
+    for layers in tally.dropped_layers:
+        tally.error(f"{layers}: dropped as dead with a non-zero column")
+    if not args.only and not args.faint:
         cover(tally)
     for error in tally.errors:
         print(f"FAIL: {error}")

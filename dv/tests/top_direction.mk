@@ -13,3 +13,10 @@ top_dl_direction_TOP := dv/scripts/dl_direction.py
 top_dl_direction_ARGS := top --name top_dl_direction --seed 1 --lib $(MODEL_LIB) --harness $(HARNESS_BIN) \
   --runner top_num_dl
 test-top_dl_direction: $(HARNESS_BIN) $(MODEL_LIB)
+
+# Faint exact copies (layer 1 equal to layer 0 over 64, 256 or 1024), on the model
+TESTS += model_dl_faint_direction
+model_dl_faint_direction_KIND := py
+model_dl_faint_direction_TOP := dv/scripts/dl_direction.py
+model_dl_faint_direction_ARGS := model --faint --name model_dl_faint_direction --seed 1 --lib $(MODEL_LIB)
+test-model_dl_faint_direction: $(MODEL_LIB)
