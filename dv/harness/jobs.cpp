@@ -1,6 +1,7 @@
 // Job descriptors, channel estimates and input streams
 #include "jobs.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstring>
 
@@ -202,6 +203,34 @@ StreamSegment stream_segment(const Job &job) {
   segment.beats_per_re = job.config.beats_per_re();
   segment.label = job.label;
   return segment;
+}
+
+// Dependent layers
+
+void make_dependent(Bench &bench, Job &job, int source, int copy, int divisor, int noise) {
+  JobConfig &config = job.config;
+  double largest = 0.0;
+  for (ChannelBlock &block : job.channel) {
+    for (int a = 0; a < config.m; ++a) {
+      for (int part = 0; part < 2; ++part) {
+        int base = 16 * bench.uniform(-2047, 2047);
+        block.h[a][source][part] = static_cast<int16_t>(base);
+        block.h[a][copy][part] = static_cast<int16_t>(base / divisor + bench.uniform(-noise, noise));
+      }
+    }
+    for (int j = 0; j < config.k; ++j) {
+      double power = 0.0;
+      for (int a = 0; a < config.m; ++a)
+        for (int part = 0; part < 2; ++part) power += static_cast<double>(block.h[a][j][part]) * block.h[a][j][part];
+      largest = std::max(largest, power);
+    }
+  }
+
+  if (config.algorithm == ALG_RZF) {
+    config.reg_term = static_cast<uint32_t>(std::max(1.0, std::round(std::ldexp(largest, -32))));
+    job.descriptor = encode_descriptor(config);
+    job.label = config.text();
+  }
 }
 
 // Eigenvalues of the Hermitian Gram by cyclic Jacobi on its real 2K x 2K form
