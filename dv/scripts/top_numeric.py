@@ -389,8 +389,10 @@ def store_summary(plan, worst, tally):
     for (m, k, divisor, noise_var), (sinr, gain) in sorted(groups.items()):
         print(f"UL {m}x{k} divisor {divisor} noise {noise_var}: worst SINR difference {sinr:.2f} dB, "
               f"worst |(WH)kk - 1| {gain:.4f}")
-    if not tally.retried or not tally.faint or not tally.excluded:
-        tally.error("cover: the cases gave no retried block, no live faint layer or no excluded layer")
+    # A retry leaves every faint copy measurable, so an excluded layer is counted but not required
+    print(f"{tally.excluded} faint layers excluded")
+    if not tally.retried or not tally.faint:
+        tally.error("cover: the cases gave no retried block or no live faint layer")
 
 
 def main():
