@@ -260,9 +260,9 @@ and of each other. Each case runs 4 blocks per shape with seed 1.
 ==========================  ===========================================  ==========================
 Test                        Channels                                     Result
 ==========================  ===========================================  ==========================
-model_sr3_zf_retry_sinr     uplink ZF, M = 32, K = 2 and 4, second       passed, 7 of 8 dependent
-                            layer 1/16 of the first (one retry)          layers weak, SINR error
-                                                                         below 0.01 dB
+model_sr3_zf_retry_sinr     uplink ZF, M = 32, K = 2 and 4, second       passed, no dependent layer
+                            layer 1/16 of the first (one retry)          weak, SINR error below
+                                                                         0.01 dB
 model_sr4_dl_column_power   downlink RZF, M = 32, K = 2, two equal       passed, powers within
                             columns, loading 2e-4 of the diagonal        1e-5 of 1
 model_sr_identical_layers   uplink MMSE and downlink RZF, layers 0 and   passed, 144 layers, SINR
@@ -272,9 +272,9 @@ model_sr_loaded_condition   uplink MMSE and downlink RZF, loaded         passed,
                             condition numbers 1e4, 1e5 and 1e6, 64x16    error below 0.001 dB, gain
                             and 8x2                                      error 0.05 of its bound,
                                                                          power within 0.0001 dB
-model_sr_zf_singular        uplink ZF, layer 1 equal to layer 0 over     passed, 139 layers, 5
+model_sr_zf_singular        uplink ZF, layer 1 equal to layer 0 over     passed, 144 layers, none
                             16, 4 and 1 (one retry, two retries,         weak, SINR error below
-                            failure), 64x16 and 8x2                      0.001 dB, gain error 0.77
+                            failure), 64x16 and 8x2                      0.001 dB, gain error 0.003
                                                                          of its bound
 model_sr_rzf_dependent      downlink RZF, column 1 equal to column 0     passed, 144 layers, power
                             plus 1e-2 or 1e-3 of its size in noise,      within 0.0001 dB
@@ -282,13 +282,17 @@ model_sr_rzf_dependent      downlink RZF, column 1 equal to column 0     passed,
                             diagonal, 64x16 and 8x2
 model_sr_zf_store_rounding  uplink ZF, noise variance 0, layer 1 equal   passed, SINR error below
                             to layer 0 over 64 at 8x2 and over 32 at     0.01 dB, stored gain error
-                            64x16, 40 blocks per shape                   0.2395, the measured one
-model_dl_direction          downlink ZF and RZF (regularization 2^-32    fails (known issue), 25 of
-                            of the largest diagonal), layer 1 equal to   476 live columns above the
-                            layer 0 over 16 or 4, exactly or plus        direction bound, power
-                            integer noise up to 1 or 4, at 64x16, 32x8,  within 0.0003 dB
-                            16x4 and 8x2, 2 blocks each; column power
-                            and direction against float64
+                            64x16, 40 blocks per shape                   0.0316, the measured one
+model_dl_direction          downlink ZF and RZF (regularization 2^-32    passed, 480 live columns,
+                            of the largest diagonal), layer 1 equal to   the worst 30 dB below its
+                            layer 0 over 16 or 4, exactly or plus        bound, ``t`` keeps 10 to
+                            integer noise up to 1 or 4, at 64x16, 32x8,  15 bits, power within
+                            16x4 and 8x2, 2 blocks each; column power    0.0001 dB, no layer
+                            and direction against float64                dropped
+model_dl_faint_direction    as model_dl_direction, with layer 1 an       fails (known issue), 18
+                            exact copy of layer 0 over 64, 256 or 1024   RZF layers dropped as dead
+                                                                         and 1 column above the
+                                                                         bound
 ==========================  ===========================================  ==========================
 
 ``model_dl_direction`` also holds every live column to the direction bound
@@ -298,8 +302,9 @@ the loading of the attempt that succeeded. For each column it prints the
 same error for ``H G^-1`` and for ``H C`` rebuilt from the array operands,
 and the bits that ``t`` keeps, so a failure can be placed in the
 decomposition, the downlink scaling and block floating point, or the
-rounding of ``t``. The test fails if a shape and algorithm gives no block
-with one retry or none with two.
+rounding of ``t``. A layer reported dead whose float64 column is not zero
+fails the test. ``model_dl_direction`` also fails if a shape and
+algorithm gives no block with one retry or none with two.
 
 Top-level testbench
 -------------------
@@ -557,9 +562,9 @@ top_robust          pass                           10,000 jobs of the eight
                                                    shards
 top_num_ul          pass    55,738       17        see below
 top_num_store       pass    200,694      49        see below
-top_num_dl          pass    24,102       6         see below
-top_dl_direction    fail    32,906       10        148 jobs, see Known
-                                                   issues
+top_num_dl          pass    24,151       6         see below
+top_dl_direction    pass    30,660       10        136 jobs, words and
+                                                   records equal the model's
 top_accuracy        pass    242,523      128       worst layer -68.3 dB at
                                                    10^3, -45.2 dB at 10^5
 top_gain            pass    47,714       19        58 carried gains, ties and
@@ -689,7 +694,9 @@ are those of the table above, except that ``|(WH)kk - 1|`` is only held to
 0.25. A faint layer's row keeps the turn ``B_k / A_k`` of its measured
 row, which can exceed ``1/sqrt(SINR)`` at such low noise, and the
 numerics chapter only excludes a layer above 0.25. The test fails if no
-block was retried, no faint layer was measured or no layer was excluded.
+block was retried or no faint layer was measured. It counts the faint
+layers that are excluded, but the retry loadings leave every faint copy
+of its channels measurable, so none is.
 
 All three tests pass the comparison with the model and the float64 bounds:
 
@@ -700,16 +707,14 @@ top_num_ul     36 blocks, 242 live layers measured, 6 retried and 3 failed
                blocks. The worst SINR difference is 0.004 dB and the worst
                ``|(WH)kk - 1|`` is 0.44 of its bound.
 top_num_store  88 blocks, 448 live layers measured, 44 retried blocks and
-               12 faint layers excluded. The worst SINR difference is
-               0.01 dB and the worst ``|(WH)kk - 1|`` is 0.096. On the RTL
+               no faint layer excluded. The worst SINR difference is
+               0.01 dB and the worst ``|(WH)kk - 1|`` is 0.055. On the RTL
                before the stored-row fix the test failed 21 checks at 8x2 and
                16x4, with a record of 90.0 dB for weights of 77.7 dB at its
                worst (8x2, divisor 64, noise 0).
-top_num_dl     36 blocks, 238 live layers measured, 5 retried and 4 failed
-               blocks. Every column power lies within -0.0004 to +0.0005 dB.
-               In the 16x4 and 8x2 ZF blocks with layer 1 equal to layer 0
-               over 16, column 1 has zero measured power after the retry and
-               is reported dead.
+top_num_dl     36 blocks, 242 live layers measured, 6 retried and 3 failed
+               blocks. Every column power lies within -0.0004 to +0.0005 dB,
+               and no layer is reported dead.
 =============  ==============================================================
 
 They were measured with ``make test-top_num_ul``, ``make
@@ -1083,27 +1088,24 @@ Narrow frequency blocks        A block boundary after a block of n REs
 Coverage in CI                 ``make coverage`` has completed by hand but
                                is not in CI until a run on an idle machine
                                is timed.
-Downlink direction on          After a ZF or RZF retry on exactly dependent
-dependent columns              columns the dependent layer's precoder column
-                               leaves at unit power but can point the wrong
-                               way. ``make test-model_dl_direction`` and
-                               ``make test-top_dl_direction``, whose RTL
-                               words and records equal the model's, find
-                               25 of 476 live columns in 64 blocks above
-                               the direction bound of the numerics chapter,
-                               the worst at -0.1 dB (``|cos|`` of 0.02). In
-                               23 of them the direction is already lost in
-                               the FP32 G^-1, whose rounding exceeds the
-                               retry loading, so a wider ``t`` would not
-                               help. In the other 2 (8x2 RZF, layer 1 equal
-                               to layer 0 over 16) G^-1 is exact but ``t``
-                               keeps 3 bits, at -21.7 and -22.6 dB against
-                               a bound of -30.1 dB. On the dependent pair
-                               ``t`` keeps 1 to 10 bits rather than the 7
-                               assumed, and in four 8x2 ZF blocks layer 1
-                               is dropped as dead. Nearly dependent columns
-                               keep 15 bits and stay below -69 dB. Both
-                               tests are listed as known failures.
+Faint dependent layers         With RZF at a regularization far below the
+                               pivot threshold (2^-32 of the largest
+                               diagonal), a layer that is an exact copy of
+                               another over 64 to 1024 passes the first
+                               attempt, because the threshold is relative
+                               to the copy's own small diagonal. Such a
+                               block is decomposed at a loaded condition
+                               number near 2^32. ``make
+                               test-model_dl_faint_direction`` finds 18 of
+                               its 24 RZF copies dropped as dead with a
+                               non-zero column, and one column 3.2 dB above
+                               the direction bound. Its ZF copies retry once
+                               and keep the bound. A first-attempt
+                               threshold relative to the largest diagonal
+                               would retry these blocks, but it would also
+                               change which uplink blocks retry in the
+                               numeric tests. The test is listed as a known
+                               failure.
 Uplink gains in the array      The array copies the staged layer gains into
                                the new weight set one cycle after the swap,
                                so the next block's first load word must not
