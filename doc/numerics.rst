@@ -164,7 +164,7 @@ The largest live diagonal of ``A`` lies in [1, 2), so a loading is
 between half and all of ``delta_r`` relative to it. A retried matrix
 therefore has a loaded condition number of about 2^15 or 2^12 in the pair
 that failed, and the FP32 Cholesky, the inverse and the rows ``t`` keep
-the direction of every column (section Filter rows). The loading is added
+the direction of the rescued columns (section Filter rows). The loading is added
 to every live layer, so a retried block is solved for ``G + lam I`` with
 ``lam = L0 + delta_r 2^s``. The first attempt has no loading and the
 threshold of 2^-20 passes every matrix with a loaded condition number up
@@ -297,12 +297,13 @@ dependent columns ``E_k`` is set by the large entries of C along the
 dependent direction, which cancel in ``H C``, so the accumulators of such
 a column are smaller than 2^29 by roughly the loaded condition number.
 With the loadings above, ``t`` kept at least 10 bits in the direction
-tests on a layer equal to another over 4 or 16, and we take ``b = 7``. Every live column should
-therefore keep ``1 - |cos theta| <= M 2^-13`` (-21 dB at M = 64, -30 dB at
-M = 8) against the float64 precoder ``H (G + lam I)^-1`` of the integer
-Gram, where ``lam`` is ``L0`` plus the retry loading ``delta_r 2^s``. This
-is a property of the recipe, not a requirement. A faint exact copy of
-another layer keeps fewer bits (Verification, section Known issues).
+tests on a layer equal to another over 4 or 16, and we take ``b = 7``.
+Every live column should therefore keep ``1 - |cos theta| <= M 2^-13``
+(-21 dB at M = 64, -30 dB at M = 8) against the float64 precoder ``H (G +
+lam I)^-1`` of the integer Gram, where ``lam`` is ``L0`` plus the retry
+loading ``delta_r 2^s``. This is a property of the recipe, not a
+requirement. A faint exact copy of another layer that passes the first
+attempt keeps fewer bits (Verification, section Known issues).
 
 Measurement and factors
 -----------------------
@@ -345,7 +346,9 @@ gain is turned by more than about 14 degrees is excluded rather than sent
 on with a gain error above 0.25.
 
 A live downlink layer is dead when ``Pw_k = 0``, because nothing of it
-can be transmitted. Otherwise::
+can be transmitted. The column of P0 of a live layer is never zero in
+exact arithmetic, so this is a loss of precision in ``t``, which the
+retry loadings keep away from the rescued columns. Otherwise::
 
     f_k   = rsqrt(cvt(Pw_k))
     value = cvt(Pw_k) 2^(2 (Z_k - u_k))
