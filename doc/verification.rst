@@ -1107,14 +1107,14 @@ Faint dependent layers         With RZF at a regularization far below the
                                numeric tests. The test is listed as a known
                                failure.
 Weight build testbench         ``make test-wbuild_random`` stops in its
-                               plan: its search for a block that needs
+                               plan. Its search for a block that needs
                                exactly one retry uses two equal layers at a
                                quarter of the amplitude of the others, which
-                               the retry loadings of 2^-15 and 2^-12 rescue
-                               in the first retry or not at all. Its cover
-                               of a weak uplink layer and a zero-power
-                               downlink column also came from ZF copies
-                               over 16, which these loadings keep
+                               the retry loadings of 2^-15 and 2^-12 nearly
+                               always rescue only in the second retry. Its
+                               cover of a weak uplink layer and a
+                               zero-power downlink column also came from ZF
+                               copies over 16, which these loadings keep
                                measurable. Equal layers at an eighth of the
                                amplitude give both retry counts in the
                                model, and an RZF or MMSE copy over 256 at a
