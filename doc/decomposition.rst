@@ -118,7 +118,7 @@ inputs of the next scale group. Dead layers get no loading, and the
 loading of attempt 0 is an add of -0, which leaves the value unchanged.
 At step 0 the off-diagonal operands are read from the kept input, so only
 the diagonals need a group of their own. The loaded diagonals are also
-kept as the thresholds of the pivot checks.
+kept for the pivot checks of a retry.
 
 Chain and schedule
 ------------------
@@ -197,12 +197,12 @@ in flight are written, then starts the next attempt from the kept input
 with the next loading. A failure in attempt 2 ends the matrix
 with a zero inverse, ``retries = 2`` and ``failed = 1``.
 
-A retry also raises the pivot threshold from 2^-20 to 2^-9 of the loaded
-diagonal. ``lm_chol_pivot`` keeps the attempt of each context itself,
-from its own check results. A failed check that leaves a retry marks the
-context, and the first pivot of the context's next attempt takes the mark
-and counts the attempt up. Any other first pivot starts attempt 0. This
-works because the first pivot of a retry always comes after the failed
+The first attempt checks every pivot against the fixed value 2^-20, and
+a retry against 2^-9 of the pivot's loaded diagonal. ``lm_chol_pivot``
+keeps the attempt of each context itself, from its own check results. A
+failed check that leaves a retry marks the context, and the first pivot
+of the context's next attempt takes the mark and counts the attempt up.
+Any other first pivot starts attempt 0. This works because the first pivot of a retry always comes after the failed
 check that caused it, which an assertion checks. Each retry pulses
 ``o_retry_inc`` and each failed block ``o_fail_inc``, and a block that was
 retried or failed reports its flags on the status port when it leaves.

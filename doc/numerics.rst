@@ -143,38 +143,55 @@ Decomposition
 ``A``. Attempt ``r`` uses ``A_r``, which is ``A`` with
 ``add(A[k][k], delta_r)`` on every live diagonal entry, where ``delta_0 =
 0`` (no add), ``delta_1 = 2^-15`` and ``delta_2 = 2^-12``. Dead layers are
-not loaded. The loadings do not accumulate. The pivot check of attempt
-``r`` uses the exponent ``p_r``, with ``p_0 = 20`` and ``p_1 = p_2 = 9``.
+not loaded. The loadings do not accumulate. The pivot threshold of column
+``j`` is ``T_0 = 2^-20`` on the first attempt and ``T_r = A_r[j][j].re *
+2^-9`` on attempts 1 and 2, which is an exact scaling.
 
 Cholesky, right-looking in column order, for ``j = 0 .. K-1``::
 
     d    = A[j][j].re                     (current value)
-    fail if not (d >= A_r[j][j].re * 2^-p_r) or d is not finite
+    fail if not (d >= T_r) or d is not finite
     r_j  = rsqrt(d)
     U[j][i] = mul(A[j][i], r_j)           each component, i = j+1 .. K-1
     A[a][b] = A[a][b] - U[j][b] conj(U[j][a])
                                           j < a <= b < K
 
-``A_r[j][j] * 2^-p_r`` is an exact scaling. A failed pivot ends the
-attempt. If attempt 2 fails too, the block has failed: its G^-1 is all
-zero, ``retries = 2`` and the failure flag is set. Otherwise ``retries``
-is the number of the attempt that succeeded.
+A failed pivot ends the attempt. If attempt 2 fails too, the block has
+failed: its G^-1 is all zero, ``retries = 2`` and the failure flag is set.
+Otherwise ``retries`` is the number of the attempt that succeeded.
 
-The largest live diagonal of ``A`` lies in [1, 2), so a loading is
-between half and all of ``delta_r`` relative to it. A retried matrix
-therefore has a loaded condition number of about 2^15 or 2^12 in the pair
-that failed, and the FP32 Cholesky, the inverse and the rows ``t`` keep
-the direction of the rescued columns (section Filter rows). The loading is added
-to every live layer, so a retried block is solved for ``G + lam I`` with
-``lam = L0 + delta_r 2^s``. The first attempt has no loading and the
-threshold of 2^-20 passes every matrix with a loaded condition number up
-to 10^5.
+The largest live diagonal of ``A`` lies between 1 and 2, so the fixed
+threshold of the first attempt is 2^-20 to 2^-21 of it. In exact
+arithmetic no Cholesky pivot is below the smallest eigenvalue, and the
+largest eigenvalue is at least the largest diagonal. A matrix with a
+loaded condition number up to 10^5 (about 2^16.6) therefore has no pivot
+below 2^-16.6, which leaves a factor of about 10 for rounding, and every
+block of the accuracy targets succeeds at once. A threshold relative to
+the pivot's own diagonal would not catch a faint copy. With layer ``b`` of
+H equal to layer ``a`` over 64 to 1024, the diagonal of ``b`` is 2^-12 to
+2^-20 of ``D`` and its pivot is rounding noise plus any RZF term, near
+2^-32 of ``D`` for a regularization of 2^-32 of the largest diagonal.
+That pivot can pass 2^-20 of its own diagonal and leave a loaded condition
+number near 2^32, past the 24-bit mantissa, while against 2^-20 it fails
+and the block succeeds after one retry. Note that a layer more than about
+60 dB below the strongest (own diagonal under 2^-20) always retries, even
+when it is independent of the others, and the loading then outweighs its
+own diagonal.
 
-On a retry the threshold is raised with the loading, so that a layer that
-is too close to the others still fails. With layer ``b`` of H equal to
-layer ``a`` times ``c``, the pivot of ``b`` is about ``delta_r (1 + c^2)``
-against a loaded diagonal of about ``c^2 D + delta_r``, where ``D`` is the
-normalized diagonal of ``a``. For ``D`` between 1/2 and 2 this gives:
+A retried matrix has a loading between half and all of ``delta_r``
+relative to its largest live diagonal. It therefore has a loaded
+condition number of about 2^15 or 2^12 in the pair that failed, and the
+FP32 Cholesky, the inverse and the rows ``t`` keep the direction of the
+rescued columns (section Filter rows). The loading is added to every live
+layer, so a retried block is solved for ``G + lam I`` with ``lam = L0 +
+delta_r 2^s``.
+
+On a retry the threshold follows the loaded diagonal of the pivot, so
+that a layer that is too close to the others still fails. With layer
+``b`` of H equal to layer ``a`` times ``c``, the pivot of ``b`` is about
+``delta_r (1 + c^2)`` against a loaded diagonal of about ``c^2 D +
+delta_r``, where ``D`` is the normalized diagonal of ``a``. For ``D``
+between 1/2 and 2 and the other layers at a comparable power this gives:
 
 =======================  ==============================
 Layer b of H             Outcome

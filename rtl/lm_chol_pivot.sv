@@ -1,7 +1,7 @@
 // Pivot checks and inverse square roots of the decomposition engine
 //
 // A pivot arrives in the write stage of the group that produced it. In the next cycle we compare
-// it with its loaded diagonal, scaled by 2^PIVOT_REL_EXP on a first attempt and by
+// it with 2^PIVOT_FLOOR_EXP on a first attempt, and with its loaded diagonal scaled by
 // 2^RETRY_PIVOT_REL_EXP on a retry, and issue its inverse square root to our own lm_sfu, tagged
 // with the context, unless the check fails. The result lands in the context's r register, where
 // the scale group of the step picks it up.
@@ -39,7 +39,7 @@ module lm_chol_pivot
   localparam int FRAC_W = 23;
   localparam int MAG_W = FP_W - 1;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic [EXP_W-1:0] FIRST_SHIFT = EXP_W'(-PIVOT_REL_EXP);
+  localparam logic [EXP_W-1:0] FIRST_SHIFT = EXP_W'(-PIVOT_FLOOR_EXP);
   localparam logic [EXP_W-1:0] RETRY_SHIFT = EXP_W'(-RETRY_PIVOT_REL_EXP);
   localparam logic [MAG_W-1:0] TINY = MAG_W'(1);
 
@@ -65,8 +65,9 @@ module lm_chol_pivot
   logic                 poison_r;
   logic                 retry_r;
   logic [     FP_W-1:0] value_r;
-  logic [     FP_W-1:0] diag_r;
+  logic [     FP_W-1:0] base_r;
   logic                 pass;
+  logic                 retry;
 
   // Attempt of each context
   // We follow the attempts from our own check results rather than from the scheduler, because the
@@ -101,22 +102,33 @@ module lm_chol_pivot
     end
   end
 
-  // The first pivot is its own loaded diagonal, which is written in this same cycle
+  // Threshold base
+  // The first attempt compares with 1.0 rather than the pivot's own diagonal, because the largest
+  // live diagonal is normalized to [1, 2] and a faint copy of another layer must fail too. On a
+  // retry the first pivot is its own loaded diagonal, which is written in this same cycle.
+  assign retry = i_pivot_first ? pending_r[i_pivot_ctx] : attempt_r[i_pivot_ctx] != '0;
+
   always_ff @(posedge i_clk) begin
     ctx_r <= i_pivot_ctx;
     poison_r <= i_pivot_poison;
-    retry_r <= i_pivot_first ? pending_r[i_pivot_ctx] : attempt_r[i_pivot_ctx] != '0;
+    retry_r <= retry;
     value_r <= i_pivot_value;
-    diag_r <= i_pivot_first ? i_pivot_value : thr_r[i_pivot_ctx][i_pivot_index];
+    if (!retry) begin
+      base_r <= FP_ONE;
+    end else if (i_pivot_first) begin
+      base_r <= i_pivot_value;
+    end else begin
+      base_r <= thr_r[i_pivot_ctx][i_pivot_index];
+    end
   end
 
-  // d >= diag * 2^-20 (2^-9 on a retry) and finite; a scaled threshold below the normal range
-  // counts as the smallest positive number, which no normal d falls below
+  // d >= 2^-20 (2^-9 of the loaded diagonal on a retry) and finite; a scaled threshold below the
+  // normal range counts as the smallest positive number, which no normal d falls below
   logic [EXP_W-1:0] shift;
-  logic [EXP_W-1:0] diag_exp;
+  logic [EXP_W-1:0] base_exp;
   logic [EXP_W-1:0] value_exp;
   logic             value_nan;
-  logic             diag_nan;
+  logic             base_nan;
   logic [MAG_W-1:0] thr_mag;
   logic [MAG_W-1:0] value_mag;
   logic             value_sign;
@@ -124,28 +136,28 @@ module lm_chol_pivot
   logic             at_least;
 
   assign shift      = retry_r ? RETRY_SHIFT : FIRST_SHIFT;
-  assign diag_exp   = diag_r[FP_W-2-:EXP_W];
+  assign base_exp   = base_r[FP_W-2-:EXP_W];
   assign value_exp  = value_r[FP_W-2-:EXP_W];
   assign value_nan  = value_exp == EXP_MAX && value_r[FRAC_W-1:0] != '0;
-  assign diag_nan   = diag_exp == EXP_MAX && diag_r[FRAC_W-1:0] != '0;
+  assign base_nan   = base_exp == EXP_MAX && base_r[FRAC_W-1:0] != '0;
   assign value_mag  = value_r[MAG_W-1:0];
   assign value_sign = value_r[FP_W-1];
-  assign thr_sign   = diag_r[FP_W-1];
+  assign thr_sign   = base_r[FP_W-1];
 
   always_comb begin
-    if (diag_exp == '0) begin
+    if (base_exp == '0) begin
       thr_mag = '0;
-    end else if (diag_exp == EXP_MAX) begin
-      thr_mag = diag_r[MAG_W-1:0];
-    end else if (diag_exp > shift) begin
-      thr_mag = {diag_exp - shift, diag_r[FRAC_W-1:0]};
+    end else if (base_exp == EXP_MAX) begin
+      thr_mag = base_r[MAG_W-1:0];
+    end else if (base_exp > shift) begin
+      thr_mag = {base_exp - shift, base_r[FRAC_W-1:0]};
     end else begin
       thr_mag = TINY;
     end
   end
 
   always_comb begin
-    if (value_nan || diag_nan) begin
+    if (value_nan || base_nan) begin
       at_least = 1'b0;
     end else if (value_mag == '0 && thr_mag == '0) begin
       at_least = 1'b1;

@@ -52,8 +52,8 @@ package lm_pkg;
   localparam logic [FP_W-1:0] FP_QNAN = 32'h7fc0_0000;
 
   // Pivot check and retry loadings (FP32, normalized scale)
-  localparam int PIVOT_REL_EXP = -20;
-  localparam int RETRY_PIVOT_REL_EXP = -9;
+  localparam int PIVOT_FLOOR_EXP = -20;  // first attempt, against 1.0
+  localparam int RETRY_PIVOT_REL_EXP = -9;  // retries, against the loaded diagonal
   localparam logic [FP_W-1:0] RETRY1_LOADING = 32'h3800_0000;  // 2^-15
   localparam logic [FP_W-1:0] RETRY2_LOADING = 32'h3980_0000;  // 2^-12
   localparam int MAX_RETRIES = 2;

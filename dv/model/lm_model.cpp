@@ -289,7 +289,8 @@ bool decompose(const Cfp input[16][16], int k, uint32_t dead_mask, int attempt, 
     uint32_t d = a[j][j].re;
     if (check) {
       double pivot = fp_value(d);
-      double threshold = std::ldexp(fp_value(loaded_diag[j]), kPivotRelExp[attempt]);
+      double threshold = attempt == 0 ? std::ldexp(1.0, kPivotFloorExp)
+                                      : std::ldexp(fp_value(loaded_diag[j]), kRetryPivotRelExp);
       if (!(pivot >= threshold) || !std::isfinite(pivot)) return false;
     }
     r[j] = lm_rsqrt(d);

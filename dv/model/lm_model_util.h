@@ -19,7 +19,9 @@ constexpr uint32_t kFpNegZero = 0x80000000u;
 constexpr uint32_t kFpInf = 0x7f800000u;
 constexpr uint32_t kFpQnan = 0x7fc00000u;
 constexpr uint32_t kRetryLoading[3] = {0x00000000u, 0x38000000u, 0x39800000u};
-constexpr int kPivotRelExp[3] = {-20, -9, -9};
+// Pivot threshold: 2^-20 on the first attempt, 2^-9 of the loaded diagonal on a retry
+constexpr int kPivotFloorExp = -20;
+constexpr int kRetryPivotRelExp = -9;
 
 // Upper-triangle position of (row, column), row <= column
 inline int tri_index(int row, int col) {
