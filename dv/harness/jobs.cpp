@@ -209,11 +209,13 @@ StreamSegment stream_segment(const Job &job) {
 
 void make_dependent(Bench &bench, Job &job, int source, int copy, int divisor, int noise) {
   JobConfig &config = job.config;
+  int grid = std::max(16, divisor);
+  int reach = 32767 / grid;
   double largest = 0.0;
   for (ChannelBlock &block : job.channel) {
     for (int a = 0; a < config.m; ++a) {
       for (int part = 0; part < 2; ++part) {
-        int base = 16 * bench.uniform(-2047, 2047);
+        int base = grid * bench.uniform(-reach, reach);
         block.h[a][source][part] = static_cast<int16_t>(base);
         block.h[a][copy][part] = static_cast<int16_t>(base / divisor + bench.uniform(-noise, noise));
       }

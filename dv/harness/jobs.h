@@ -93,9 +93,9 @@ std::vector<Beat> frame_stream(const JobConfig &config, int job_number, const st
 StreamSegment stream_segment(const Job &job);
 
 // Layer copy of every block becomes layer source over divisor, plus integer noise of at most noise
-// per component, with the source redrawn on a grid of 16 so that divisors up to 16 divide it
-// exactly. An RZF job gets a regularization of 2^-32 of the largest Gram diagonal, so that it
-// retries like ZF. The caller remakes the symbols.
+// per component, with the source redrawn on a grid of the divisor (at least 16) so that the
+// divisor divides it exactly. An RZF job gets a regularization of 2^-32 of the largest Gram
+// diagonal, so that it retries like ZF. The caller remakes the symbols.
 void make_dependent(Bench &bench, Job &job, int source, int copy, int divisor, int noise);
 
 // Condition number of the Gram of an M x K channel, in double
