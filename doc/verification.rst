@@ -257,43 +257,50 @@ gains and exponents. Every case is held to these bounds:
 neither layer to be dead and holds both columns within 1e-3 of unit power
 and of each other. Each case runs 4 blocks per shape with seed 1.
 
-==========================  ===========================================  ==========================
-Test                        Channels                                     Result
-==========================  ===========================================  ==========================
-model_sr3_zf_retry_sinr     uplink ZF, M = 32, K = 2 and 4, second       passed, no dependent layer
-                            layer 1/16 of the first (one retry)          weak, SINR error below
-                                                                         0.01 dB
-model_sr4_dl_column_power   downlink RZF, M = 32, K = 2, two equal       passed, powers within
-                            columns, loading 2e-4 of the diagonal        1e-5 of 1
-model_sr_identical_layers   uplink MMSE and downlink RZF, layers 0 and   passed, 144 layers, SINR
-                            1 equal, loading 1e-3 of the largest         error below 0.001 dB,
-                            diagonal, 64x16 and 8x2                      power within 0.0001 dB
-model_sr_loaded_condition   uplink MMSE and downlink RZF, loaded         passed, 432 layers, SINR
-                            condition numbers 1e4, 1e5 and 1e6, 64x16    error below 0.001 dB, gain
-                            and 8x2                                      error 0.05 of its bound,
-                                                                         power within 0.0001 dB
-model_sr_zf_singular        uplink ZF, layer 1 equal to layer 0 over     passed, 144 layers, none
-                            16, 4 and 1 (one retry, two retries,         weak, SINR error below
-                            failure), 64x16 and 8x2                      0.001 dB, gain error 0.003
-                                                                         of its bound
-model_sr_rzf_dependent      downlink RZF, column 1 equal to column 0     passed, 144 layers, power
-                            plus 1e-2 or 1e-3 of its size in noise,      within 0.0001 dB
-                            regularization 1e-5 of the largest
-                            diagonal, 64x16 and 8x2
-model_sr_zf_store_rounding  uplink ZF, noise variance 0, layer 1 equal   passed, SINR error below
-                            to layer 0 over 64 at 8x2 and over 32 at     0.01 dB, stored gain error
-                            64x16, 40 blocks per shape                   0.0316, the measured one
-model_dl_direction          downlink ZF and RZF (regularization 2^-32    passed, 480 live columns,
-                            of the largest diagonal), layer 1 equal to   the worst 30 dB below its
-                            layer 0 over 16 or 4, exactly or plus        bound, ``t`` keeps 10 to
-                            integer noise up to 1 or 4, at 64x16, 32x8,  15 bits, power within
-                            16x4 and 8x2, 2 blocks each; column power    0.0001 dB, no layer
-                            and direction against float64                dropped
-model_dl_faint_direction    as model_dl_direction, with layer 1 an       fails (known issue), 18
-                            exact copy of layer 0 over 64, 256 or 1024   RZF layers dropped as dead
-                                                                         and 1 column above the
-                                                                         bound
-==========================  ===========================================  ==========================
+============================  ===========================================  ==========================
+Test                          Channels                                     Result
+============================  ===========================================  ==========================
+model_sr3_zf_retry_sinr       uplink ZF, M = 32, K = 2 and 4, second       passed, no dependent layer
+                              layer 1/16 of the first (one retry)          weak, SINR error below
+                                                                           0.01 dB
+model_sr4_dl_column_power     downlink RZF, M = 32, K = 2, two equal       passed, powers within
+                              columns, loading 2e-4 of the diagonal        1e-5 of 1
+model_sr_identical_layers     uplink MMSE and downlink RZF, layers 0 and   passed, 144 layers, SINR
+                              1 equal, loading 1e-3 of the largest         error below 0.001 dB,
+                              diagonal, 64x16 and 8x2                      power within 0.0001 dB
+model_sr_loaded_condition     uplink MMSE and downlink RZF, loaded         passed, 432 layers, SINR
+                              condition numbers 1e4, 1e5 and 1e6, 64x16    error below 0.001 dB, gain
+                              and 8x2                                      error 0.05 of its bound,
+                                                                           power within 0.0001 dB
+model_sr_zf_singular          uplink ZF, layer 1 equal to layer 0 over     passed, 144 layers, none
+                              16, 4 and 1 (one retry, two retries,         weak, SINR error below
+                              failure), 64x16 and 8x2                      0.001 dB, gain error 0.003
+                                                                           of its bound
+model_sr_rzf_dependent        downlink RZF, column 1 equal to column 0     passed, 144 layers, power
+                              plus 1e-2 or 1e-3 of its size in noise,      within 0.0001 dB
+                              regularization 1e-5 of the largest
+                              diagonal, 64x16 and 8x2
+model_sr_zf_store_rounding    uplink ZF, noise variance 0, layer 1 equal   passed, SINR error below
+                              to layer 0 over 64 at 8x2 and over 32 at     0.01 dB, stored gain error
+                              64x16, 40 blocks per shape                   0.0316, the measured one
+model_dl_direction            downlink ZF and RZF (regularization 2^-32    passed, 480 live columns,
+                              of the largest diagonal), layer 1 equal to   the worst 30 dB below its
+                              layer 0 over 16 or 4, exactly or plus        bound, ``t`` keeps 10 to
+                              integer noise up to 1 or 4, at 64x16, 32x8,  15 bits, power within
+                              16x4 and 8x2, 2 blocks each; column power    0.0001 dB, no layer
+                              and direction against float64                dropped
+model_dl_faint_direction      as model_dl_direction, with layer 1 an       passed, 360 live columns,
+                              exact copy of layer 0 over 64, 256 or 1024   every block retried once,
+                              and layer 0 on a grid of the divisor         the worst 1.1 dB below its
+                                                                           bound (ZF 8x2 over 1024,
+                                                                           ``t`` keeps 4 bits), power
+                                                                           within 0.0001 dB, no layer
+                                                                           dropped
+model_dl_faint_rzf_direction  the copies of model_dl_faint_direction,      fails (known issue), 41 of
+                              RZF only, at regularizations of 2^-20,       144 copy columns above the
+                              2^-19 and 2^-17 of the largest diagonal      bound, 1 copy dropped as
+                                                                           dead
+============================  ===========================================  ==========================
 
 ``model_dl_direction`` also holds every live column to the direction bound
 of the numerics chapter (section Filter rows), ``1 - |cos| <= M 2^-13``
@@ -695,8 +702,9 @@ are those of the table above, except that ``|(WH)kk - 1|`` is only held to
 row, which can exceed ``1/sqrt(SINR)`` at such low noise, and the
 numerics chapter only excludes a layer above 0.25. The test fails if no
 block was retried or no faint layer was measured. It counts the faint
-layers that are excluded, but the retry loadings leave every faint copy
-of its channels measurable, so none is.
+layers that are excluded, but every block of these channels fails the
+first pivot check and the retry loadings leave every faint copy
+measurable, so none is.
 
 All three tests pass the comparison with the model and the float64 bounds:
 
@@ -706,9 +714,9 @@ Test           Result
 top_num_ul     36 blocks, 242 live layers measured, 6 retried and 3 failed
                blocks. The worst SINR difference is 0.004 dB and the worst
                ``|(WH)kk - 1|`` is 0.44 of its bound.
-top_num_store  88 blocks, 448 live layers measured, 44 retried blocks and
-               no faint layer excluded. The worst SINR difference is
-               0.01 dB and the worst ``|(WH)kk - 1|`` is 0.055. On the RTL
+top_num_store  88 blocks, 448 live layers measured, every block retried
+               and no faint layer excluded. The worst SINR difference is
+               0.004 dB and the worst ``|(WH)kk - 1|`` is 0.0018. On the RTL
                before the stored-row fix the test failed 21 checks at 8x2 and
                16x4, with a record of 90.0 dB for weights of 77.7 dB at its
                worst (8x2, divisor 64, noise 0).
@@ -1088,24 +1096,46 @@ Narrow frequency blocks        A block boundary after a block of n REs
 Coverage in CI                 ``make coverage`` has completed by hand but
                                is not in CI until a run on an idle machine
                                is timed.
-Faint dependent layers         With RZF at a regularization far below the
-                               pivot threshold (2^-32 of the largest
+Faint copies under light RZF   With an RZF regularization between the
+                               first-attempt threshold and the first retry
+                               loading (2^-20 to 2^-15 of the largest
                                diagonal), a layer that is an exact copy of
                                another over 64 to 1024 passes the first
-                               attempt, because the threshold is relative
-                               to the copy's own small diagonal. Such a
-                               block is decomposed at a loaded condition
-                               number near 2^32. ``make
-                               test-model_dl_faint_direction`` finds 18 of
-                               its 24 RZF copies dropped as dead with a
-                               non-zero column, and one column 3.2 dB above
-                               the direction bound. Its ZF copies retry once
-                               and keep the bound. A first-attempt
-                               threshold relative to the largest diagonal
-                               would retry these blocks, but it would also
-                               change which uplink blocks retry in the
-                               numeric tests. The test is listed as a known
-                               failure.
+                               attempt, and its precoder column can miss
+                               the direction bound. ``make
+                               test-model_dl_faint_rzf_direction`` runs
+                               2^-20, 2^-19 and 2^-17 and finds 41 of 144
+                               copy columns above the bound, the worst at
+                               -3.2 dB against -27.1 dB (16x4, over 1024,
+                               at 2^-20), and one copy reported dead. The
+                               copy's column of P is about lam/divisor of
+                               the largest entries of C, so ``H C`` cancels
+                               that far. Every failing column has a
+                               lam/divisor of 2^-26 or less, and no column
+                               at 2^-25 or more fails, which includes the
+                               retry loading of 2^-15 on a copy over 1024.
+                               Of the 41, 4 are above the bound already in
+                               the FP32 G^-1 (all at 2^-20), 20 more in
+                               ``H C`` from the 30-bit operands, and 17 only
+                               after the rounding of ``t``. A higher
+                               first-attempt threshold only narrows the
+                               band. At 2^-18 the copies at 2^-20 and 2^-19
+                               retry and pass, but two 8x2 blocks of
+                               model_sr_loaded_condition at a loaded
+                               condition number of 10^6 then retry twice
+                               and one of them fails. The test is listed as
+                               a known failure.
+Decomposition testbench        ``make test-chol_random`` fails in its plan.
+                               Its case for a success at once makes layer 1
+                               of a ZF block layer 0 shifted right by 8, a
+                               near copy at 2^-16 of the largest diagonal.
+                               Its pivot lies far below the first-attempt
+                               threshold of 2^-20, so the block succeeds
+                               after one retry, as the model says, and no
+                               retry case of the plan succeeds at once. The
+                               design and the model agree on every matrix.
+                               An independent layer 1 gives the case back.
+                               The test is listed as a known failure.
 Weight build testbench         ``make test-wbuild_random`` stops in its
                                plan. Its search for a block that needs
                                exactly one retry uses two equal layers at a

@@ -16,8 +16,8 @@ ALGORITHMS = ((ALG_ZF, "ZF"), (ALG_RZF, "RZF"))
 # Layer 1 is layer 0 over the divisor plus integer noise up to the given size. Divisor 16 is
 # rescued by one retry, divisor 4 by two (Numerics, section Decomposition).
 CHANNELS = (("exact /16", 16, 0), ("exact /4", 4, 0), ("near /16", 16, 1), ("near /4", 4, 4))
-# Faint exact copies, with layer 0 on a grid of the divisor. The first attempt can pass on them
-# because the pivot threshold is relative to the copy's own small diagonal.
+# Faint exact copies, with layer 0 on a grid of the divisor. Their pivots lie far below the
+# first-attempt threshold unless an RZF regularization holds them up.
 FAINT_CHANNELS = (("exact /64", 64, 0), ("exact /256", 256, 0), ("exact /1024", 1024, 0))
 TRIALS = 2
 # RZF regularization relative to the largest Gram diagonal, far below the pivot threshold, so
@@ -46,11 +46,11 @@ def complex_h(h, m, k):
     return h[:m, :k, 0].astype(np.float64) + 1j * h[:m, :k, 1].astype(np.float64)
 
 
-def make_cases(seed, channels):
+def make_cases(seed, channels, algorithms=ALGORITHMS, rzf_loading=RZF_LOADING):
     rng = np.random.default_rng(seed)
     cases = []
     for m, k in SHAPES:
-        for algorithm, name in ALGORITHMS:
+        for algorithm, name in algorithms:
             for channel, divisor, noise in channels:
                 grid = max(16, divisor)
                 for trial in range(TRIALS):
@@ -62,7 +62,7 @@ def make_cases(seed, channels):
                     reg_term = 0
                     if algorithm == ALG_RZF:
                         largest = float(np.max(np.sum(np.abs(complex_h(h, m, k)) ** 2, axis=0)))
-                        reg_term = max(1, int(round(RZF_LOADING * largest)))
+                        reg_term = max(1, int(round(rzf_loading * largest)))
                     cases.append(Case(f"{name} {m}x{k} {channel} block {trial}", algorithm, m, k, h, reg_term))
     return cases
 
@@ -199,9 +199,10 @@ def model_stages(model, case, block):
 def summary(tally):
     """Direction errors as percentiles and a histogram per group of columns."""
     print(f"direction error 1 - |cos| of {len(tally.columns)} live columns against float64, in dB")
-    groups = [(f"layers 0 and 1, {kind} copy, {count} retr{'y' if count == 1 else 'ies'}",
+    attempts = {0: "no retry", 1: "1 retry", 2: "2 retries"}
+    groups = [(f"layers 0 and 1, {kind} copy, {attempts[count]}",
                lambda c, e=(kind == "exact"), r=count: c.pair and c.exact == e and c.retries == r)
-              for kind in ("exact", "near") for count in (1, 2)]
+              for kind in ("exact", "near") for count in (0, 1, 2)]
     groups.append(("other layers", lambda c: not c.pair))
     edges = np.arange(FLOOR_DB, BIN_DB / 2, BIN_DB)
     for title, pick in groups:
@@ -317,11 +318,19 @@ def main():
     parser.add_argument("--runner", default="top_num_dl", help="harness test that runs a job file")
     parser.add_argument("--only", help="run only the cases whose label contains this text")
     parser.add_argument("--faint", action="store_true", help="faint exact copies instead of the retried channels")
+    parser.add_argument("--rzf-loading", type=float, nargs="+", metavar="EXP",
+                        help="RZF only, at each regularization 2^EXP of the largest diagonal")
     args = parser.parse_args()
 
     tally = Tally()
     channels = FAINT_CHANNELS if args.faint else CHANNELS
-    cases = [case for case in make_cases(args.seed, channels) if not args.only or args.only in case.label]
+    if args.rzf_loading:
+        cases = []
+        for exponent in args.rzf_loading:
+            cases.extend(make_cases(args.seed, channels, ((ALG_RZF, f"RZF 2^{exponent:g}"),), 2.0**exponent))
+    else:
+        cases = make_cases(args.seed, channels)
+    cases = [case for case in cases if not args.only or args.only in case.label]
     if not cases:
         print(f"FAIL: no case matches {args.only!r}")
         return 1
@@ -340,7 +349,7 @@ def main():
     summary(tally)
     for layers in tally.dropped_layers:
         tally.error(f"{layers}: dropped as dead with a non-zero column")
-    if not args.only and not args.faint:
+    if not args.only and not args.faint and not args.rzf_loading:
         cover(tally)
     for error in tally.errors:
         print(f"FAIL: {error}")

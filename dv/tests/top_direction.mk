@@ -20,3 +20,12 @@ model_dl_faint_direction_KIND := py
 model_dl_faint_direction_TOP := dv/scripts/dl_direction.py
 model_dl_faint_direction_ARGS := model --faint --name model_dl_faint_direction --seed 1 --lib $(MODEL_LIB)
 test-model_dl_faint_direction: $(MODEL_LIB)
+
+# The same copies under RZF regularizations of 2^-20, 2^-19 and 2^-17 of the largest diagonal,
+# which can pass the first attempt
+TESTS += model_dl_faint_rzf_direction
+model_dl_faint_rzf_direction_KIND := py
+model_dl_faint_rzf_direction_TOP := dv/scripts/dl_direction.py
+model_dl_faint_rzf_direction_ARGS := model --faint --rzf-loading -20 -19 -17 --name model_dl_faint_rzf_direction --seed 1 \
+  --lib $(MODEL_LIB)
+test-model_dl_faint_rzf_direction: $(MODEL_LIB)
