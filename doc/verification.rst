@@ -1147,10 +1147,15 @@ Weight build testbench         ``make test-wbuild_random`` stops in its
                                copies over 16, which these loadings keep
                                measurable. Equal layers at an eighth of the
                                amplitude give both retry counts in the
-                               model, and an RZF or MMSE copy over 256 at a
-                               loading of 8 gives the weak and zero-power
-                               layers. The test is listed as a known
-                               failure.
+                               model. With the first-attempt threshold of
+                               2^-20, a copy at a loading far below it
+                               retries and stays measurable. In the model a
+                               weak uplink layer and a zero-power downlink
+                               column now come from a copy over 2048 at an
+                               MMSE or RZF loading of 2^-20 of the largest
+                               diagonal, which passes the first attempt
+                               (the faint copies under light RZF above).
+                               The test is listed as a known failure.
 Uplink gains in the array      The array copies the staged layer gains into
                                the new weight set one cycle after the swap,
                                so the next block's first load word must not
