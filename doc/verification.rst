@@ -1125,8 +1125,9 @@ Faint copies under light RZF   With an RZF regularization between the
                                condition number of 10^6 then retry twice
                                and one of them fails. The test is listed as
                                a known failure.
-Decomposition testbench        ``make test-chol_random`` fails in its plan.
-                               Its case for a success at once makes layer 1
+Decomposition testbench        ``make test-chol_random`` and ``make
+                               test-chol_macros`` fail in their plan. The
+                               plan's case for a success at once makes layer 1
                                of a ZF block layer 0 shifted right by 8, a
                                near copy at 2^-16 of the largest diagonal.
                                Its pivot lies far below the first-attempt
@@ -1135,7 +1136,7 @@ Decomposition testbench        ``make test-chol_random`` fails in its plan.
                                retry case of the plan succeeds at once. The
                                design and the model agree on every matrix.
                                An independent layer 1 gives the case back.
-                               The test is listed as a known failure.
+                               Both tests are listed as known failures.
 Weight build testbench         ``make test-wbuild_random`` stops in its
                                plan. Its search for a block that needs
                                exactly one retry uses two equal layers at a
