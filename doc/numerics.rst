@@ -169,11 +169,15 @@ below 2^-16.6, which leaves a factor of about 10 for rounding, and every
 block of the accuracy targets succeeds at once. A threshold relative to
 the pivot's own diagonal would not catch a faint copy. With layer ``b`` of
 H equal to layer ``a`` over 64 to 1024, the diagonal of ``b`` is 2^-12 to
-2^-20 of ``D`` and its pivot is rounding noise plus any RZF term, near
-2^-32 of ``D`` for a regularization of 2^-32 of the largest diagonal.
-That pivot can pass 2^-20 of its own diagonal and leave a loaded condition
-number near 2^32, past the 24-bit mantissa, while against 2^-20 it fails
-and the block succeeds after one retry. Note that a layer more than about
+2^-20 of the normalized diagonal ``D`` of ``a``, and its pivot is rounding
+noise plus any RZF term, near 2^-32 of ``D`` for a regularization of
+2^-32 of the largest diagonal. That pivot can pass 2^-20 of its own
+diagonal and leave a loaded condition number near 2^32, past the 24-bit
+mantissa, while against 2^-20 it fails and the block succeeds after one
+retry. An MMSE or RZF loading of 2^-20 or more of the largest diagonal
+holds the pivot of such a copy above the threshold, so that block is
+decomposed at once with its own loading (Verification, section Known
+issues). Note that a layer more than about
 60 dB below the strongest (own diagonal under 2^-20) always retries, even
 when it is independent of the others, and the loading then outweighs its
 own diagonal.
