@@ -289,39 +289,50 @@ gains and exponents. Every case is held to these bounds:
 neither layer to be dead and holds both columns within 1e-3 of unit power
 and of each other. Each case runs 4 blocks per shape with seed 1.
 
-==========================  ===========================================  ==========================
-Test                        Channels                                     Result
-==========================  ===========================================  ==========================
-model_sr3_zf_retry_sinr     uplink ZF, M = 32, K = 2 and 4, second       passed, 7 of 8 dependent
-                            layer 1/16 of the first (one retry)          layers weak, SINR error
-                                                                         below 0.01 dB
-model_sr4_dl_column_power   downlink RZF, M = 32, K = 2, two equal       passed, powers within
-                            columns, loading 2e-4 of the diagonal        1e-5 of 1
-model_sr_identical_layers   uplink MMSE and downlink RZF, layers 0 and   passed, 144 layers, SINR
-                            1 equal, loading 1e-3 of the largest         error below 0.001 dB,
-                            diagonal, 64x16 and 8x2                      power within 0.0001 dB
-model_sr_loaded_condition   uplink MMSE and downlink RZF, loaded         passed, 432 layers, SINR
-                            condition numbers 1e4, 1e5 and 1e6, 64x16    error below 0.001 dB, gain
-                            and 8x2                                      error 0.05 of its bound,
-                                                                         power within 0.0001 dB
-model_sr_zf_singular        uplink ZF, layer 1 equal to layer 0 over     passed, 139 layers, 5
-                            16, 4 and 1 (one retry, two retries,         weak, SINR error below
-                            failure), 64x16 and 8x2                      0.001 dB, gain error 0.77
-                                                                         of its bound
-model_sr_rzf_dependent      downlink RZF, column 1 equal to column 0     passed, 144 layers, power
-                            plus 1e-2 or 1e-3 of its size in noise,      within 0.0001 dB
-                            regularization 1e-5 of the largest
-                            diagonal, 64x16 and 8x2
-model_sr_zf_store_rounding  uplink ZF, noise variance 0, layer 1 equal   passed, SINR error below
-                            to layer 0 over 64 at 8x2 and over 32 at     0.01 dB, stored gain error
-                            64x16, 40 blocks per shape                   0.2395, the measured one
-model_dl_direction          downlink ZF and RZF (regularization 2^-32    fails (known issue), 25 of
-                            of the largest diagonal), layer 1 equal to   476 live columns above the
-                            layer 0 over 16 or 4, exactly or plus        direction bound, power
-                            integer noise up to 1 or 4, at 64x16, 32x8,  within 0.0003 dB
-                            16x4 and 8x2, 2 blocks each; column power
-                            and direction against float64
-==========================  ===========================================  ==========================
+============================  ===========================================  ==========================
+Test                          Channels                                     Result
+============================  ===========================================  ==========================
+model_sr3_zf_retry_sinr       uplink ZF, M = 32, K = 2 and 4, second       passed, no dependent layer
+                              layer 1/16 of the first (one retry)          weak, SINR error below
+                                                                           0.01 dB
+model_sr4_dl_column_power     downlink RZF, M = 32, K = 2, two equal       passed, powers within
+                              columns, loading 2e-4 of the diagonal        1e-5 of 1
+model_sr_identical_layers     uplink MMSE and downlink RZF, layers 0 and   passed, 144 layers, SINR
+                              1 equal, loading 1e-3 of the largest         error below 0.001 dB,
+                              diagonal, 64x16 and 8x2                      power within 0.0001 dB
+model_sr_loaded_condition     uplink MMSE and downlink RZF, loaded         passed, 432 layers, SINR
+                              condition numbers 1e4, 1e5 and 1e6, 64x16    error below 0.001 dB, gain
+                              and 8x2                                      error 0.05 of its bound,
+                                                                           power within 0.0001 dB
+model_sr_zf_singular          uplink ZF, layer 1 equal to layer 0 over     passed, 144 layers, none
+                              16, 4 and 1 (one retry, two retries,         weak, SINR error below
+                              failure), 64x16 and 8x2                      0.001 dB, gain error 0.003
+                                                                           of its bound
+model_sr_rzf_dependent        downlink RZF, column 1 equal to column 0     passed, 144 layers, power
+                              plus 1e-2 or 1e-3 of its size in noise,      within 0.0001 dB
+                              regularization 1e-5 of the largest
+                              diagonal, 64x16 and 8x2
+model_sr_zf_store_rounding    uplink ZF, noise variance 0, layer 1 equal   passed, SINR error below
+                              to layer 0 over 64 at 8x2 and over 32 at     0.01 dB, stored gain error
+                              64x16, 40 blocks per shape                   0.0316, the measured one
+model_dl_direction            downlink ZF and RZF (regularization 2^-32    passed, 480 live columns,
+                              of the largest diagonal), layer 1 equal to   the worst 30 dB below its
+                              layer 0 over 16 or 4, exactly or plus        bound, ``t`` keeps 10 to
+                              integer noise up to 1 or 4, at 64x16, 32x8,  15 bits, power within
+                              16x4 and 8x2, 2 blocks each; column power    0.0001 dB, no layer
+                              and direction against float64                dropped
+model_dl_faint_direction      as model_dl_direction, with layer 1 an       passed, 360 live columns,
+                              exact copy of layer 0 over 64, 256 or 1024   every block retried once,
+                              and layer 0 on a grid of the divisor         the worst 1.1 dB below its
+                                                                           bound (ZF 8x2 over 1024,
+                                                                           ``t`` keeps 4 bits), power
+                                                                           within 0.0001 dB, no layer
+                                                                           dropped
+model_dl_faint_rzf_direction  the copies of model_dl_faint_direction,      fails (known issue), 41 of
+                              RZF only, at regularizations of 2^-20,       144 copy columns above the
+                              2^-19 and 2^-17 of the largest diagonal      bound, 1 copy dropped as
+                                                                           dead
+============================  ===========================================  ==========================
 
 ``model_dl_direction`` also holds every live column to the direction bound
 of the numerics chapter (section Filter rows), ``1 - |cos| <= M 2^-13``
@@ -330,8 +341,9 @@ the loading of the attempt that succeeded. For each column it prints the
 same error for ``H G^-1`` and for ``H C`` rebuilt from the array operands,
 and the bits that ``t`` keeps, so a failure can be placed in the
 decomposition, the downlink scaling and block floating point, or the
-rounding of ``t``. The test fails if a shape and algorithm gives no block
-with one retry or none with two.
+rounding of ``t``. A layer reported dead whose float64 column is not zero
+fails the test. ``model_dl_direction`` also fails if a shape and
+algorithm gives no block with one retry or none with two.
 
 Top-level testbench
 -------------------
@@ -614,9 +626,9 @@ top_robust          pass                           10,000 jobs of the eight
                                                    shards
 top_num_ul          pass    55,738       17        see below
 top_num_store       pass    200,694      49        see below
-top_num_dl          pass    24,102       6         see below
-top_dl_direction    fail    32,906       10        148 jobs, see Known
-                                                   issues
+top_num_dl          pass    24,151       6         see below
+top_dl_direction    pass    30,660       10        136 jobs, words and
+                                                   records equal the model's
 top_accuracy        pass    242,523      128       worst layer -68.3 dB at
                                                    10^3, -45.2 dB at 10^5
 top_gain            pass    47,714       19        58 carried gains, ties and
@@ -746,7 +758,10 @@ are those of the table above, except that ``|(WH)kk - 1|`` is only held to
 0.25. A faint layer's row keeps the turn ``B_k / A_k`` of its measured
 row, which can exceed ``1/sqrt(SINR)`` at such low noise, and the
 numerics chapter only excludes a layer above 0.25. The test fails if no
-block was retried, no faint layer was measured or no layer was excluded.
+block was retried or no faint layer was measured. It counts the faint
+layers that are excluded, but every block of these channels fails the
+first pivot check and the retry loadings leave every faint copy
+measurable, so none is.
 
 All three tests pass the comparison with the model and the float64 bounds:
 
@@ -756,17 +771,15 @@ Test           Result
 top_num_ul     36 blocks, 242 live layers measured, 6 retried and 3 failed
                blocks. The worst SINR difference is 0.004 dB and the worst
                ``|(WH)kk - 1|`` is 0.44 of its bound.
-top_num_store  88 blocks, 448 live layers measured, 44 retried blocks and
-               12 faint layers excluded. The worst SINR difference is
-               0.01 dB and the worst ``|(WH)kk - 1|`` is 0.096. On the RTL
+top_num_store  88 blocks, 448 live layers measured, every block retried
+               and no faint layer excluded. The worst SINR difference is
+               0.004 dB and the worst ``|(WH)kk - 1|`` is 0.0018. On the RTL
                before the stored-row fix the test failed 21 checks at 8x2 and
                16x4, with a record of 90.0 dB for weights of 77.7 dB at its
                worst (8x2, divisor 64, noise 0).
-top_num_dl     36 blocks, 238 live layers measured, 5 retried and 4 failed
-               blocks. Every column power lies within -0.0004 to +0.0005 dB.
-               In the 16x4 and 8x2 ZF blocks with layer 1 equal to layer 0
-               over 16, column 1 has zero measured power after the retry and
-               is reported dead.
+top_num_dl     36 blocks, 242 live layers measured, 6 retried and 3 failed
+               blocks. Every column power lies within -0.0004 to +0.0005 dB,
+               and no layer is reported dead.
 =============  ==============================================================
 
 They were measured with ``make test-top_num_ul``, ``make
@@ -1140,27 +1153,67 @@ Narrow frequency blocks        A block boundary after a block of n REs
 Coverage in CI                 ``make coverage`` has completed by hand but
                                is not in CI until a run on an idle machine
                                is timed.
-Downlink direction on          After a ZF or RZF retry on exactly dependent
-dependent columns              columns the dependent layer's precoder column
-                               leaves at unit power but can point the wrong
-                               way. ``make test-model_dl_direction`` and
-                               ``make test-top_dl_direction``, whose RTL
-                               words and records equal the model's, find
-                               25 of 476 live columns in 64 blocks above
-                               the direction bound of the numerics chapter,
-                               the worst at -0.1 dB (``|cos|`` of 0.02). In
-                               23 of them the direction is already lost in
-                               the FP32 G^-1, whose rounding exceeds the
-                               retry loading, so a wider ``t`` would not
-                               help. In the other 2 (8x2 RZF, layer 1 equal
-                               to layer 0 over 16) G^-1 is exact but ``t``
-                               keeps 3 bits, at -21.7 and -22.6 dB against
-                               a bound of -30.1 dB. On the dependent pair
-                               ``t`` keeps 1 to 10 bits rather than the 7
-                               assumed, and in four 8x2 ZF blocks layer 1
-                               is dropped as dead. Nearly dependent columns
-                               keep 15 bits and stay below -69 dB. Both
-                               tests are listed as known failures.
+Faint copies under light RZF   With an RZF regularization between the
+                               first-attempt threshold and the first retry
+                               loading (2^-20 to 2^-15 of the largest
+                               diagonal), a layer that is an exact copy of
+                               another over 64 to 1024 passes the first
+                               attempt, and its precoder column can miss
+                               the direction bound. ``make
+                               test-model_dl_faint_rzf_direction`` runs
+                               2^-20, 2^-19 and 2^-17 and finds 41 of 144
+                               copy columns above the bound, the worst at
+                               -3.2 dB against -27.1 dB (16x4, over 1024,
+                               at 2^-20), and one copy reported dead. The
+                               copy's column of P is about lam/divisor of
+                               the largest entries of C, so ``H C`` cancels
+                               that far. Every failing column has a
+                               lam/divisor of 2^-26 or less, and no column
+                               at 2^-25 or more fails, which includes the
+                               retry loading of 2^-15 on a copy over 1024.
+                               Of the 41, 4 are above the bound already in
+                               the FP32 G^-1 (all at 2^-20), 20 more in
+                               ``H C`` from the 30-bit operands, and 17 only
+                               after the rounding of ``t``. A higher
+                               first-attempt threshold only narrows the
+                               band. At 2^-18 the copies at 2^-20 and 2^-19
+                               retry and pass, but two 8x2 blocks of
+                               model_sr_loaded_condition at a loaded
+                               condition number of 10^6 then retry twice
+                               and one of them fails. The test is listed as
+                               a known failure.
+Decomposition testbench        ``make test-chol_random`` and ``make
+                               test-chol_macros`` fail in their plan. The
+                               plan's case for a success at once makes layer 1
+                               of a ZF block layer 0 shifted right by 8, a
+                               near copy at 2^-16 of the largest diagonal.
+                               Its pivot lies far below the first-attempt
+                               threshold of 2^-20, so the block succeeds
+                               after one retry, as the model says, and no
+                               retry case of the plan succeeds at once. The
+                               design and the model agree on every matrix.
+                               An independent layer 1 gives the case back.
+                               Both tests are listed as known failures.
+Weight build testbench         ``make test-wbuild_random`` stops in its
+                               plan. Its search for a block that needs
+                               exactly one retry uses two equal layers at a
+                               quarter of the amplitude of the others, which
+                               the retry loadings of 2^-15 and 2^-12 nearly
+                               always rescue only in the second retry. Its
+                               cover of a weak uplink layer and a
+                               zero-power downlink column also came from ZF
+                               copies over 16, which these loadings keep
+                               measurable. Equal layers at an eighth of the
+                               amplitude give both retry counts in the
+                               model. With the first-attempt threshold of
+                               2^-20, a copy at a loading far below it
+                               retries and stays measurable. In the model a
+                               weak uplink layer and a zero-power downlink
+                               column now come from a copy over 2048 at an
+                               MMSE or RZF loading of 2^-20 of the largest
+                               diagonal, which passes the first attempt
+                               (the faint copies under light RZF above).
+                               The test is listed as a known failure.
 Uplink gains in the array      The array copies the staged layer gains into
                                the new weight set one cycle after the swap,
                                so the next block's first load word must not
