@@ -194,15 +194,17 @@ module tb_lm_chol;
     add_gram(h, k, alg, rand_range(0, 1 << rand_range(0, 30)), CASE_RANDOM, -1);
   endfunction
 
-  // ZF with column 1 equal to column 0 times 2^-shift
+  // ZF with column 1 equal to column 0 times 2^-shift, or independent for a negative shift
   function automatic void add_retry(input int k, input int shift, input int want);
     h_block_t h;
     random_h(h, 1000);
     for (int m = 0; m < M_MAX; m++) begin
       h[m][0][0] = shortint'(16 * ($signed(rand_range(0, 2000)) - 1000));
       h[m][0][1] = shortint'(16 * ($signed(rand_range(0, 2000)) - 1000));
-      h[m][1][0] = h[m][0][0] >>> shift;
-      h[m][1][1] = h[m][0][1] >>> shift;
+      if (shift >= 0) begin
+        h[m][1][0] = h[m][0][0] >>> shift;
+        h[m][1][1] = h[m][0][1] >>> shift;
+      end
     end
     add_gram(h, k, 1, 0, CASE_RETRY, want);
   endfunction
@@ -506,7 +508,8 @@ module tb_lm_chol;
       add_dead(16, 32'h0000_8000);
       add_dead(7, 32'h0000_0041);
       add_dead(16, 32'h0000_fffe);
-      add_retry(16, 8, 0);
+      add_retry(16, -1, 0);
+      add_retry(16, 8, 1);
       add_retry(16, 4, 1);
       add_retry(16, 2, 2);
       add_retry(16, 0, 3);
