@@ -305,19 +305,21 @@ module tb_lm_wbuild;
     weak_load = high;
   endtask
 
-  // Near-repeated layers 0 and 1 at a quarter of the amplitude of the others: search a
-  // perturbation for which the decomposition needs exactly the given number of retries. The
-  // pair must be weak against the largest diagonal, or the first retry loading is lost in
-  // rounding.
+  // Near-repeated layers 0 and 1 well below the others: search a perturbation for which the
+  // decomposition needs exactly the given number of retries. The retry threshold follows the
+  // loaded diagonal, so the pair's amplitude picks the attempt that rescues it. At 1/16 of the
+  // others the first retry passes, and at 1/4 only the second does.
   task automatic find_retry_h(inout shortint h[H_SIZE], input int m, input int k, input dir_e dir,
                               input alg_e alg, input int unsigned noise_var,
                               input int unsigned reg_term, input int target);
     int unsigned excluded;
     int retries, failed;
+    int pair_amplitude;
+    pair_amplitude = target == 1 ? 1250 : 5000;
     for (int trial = 0; trial < 50; trial++) begin
       for (int a = 0; a < m; a++) begin
-        h[(a*K_MAX)*2]   = shortint'(rnd_range(-5000, 5000));
-        h[(a*K_MAX)*2+1] = shortint'(rnd_range(-5000, 5000));
+        h[(a*K_MAX)*2]   = shortint'(rnd_range(-pair_amplitude, pair_amplitude));
+        h[(a*K_MAX)*2+1] = shortint'(rnd_range(-pair_amplitude, pair_amplitude));
       end
       for (int x = 0; x < 40; x++) begin
         for (int y = 0; y <= x; y++) begin
@@ -333,6 +335,27 @@ module tb_lm_wbuild;
       end
     end
     $fatal(1, "no H found that needs %0d retries", target);
+  endtask
+
+  // Layer 1 an exact copy of layer 0 over 2048: search copies that the measurement excludes
+  task automatic find_faint_copy_h(inout shortint h[H_SIZE], input int m, input int k,
+                                   input dir_e dir, input alg_e alg, input int unsigned noise_var,
+                                   input int unsigned reg_term);
+    int unsigned excluded;
+    int retries, failed;
+    for (int trial = 0; trial < 100; trial++) begin
+      for (int a = 0; a < m; a++) begin
+        for (int c = 0; c < 2; c++) begin
+          int base;
+          base = rnd_range(-15, 15);
+          h[(a*K_MAX)*2+c] = shortint'(2048 * base);
+          h[(a*K_MAX+1)*2+c] = shortint'(base);
+        end
+      end
+      model_probe(h, m, k, dir, alg, noise_var, reg_term, excluded, retries, failed);
+      if (excluded[1] && failed == 0) return;
+    end
+    $fatal(1, "no faint copy found that leaves layer 1 excluded");
   endtask
 
   // One block: H, the model's view of it, its place in the job
@@ -399,17 +422,10 @@ module tb_lm_wbuild;
     if (kind == 8) begin
       for (int i = 0; i < H_SIZE; i++) h[i] = fixed_h[i];
     end
-    // Kind 9: layer 1 is layer 0 divided by 16, which ZF rescues with a retry, often leaving
-    // layer 1 weak
+    // Kind 9: a faint copy that leaves layer 1 weak or without power
     if (kind == 9) begin
-      for (int a = 0; a < m; a++) begin
-        for (int c = 0; c < 2; c++) begin
-          int base;
-          base = 16 * rnd_range(-2047, 2047);
-          h[(a*K_MAX)*2+c] = shortint'(base);
-          h[(a*K_MAX+1)*2+c] = shortint'(base / 16);
-        end
-      end
+      find_faint_copy_h(h, m, k, job_cfg[job].dir, job_cfg[job].alg, job_load[job].noise_var,
+                        job_load[job].reg_term);
     end
 
     tb_wb_model_block(h, m, k, int'(job_cfg[job].dir), int'(job_cfg[job].alg),
@@ -619,8 +635,9 @@ module tb_lm_wbuild;
         add_job(DIR_DL, ALG_RZF, 32, 3, 1, 1, 32'd1, weak_load, 8, 0, -1, -1, -1, 1'b1);
       end
     end
-    // Uplink ZF with a dependent layer rescued by a retry, which the measurement finds weak
-    add_job(DIR_UL, ALG_ZF, 32, 3, 1, 6, 32'd200000, 32'd0, 9, 20000, -1, -1, -1, 1'b1);
+    // Uplink MMSE with a faint copy that the measurement finds weak. The loading of 5000 is
+    // about 2^-20 of the largest diagonal of these copies, so the block passes the first attempt.
+    add_job(DIR_UL, ALG_MMSE, 8, 2, 1, 6, 32'd5000, 32'd0, 9, 20000, -1, -1, -1, 1'b1);
     // Uplink RZF without noise: the SINR denominator cancels to zero or below
     add_job(DIR_UL, ALG_RZF, 16, 1, 1, 3, 32'd0, 32'd40000, 0, 9000, -1, -1, -1, 1'b1);
     // Random shapes, M = 8 .. 64 and K = 1 .. 16
@@ -635,8 +652,9 @@ module tb_lm_wbuild;
               1, 3), $unsigned(rnd_range(1, 300000)), $unsigned(rnd_range(0, 300000)), 0, rnd_range(
               100, 20000), -1, -1, -1, 1'b1);
     end
-    // Downlink ZF with layer 1 = layer 0 / 16: the retry can leave column 1 with zero power
-    add_job(DIR_DL, ALG_ZF, 8, 2, 1, 6, 32'd200000, 32'd0, 9, 20000, -1, -1, -1, 1'b1);
+    // Downlink RZF with a faint copy that leaves column 1 with zero power, which now happens only
+    // in the known weakness of faint copies under light RZF (model_dl_faint_rzf_direction)
+    add_job(DIR_DL, ALG_RZF, 8, 2, 1, 6, 32'd0, 32'd5000, 9, 20000, -1, -1, -1, 1'b1);
     for (int j = njobs; j < JOBS; j++) begin
       job_cfg[j]  = '0;
       job_load[j] = '0;
