@@ -1369,11 +1369,12 @@ enum RobustFault {
   FAULT_LONG_SYMBOL,
   FAULT_H_SLVERR,
   FAULT_MALFORMED,
+  FAULT_DEPENDENT,
   FAULT_KINDS
 };
 
 const char *const kFaultNames[] = {"none",           "rank deficient", "zero column", "clipped",  "ZF singular",
-                                   "short symbol",   "long symbol",    "H SLVERR",    "malformed"};
+                                   "short symbol",   "long symbol",    "H SLVERR",    "malformed", "dependent"};
 
 struct RobustJob {
   size_t index;
@@ -1385,7 +1386,7 @@ JobConfig single_block(Bench &bench, RobustFault fault) {
   int algorithm = fault == FAULT_ZF_SINGULAR ? ALG_ZF : fault == FAULT_DEFICIENT ? ALG_MMSE : bench.uniform(0, 2);
   int m = 8 * bench.uniform(1, 8);
   int k = bench.uniform(1, std::min(16, m));
-  if ((fault == FAULT_DEFICIENT || fault == FAULT_ZF_SINGULAR) && k < 2) k = 2;
+  if ((fault == FAULT_DEFICIENT || fault == FAULT_ZF_SINGULAR || fault == FAULT_DEPENDENT) && k < 2) k = 2;
   int nb = bench.uniform(1, 16);
   int nsc = bench.uniform(1, nb);
   if (fault == FAULT_SHORT_SYMBOL && nsc < 2) {
@@ -1439,6 +1440,13 @@ Job &robust_job(Env &env, RobustFault fault) {
       env.memory.faults.push_back(AxiFault{beat, beat + 32, true, false, AXI_SLVERR, 0});
       break;
     }
+    case FAULT_DEPENDENT: {
+      static const int kDivisors[] = {1, 4, 16, 64, 256, 1024};
+      int divisor = kDivisors[bench.uniform(0, 5)];
+      make_dependent(bench, job, column, other, divisor, divisor <= 16 ? bench.uniform(0, 4) : 0);
+      job.symbols = make_symbols(bench, config, job.channel, stream_options(config));
+      break;
+    }
     default:
       break;
   }
@@ -1469,6 +1477,8 @@ void test_robust(Env &env) {
   uint64_t clean_jobs = 0;
   uint64_t by_fault[FAULT_KINDS] = {};
   uint64_t codes[5] = {};
+  uint64_t dependent_by_pair[6] = {};
+  uint64_t dependent_retried = 0;
   while (made < count) {
     int size = std::min(batch_size, count - made);
     uint64_t batch_seed = first_seed + static_cast<uint64_t>(batches);
@@ -1526,6 +1536,11 @@ void test_robust(Env &env) {
         case FAULT_H_SLVERR: sign = LM_FLAG_H_ERR; break;
         default: break;
       }
+      // A dependent layer may pass at once or retry, so its flags are only those of the reference
+      if (entry.fault == FAULT_DEPENDENT) {
+        ++dependent_by_pair[3 * job.config.direction + job.config.algorithm];
+        if (flags & LM_FLAG_RETRIED) ++dependent_retried;
+      }
       bool seen = entry.fault == FAULT_MALFORMED ? code == lm::kStatusMalformed
                                                  : code == lm::kStatusOk && (!sign || (flags & sign));
       if (!seen)
@@ -1564,6 +1579,11 @@ void test_robust(Env &env) {
     std::printf("condition %-15s %6llu jobs\n", kFaultNames[kind], static_cast<unsigned long long>(by_fault[kind]));
   for (int code = 0; code < 5; ++code)
     std::printf("code %-10s %6llu jobs\n", code_names[code], static_cast<unsigned long long>(codes[code]));
+  const char *const pair_names[6] = {"UL/MMSE", "UL/ZF", "UL/RZF", "DL/MMSE", "DL/ZF", "DL/RZF"};
+  std::printf("dependent:");
+  for (int pair = 0; pair < 6; ++pair)
+    std::printf(" %s %llu", pair_names[pair], static_cast<unsigned long long>(dependent_by_pair[pair]));
+  std::printf(", %llu retried\n", static_cast<unsigned long long>(dependent_retried));
   std::printf("robust total: seeds %llu to %llu, %d jobs in %d batches, %llu unfaulted jobs identical to a "
               "fault-free run, %llu cycles\n",
               static_cast<unsigned long long>(first_seed), static_cast<unsigned long long>(first_seed + batches - 1),
@@ -1571,6 +1591,8 @@ void test_robust(Env &env) {
               static_cast<unsigned long long>(env.bench.cycle()));
   for (int kind = 1; kind < FAULT_KINDS; ++kind)
     if (!by_fault[kind]) env.bench.fail(std::string("cover: no job with fault ") + kFaultNames[kind]);
+  for (int pair = 0; pair < 6; ++pair)
+    if (!dependent_by_pair[pair]) env.bench.fail(std::string("cover: no dependent job in ") + pair_names[pair]);
 }
 
 // Random sizes over every legal value of M, K, nb and nt
