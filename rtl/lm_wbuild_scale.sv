@@ -99,7 +99,7 @@ module lm_wbuild_scale
 
   // Factors of the block; layers without one stay zero
   logic [K_MAX-1:0][FMANT_W-1:0] mant_r;
-  logic signed [K_MAX-1:0][FEXP_W-1:0] exp_r;
+  logic [K_MAX-1:0][FEXP_W-1:0] exp_r;
   logic [K_MAX-1:0] weak_r;
   logic [K_MAX-1:0][FP_W-1:0] value_r;
   logic fac_take;
@@ -128,7 +128,10 @@ module lm_wbuild_scale
   assign weak_mask = uplink ? weak_r : '0;
   assign unpowered_mask = uplink ? '0 : weak_r;
 
-  // Exponents: Xmax over the layers with a factor, each layer's realignment to it, base_exp
+  // Exponents: Xmax over the layers with a factor, each layer's realignment to it, base_exp.
+  // A select of a packed array is unsigned even when the array is declared signed, so we read
+  // every exponent through $signed. Compared unsigned, an exponent of 0 (a factor of exactly 1.0)
+  // loses to any negative one.
   logic signed [FEXP_W-1:0] exp_top;
   logic [K_MAX-1:0][ALIGN_W-1:0] align_r;
   logic [K_MAX-1:0][EXP_W-1:0] base_exp_r;
@@ -140,8 +143,8 @@ module lm_wbuild_scale
     any = 1'b0;
     exp_top = '0;
     for (int k = 0; k < K_MAX; k++) begin
-      if (mant_r[k] != '0 && (!any || exp_r[k] > exp_top)) begin
-        exp_top = exp_r[k];
+      if (mant_r[k] != '0 && (!any || $signed(exp_r[k]) > exp_top)) begin
+        exp_top = $signed(exp_r[k]);
         any = 1'b1;
       end
     end
@@ -151,11 +154,11 @@ module lm_wbuild_scale
     if (state_r == S_PREP) begin
       for (int k = 0; k < K_MAX; k++) begin
         logic signed [FEXP_W-1:0] gap;
-        gap = exp_top - exp_r[k];
+        gap = exp_top - $signed(exp_r[k]);
         align_r[k] <= mant_r[k] == '0 || uplink ? '0
             : gap > FEXP_W'(ALIGN_MAX) ? ALIGN_W'(ALIGN_MAX) : ALIGN_W'(gap);
         if (uplink) begin
-          base_exp_r[k] <= gain_base_exp(mant_r[k][FMANT_W-1-:HEAD_W], exp_r[k]);
+          base_exp_r[k] <= gain_base_exp(mant_r[k][FMANT_W-1-:HEAD_W], $signed(exp_r[k]));
         end else begin
           base_exp_r[k] <= k == 0 ? EXP_W'(FEXP_W'(EXP_OFFSET) - exp_top) : '0;
         end
