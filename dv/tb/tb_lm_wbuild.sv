@@ -358,6 +358,39 @@ module tb_lm_wbuild;
     $fatal(1, "no faint copy found that leaves layer 1 excluded");
   endtask
 
+  // Layer 1 an exact copy of layer 2 over 256: search H for which the model gives the copy a
+  // factor of exactly 1.0 (Xmax = 0) beside live layers of negative exponent
+  task automatic find_unit_factor_h(inout shortint h[H_SIZE], input int m, input int k,
+                                    input dir_e dir, input alg_e alg, input int unsigned noise_var,
+                                    input int unsigned reg_term);
+    int unsigned ginv[TRI*2];
+    shortint hi[OPD_SIZE];
+    shortint lo[OPD_SIZE];
+    int e[K_MAX];
+    int unsigned value[K_MAX];
+    shortint words[WORD_SIZE];
+    byte unsigned shift[M_MAX];
+    byte base_exp[K_MAX];
+    int unsigned gain[K_MAX];
+    int s, retries, failed;
+    int unsigned dead, weak_mask, unpowered;
+    for (int trial = 0; trial < 400; trial++) begin
+      for (int a = 0; a < m; a++) begin
+        for (int c = 0; c < 2; c++) begin
+          int base;
+          base = rnd_range(-127, 127);
+          h[(a*K_MAX+1)*2+c] = shortint'(base);
+          h[(a*K_MAX+2)*2+c] = shortint'(256 * base);
+        end
+      end
+      tb_wb_model_block(h, m, k, int'(dir), int'(alg), noise_var, reg_term, 0, ginv, s, dead,
+                        retries, failed, hi, lo, e, value, weak_mask, unpowered, words, shift,
+                        base_exp, gain);
+      if (failed == 0 && base_exp[0] == 8'sd23 && $countones(dead | unpowered) <= k - 2) return;
+    end
+    $fatal(1, "no faint copy found with a unit factor");
+  endtask
+
   // One block: H, the model's view of it, its place in the job
   task automatic add_block(input int job, input int t, input int f, input int kind, input int scale,
                            input bit poison, input bit cancel_here, input bit rec_err,
@@ -426,6 +459,12 @@ module tb_lm_wbuild;
     if (kind == 9) begin
       find_faint_copy_h(h, m, k, job_cfg[job].dir, job_cfg[job].alg, job_load[job].noise_var,
                         job_load[job].reg_term);
+    end
+
+    // Kind 10: a faint copy whose factor is exactly 1.0
+    if (kind == 10) begin
+      find_unit_factor_h(h, m, k, job_cfg[job].dir, job_cfg[job].alg, job_load[job].noise_var,
+                         job_load[job].reg_term);
     end
 
     tb_wb_model_block(h, m, k, int'(job_cfg[job].dir), int'(job_cfg[job].alg),
@@ -655,6 +694,10 @@ module tb_lm_wbuild;
     // Downlink RZF with a faint copy that leaves column 1 with zero power, which now happens only
     // in the known weakness of faint copies under light RZF (model_dl_faint_rzf_direction)
     add_job(DIR_DL, ALG_RZF, 8, 2, 1, 6, 32'd0, 32'd5000, 9, 20000, -1, -1, -1, 1'b1);
+    // Downlink RZF, M = 48 and K = 4, with a faint copy that passes at once and measures a column
+    // power of 1, so its factor exponent of 0 is the largest of the block. The other layers are
+    // kept small, near 1000, because the copy then rarely comes out with no power at all.
+    add_job(DIR_DL, ALG_RZF, 48, 4, 1, 2, 32'd0, 32'd8, 10, 1000, -1, -1, -1, 1'b1);
     for (int j = njobs; j < JOBS; j++) begin
       job_cfg[j]  = '0;
       job_load[j] = '0;
@@ -1277,7 +1320,7 @@ module tb_lm_wbuild;
   task automatic check_coverage();
     int retried1, retried2, failed, poisoned, cancelled, kept_before_cancel;
     int weak_ul, unpowered_dl, dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps;
-    int k1, k16, m8, m64;
+    int k1, k16, m8, m64, unit_factor_dl;
     retried1 = 0;
     retried2 = 0;
     failed = 0;
@@ -1296,8 +1339,10 @@ module tb_lm_wbuild;
     k16 = 0;
     m8 = 0;
     m64 = 0;
+    unit_factor_dl = 0;
     for (int b = 0; b < nblocks; b++) begin
       bit uplink;
+      int live_layers;
       uplink = job_cfg[blk_job[b]].dir == DIR_UL;
       if (blk_cancelled[b]) begin
         cancelled++;
@@ -1323,11 +1368,15 @@ module tb_lm_wbuild;
       if (job_cfg[blk_job[b]].k == 16) k16++;
       if (job_cfg[blk_job[b]].m == 8) m8++;
       if (job_cfg[blk_job[b]].m == 64) m64++;
+      live_layers = int'(job_cfg[blk_job[b]].k) - $countones(blk_dead[b] | blk_unpowered[b]);
+      if (!uplink && !blk_poison[b] && blk_failed[b] == 0 && blk_base[b][0] == 8'sd23
+          && live_layers >= 2)
+        unit_factor_dl++;
     end
     $display(
-        "coverage: retried once %0d, twice %0d, failed %0d, poisoned %0d, cancelled %0d (%0d kept before), weak UL %0d, zero power DL %0d, dead UL %0d DL %0d, SINR inf %0d, s odd %0d even %0d (%0d binade steps), K=1 %0d, K=16 %0d, M=8 %0d, M=64 %0d",
+        "coverage: retried once %0d, twice %0d, failed %0d, poisoned %0d, cancelled %0d (%0d kept before), weak UL %0d, zero power DL %0d, dead UL %0d DL %0d, SINR inf %0d, s odd %0d even %0d (%0d binade steps), K=1 %0d, K=16 %0d, M=8 %0d, M=64 %0d, DL unit factor %0d",
         retried1, retried2, failed, poisoned, cancelled, kept_before_cancel, weak_ul, unpowered_dl,
-        dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps, k1, k16, m8, m64);
+        dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps, k1, k16, m8, m64, unit_factor_dl);
     $display(
         "coverage: cancelled while waiting for the bank, built %0d, failed or poisoned %0d; after the first write, built %0d, failed or poisoned %0d; blocks in the unit at a cancel, kept %0d, dropped %0d",
         wait_cancel_built, wait_cancel_zero, write_cancel_built, write_cancel_zero, pending_kept,
@@ -1335,7 +1384,7 @@ module tb_lm_wbuild;
     if (retried1 == 0 || retried2 == 0 || failed == 0 || poisoned == 0 || cancelled == 0
         || kept_before_cancel == 0 || weak_ul == 0 || unpowered_dl == 0 || dead_ul == 0 || dead_dl == 0
         || sinr_inf == 0 || odd_s == 0 || even_s == 0 || binade_steps == 0 || k1 == 0 || k16 == 0
-        || m8 == 0 || m64 == 0 || wait_cancel_built == 0 || wait_cancel_zero < 2
+        || m8 == 0 || m64 == 0 || unit_factor_dl == 0 || wait_cancel_built == 0 || wait_cancel_zero < 2
         || write_cancel_built == 0 || write_cancel_zero == 0 || pending_dropped == 0) begin
       $fatal(1, "a case of the plan did not occur");
     end
