@@ -355,7 +355,7 @@ writing.
 Throughput and memories
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-wbuild_random`` measures 167.2 cycles per 64 x 16 block in
+``make test-wbuild_random`` measures 168.0 cycles per 64 x 16 block in
 steady state, against the requirement of one block per 240 cycles. The
 pace is set by the hold slots. A 64 x 16 uplink block holds its slot from
 its first drain through its second half, the probe, the factors and the

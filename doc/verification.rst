@@ -67,7 +67,9 @@ chol_macros            layers, the four retry outcomes, poisoned and
 chol_throughput        steady-state cycles per K = 16 matrix, at most 240
 wbuild_random          G^-1 from the model into words, sideband and records,
                        all algorithms and directions, weak, dead, failed,
-                       poisoned and cancelled blocks, at most 240 cycles per
+                       poisoned and cancelled blocks, blocks with one and
+                       two retries, a downlink faint copy whose factor is
+                       exactly 1.0 (Xmax = 0), at most 240 cycles per
                        64x16 block
 wbpost_random          ``lm_wbuild_post`` on G^-1 from the model, 60 random
                        blocks with dead and nearly dependent layers, then 16
@@ -1211,123 +1213,125 @@ Short stream before a job of   A job's stream ends early only at a start of
 the other direction            job on its own input or at a watchdog timeout.
                                An uplink stream cut short and followed by a
                                downlink job therefore waits for the watchdog.
-Narrow frequency blocks        A block boundary after a block of n REs
-                               stalls the filter 33 - 2n cycles while the
-                               next block's weights load from the
-                               single-port bank (25 cycles after the 4-RE
-                               band edge). The line-rate slot still meets
-                               its target.
-Coverage in CI                 ``make coverage`` has completed by hand but
-                               is not in CI until a run on an idle machine
-                               is timed.
-Faint copies under light RZF   With an RZF regularization between the
-                               first-attempt threshold and the first retry
-                               loading (2^-20 to 2^-15 of the largest
-                               diagonal), a layer that is an exact copy of
-                               another over 64 to 1024 passes the first
-                               attempt, and its precoder column can miss
-                               the direction bound. ``make
-                               test-model_dl_faint_rzf_direction`` runs
-                               2^-20, 2^-19 and 2^-17 and finds 41 of 144
-                               copy columns above the bound, the worst at
-                               -3.2 dB against -27.1 dB (16x4, over 1024,
-                               at 2^-20), and one copy reported dead. The
-                               copy's column of P is about lam/divisor of
-                               the largest entries of C, so ``H C`` cancels
-                               that far. Every failing column has a
-                               lam/divisor of 2^-26 or less, and no column
-                               at 2^-25 or more fails, which includes the
-                               retry loading of 2^-15 on a copy over 1024.
-                               Of the 41, 4 are above the bound already in
-                               the FP32 G^-1 (all at 2^-20), 20 more in
-                               ``H C`` from the 30-bit operands, and 17 only
-                               after the rounding of ``t``. A higher
-                               first-attempt threshold only narrows the
+Narrow frequency blocks        A block boundary after a block of n REs stalls
+                               the filter while the next block's weights load
+                               from the single-port bank. Each load now also
+                               waits for the array's swap-done pulse and takes
+                               36 + S cycles from its request to its last word
+                               (S = 4), so the stall is longer than the 33 -
+                               2n cycles measured before the pipelined array.
+                               It was not measured per block on the present
+                               RTL. The line-rate slot still meets its target
+                               (``make test-top_linerate_slot``, 0 stall
+                               cycles).
+Coverage                       ``make coverage`` has completed by hand but is
+                               not in CI until a run on an idle machine is
+                               timed. It was last run on the RTL before the
+                               job table read ports, the registered unit
+                               outputs and the pipelined array, and not on the
+                               present RTL.
+Top-level mutation rows        ``make mutants-top`` was last run on the RTL
+                               before the same change and not on the present
+                               RTL. The unit rows of ``make mutants`` run on
+                               it.
+Faint copies under light RZF   With an RZF regularization between the first-
+                               attempt threshold and the first retry loading
+                               (2^-20 to 2^-15 of the largest diagonal), a
+                               layer that is an exact copy of another over 64
+                               to 1024 passes the first attempt, and its
+                               precoder column can miss the direction bound.
+                               ``make test-model_dl_faint_rzf_direction`` runs
+                               2^-20, 2^-19 and 2^-17 and finds 41 of 144 copy
+                               columns above the bound, the worst at -3.2 dB
+                               against -27.1 dB (16x4, over 1024, at 2^-20),
+                               and one copy reported dead. The copy's column
+                               of P is about lam/divisor of the largest
+                               entries of C, so ``H C`` cancels that far.
+                               Every failing column has a lam/divisor of 2^-26
+                               or less, and no column at 2^-25 or more fails,
+                               which includes the retry loading of 2^-15 on a
+                               copy over 1024. Of the 41, 4 are above the
+                               bound already in the FP32 G^-1 (all at 2^-20),
+                               20 more in ``H C`` from the 30-bit operands,
+                               and 17 only after the rounding of ``t``. A
+                               higher first-attempt threshold only narrows the
                                band. At 2^-18 the copies at 2^-20 and 2^-19
                                retry and pass, but two 8x2 blocks of
-                               model_sr_loaded_condition at a loaded
-                               condition number of 10^6 then retry twice
-                               and one of them fails. The test is listed as
-                               a known failure.
-Decomposition testbench        ``make test-chol_random`` and ``make
-                               test-chol_macros`` fail in their plan. The
-                               plan's case for a success at once makes layer 1
-                               of a ZF block layer 0 shifted right by 8, a
-                               near copy at 2^-16 of the largest diagonal.
-                               Its pivot lies far below the first-attempt
-                               threshold of 2^-20, so the block succeeds
-                               after one retry, as the model says, and no
-                               retry case of the plan succeeds at once. The
-                               design and the model agree on every matrix.
-                               An independent layer 1 gives the case back.
-                               Both tests are listed as known failures.
-Weight build testbench         ``make test-wbuild_random`` stops in its
-                               plan. Its search for a block that needs
-                               exactly one retry uses two equal layers at a
-                               quarter of the amplitude of the others, which
-                               the retry loadings of 2^-15 and 2^-12 nearly
-                               always rescue only in the second retry. Its
-                               cover of a weak uplink layer and a
-                               zero-power downlink column also came from ZF
-                               copies over 16, which these loadings keep
-                               measurable. Equal layers at an eighth of the
-                               amplitude give both retry counts in the
-                               model. With the first-attempt threshold of
-                               2^-20, a copy at a loading far below it
-                               retries and stays measurable. In the model a
-                               weak uplink layer and a zero-power downlink
-                               column now come from a copy over 2048 at an
-                               MMSE or RZF loading of 2^-20 of the largest
-                               diagonal, which passes the first attempt
-                               (the faint copies under light RZF above).
-                               The test is listed as a known failure.
+                               model_sr_loaded_condition at a loaded condition
+                               number of 10^6 then retry twice and one of them
+                               fails. The test is listed as a known failure.
+Faint copy at a factor of 1.0  A downlink copy whose measured column power is
+                               exactly 1 has x_k = 0 and sets the word
+                               exponent of every antenna where it is not zero,
+                               as the numerics chapter specifies. The strong
+                               layers of those antennas are then stored with
+                               about 2^11 instead of about 2^14, about 3 bits
+                               fewer. wbuild_random has such a block, and the
+                               robustness run meets it among the dependent
+                               columns.
 Uplink gains in the array      The array copies the staged layer gains into
-                               the new weight set one cycle after the swap,
-                               so the next block's first load word must not
-                               reach it before the swap cycle. The array
-                               cannot tell an early load from a restarted
-                               one, so ``lm_top`` checks it with
-                               ``a_swap_whole_load``: at every swap, the
-                               last load into the array must be whole and
-                               of the block being swapped in. This catches
-                               an early next load, a swap before the last
-                               word and a load of the wrong block. The
-                               check runs only in simulation, in the
-                               top-level tests, and the margin is one cycle
-                               (Microarchitecture chapter, section Stream
-                               path).
-Layout                         Every unit is laid out alone at full size
-                               (Synthesis chapter, section Layout) except
-                               ``lm_array``. ``lm_array`` and ``lm_top``
-                               are laid out with their rows or units as
-                               blocks (section Hierarchical layout). Two
-                               attempts at ``lm_array`` and one at
-                               ``lm_top`` were stopped before detailed
-                               routing. The array's best figures, after its
-                               clock tree, miss setup by 834 ps and hold by
-                               708 ps. The top, after placement, needed
-                               2.2 million buffers for its wires between
-                               blocks and still missed setup by 21.9 ns,
-                               because the units' pins lie on all four
-                               edges. Four units of that top had abstracts
-                               routed on M7 and got no supply.
-                               ``lm_wstore`` misses setup by 30 ps and
-                               fast-corner hold by 150 ps on its one
-                               combinational port path, from ``i_wr_job``
-                               to ``o_wr_ready``. ``lm_regs_jobq``
-                               misses fast-corner hold on output ports by
-                               69 ps, and ``lm_array_row`` misses hold on
-                               port paths by 10 ps (slow corner) and 1 ps
-                               (fast corner). ``lm_ingress`` and
-                               ``lm_chol`` route only with a corrected
-                               abstract of ``fakeregfile_128x64``.
+                               the new weight set when the swap reaches the
+                               depth of the rows and reports it with
+                               ``o_swap_done``. The weight store holds word 0
+                               of every load until the swaps that the load
+                               names are done. The array checks the order
+                               itself (``a_load_after_swap_done``,
+                               ``a_swap_whole_set``), the store's hold is
+                               proved (``a_word0_after_swaps``), and
+                               ``lm_top`` still follows each load's block in
+                               simulation (``a_swap_whole_load``). The tests
+                               do not pin the cycle of ``o_swap_done``: on a
+                               copy with the pulse two cycles earlier every
+                               array test still passed, because loads and
+                               swaps take paths of equal depth.
+Layout                         The units were laid out alone at full size on
+                               the RTL before the structure change (Synthesis
+                               chapter, section Layout), and their figures are
+                               of that RTL. Of the present RTL only
+                               ``lm_array_row`` is laid out, and it meets both
+                               corners. ``lm_array`` was tried twice on the
+                               present RTL with its rows as blocks, and both
+                               attempts were stopped in global routing with
+                               more than 20 million tracks of overflow. After
+                               the clock tree the first missed setup by 140 ps
+                               and hold by 913 ps, the second setup by 305 ps
+                               (202 ps between registers) and hold by 882 ps
+                               (section Pipelined array). The whole top was
+                               tried once, on the earlier RTL, and stopped
+                               after placement.
+Whole-top synthesis            The estimate of ``make synth SYNTH_TOP=lm_top``
+                               on the present RTL misses the clock by 23 ps on
+                               the accumulator loop of one array cell. The row
+                               meets the clock by 10 ps in its own synthesis
+                               and by 107.5 ps after its layout, which is how
+                               the top is built.
+Result bundle                  The results from ``lm_array`` to ``lm_egress``
+                               are 3,102 bits wide (32 lanes of accumulators,
+                               exponents and gains), a little over the 3,000
+                               bits that the architecture names as the limit
+                               for a bundle between blocks.
+Logic between blocks           ``lm_top`` decodes the watchdog's activity
+                               vector from unit outputs, with one AND of the
+                               matrix handshake, and gates the port handshakes
+                               with reset. Both sit between blocks in the
+                               top's own cells.
+Sequencer testbench            tb_lm_seq has no downlink RE at M > 32, so the
+                               two-pass issue and its two credits are checked
+                               only by the top-level tests (top_dl_64x16,
+                               top_issue_tags, top_backpressure_dl).
+Probe read latency             The probe's own tests run with ``READ_LAT =
+                               HRD_LAT``. The one cycle more of the registered
+                               H store port in ``lm_wbuild`` is covered only
+                               by wbuild_random and the top-level tests.
 Gate-level run of the top      Only one small uplink and one small downlink
                                job were replayed on the top's synthesized
-                               netlist from X (``make gatesim-top``). The
-                               routed netlist, timing and the other
-                               top-level tests were not run at gate level.
-Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the
-                               pivot thresholds (2,048 bits) are flops with
-                               several write ports, within the 4,096-bit
-                               limit but not behind a wrapper.
+                               netlist from X (``make gatesim-top``), on the
+                               RTL before the structure change. It was not run
+                               on the present RTL. The routed netlist, timing
+                               and the other top-level tests were not run at
+                               gate level.
+Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
+                               thresholds (2,048 bits) are flops with several
+                               write ports, within the 4,096-bit limit but not
+                               behind a wrapper.
 =============================  ===============================================
