@@ -147,13 +147,23 @@ def cases_for(model, rng, m, k, errors, sweep):
     prepare(model, case, errors)
     cases.append(case)
 
-    # Layer 1 a faint copy of layer 0, which a ZF retry tends to leave weak, and layer 2 all zero
+    # Layer 1 a faint copy of layer 0 and layer 2 all zero. A ZF copy over 16 now retries and stays
+    # measurable, so every other candidate is an exact MMSE copy over 2048 under a loading of about
+    # 2^-20 of the largest diagonal, which passes the first attempt and leaves the copy weak.
+    candidate = [0]
+
     def excluded():
+        candidate[0] += 1
+        faint = candidate[0] % 2 == 0
+        divisor = 2048 if faint else 16
         h = random_h(rng, m, k)
-        base = rng.integers(-2047, 2048, size=(m, 2)) * 16
+        base = rng.integers(-(32767 // divisor), 32767 // divisor + 1, size=(m, 2)) * divisor
         h[:m, 0, :] = base
-        h[:m, 1, :] = base // 16
+        h[:m, 1, :] = base // divisor
         h[:m, 2, :] = 0
+        if faint:
+            noise = max(1, round(2.0**-20 * largest_diagonal(h, m, k)))
+            return Case(f"UL {m}x{k} MMSE faint copy and zero layer", DIR_UL, ALG_MMSE, m, k, h, noise, 0)
         noise = max(1, round(1e-5 * largest_diagonal(h, m, k)))
         return Case(f"UL {m}x{k} ZF faint copy and zero layer", DIR_UL, ALG_ZF, m, k, h, noise, 0)
 
