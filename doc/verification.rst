@@ -666,29 +666,32 @@ and adds them up. A shard runs in a make rule that always succeeds and
 keeps the exit code, because a failed shard would otherwise keep make from
 running ``top_robust`` at all.
 
-The eight shards gave these totals (``make test-top_robust`` on the RTL
-with the uplink layer gains, four shards at a time):
+The eight shards gave these totals (``make test-top_robust`` on the
+present RTL, inside one ``make test`` run with eight jobs at once):
 
 =====================  ======
 Condition              Jobs
 =====================  ======
-none                   4,936
-rank-deficient H       640
-all-zero layer column  641
-clipped samples        628
-singular ZF Gram       680
-short symbol           633
-overlong symbol        628
-SLVERR on an H fetch   585
-malformed descriptor   629
+none                   4,971
+rank-deficient H       546
+all-zero layer column  523
+clipped samples        549
+singular ZF Gram       581
+short symbol           594
+overlong symbol        595
+SLVERR on an H fetch   515
+malformed descriptor   560
+dependent columns      566
 =====================  ======
 
-Of the 10,000 jobs, 9,371 completed OK and 629 MALFORMED, none hung, every
-status equalled the model's, and all 4,936 unfaulted jobs were identical to
-a fault-free run. A shard took 102 to 118 s of CPU, 867 s for all eight,
-and at most 119 s of wall time. In an earlier run of ``.ci/run``, where
-the eight shards ran at once on 8 cores beside the other tests, they took
-148 to 178 s of wall time each. On 2 cores they take about 8 minutes.
+A dependent-column job makes one layer an exact or near copy of another,
+over 1, 4, 16, 64, 256 or 1,024 (near copies only up to 16), in either
+direction and with ZF, RZF or MMSE. Its status is checked against the
+model's record, whether the block retries or not. Of the 10,000 jobs,
+9,440 completed OK and 560 MALFORMED, none hung, every status equalled
+the model's, and all 4,971 unfaulted jobs were identical to a fault-free
+run. The shards took 1,189 s of CPU in all and at most 168 s of wall
+time. On 2 cores they take about 8 minutes.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
