@@ -156,8 +156,9 @@ void test_regs(Env &env) {
   check_reset_values(env, "after the second reset");
 }
 
-// Shapes and traffic
+}  // namespace
 
+// Shapes and traffic
 JobConfig shape(int direction, int algorithm, int m, int k, int nb, int nsc, int nsym, int nt) {
   JobConfig config;
   config.direction = direction;
@@ -180,6 +181,8 @@ StreamOptions stream_options(const JobConfig &config) {
   options.zf_probes = config.direction == DIR_UPLINK && config.algorithm == ALG_ZF;
   return options;
 }
+
+namespace {
 
 void busy_traffic(Env &env, double sink_ready) {
   env.memory.timing.read_latency_min = 6;

@@ -12,6 +12,10 @@ struct TestCase {
   uint64_t cycle_limit;
 };
 
+// Job shape with the harness's usual loading and output shift, and its stream options
+JobConfig shape(int direction, int algorithm, int m, int k, int nb, int nsc, int nsym, int nt);
+StreamOptions stream_options(const JobConfig &config);
+
 // Runs the jobs of a file that a check script wrote
 void test_jobs_from_file(Env &env);
 

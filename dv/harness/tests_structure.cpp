@@ -7,34 +7,12 @@
 #include <functional>
 
 #include "lm_regs.h"
+#include "tests.h"
 
 namespace {
 
 // Below the testbench's own idle limit, so that a hang is reported with the block's state
 constexpr uint64_t kHangCycles = 150000;
-
-JobConfig job_shape(int direction, int algorithm, int m, int k, int nb, int nsc, int nsym, int nt) {
-  JobConfig config;
-  config.direction = direction;
-  config.algorithm = algorithm;
-  config.m = m;
-  config.k = k;
-  config.nb = nb;
-  config.nsc = nsc;
-  config.nsym = nsym;
-  config.nt = nt;
-  config.noise_var = 1152;
-  config.reg_term = algorithm == ALG_RZF ? 4096 : 0;
-  config.out_shift = direction == DIR_DOWNLINK ? 0 : algorithm == ALG_ZF ? 14 : 12;
-  return config;
-}
-
-StreamOptions job_stream(const JobConfig &config) {
-  StreamOptions options;
-  if (config.direction == DIR_DOWNLINK) options.symbol_amplitude = 4096;
-  options.zf_probes = config.direction == DIR_UPLINK && config.algorithm == ALG_ZF;
-  return options;
-}
 
 size_t input_beats(const Job &job) {
   size_t beats = 0;
@@ -353,7 +331,7 @@ void pack_round(Env &env) {
     const JobConfig *previous = jobs.empty() ? nullptr : &jobs.back()->config;
     bool cut = i == kPackAbortMid || i == kPackTimeout;
     JobConfig config = next_shape(bench, previous, i % 2, cut ? 6 : 1);
-    Job &job = env.make_job(config, {}, job_stream(config));
+    Job &job = env.make_job(config, {}, stream_options(config));
     if (previous && job.config.h_stride == previous->h_stride) {
       int slack = static_cast<int>((job.config.h_stride - job.config.block_bytes()) / 32);
       env.place(job.config, (slack + 1) % 4);
@@ -473,7 +451,7 @@ void run_held(Env &env, StreamPort port, const std::vector<JobConfig> &shapes) {
   env.bench.add(&other);
 
   std::vector<Job *> jobs;
-  for (const JobConfig &config : shapes) jobs.push_back(&env.make_job(config, {}, job_stream(config)));
+  for (const JobConfig &config : shapes) jobs.push_back(&env.make_job(config, {}, stream_options(config)));
   submit_all(env, jobs);
 
   // One small job gets no stream, so its end marker comes from the next start of job
@@ -511,13 +489,13 @@ void run_held(Env &env, StreamPort port, const std::vector<JobConfig> &shapes) {
 std::vector<JobConfig> held_shapes(int direction) {
   bool up = direction == DIR_UPLINK;
   std::vector<JobConfig> shapes = {
-      job_shape(direction, ALG_MMSE, 64, 16, 12, 96, up ? 8 : 6, 2), job_shape(direction, ALG_ZF, 8, 2, 4, 40, 6, 3),
-      job_shape(direction, ALG_RZF, 64, 16, 16, 64, 4, 1),            job_shape(direction, ALG_MMSE, 16, 4, 8, 6, 2, 2),
-      job_shape(direction, ALG_MMSE, 8, 1, 3, 3, 14, 7),              job_shape(direction, ALG_ZF, 40, 6, 8, 48, 4, 2),
-      job_shape(1 - direction, ALG_RZF, 64, 8, 8, 32, 4, 2)};
+      shape(direction, ALG_MMSE, 64, 16, 12, 96, up ? 8 : 6, 2), shape(direction, ALG_ZF, 8, 2, 4, 40, 6, 3),
+      shape(direction, ALG_RZF, 64, 16, 16, 64, 4, 1),            shape(direction, ALG_MMSE, 16, 4, 8, 6, 2, 2),
+      shape(direction, ALG_MMSE, 8, 1, 3, 3, 14, 7),              shape(direction, ALG_ZF, 40, 6, 8, 48, 4, 2),
+      shape(1 - direction, ALG_RZF, 64, 8, 8, 32, 4, 2)};
   for (int i = 0; i < 6; ++i)
-    shapes.push_back(job_shape(direction, i % 3, 8 * (1 + i % 8), 1 + i % 4, 2, 1 + i % 2, 1, 1));
-  shapes.push_back(job_shape(direction, ALG_MMSE, 64, 16, 16, 96, 6, 3));
+    shapes.push_back(shape(direction, i % 3, 8 * (1 + i % 8), 1 + i % 4, 2, 1 + i % 2, 1, 1));
+  shapes.push_back(shape(direction, ALG_MMSE, 64, 16, 16, 96, 6, 3));
   return shapes;
 }
 
@@ -543,14 +521,14 @@ void run_grant_spacing(Env &env, int direction) {
   // the third one builds. Streams are offered at once and at full rate, so a filter
   // beat waits at every grant.
   const std::vector<JobConfig> interleaved = {
-      job_shape(direction, ALG_MMSE, 64, 16, 2, 13, 5, 2), job_shape(direction, ALG_MMSE, 64, 16, 1, 9, 4, 1),
-      job_shape(direction, ALG_RZF, 24, 3, 1, 10, 4, 1),  job_shape(direction, ALG_ZF, 16, 1, 2, 7, 6, 2),
-      job_shape(direction, ALG_MMSE, 32, 8, 1, 6, 3, 1),  job_shape(direction, ALG_RZF, 48, 12, 1, 5, 4, 1)};
+      shape(direction, ALG_MMSE, 64, 16, 2, 13, 5, 2), shape(direction, ALG_MMSE, 64, 16, 1, 9, 4, 1),
+      shape(direction, ALG_RZF, 24, 3, 1, 10, 4, 1),  shape(direction, ALG_ZF, 16, 1, 2, 7, 6, 2),
+      shape(direction, ALG_MMSE, 32, 8, 1, 6, 3, 1),  shape(direction, ALG_RZF, 48, 12, 1, 5, 4, 1)};
   // One time block each, so the filter moves to a new block at every RE
   const std::vector<JobConfig> narrow = {
-      job_shape(direction, ALG_MMSE, 64, 16, 1, 16, 3, 3), job_shape(direction, ALG_ZF, 8, 2, 1, 24, 4, 4),
-      job_shape(direction, ALG_MMSE, 64, 4, 1, 12, 2, 2),  job_shape(direction, ALG_RZF, 16, 16, 1, 10, 2, 2),
-      job_shape(direction, ALG_MMSE, 40, 5, 1, 14, 3, 3)};
+      shape(direction, ALG_MMSE, 64, 16, 1, 16, 3, 3), shape(direction, ALG_ZF, 8, 2, 1, 24, 4, 4),
+      shape(direction, ALG_MMSE, 64, 4, 1, 12, 2, 2),  shape(direction, ALG_RZF, 16, 16, 1, 10, 2, 2),
+      shape(direction, ALG_MMSE, 40, 5, 1, 14, 3, 3)};
 
   for (const std::vector<JobConfig> *part : {&interleaved, &narrow}) {
     if (part == &narrow) {
@@ -558,7 +536,7 @@ void run_grant_spacing(Env &env, int direction) {
       env.driver.write(LM_REG_COUNTER_CLEAR, 1);
     }
     std::vector<Job *> jobs;
-    for (const JobConfig &config : *part) jobs.push_back(&env.make_job(config, {}, job_stream(config)));
+    for (const JobConfig &config : *part) jobs.push_back(&env.make_job(config, {}, stream_options(config)));
     submit_all(env, jobs);
     StreamFeeder feeder(env);
     for (Job *job : jobs) feeder.add(*job);
@@ -596,18 +574,18 @@ void test_issue_tags(Env &env) {
     uint64_t address = block_address(job.config, t, f) + 32u * static_cast<uint64_t>(beat);
     env.memory.faults.push_back(AxiFault{address, address + 32, true, false, AXI_SLVERR, 0});
   };
-  JobConfig shape0 = job_shape(DIR_UPLINK, ALG_MMSE, 64, 16, 1, 6, 2, 2);
-  JobConfig shape1 = job_shape(DIR_DOWNLINK, ALG_RZF, 40, 6, 2, 9, 3, 1);
-  JobConfig shape2 = job_shape(DIR_DOWNLINK, ALG_ZF, 64, 8, 1, 5, 2, 2);
-  JobConfig shape3 = job_shape(DIR_UPLINK, ALG_ZF, 32, 4, 3, 10, 3, 3);
-  JobConfig shape4 = job_shape(DIR_UPLINK, ALG_MMSE, 64, 16, 1, 8, 2, 1);
-  JobConfig shape5 = job_shape(DIR_DOWNLINK, ALG_MMSE, 64, 16, 1, 8, 2, 2);
-  Job &poisoned_up = env.make_job(shape0, {}, job_stream(shape0));
-  Job &poisoned_down = env.make_job(shape1, {}, job_stream(shape1));
-  Job &excess_down = env.make_job(shape2, {}, job_stream(shape2));
-  Job &aborted = env.make_job(shape3, {}, job_stream(shape3));
-  Job &narrow_up = env.make_job(shape4, {}, job_stream(shape4));
-  Job &narrow_down = env.make_job(shape5, {}, job_stream(shape5));
+  JobConfig shape0 = shape(DIR_UPLINK, ALG_MMSE, 64, 16, 1, 6, 2, 2);
+  JobConfig shape1 = shape(DIR_DOWNLINK, ALG_RZF, 40, 6, 2, 9, 3, 1);
+  JobConfig shape2 = shape(DIR_DOWNLINK, ALG_ZF, 64, 8, 1, 5, 2, 2);
+  JobConfig shape3 = shape(DIR_UPLINK, ALG_ZF, 32, 4, 3, 10, 3, 3);
+  JobConfig shape4 = shape(DIR_UPLINK, ALG_MMSE, 64, 16, 1, 8, 2, 1);
+  JobConfig shape5 = shape(DIR_DOWNLINK, ALG_MMSE, 64, 16, 1, 8, 2, 2);
+  Job &poisoned_up = env.make_job(shape0, {}, stream_options(shape0));
+  Job &poisoned_down = env.make_job(shape1, {}, stream_options(shape1));
+  Job &excess_down = env.make_job(shape2, {}, stream_options(shape2));
+  Job &aborted = env.make_job(shape3, {}, stream_options(shape3));
+  Job &narrow_up = env.make_job(shape4, {}, stream_options(shape4));
+  Job &narrow_down = env.make_job(shape5, {}, stream_options(shape5));
 
   poison(poisoned_up, 0, 2, 9);
   poisoned_up.symbols[0].push_back(poisoned_up.symbols[0][1]);
@@ -669,8 +647,8 @@ void test_swap_reset(Env &env) {
   env.reset(10);
   env.start();
 
-  JobConfig cut_shape = job_shape(DIR_UPLINK, ALG_MMSE, 64, 16, 1, 12, 4, 4);
-  Job &cut = env.make_job(cut_shape, {}, job_stream(cut_shape));
+  JobConfig cut_shape = shape(DIR_UPLINK, ALG_MMSE, 64, 16, 1, 12, 4, 4);
+  Job &cut = env.make_job(cut_shape, {}, stream_options(cut_shape));
   submit_all(env, {&cut});
   StreamFeeder feeder(env);
   feeder.add(cut);
@@ -693,11 +671,11 @@ void test_swap_reset(Env &env) {
   env.bench.tick();
   env.start();
 
-  JobConfig up = job_shape(DIR_UPLINK, ALG_ZF, 32, 8, 1, 10, 3, 3);
-  JobConfig down = job_shape(DIR_DOWNLINK, ALG_RZF, 64, 16, 1, 9, 2, 2);
-  JobConfig again = job_shape(DIR_UPLINK, ALG_MMSE, 64, 16, 1, 12, 4, 4);
-  std::vector<Job *> jobs = {&env.make_job(up, {}, job_stream(up)), &env.make_job(down, {}, job_stream(down)),
-                             &env.make_job(again, {}, job_stream(again))};
+  JobConfig up = shape(DIR_UPLINK, ALG_ZF, 32, 8, 1, 10, 3, 3);
+  JobConfig down = shape(DIR_DOWNLINK, ALG_RZF, 64, 16, 1, 9, 2, 2);
+  JobConfig again = shape(DIR_UPLINK, ALG_MMSE, 64, 16, 1, 12, 4, 4);
+  std::vector<Job *> jobs = {&env.make_job(up, {}, stream_options(up)), &env.make_job(down, {}, stream_options(down)),
+                             &env.make_job(again, {}, stream_options(again))};
   submit_all(env, jobs);
   StreamFeeder after(env);
   for (Job *job : jobs) after.add(*job);
