@@ -126,7 +126,7 @@ lm_array       ``bld_valid_r`` to ``op_half_r``             select of the shared
                                                             stage
 lm_array_row   ``shift_first_r`` to ``res_r``               uplink alignment shift of a row sum
 lm_ingress     ``dir_r`` to ``u_ant_slice`` data            take logic into the load enable of the 1,041-bit
-                                                            antenna input slice
+                                                            antenna skid buffer
 lm_egress      ``gain2_r`` to ``scaled3_r``                 40 x 17 gain product of an uplink lane
 ============== ============================================ ====================================================
 

@@ -168,8 +168,9 @@ module lm_ingress
   logic fifo_ready;
 
   // Input slices
-  lm_ingress_slice #(
-      .WIDTH(ANT_SKID_W)
+  lm_skid #(
+      .WIDTH(ANT_SKID_W),
+      .READY_LOW_IN_RESET(1'b1)
   ) u_ant_slice (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -181,8 +182,9 @@ module lm_ingress
       .o_data ({ant_data, ant_tlast, ant_user})
   );
 
-  lm_ingress_slice #(
-      .WIDTH(LYR_SKID_W)
+  lm_skid #(
+      .WIDTH(LYR_SKID_W),
+      .READY_LOW_IN_RESET(1'b1)
   ) u_lyr_slice (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

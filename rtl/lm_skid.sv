@@ -2,9 +2,12 @@
 //
 // A two-entry skid buffer that cuts the timing paths of both valid and ready at full throughput.
 // The main register drives the output. When the output stalls, the one beat that the upstream
-// side may still send, because it saw o_ready high, is caught in the skid register.
+// side may still send, because it saw o_ready high, is caught in the skid register. With
+// READY_LOW_IN_RESET, o_ready has a flop of its own that holds it low in reset and in the first
+// cycle after it, for a slice that faces a port of the chip.
 module lm_skid #(
-    parameter int WIDTH = 32
+    parameter int WIDTH = 32,
+    parameter bit READY_LOW_IN_RESET = 1'b0
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -25,7 +28,6 @@ module lm_skid #(
   logic skid_valid_nxt;
   logic [WIDTH-1:0] skid_data_r;
 
-  assign o_ready = !skid_valid_r;
   assign o_valid = main_valid_r;
   assign o_data = main_data_r;
   assign push = i_valid && o_ready;
@@ -53,6 +55,23 @@ module lm_skid #(
     end
   end
 
+  // Ready
+  if (READY_LOW_IN_RESET) begin : g_ready_flop
+    logic ready_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ready_r <= 1'b0;
+      end else begin
+        ready_r <= !skid_valid_nxt;
+      end
+    end
+
+    assign o_ready = ready_r;
+  end else begin : g_ready_skid
+    assign o_ready = !skid_valid_r;
+  end
+
   // Data
   always_ff @(posedge i_clk) begin
     if (main_free) begin
@@ -68,6 +87,11 @@ module lm_skid #(
 
   // Assertions
 `ifndef SYNTHESIS
+  a_ready_is_skid_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_ready == !skid_valid_r);
+
   a_no_push_into_full_skid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> !push);
 

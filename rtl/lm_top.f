@@ -54,7 +54,6 @@ rtl/lm_array_cell.sv
 rtl/lm_array_row.sv
 rtl/lm_array_group.sv
 rtl/lm_array.sv
-rtl/lm_ingress_slice.sv
 rtl/lm_ingress_fifo.sv
 rtl/lm_ingress.sv
 rtl/lm_egress.sv

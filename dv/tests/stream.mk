@@ -1,6 +1,6 @@
 # Stream path: ingress framing and egress rounding
 
-INGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_ingress_slice.sv rtl/lm_ingress_fifo.sv \
+INGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_skid.sv rtl/lm_ingress_fifo.sv \
   rtl/lm_ingress.sv dv/tb/tb_lm_ingress.sv
 
 TESTS += ingress_random

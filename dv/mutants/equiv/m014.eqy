@@ -6,13 +6,13 @@
 # over an hour.
 [gold]
 plugin -i slang
-read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress -G FIFO_DEPTH=4 gold/rtl/lm_pkg.sv gold/rtl/lm_ram_1r1w.sv gold/rtl/lm_ingress_slice.sv gold/rtl/lm_ingress_fifo.sv gold/rtl/lm_ingress.sv
+read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress -G FIFO_DEPTH=4 gold/rtl/lm_pkg.sv gold/rtl/lm_ram_1r1w.sv gold/rtl/lm_skid.sv gold/rtl/lm_ingress_fifo.sv gold/rtl/lm_ingress.sv
 prep -top lm_ingress
 memory_map
 
 [gate]
 plugin -i slang
-read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress -G FIFO_DEPTH=4 gate/rtl/lm_pkg.sv gate/rtl/lm_ram_1r1w.sv gate/rtl/lm_ingress_slice.sv gate/rtl/lm_ingress_fifo.sv gate/rtl/lm_ingress.sv
+read_slang -D SYNTHESIS --ignore-assertions --top lm_ingress -G FIFO_DEPTH=4 gate/rtl/lm_pkg.sv gate/rtl/lm_ram_1r1w.sv gate/rtl/lm_skid.sv gate/rtl/lm_ingress_fifo.sv gate/rtl/lm_ingress.sv
 prep -top lm_ingress
 memory_map
 
