@@ -755,6 +755,8 @@ uint32_t beat_lane(const lm::Beat &beat, size_t lane) {
   return value;
 }
 
+}  // namespace
+
 // Output beats that carry the job's number, over the whole run
 std::vector<Beat> beats_of(Env &env, const Job &job) {
   const std::vector<Beat> &all = job.config.direction == DIR_UPLINK ? env.layer_sink.beats : env.antenna_sink.beats;
@@ -763,12 +765,6 @@ std::vector<Beat> beats_of(Env &env, const Job &job) {
     if ((beat.user >> 8) == job.job_number()) beats.push_back(beat);
   return beats;
 }
-
-struct CancelledOutputs {
-  size_t normal = 0;
-  size_t cancelled = 0;
-  size_t expected = 0;
-};
 
 // A cancelled job must give the beats that it would have given without the
 // cancel, up to some point, and from there zero beats with the aborted flag.
@@ -821,6 +817,8 @@ CancelledOutputs check_cancelled(Env &env, const Job &job, bool may_stop_early) 
               result.normal, result.cancelled, result.expected);
   return result;
 }
+
+namespace {
 
 // Below the testbench's own idle limit, so that a hang is reported with the block's state
 constexpr uint64_t kHangLimit = 150000;

@@ -2,7 +2,9 @@
 #ifndef LM_TESTS_H
 #define LM_TESTS_H
 
+#include <cstddef>
 #include <cstdint>
+#include <vector>
 
 #include "env.h"
 
@@ -15,6 +17,19 @@ struct TestCase {
 // Job shape with the harness's usual loading and output shift, and its stream options
 JobConfig shape(int direction, int algorithm, int m, int k, int nb, int nsc, int nsym, int nt);
 StreamOptions stream_options(const JobConfig &config);
+
+// Output beats that carry the job's number, over the whole run
+std::vector<Beat> beats_of(Env &env, const Job &job);
+
+// A cancelled job gives the beats it would have given without the cancel up to some point, and
+// from there zero beats with the aborted flag
+struct CancelledOutputs {
+  size_t normal = 0;
+  size_t cancelled = 0;
+  size_t expected = 0;
+};
+
+CancelledOutputs check_cancelled(Env &env, const Job &job, bool may_stop_early);
 
 // Runs the jobs of a file that a check script wrote
 void test_jobs_from_file(Env &env);

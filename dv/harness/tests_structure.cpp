@@ -26,15 +26,6 @@ size_t input_res(const Job &job) {
   return res;
 }
 
-// Output beats that carry the job's number, over the whole run
-std::vector<Beat> output_beats(Env &env, const Job &job) {
-  const std::vector<Beat> &all = job.config.direction == DIR_UPLINK ? env.layer_sink.beats : env.antenna_sink.beats;
-  std::vector<Beat> beats;
-  for (const Beat &beat : all)
-    if ((beat.user >> 8) == job.job_number()) beats.push_back(beat);
-  return beats;
-}
-
 // Pushes each job's stream once its descriptor has been read, so that a job
 // behind a full queue never sees its start of job before it is in the queue
 class StreamFeeder {
@@ -90,7 +81,7 @@ void report_hang(Env &env, size_t count) {
   for (size_t i = env.first_job; i < env.jobs.size(); ++i) {
     const Job &job = env.jobs[i];
     std::printf("hang: job %d (%s): %zu input beats, %zu output beats\n", job.ring_index, job.label.c_str(),
-                input_beats(job), output_beats(env, job).size());
+                input_beats(job), beats_of(env, job).size());
   }
   env.bench.fail("no completion for " + std::to_string(kHangCycles) + " cycles");
 }
@@ -148,65 +139,6 @@ void print_completions(Env &env) {
     std::printf("job %3u ring %5u: code %u flags %s\n", word & 0xff, completion.words[1], (word >> 8) & 0xf,
                 flag_text(word >> 16).c_str());
   }
-}
-
-bool same_beat(const Beat &got, const lm::Beat &want) {
-  if (got.user != want.user || got.last != want.last || want.data.size() != 4 * got.lanes.size()) return false;
-  return std::memcmp(got.lanes.data(), want.data.data(), want.data.size()) == 0;
-}
-
-struct CutOutputs {
-  size_t computed = 0;
-  size_t aborted = 0;
-  size_t uncut = 0;
-};
-
-// An aborted or timed-out job gives the beats it would have given without the
-// cut up to some point, and from there zero beats with the aborted flag. A
-// timed-out job may stop early because its late beats are dropped.
-CutOutputs check_cut(Env &env, const Job &job, bool may_stop_early) {
-  std::map<uint32_t, lm::StatusCode> saved = env.outcomes;
-  env.outcomes.erase(static_cast<uint32_t>(job.ring_index));
-  lm::Expected uncut = env.expected();
-  env.outcomes = saved;
-
-  std::vector<const lm::Beat *> want;
-  for (const lm::OutBeat &beat : job.config.direction == DIR_UPLINK ? uncut.mlyr : uncut.mant)
-    if (beat.job_index == static_cast<uint32_t>(job.ring_index)) want.push_back(&beat.beat);
-  std::vector<Beat> got = output_beats(env, job);
-
-  CutOutputs result;
-  result.uncut = want.size();
-  std::string where = "MISMATCH cut job " + std::to_string(job.ring_index) + " (" + job.label + ") beat ";
-  for (size_t i = 0; i < got.size(); ++i) {
-    if (i >= want.size())
-      env.bench.fail(where + std::to_string(i) + ": more beats than the " + std::to_string(want.size()) +
-                     " its input gives");
-    const lm::Beat &model = *want[i];
-    const Beat &beat = got[i];
-    if (!(beat.user & kUserAborted)) {
-      if (result.aborted)
-        env.bench.fail(where + std::to_string(i) + ": tuser " + hex(beat.user, 4) +
-                       " without the aborted flag after an aborted beat");
-      if (!same_beat(beat, model))
-        env.bench.fail(where + std::to_string(i) + " before the cut: tuser " + hex(beat.user, 4) + " expected " +
-                       hex(model.user, 4) + ", or its lanes or tlast differ");
-      ++result.computed;
-      continue;
-    }
-    uint16_t user = static_cast<uint16_t>(model.user | kUserAborted);
-    if (beat.user != user || beat.last != model.last)
-      env.bench.fail(where + std::to_string(i) + " after the cut: tuser " + hex(beat.user, 4) + " tlast " +
-                     std::to_string(beat.last) + ", expected " + hex(user, 4) + " tlast " + std::to_string(model.last));
-    for (uint32_t value : beat.lanes)
-      if (value) env.bench.fail(where + std::to_string(i) + " after the cut: lanes not 0");
-    ++result.aborted;
-  }
-  if (!may_stop_early && got.size() != want.size())
-    env.bench.fail(where + "count: " + std::to_string(got.size()) + " beats out for " + std::to_string(want.size()));
-  std::printf("cut job %d: %zu beats as computed, %zu aborted, %zu without the cut\n", job.ring_index, result.computed,
-              result.aborted, result.uncut);
-  return result;
 }
 
 // Holds one output stream off for long stretches and then takes a beat in
@@ -360,7 +292,7 @@ void pack_round(Env &env) {
   wait_for(env, &feeder, kHangCycles, "the middle of job " + std::to_string(kPackAbortMid) + "'s stream",
            [&] { return env.source.accepted() >= mid_stop; });
   wait_for(env, &feeder, kHangCycles, "the first output of job " + std::to_string(kPackAbortMid),
-           [&] { return !output_beats(env, mid).empty(); });
+           [&] { return !beats_of(env, mid).empty(); });
   uint32_t head = env.driver.read(LM_REG_DESC_HEAD) & 0xffff;
   if (head <= static_cast<uint32_t>(queued.ring_index))
     env.bench.fail("cover: the job to abort in the queue was not fetched");
@@ -398,17 +330,17 @@ void pack_round(Env &env) {
     else
       require_status(env, want, job, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
   }
-  CutOutputs mid_out = check_cut(env, mid, false);
-  if (!mid_out.aborted || !mid_out.computed)
+  CancelledOutputs mid_out = check_cancelled(env, mid, false);
+  if (!mid_out.cancelled || !mid_out.normal)
     env.bench.fail("cover: job " + std::to_string(kPackAbortMid) +
                    " gave no computed beat before the abort or no aborted one after it");
   // Ingress may pass the queued job before its stream arrives and then drop that stream
-  CutOutputs queued_out = check_cut(env, queued, true);
-  if (queued_out.computed)
+  CancelledOutputs queued_out = check_cancelled(env, queued, true);
+  if (queued_out.normal)
     env.bench.fail("job " + std::to_string(kPackAbortQueued) + ", aborted before its stream, gave computed beats");
-  CutOutputs late_out = check_cut(env, late, true);
-  if (late_out.computed != late_res * static_cast<size_t>(late.config.out_beats_per_re()))
-    env.bench.fail("the timed-out job gave " + std::to_string(late_out.computed) + " computed beats for its " +
+  CancelledOutputs late_out = check_cancelled(env, late, true);
+  if (late_out.normal != late_res * static_cast<size_t>(late.config.out_beats_per_re()))
+    env.bench.fail("the timed-out job gave " + std::to_string(late_out.normal) + " computed beats for its " +
                    std::to_string(late_res) + " REs");
   std::printf("%d jobs of alternating shapes checked\n", kPackJobs);
 }
@@ -625,13 +557,13 @@ void test_issue_tags(Env &env) {
   require_status(env, want, aborted, lm::kStatusAborted, 0);
   require_status(env, want, narrow_up, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
   require_status(env, want, narrow_down, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
-  CutOutputs cut = check_cut(env, aborted, false);
-  if (!cut.aborted) env.bench.fail("cover: no beat of the aborted job came out aborted");
+  CancelledOutputs cut = check_cancelled(env, aborted, false);
+  if (!cut.cancelled) env.bench.fail("cover: no beat of the aborted job came out aborted");
 
   // Zeroed REs must sit between weighted ones on both outputs
   for (const Job *job : {&poisoned_up, &poisoned_down}) {
     size_t zeroed = 0;
-    for (const Beat &beat : output_beats(env, *job))
+    for (const Beat &beat : beats_of(env, *job))
       if (beat.user & kUserZeroBlock) ++zeroed;
     if (!zeroed) env.bench.fail("cover: job " + std::to_string(job->ring_index) + " gave no zeroed-block beat");
   }
