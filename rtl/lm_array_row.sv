@@ -275,12 +275,22 @@ module lm_array_row
 
   assign shift_less = shift_any ? shift_amount - 1'b1 : '0;
 
+  // The rounding bit is read at shift_less_r, which has to hold a bit index from reset on, so
+  // that the read never leaves shift_in_re before the first beat has set it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_any_r  <= 1'b0;
+      shift_less_r <= '0;
+    end else if (i_filt_stage[6]) begin
+      shift_any_r  <= shift_any;
+      shift_less_r <= shift_less;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_filt_stage[6]) begin
-      shift_any_r <= shift_any;
       shift_first_r <= shift_first;
       shift_amount_r <= shift_amount;
-      shift_less_r <= shift_less;
       res_exp_r <= res_exp;
       use_held_r <= use_held;
     end
