@@ -1,8 +1,68 @@
 # Pin edges of a unit that is laid out as a block
-# Inputs and outputs go to the edges named by LM_INPUT_EDGE and LM_OUTPUT_EDGE (left, right, top
-# or bottom), so the parent can reach each group from the channel beside that edge.
-foreach {direction variable} {input LM_INPUT_EDGE output LM_OUTPUT_EDGE} {
-  if { [info exists ::env($variable)] && $::env($variable) ne "" } {
-    set_io_pin_constraint -direction $direction -region $::env($variable):*
+# LM_PIN_EDGES holds groups of edge:pattern,pattern,.. (edges left, right, top and bottom). A pin
+# goes to the edge of the first group with a pattern that matches its port name. A pin that no
+# group names goes to LM_INPUT_EDGE or LM_OUTPUT_EDGE by its direction, or anywhere if that edge
+# is not set. The parent then meets each partner's bundle in the channel on the partner's side.
+set block [ord::get_db_block]
+set edges {left right top bottom}
+
+set groups {}
+if { [info exists ::env(LM_PIN_EDGES)] } {
+  foreach group $::env(LM_PIN_EDGES) {
+    set parts [split $group :]
+    if { [llength $parts] != 2 || [lindex $parts 0] ni $edges } {
+      error "block_pins: cannot read the group '$group'"
+    }
+    lappend groups [list [lindex $parts 0] [split [lindex $parts 1] ,]]
   }
 }
+
+foreach {direction variable} {INPUT LM_INPUT_EDGE OUTPUT LM_OUTPUT_EDGE} {
+  set fallback($direction) ""
+  if { [info exists ::env($variable)] && $::env($variable) ne "" } {
+    if { $::env($variable) ni $edges } {
+      error "block_pins: $variable is not an edge"
+    }
+    set fallback($direction) $::env($variable)
+  }
+}
+
+foreach edge $edges {
+  set pins($edge) {}
+}
+set free 0
+foreach bterm [$block getBTerms] {
+  if { [$bterm getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set name [$bterm getName]
+  regsub {\[[0-9]+\]$} $name {} port
+  set edge ""
+  foreach group $groups {
+    foreach pattern [lindex $group 1] {
+      if { [string match $pattern $port] } {
+        set edge [lindex $group 0]
+        break
+      }
+    }
+    if { $edge ne "" } {
+      break
+    }
+  }
+  if { $edge eq "" && [info exists fallback([$bterm getIoType])] } {
+    set edge $fallback([$bterm getIoType])
+  }
+  if { $edge eq "" } {
+    incr free
+  } else {
+    lappend pins($edge) $name
+  }
+}
+
+foreach edge $edges {
+  if { [llength $pins($edge)] > 0 } {
+    set_io_pin_constraint -pin_names $pins($edge) -region $edge:*
+  }
+  puts "block_pins: [llength $pins($edge)] pins on the $edge edge"
+}
+puts "block_pins: $free pins on any edge"

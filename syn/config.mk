@@ -49,6 +49,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call lm_block_li
 # Units have thousands of ports, so pins take every track on two layers each way, and the
 # units whose edge is too short for their pins get a lower utilization.
 LM_UTILIZATION_lm_seq = 20
+LM_UTILIZATION_lm_dma = 30
+LM_UTILIZATION_lm_egress = 30
 export CORE_UTILIZATION ?= $(or $(LM_UTILIZATION_$(LM_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
 # Units route on M2 to M6 and take their pins there, so that a parent holding one as a block can
@@ -57,6 +59,9 @@ export MAX_ROUTING_LAYER ?= M6
 export IO_PLACER_H ?= M4 M6
 export IO_PLACER_V ?= M5
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# Pins go to the edges that face each bundle's partner on the top's floorplan
+# (LM_PIN_EDGES in the unit's settings)
+export PRE_IO_PLACEMENT_TCL ?= $(LM_ROOT)/syn/block_pins.tcl
 
 # Hold repair aims this far above zero in the units whose final extraction found a hold miss
 # that the repair after global routing did not see

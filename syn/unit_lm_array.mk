@@ -16,7 +16,6 @@ export MACRO_PLACE_HALO = 2 2
 # Inputs enter on the left and outputs leave on the right, as in the rows
 export LM_INPUT_EDGE = left
 export LM_OUTPUT_EDGE = right
-export PRE_IO_PLACEMENT_TCL = $(LM_ROOT)/syn/block_pins.tcl
 
 # The array routes over its rows on M7, above the M6 that the rows use
 export MAX_ROUTING_LAYER = M7

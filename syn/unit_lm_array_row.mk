@@ -8,7 +8,6 @@ export IO_PLACER_V = M5
 # Rows stack in a column with the shared operands on the left and the accumulators on the right
 export LM_INPUT_EDGE = left
 export LM_OUTPUT_EDGE = right
-export PRE_IO_PLACEMENT_TCL = $(LM_ROOT)/syn/block_pins.tcl
 
 # A wide row keeps the column short and still leaves about half of the edge tracks free
 export CORE_ASPECT_RATIO = 0.5

@@ -4,3 +4,7 @@
 # a second repair with a larger allowance follows it
 export POST_CTS_TCL = $(LM_ROOT)/syn/pnr_hold.tcl
 export LM_HOLD_BUFFER_PERCENT = 50
+
+# Pins by partner. Input streams at the die edge on the right, filter beats down to the array,
+# the register block and the sequencer on the left.
+export LM_PIN_EDGES = bottom:o_filt_* right:i_sant_*,o_sant_tready,i_slyr_*,o_slyr_tready left:*

@@ -27,3 +27,7 @@ export GPL_ROUTABILITY_DRIVEN = 0
 export MAX_ROUTING_LAYER = M9
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# The top's own ports leave at the die edges beside their units: APB, AXI and the interrupt on
+# the left by the register block and the DMA, the streams on the right by ingress and egress
+export LM_PIN_EDGES = top:i_clk,i_rst_n left:i_p*,o_prdata,o_pready,o_pslverr,o_irq,o_axi_*,i_axi_* right:*
