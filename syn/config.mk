@@ -51,6 +51,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call lm_block_li
 LM_UTILIZATION_lm_seq = 20
 LM_UTILIZATION_lm_dma = 30
 LM_UTILIZATION_lm_egress = 30
+LM_UTILIZATION_lm_ingress = 30
 export CORE_UTILIZATION ?= $(or $(LM_UTILIZATION_$(LM_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
 # Units route on M2 to M6 and take their pins there, so that a parent holding one as a block can
@@ -67,6 +68,7 @@ export PRE_IO_PLACEMENT_TCL ?= $(LM_ROOT)/syn/block_pins.tcl
 # that the repair after global routing did not see
 LM_HOLD_MARGIN_lm_chol = 20
 LM_HOLD_MARGIN_lm_wbuild = 20
+LM_HOLD_MARGIN_lm_dma = 20
 ifneq ($(LM_HOLD_MARGIN_$(LM_UNIT)),)
 export HOLD_SLACK_MARGIN ?= $(LM_HOLD_MARGIN_$(LM_UNIT))
 endif
