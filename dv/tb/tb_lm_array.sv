@@ -8,6 +8,9 @@ module tb_lm_array;
   localparam int WORDS = WORDS_PER_BLOCK;
   localparam int HALF_LANES = LANES / HALVES;
   localparam int MAX_CYCLES = 100000;
+  // A swap passes the input stages in front of the rows, where the gains are copied, and the pulse
+  // leaves a register after them
+  localparam int SWAP_DONE_LAT = ARRAY_FAN_LAT + 1;
 
   // Reference model, through the glue
   import "DPI-C" function int tb_array_model_linked();
@@ -189,11 +192,13 @@ module tb_lm_array;
 
   res_t res_queue[$];
   drain_t drain_queue[$];
+  int swap_done_due[$];
 
   int res_checked;
   int drain_checked;
   int model_checks;
   int swaps;
+  int swap_pulses;
   int loads;
   int load_words;
   int gain_checks;
@@ -496,7 +501,10 @@ module tb_lm_array;
     e.tag = re_tag;
     e.swaps = swaps;
     e.load_words = load_words;
-    if (swap) re_swapped = 1'b1;
+    if (swap) begin
+      re_swapped = 1'b1;
+      swap_done_due.push_back(cycle + 1 + SWAP_DONE_LAT);
+    end
 
     if (re_dir == DIR_UL) begin
       ul_sums(active, h, x_re, x_im, s_re, s_im);
@@ -726,6 +734,20 @@ module tb_lm_array;
         end
         res_checked++;
       end
+
+      // Swap-done pulses, each exactly SWAP_DONE_LAT after its swap beat reached the input
+      if (swap_done_due.size() != 0 && swap_done_due[0] < cycle) begin
+        $fatal(1, "cycle %0d: o_swap_done due in cycle %0d missing", cycle, swap_done_due[0]);
+      end
+      if (swap_done) begin
+        if (swap_done_due.size() == 0) $fatal(1, "cycle %0d: o_swap_done without a swap", cycle);
+        if (swap_done_due[0] != cycle) begin
+          $fatal(1, "cycle %0d: o_swap_done due in cycle %0d", cycle, swap_done_due[0]);
+        end
+        void'(swap_done_due.pop_front());
+        swap_pulses++;
+      end
+
       if (drain_queue.size() != 0 && drain_queue[0].due < cycle) begin
         $fatal(1, "cycle %0d: drain due in cycle %0d missing", cycle, drain_queue[0].due);
       end
@@ -898,15 +920,16 @@ module tb_lm_array;
     bld_valid   <= 1'b0;
     drain_valid <= 1'b0;
     repeat (ARRAY_FILT_LAT + 4) @(posedge clk);
-    if (res_queue.size() != 0 || drain_queue.size() != 0) begin
-      $fatal(1, "%0d results and %0d drains outstanding at the end", res_queue.size(),
-             drain_queue.size());
+    if (res_queue.size() != 0 || drain_queue.size() != 0 || swap_done_due.size() != 0) begin
+      $fatal(1, "%0d results, %0d drains and %0d swap-done pulses outstanding at the end",
+             res_queue.size(), drain_queue.size(), swap_done_due.size());
     end
 
     $display("results %0d (uplink one-beat %0d, two-beat %0d, downlink passes %0d, markers %0d)",
              res_checked, one_beat_ul, two_beat_ul, dl_passes, markers);
     $display("alignments past the accumulator width %0d", big_shifts);
-    $display("swaps %0d, loaded sets %0d", swaps, loads);
+    $display("swaps %0d, loaded sets %0d, swap-done pulses %0d, each %0d cycles after its swap",
+             swaps, loads, swap_pulses, SWAP_DONE_LAT);
     $display("uplink gain checks %0d (set reloaded in flight %0d, swapping RE %0d)", gain_checks,
              stale_gain_checks, swap_gain_checks);
     $display("builds %0d (conjugate %0d, with gaps %0d)", build_count, conj_builds, gappy_builds);
