@@ -1,6 +1,7 @@
 // Random job test of lm_seq with behavioural models of the job table, weight path, weight store,
 // array, ingress and egress. +rate runs one 64x16 uplink time block at full input, +issue the same
-// block with a check of the issue loop at one beat per cycle, +credit_hold holds egress credits off.
+// block with a check of the issue loop at one beat per cycle, +credit_hold holds egress credits off,
+// +wide gives every job M = 64 and mostly the downlink.
 module tb_lm_seq;
   import lm_pkg::*;
 
@@ -29,6 +30,13 @@ module tb_lm_seq;
   // Credit run: the egress output stops for HOLD_CYCLES in every HOLD_PERIOD
   localparam int HOLD_PERIOD = 3000;
   localparam int HOLD_CYCLES = 600;
+  localparam int SLOW_PHASE = 500;
+  // A head that waited for credits alone issues within RESUME_LAT cycles of the pulse that covered
+  // it. The interface does not fix this delay, so we allow the count, a registered credit test and
+  // the issue flop.
+  localparam int RESUME_LAT = 3;
+  // A tag that enters lm_seq in cycle p can issue from p + 3
+  localparam int TAG_ISSUE_LAT = 3;
 
   typedef enum int {
     K_NORMAL,
@@ -42,6 +50,7 @@ module tb_lm_seq;
     logic    first;
     logic    last;
     re_tag_t tag;
+    int      sent_at;
   } head_t;
 
   // Weight set, named by job number rather than tag so that a stale set of a reused tag shows
@@ -179,6 +188,7 @@ module tb_lm_seq;
 
   // Jobs, by job number; the tag is the number mod JOBS
   bit rate_run;
+  bit wide_run;
   int njobs;
   kind_e kind[MAX_JOBS];
   job_cfg_t cfg[MAX_JOBS];
@@ -209,12 +219,16 @@ module tb_lm_seq;
       c.jobnum = JOBNUM_W'(j % 256);
       return c;
     end
-    m = 8 * (1 + draw(8));
-    c.dir = dir_e'(draw(2));
+    m = wide_run ? M_MAX : 8 * (1 + draw(8));
+    if (wide_run) begin
+      c.dir = draw(4) == 0 ? DIR_UL : DIR_DL;
+    end else begin
+      c.dir = dir_e'(draw(2));
+    end
     c.m = M_W'(m);
     c.k = K_W'(1 + draw(m < K_MAX ? m : K_MAX));
     c.nb = NB_W'(draw(5) == 0 ? 16 : 1 + draw(6));
-    c.nsc = NSC_W'(1 + draw(30));
+    c.nsc = NSC_W'(1 + draw(wide_run ? 90 : 30));
     c.nsym = NSYM_W'(1 + draw(6));
     c.nt = NT_W'(1 + draw(3));
     // Short and missing streams leave later time blocks unread
@@ -310,6 +324,7 @@ module tb_lm_seq;
           e.tag.sym_last = e.last && sc == nre[sym] - 1;
           e.tag.tb_last = e.tag.sym_last
               && (sym % int'(c.nt) == int'(c.nt) - 1 || sym == int'(c.nsym) - 1);
+          e.sent_at = -1;
           head_q.push_back(e);
         end
         first_re = 1'b0;
@@ -327,6 +342,7 @@ module tb_lm_seq;
       e.tag.job = JOB_W'(j % JOBS);
       e.tag.marker = 1'b1;
       e.tag.short_end = kind[j] == K_SHORT || kind[j] == K_MISSING;
+      e.sent_at = -1;
       head_q.push_back(e);
     end
   endtask
@@ -360,6 +376,7 @@ module tb_lm_seq;
   int oldest;
   int reuse_timer[JOBS];
   bit marker_issued[MAX_JOBS];
+  bit marker_sent[MAX_JOBS];
   int marker_cycle[MAX_JOBS];
   int res_issued[MAX_JOBS];
   int last_re_cycle[MAX_JOBS];
@@ -442,8 +459,10 @@ module tb_lm_seq;
   int tags_sent;
   int tag_credits;
   int egress_used;
+  int egress_q[$];
   int egress_max;
   bit credit_hold;
+  int pace;
   int hold_left;
   int holds;
   int full_hold_cycles;
@@ -470,6 +489,21 @@ module tb_lm_seq;
   int steady_beats;
   int steady_cycles;
 
+  // Two-pass downlink REs and credit stalls
+  int dl_pairs;
+  int wide_ul_res;
+  int pairs_at_two;
+  int pair_held_cycles;
+  int first_pass_cycle;
+  int pass_gap_max;
+  bit starved;
+  int enough_at;
+  bit resume_dirty;
+  int block_until;
+  int stalls;
+  int resumes;
+  int resume_max;
+
   // Rate run
   int first_beat_cycle;
   int last_beat_cycle;
@@ -480,6 +514,18 @@ module tb_lm_seq;
   int full_boundaries;
   int full_stalls;
   int full_stall_max;
+
+  // Credits that the head beat needs: two for the first pass of a two-pass downlink RE, one for any
+  // other beat that makes an egress entry
+  function automatic int head_need();
+    int j;
+    if (tags_sent == 0) return 0;
+    j = slot_job[head_q[0].tag.job];
+    if (cfg[j].dir == DIR_DL && cfg[j].m > M_W'(LANES) && !head_q[0].tag.marker) begin
+      return pass_pending ? 1 : 2;
+    end
+    return head_q[0].last || cfg[j].dir == DIR_DL ? 1 : 0;
+  endfunction
 
   function automatic bit bank_holds(input int j);
     for (int b = 0; b < BANKS; b++) begin
@@ -503,6 +549,7 @@ module tb_lm_seq;
     issue_run = $test$plusargs("issue");
     rate_run = $test$plusargs("rate") || issue_run;
     credit_hold = $test$plusargs("credit_hold");
+    wide_run = $test$plusargs("wide");
     if (rate_run) begin
       njobs = 1;
     end else if (njobs <= JOBS || njobs > MAX_JOBS) begin
@@ -521,6 +568,7 @@ module tb_lm_seq;
     end
     for (int j = 0; j < njobs; j++) begin
       marker_issued[j] = 1'b0;
+      marker_sent[j] = 1'b0;
       marker_cycle[j] = -1;
       res_issued[j] = 0;
       last_re_cycle[j] = -1;
@@ -583,6 +631,19 @@ module tb_lm_seq;
     load_held = 1'b0;
     steady_beats = 0;
     steady_cycles = 0;
+    dl_pairs = 0;
+    wide_ul_res = 0;
+    pairs_at_two = 0;
+    pair_held_cycles = 0;
+    first_pass_cycle = -1;
+    pass_gap_max = 0;
+    starved = 1'b0;
+    enough_at = -1;
+    resume_dirty = 1'b0;
+    block_until = -1;
+    stalls = 0;
+    resumes = 0;
+    resume_max = 0;
     first_beat_cycle = -1;
     last_beat_cycle = -1;
     block_beats = 0;
@@ -656,6 +717,23 @@ module tb_lm_seq;
         ft.zero_block = issue.zero_block;
         j = slot_job[ft.job];
         if (issue.dir != cfg[j].dir) $fatal(1, "tb_lm_seq: issue direction of job %0d", j);
+
+        // A head that waited for credits alone issues at most RESUME_LAT cycles after the pulse
+        // that covered it. Waits that met a build window, a swap, a job's first beat or a young
+        // tag are not timed. An issue without the credits fails below.
+        if (starved) begin
+          if (enough_at >= 0 && !resume_dirty && !issue.swap && !ft.job_first
+              && head_q[0].sent_at + TAG_ISSUE_LAT <= enough_at) begin
+            if (cycle - enough_at > resume_max) resume_max = cycle - enough_at;
+            if (cycle - enough_at > RESUME_LAT) begin
+              $fatal(1, "tb_lm_seq: head issued %0d cycles after the credit it waited for in %0d",
+                     cycle - enough_at, enough_at);
+            end
+            resumes++;
+          end
+          starved   = 1'b0;
+          enough_at = -1;
+        end
         if (issue.swap) begin
           if (load_timer >= 0 || load_held) begin
             $fatal(1, "tb_lm_seq: swap while a load is in flight");
@@ -740,6 +818,7 @@ module tb_lm_seq;
         if (!ft.marker && issue.last) begin
           res_issued[j]++;
           last_re_cycle[j] = cycle;
+          wide_ul_res += int'(issue.dir == DIR_UL && issue.half);
         end
         if (ft.marker) begin
           if (res_issued[j] != res_total[j]) begin
@@ -750,10 +829,24 @@ module tb_lm_seq;
           marker_cycle[j]  = cycle;
         end
 
+        // Two-pass downlink RE: half 0 without pop and only with two credits in hand, then half 1
+        // with pop and last
         if (issue.dir == DIR_DL && cfg[j].m > M_W'(LANES) && !ft.marker) begin
           if (issue.half != pass_pending || issue.first == pass_pending
               || issue.last != pass_pending || issue.pop != pass_pending) begin
             $fatal(1, "tb_lm_seq: downlink pass order");
+          end
+          if (pass_pending) begin
+            if (issue.swap) $fatal(1, "tb_lm_seq: swap on the second downlink pass");
+            if (cycle - first_pass_cycle > pass_gap_max) pass_gap_max = cycle - first_pass_cycle;
+            dl_pairs++;
+          end else begin
+            if (EGRESS_CREDITS - egress_used < 2) begin
+              $fatal(1, "tb_lm_seq: first downlink pass in cycle %0d with %0d credits in hand",
+                     cycle, EGRESS_CREDITS - egress_used);
+            end
+            pairs_at_two += int'(EGRESS_CREDITS - egress_used == 2);
+            first_pass_cycle = cycle;
           end
           pass_pending = !pass_pending;
         end else if (issue.half != head_q[0].half || issue.first != head_q[0].first
@@ -767,6 +860,7 @@ module tb_lm_seq;
         // return tag credits
         if (issue.last || issue.dir == DIR_DL) begin
           egress_used++;
+          egress_q.push_back(ft.marker ? j : -1);
           if (egress_used > EGRESS_CREDITS) begin
             $fatal(1, "tb_lm_seq: %0d results in an egress FIFO of %0d", egress_used,
                    EGRESS_CREDITS);
@@ -794,7 +888,9 @@ module tb_lm_seq;
       if (bld_grant) begin
         int first_step;
         if (!bld_req) $fatal(1, "tb_lm_seq: grant without a request");
-        first_step = cycle + BLD_GRANT_LAT;
+        // Issues seen from the cycle before the grant to bld_len - 2 after it would land on steps
+        block_until = cycle + int'(bld_len) - 2;
+        first_step  = cycle + BLD_GRANT_LAT;
         for (int n = 0; n < int'(bld_len); n++) begin
           if (array_filt.exists(first_step + n) || array_step.exists(first_step + n)) begin
             $fatal(1, "tb_lm_seq: build step %0d meets another operand at the array in cycle %0d",
@@ -1120,8 +1216,8 @@ module tb_lm_seq;
       end
 
       // Retire in ring order, then refill the entry after a delay. The stream counts as done once
-      // the end marker could have left the array and egress.
-      if (oldest < next_fill && marker_issued[oldest]
+      // the end marker could have left the array and has left the egress FIFO.
+      if (oldest < next_fill && marker_issued[oldest] && marker_sent[oldest]
           && cycle > marker_cycle[oldest] + STREAM_DONE_LAT
           && path_done[oldest] && (!tb_cancel[oldest%JOBS] || freed[oldest])
           && !bank_holds(
@@ -1144,7 +1240,7 @@ module tb_lm_seq;
           if (reuse_timer[tag] == REUSE_DELAY / 2) begin
             tb_state[tag] = JOB_FETCH;
           end
-        end else if (reuse_timer[tag] == 0 && next_fill % JOBS == tag) begin
+        end else if (reuse_timer[tag] == 0 && next_fill % JOBS == tag && next_fill < njobs) begin
           reuse_timer[tag] = -1;
           fill_entry(next_fill);
           next_fill++;
@@ -1168,6 +1264,7 @@ module tb_lm_seq;
             first: head_q[tags_sent].first,
             last: head_q[tags_sent].last
         };
+        head_q[tags_sent].sent_at = cycle;
         tags_sent++;
         tag_credits--;
       end else begin
@@ -1179,7 +1276,9 @@ module tb_lm_seq;
       )) : FIFO_LEVEL_W'(head_q.size() > 255 ? 255 : head_q.size());
 
       // Egress: one entry leaves now and then, and returns its credit. With +credit_hold the
-      // output stops for HOLD_CYCLES at a time, long enough for every credit to be spent.
+      // output stops for HOLD_CYCLES at a time, long enough for every credit to be spent. Wide
+      // runs return credits at half rate in every other SLOW_PHASE cycles, so downlink pairs at
+      // one beat per cycle run out of credits between the holds too.
       if (credit_hold) begin
         if (hold_left > 0) begin
           hold_left--;
@@ -1189,14 +1288,39 @@ module tb_lm_seq;
           holds++;
         end
       end
-      if (egress_used > 0 && hold_left == 0 && (rate_run || draw(10) != 0)) begin
+      pace = wide_run && (cycle / SLOW_PHASE) % 2 == 1 ? 5 : 1;
+      if (egress_used > 0 && hold_left == 0 && (rate_run || draw(10) >= pace)) begin
         egress_used--;
+        begin
+          int left;
+          left = egress_q.pop_front();
+          if (left >= 0) marker_sent[left] = 1'b1;
+        end
         egress_credit <= 1'b1;
       end else begin
         egress_credit <= 1'b0;
       end
       cancel_b2 = cancel_b1;
       cancel_b1 = job_cancel;
+
+      // Credits in hand for the decision of this cycle, with the pulse just driven, against what
+      // the head beat needs
+      begin
+        int need;
+        need = head_need();
+        if (need > EGRESS_CREDITS - egress_used) begin
+          if (!starved) begin
+            stalls++;
+            resume_dirty = 1'b0;
+          end
+          starved   = 1'b1;
+          enough_at = -1;
+          if (need == 2 && EGRESS_CREDITS - egress_used == 1) pair_held_cycles++;
+        end else if (starved && enough_at < 0) begin
+          enough_at = cycle;
+        end
+        if (starved && enough_at >= 0 && block_until > enough_at) resume_dirty = 1'b1;
+      end
 
       if (oldest == njobs) break;
     end
@@ -1209,9 +1333,17 @@ module tb_lm_seq;
           head_q.size() != 0 ? int'(head_q[0].tag.f) : -1);
     end
 
-    // Nothing may move once every job has retired
+    // The pulses of the last cycle end, and nothing may move once every job has retired
     repeat (10) begin
       @(posedge clk);
+      retire_valid <= 1'b0;
+      slot_free_valid <= 1'b0;
+      blk_done_valid <= 1'b0;
+      bld_req <= 1'b0;
+      tag_valid <= 1'b0;
+      egress_credit <= 1'b0;
+      load_zero_valid <= 1'b0;
+      load_done <= 1'b0;
       if (rd_open_valid || rd_close_valid || free_job_valid || load_valid || hreq_valid
           || blk_valid || issue_valid || stream_short_valid) begin
         $fatal(1, "tb_lm_seq: activity after the last job");
@@ -1282,10 +1414,20 @@ module tb_lm_seq;
     $display("tb_lm_seq: %0d zeroed REs, %0d zero-block beats", zero_res, zero_blocks);
     $display("tb_lm_seq: at most %0d of %0d egress entries, %0d holds, %0d cycles with all spent",
              egress_max, EGRESS_CREDITS, holds, full_hold_cycles);
+    $display("tb_lm_seq: %0d two-pass downlink REs, %0d started on two credits, passes %0d apart",
+             dl_pairs, pairs_at_two, pass_gap_max);
+    $display("tb_lm_seq: %0d two-beat uplink REs, %0d cycles a first pass held on one credit",
+             wide_ul_res, pair_held_cycles);
+    $display("tb_lm_seq: %0d credit stalls, %0d resumes timed, at most %0d cycles after the credit",
+             stalls, resumes, resume_max);
     $display("tb_lm_seq: closest build step after a beat %0d cycles, beat after a step %0d cycles",
              grant_gap_min, resume_gap_min);
     $display("tb_lm_seq: %0d time-block boundaries, %0d cycles each on average", boundary_count,
              boundary_count != 0 ? boundary_gaps / boundary_count : 0);
+    if (wide_run && (dl_pairs == 0 || wide_ul_res == 0 || pairs_at_two == 0
+        || pair_held_cycles == 0 || resumes == 0)) begin
+      $fatal(1, "tb_lm_seq: the wide run missed a case counted above");
+    end
     $display("TEST PASSED %s", name);
     $finish;
   end

@@ -83,3 +83,17 @@ seq_credit_KIND := sv
 seq_credit_TOP := tb_lm_seq
 seq_credit_FILES := $(SEQ_FILES)
 seq_credit_ARGS := +seed=5 +jobs=48 +credit_hold +name=seq_credit
+
+# Jobs at M = 64, three in four on the downlink: both passes of every downlink RE, a credit for each
+TESTS += seq_wide
+seq_wide_KIND := sv
+seq_wide_TOP := tb_lm_seq
+seq_wide_FILES := $(SEQ_FILES)
+seq_wide_ARGS := +seed=6 +jobs=48 +wide +name=seq_wide
+
+# The same jobs with the egress output stopped, so first passes wait on one credit and resume
+TESTS += seq_wide_credit
+seq_wide_credit_KIND := sv
+seq_wide_credit_TOP := tb_lm_seq
+seq_wide_credit_FILES := $(SEQ_FILES)
+seq_wide_credit_ARGS := +seed=7 +jobs=48 +wide +credit_hold +name=seq_wide_credit
