@@ -90,7 +90,10 @@ wbprobe_throughput     steady-state cycles per 64x16 uplink block, at most
                        160
 array_random           all three modes, exponent alignment, both build
                        passes, drains beside filter beats, swaps with loads,
-                       word 0 of every load held until ``o_swap_done``
+                       word 0 of every load held until ``o_swap_done``; in
+                       this test and the two below, every pulse exactly
+                       ``ARRAY_FAN_LAT + 1`` (4) cycles after its swap beat
+                       reaches the input
 array_narrow           one RE per block, so every RE swaps and the loads run
                        at full rate, with whole shadow sets reloaded before
                        their swap
@@ -119,7 +122,11 @@ egress_macros          zeroing, tuser and tlast, markers, one credit for
 seq_smoke, seq_random  44 and 160 jobs with short, missing and aborted
                        streams, tag reuse, flush tokens, bank rules, swap
                        counts of the loads, no build step meeting a filter
-                       beat at the array
+                       beat at the array; in every seq test, both passes of
+                       a downlink RE at M > 32 in order with a credit each,
+                       the first only with two credits in hand, and a head
+                       that waited for credits alone issued within 3 cycles
+                       of the pulse
 seq_rate               a 64x16 uplink time block: filter cycles per RE and
                        the stall at every block boundary
 seq_issue              the time block of seq_rate, failing when a beat
@@ -127,6 +134,13 @@ seq_issue              the time block of seq_rate, failing when a beat
 seq_credit             48 jobs with the egress output stopped for long
                        holds; fails unless every credit was in use and the
                        egress never held more than ``EGRESS_CREDITS``
+seq_wide               48 jobs at M = 64, three in four on the downlink,
+                       with credits returned at half rate in every other
+                       500 cycles; fails unless downlink pairs started on
+                       exactly two credits, first passes were held on one
+                       and such waits were timed
+seq_wide_credit        the jobs of seq_wide with the egress holds of
+                       seq_credit
 regs_jobq_basic        register map, fetch, every malformed rule, completion
                        order, ring full, abort, watchdog, interrupts, races;
                        the table read through its ports, including an entry
@@ -1282,11 +1296,15 @@ Uplink gains in the array      The array copies the staged layer gains into
                                ``a_swap_whole_set``), the store's hold is
                                proved (``a_word0_after_swaps``), and
                                ``lm_top`` still follows each load's block in
-                               simulation (``a_swap_whole_load``). The tests
-                               do not pin the cycle of ``o_swap_done``: on a
-                               copy with the pulse two cycles earlier every
-                               array test still passed, because loads and
-                               swaps take paths of equal depth.
+                               simulation (``a_swap_whole_load``). The three
+                               array tests expect every pulse exactly 4
+                               cycles after its swap beat reaches the input,
+                               and a copy whose pulse comes one cycle late
+                               fails all three. The delay S is only written as
+                               a number in the Microarchitecture chapter
+                               (Loads and swaps) and has no package constant,
+                               so the array and sequencer testbenches derive
+                               it as ``ARRAY_FAN_LAT + 1``.
 Layout                         The units were laid out alone at full size on
                                the RTL before the structure change (Synthesis
                                chapter, section Layout), and their figures are
@@ -1318,10 +1336,13 @@ Logic between blocks           ``lm_top`` decodes the watchdog's activity
                                matrix handshake, and gates the port handshakes
                                with reset. Both sit between blocks in the
                                top's own cells.
-Sequencer testbench            tb_lm_seq has no downlink RE at M > 32, so the
-                               two-pass issue and its two credits are checked
-                               only by the top-level tests (top_dl_64x16,
-                               top_issue_tags, top_backpressure_dl).
+Sequencer credit return        The interface and Microarchitecture chapters do
+                               not say how soon a returned egress credit lets
+                               a waiting head issue. The seq tests allow 3
+                               cycles from the pulse to the issue at the
+                               sequencer's output, and the RTL takes exactly 3
+                               in every wait they time (81 in seq_wide, 81 in
+                               seq_wide_credit).
 Probe read latency             The probe's own tests run with ``READ_LAT =
                                HRD_LAT``. The one cycle more of the registered
                                H store port in ``lm_wbuild`` is covered only
