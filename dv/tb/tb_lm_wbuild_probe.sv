@@ -1,7 +1,10 @@
 // lm_wbuild_probe against sums formed here from the filter rows and H, with an H store stand-in
 
-module tb_lm_wbuild_probe;
+module tb_lm_wbuild_probe
   import lm_pkg::*;
+#(
+    parameter int READ_LAT = HRD_LAT
+);
 
   localparam int MAX_BLOCKS = 240;
   localparam int RANDOM_BLOCKS = 200;
@@ -65,7 +68,8 @@ module tb_lm_wbuild_probe;
   lm_wbuild_probe #(
       .DIAG_W  (DIAG_W),
       .INTF_W  (INTF_W),
-      .ROWPOW_W(ROWPOW_W)
+      .ROWPOW_W(ROWPOW_W),
+      .READ_LAT(READ_LAT)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -216,17 +220,18 @@ module tb_lm_wbuild_probe;
         add_block(m, k, rnd_range(0, 3));
       end
     end
-    $display("plan: %0d blocks", nblocks);
+    $display("plan: %0d blocks, H store read latency %0d cycles", nblocks, READ_LAT);
   end
 
   // H store stand-in: slot s holds the H of the last block started in it, and a read returns
-  // HRD_LAT cycles after its grant. Other cycles carry garbage.
+  // READ_LAT cycles after its grant. Other cycles carry garbage, so a probe that takes the word
+  // a cycle early or late sums garbage.
   int slot_block[HSLOTS];
   bit blk_done[MAX_BLOCKS];
   bit h_read_seen[MAX_BLOCKS][K_MAX][HALVES];
   int h_reads[MAX_BLOCKS];
-  logic ret_valid[HRD_LAT-1];
-  logic [ANT_DATA_W-1:0] ret_data[HRD_LAT-1];
+  logic ret_valid[READ_LAT-1];
+  logic [ANT_DATA_W-1:0] ret_data[READ_LAT-1];
   int grant_gaps = 0;
 
   function automatic logic [ANT_DATA_W-1:0] h_word(input int b, input int j, input int half);
@@ -247,7 +252,7 @@ module tb_lm_wbuild_probe;
   always @(posedge clk) begin
     if (!rst_n) begin
       hrd_ready <= 1'b0;
-      for (int i = 0; i < HRD_LAT - 1; i++) ret_valid[i] <= 1'b0;
+      for (int i = 0; i < READ_LAT - 1; i++) ret_valid[i] <= 1'b0;
     end else begin
       logic [ANT_DATA_W-1:0] word;
       hrd_ready <= throughput_mode || rnd_range(0, 9) < 6;
@@ -274,8 +279,8 @@ module tb_lm_wbuild_probe;
         h_reads[b]++;
         word = h_word(b, int'(hrd_layer), int'(hrd_half));
       end
-      hrd_data <= ret_valid[HRD_LAT-2] ? ret_data[HRD_LAT-2] : garbage_word();
-      for (int i = HRD_LAT - 2; i > 0; i--) begin
+      hrd_data <= ret_valid[READ_LAT-2] ? ret_data[READ_LAT-2] : garbage_word();
+      for (int i = READ_LAT - 2; i > 0; i--) begin
         ret_valid[i] <= ret_valid[i-1];
         ret_data[i]  <= ret_data[i-1];
       end
