@@ -88,6 +88,11 @@ wbprobe_macros         testbench, 200 blocks with the corner shapes first,
                        garbage beyond M and K, output stalls
 wbprobe_throughput     steady-state cycles per 64x16 uplink block, at most
                        160
+wbprobe_trip_random,   the three tests above with ``READ_LAT = HRD_TRIP``,
+wbprobe_trip_macros,   the latency of the registered H store port in
+wbprobe_trip_rate      ``lm_wbuild``, and the testbench's H store
+                       returning each word that many cycles after its
+                       grant
 array_random           all three modes, exponent alignment, both build
                        passes, drains beside filter beats, swaps with loads,
                        word 0 of every load held until ``o_swap_done``; in
@@ -1343,10 +1348,17 @@ Sequencer credit return        The interface and Microarchitecture chapters do
                                sequencer's output, and the RTL takes exactly 3
                                in every wait they time (81 in seq_wide, 81 in
                                seq_wide_credit).
-Probe read latency             The probe's own tests run with ``READ_LAT =
-                               HRD_LAT``. The one cycle more of the registered
-                               H store port in ``lm_wbuild`` is covered only
-                               by wbuild_random and the top-level tests.
+Probe read latency             The probe's own tests run at both ``HRD_LAT``
+                               and ``HRD_TRIP``. Their H store stand-in grants
+                               reads in random cycles, not in the cycles that
+                               the build's reads leave free, and that
+                               ``lm_wbuild`` gives the probe ``HRD_TRIP`` is
+                               checked only by wbuild_random and the top-level
+                               tests. A copy of the probe left at its default
+                               ``HRD_LAT`` failed wbprobe_trip_random at the
+                               first block and passed wbprobe_random, and a
+                               copy one cycle later than its ``READ_LAT``
+                               failed both.
 Gate-level run of the top      Only one small uplink and one small downlink
                                job were replayed on the top's synthesized
                                netlist from X (``make gatesim-top``), on the

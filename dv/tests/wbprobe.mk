@@ -36,8 +36,8 @@ wbprobe_trip_macros_TOP := tb_lm_wbuild_probe_trip
 wbprobe_trip_macros_FILES := dv/tb/lm_macros.f $(WBPROBE_RTL) $(WBPROBE_TRIP_TB)
 wbprobe_trip_macros_ARGS := +seed=4 +name=wbprobe_trip_macros
 
-TESTS += wbprobe_trip_throughput
-wbprobe_trip_throughput_KIND := sv
-wbprobe_trip_throughput_TOP := tb_lm_wbuild_probe_trip
-wbprobe_trip_throughput_FILES := $(WBPROBE_RTL) $(WBPROBE_TRIP_TB)
-wbprobe_trip_throughput_ARGS := +seed=1 +throughput +name=wbprobe_trip_throughput
+TESTS += wbprobe_trip_rate
+wbprobe_trip_rate_KIND := sv
+wbprobe_trip_rate_TOP := tb_lm_wbuild_probe_trip
+wbprobe_trip_rate_FILES := $(WBPROBE_RTL) $(WBPROBE_TRIP_TB)
+wbprobe_trip_rate_ARGS := +seed=1 +throughput +name=wbprobe_trip_rate
