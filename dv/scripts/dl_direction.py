@@ -8,7 +8,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from model_lib import ALG_RZF, ALG_ZF, DIR_DL, Model, tri_to_matrix, weights_dl
+from model_lib import ALG_RZF, ALG_ZF, DIR_DL, Model, finish, tri_to_matrix, weights_dl
 from top_jobs import DIR_DL as JOB_DL, TopJob, lane_values, lanes_of, run_testbench, test_folder
 
 SHAPES = ((64, 16), (32, 8), (16, 4), (8, 2))
@@ -351,13 +351,7 @@ def main():
         tally.error(f"{layers}: dropped as dead with a non-zero column")
     if not args.only and not args.faint and not args.rzf_loading:
         cover(tally)
-    for error in tally.errors:
-        print(f"FAIL: {error}")
-    if tally.errors:
-        print(f"{len(tally.errors)} checks failed")
-        return 1
-    print(f"TEST PASSED {args.name}")
-    return 0
+    return finish(tally, args.name)
 
 
 if __name__ == "__main__":

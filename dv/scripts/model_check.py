@@ -10,8 +10,8 @@ import sys
 import numpy as np
 import softfloatpy as sf
 
-from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, egress_recipe, random_h, rhu, \
-    tri_index, tri_to_matrix, uplink_gain, weights_ul
+from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, Model, bits_to_f64, egress_recipe, finish, random_h, \
+    rhu, tri_index, tri_to_matrix, uplink_gain, weights_ul
 
 QNAN = 0x7FC00000
 ONE = 0x3F800000
@@ -666,14 +666,13 @@ def main():
     parser.add_argument("--count", type=int, default=1000)
     parser.add_argument("--lib", default=None)
     args = parser.parse_args()
+    errors = []
     try:
         model = Model(args.lib)
         TESTS[args.check](model, args)
     except Failure as error:
-        print(f"FAIL: {error}")
-        return 1
-    print(f"TEST PASSED {args.name}")
-    return 0
+        errors.append(error)
+    return finish(errors, args.name)
 
 
 if __name__ == "__main__":

@@ -287,3 +287,15 @@ def weights_dl(words, shift, base_exp, m, k):
 def wide_int(words):
     """A [low, high] pair of uint64 as one Python integer."""
     return int(words[0]) | (int(words[1]) << 64)
+
+
+def finish(tally, name, shown=None):
+    """End of a script test: its errors, then the count or the pass line, and the exit status."""
+    errors = getattr(tally, "errors", tally)
+    for error in errors[:shown]:
+        print(f"FAIL: {error}")
+    if errors:
+        print(f"{len(errors)} checks failed")
+        return 1
+    print(f"TEST PASSED {name}")
+    return 0

@@ -9,7 +9,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from model_lib import DIR_DL, DIR_UL, Model, egress_recipe, rhu, uplink_gain
+from model_lib import DIR_DL, DIR_UL, Model, egress_recipe, finish, rhu, uplink_gain
 from top_jobs import ALG_MMSE, ALG_RZF, ALG_ZF, ALGORITHMS, USER_ZERO_BLOCK, TopJob, lanes_of, run_testbench, \
     test_folder
 from top_numeric import random_h
@@ -540,13 +540,7 @@ def main():
             if case.gain[layer] and not GAIN_CARRY <= case.gain[layer] < 1 << 16:
                 errors.append(f"{case.name} layer {layer}: gain {case.gain[layer]} out of range")
 
-    for error in errors[:40]:
-        print(f"FAIL: {error}")
-    if errors:
-        print(f"{len(errors)} checks failed")
-        return 1
-    print(f"TEST PASSED {args.name}")
-    return 0
+    return finish(errors, args.name, shown=40)
 
 
 if __name__ == "__main__":

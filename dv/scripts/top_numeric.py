@@ -8,7 +8,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from model_lib import random_h
+from model_lib import finish, random_h
 from top_jobs import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, DIR_UL, USER_ZERO_BLOCK, TopJob, lanes_of, \
     lanes_saturated, lane_values, run_testbench, test_folder
 
@@ -447,13 +447,7 @@ def main():
         store_summary(plan, worst, tally)
     elif not tally.retried or not tally.failed:
         tally.error("cover: the cases gave no retried or no failed block")
-    for error in tally.errors:
-        print(f"FAIL: {error}")
-    if tally.errors:
-        print(f"{len(tally.errors)} checks failed")
-        return 1
-    print(f"TEST PASSED {args.name}")
-    return 0
+    return finish(tally, args.name)
 
 
 if __name__ == "__main__":
