@@ -634,106 +634,133 @@ to a filling bank and loads only from a reading bank.
 Bundles between units
 ---------------------
 
-Every unit is a block of the floorplan, so every bundle below runs
-between blocks. Each leaves a flop in its source unit, and the top adds
-no register on the way, because ``lm_top`` is wiring apart from the
-reset gate of the port handshakes and the decode of the watchdog
-activity. The last column counts the registers that the bundle passes in
-its sink before it meets any logic other than a select or a mask, where
-that is not 0. Every ``lm_sfu`` sits inside ``lm_chol`` or ``lm_wbuild``
-and is not listed. A ready that answers a
-valid of the same bundle is listed with it. Widths are the ``$bits`` of
-the package types and of the port declarations.
+Every unit but ``lm_array`` is a block of the top's floorplan, and so is
+each of the array's rows. Every bundle below leaves a flop in its source
+unit, and the top adds no register on the way, because ``lm_top`` is
+wiring apart from the reset gate of the port handshakes and the decode of
+the watchdog activity. The Sink column counts the registers that the
+bundle passes in its sink before it meets any logic other than a select or
+a mask, where that is not 0. Every ``lm_sfu`` sits inside ``lm_chol`` or
+``lm_wbuild`` and is not listed. A ready that answers a valid of the same
+bundle is listed with it. Widths are the ``$bits`` of the package types
+and of the port declarations.
+
+The top's floorplan (``syn/top_place.tcl``) has two bands. The bottom
+band holds ``lm_wstore`` in the lower left, about 1.2 mm a side, and
+beside it the array's rows in two columns: rows 0 to 7 on the left and
+rows 8 to 15 mirrored on the right. ``lm_array`` is not a block of its
+own at the top. Its rows are, and its stages are cells of the top in the
+channels around them. Both columns turn their operand pins to the outer
+channels, where the input stages sit, and their accumulator and result
+pins to the middle channel, where the drain and result select sit. The
+top band holds, from the left, ``lm_dma`` with ``lm_regs_jobq`` above it,
+``lm_seq``, ``lm_gram``, ``lm_chol``, ``lm_wbuild`` over the middle of the
+array, and ``lm_egress`` with ``lm_ingress`` above it at the right edge.
+Each unit puts the pins of a partner on the edge that faces it, as
+``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk`` sets them. The Floorplan
+column says whether the two ends are neighbours, and which blocks stand
+between them where they are not.
 
 Job table and job events:
 
-======================  ================  ===================  =====  ====
-Bundle                  From              To                   Bits   Sink
-======================  ================  ===================  =====  ====
-fetch tag               ``lm_seq``        ``lm_regs_jobq``     5
-fetch entry             ``lm_regs_jobq``  ``lm_seq``           243
-head view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75
+======================  ================  ===================  =====  ====  ==============================
+Bundle                  From              To                   Bits   Sink  Floorplan
+======================  ================  ===================  =====  ====  ==============================
+fetch tag               ``lm_seq``        ``lm_regs_jobq``     5            neighbours
+fetch entry             ``lm_regs_jobq``  ``lm_seq``           243          neighbours
+head view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75        neighbours
                         and back
-next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75
+next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75        neighbours
                         and back
-ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75
+ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75        across the top band
                         and back
-egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75
+egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75        across the top band
                         and back
-retire                  ``lm_regs_jobq``  ``lm_seq``           6
-cancel                  ``lm_regs_jobq``  ``lm_seq``,          32
-                                          ``lm_gram``,
-                                          ``lm_chol``,
-                                          ``lm_wbuild``,
-                                          ``lm_ingress``
-drop                    ``lm_regs_jobq``  ``lm_ingress``       32
-status event            each of           ``lm_regs_jobq``     23
-                        ``lm_gram``,
-                        ``lm_chol``,
-                        ``lm_wbuild``,
-                        ``lm_ingress``,
+retire                  ``lm_regs_jobq``  ``lm_seq``           6            neighbours
+cancel                  ``lm_regs_jobq``  ``lm_seq``,          32           ``lm_seq`` and ``lm_gram``
+                                          ``lm_gram``,                      neighbours, ``lm_chol`` across
+                                          ``lm_chol``,                      ``lm_gram``, ``lm_wbuild``
+                                          ``lm_wbuild``,                    across ``lm_gram`` and
+                                          ``lm_ingress``                    ``lm_chol``, ``lm_ingress``
+                                                                            across the top band
+drop                    ``lm_regs_jobq``  ``lm_ingress``       32           across the top band
+status event            each of           ``lm_regs_jobq``     23           ``lm_gram`` neighbours,
+                        ``lm_gram``,                                        ``lm_chol`` across ``lm_gram``,
+                        ``lm_chol``,                                        ``lm_wbuild`` across
+                        ``lm_wbuild``,                                      ``lm_gram`` and ``lm_chol``,
+                        ``lm_ingress``,                                     ingress and egress across
+                        ``lm_egress``                                       the top band
+weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6            across ``lm_gram`` and
+                                                                            ``lm_chol``
+stream done             ``lm_egress``     ``lm_regs_jobq``     6            across the top band
+short stream            ``lm_seq``        ``lm_regs_jobq``     6            neighbours
+time block full         ``lm_wstore``     ``lm_regs_jobq``     10           across ``lm_dma`` and
+                                                                            ``lm_seq``
+activity                ``lm_ingress``,   ``lm_regs_jobq``     6, 6         across the top band
                         ``lm_egress``
-weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6
-stream done             ``lm_egress``     ``lm_regs_jobq``     6
-short stream            ``lm_seq``        ``lm_regs_jobq``     6
-time block full         ``lm_wstore``     ``lm_regs_jobq``     10
-activity                ``lm_ingress``,   ``lm_regs_jobq``     6, 6
-                        ``lm_egress``
-counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,
-                        ``lm_chol``,                           22
-                        ``lm_egress``
-descriptor request      ``lm_regs_jobq``  ``lm_dma``           46
-descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264
-completion write        ``lm_regs_jobq``  ``lm_dma``           297
-completion response     ``lm_dma``        ``lm_regs_jobq``     2
-======================  ================  ===================  =====  ====
+counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        ``lm_chol`` across
+                        ``lm_chol``,                           22           ``lm_gram``, ingress and
+                        ``lm_egress``                                       egress across the top band
+descriptor request      ``lm_regs_jobq``  ``lm_dma``           46           neighbours
+descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264          neighbours
+completion write        ``lm_regs_jobq``  ``lm_dma``           297          neighbours
+completion response     ``lm_dma``        ``lm_regs_jobq``     2            neighbours
+======================  ================  ===================  =====  ====  ==============================
 
 Weight path:
 
-======================  ================  ===================  =====  ====
-Bundle                  From              To                   Bits   Sink
-======================  ================  ===================  =====  ====
-H request               ``lm_seq``        ``lm_dma``           58
-H beats                 ``lm_dma``        ``lm_gram``          270    1
-block token             ``lm_seq``        ``lm_gram``          186    1
-matrix                  ``lm_gram``       ``lm_chol``          252    1
-inverse                 ``lm_chol``       ``lm_wbuild``        252
-H store read            ``lm_wbuild``     ``lm_gram``          10
-H store data            ``lm_gram``       ``lm_wbuild``        1,024
-build request           ``lm_wbuild``     ``lm_seq``           7
-build grant             ``lm_seq``        ``lm_wbuild``        1
-slot release            ``lm_wbuild``     ``lm_seq``           5
-block done              ``lm_wbuild``     ``lm_seq``           186
-build steps             ``lm_wbuild``     ``lm_array``         1,540  3
-drain request           ``lm_wbuild``     ``lm_array``         6      3
-drain words             ``lm_array``      ``lm_wbuild``        2,561  1
-weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1
-record writes           ``lm_wbuild``     ``lm_dma``           1,070
-record response         ``lm_dma``        ``lm_wbuild``        7
-======================  ================  ===================  =====  ====
+======================  ================  ===================  =====  ====  ==============================
+Bundle                  From              To                   Bits   Sink  Floorplan
+======================  ================  ===================  =====  ====  ==============================
+H request               ``lm_seq``        ``lm_dma``           58           neighbours
+H beats                 ``lm_dma``        ``lm_gram``          270    1     across ``lm_seq``
+block token             ``lm_seq``        ``lm_gram``          186    1     neighbours
+matrix                  ``lm_gram``       ``lm_chol``          252    1     neighbours
+inverse                 ``lm_chol``       ``lm_wbuild``        252          neighbours
+H store read            ``lm_wbuild``     ``lm_gram``          10           across ``lm_chol``
+H store data            ``lm_gram``       ``lm_wbuild``        1,024        across ``lm_chol``
+build request           ``lm_wbuild``     ``lm_seq``           7            across ``lm_gram`` and
+                                                                            ``lm_chol``
+build grant             ``lm_seq``        ``lm_wbuild``        1            across ``lm_gram`` and
+                                                                            ``lm_chol``
+slot release            ``lm_wbuild``     ``lm_seq``           5            across ``lm_gram`` and
+                                                                            ``lm_chol``
+block done              ``lm_wbuild``     ``lm_seq``           186          across ``lm_gram`` and
+                                                                            ``lm_chol``
+build steps             ``lm_wbuild``     ``lm_array``         1,540  3     neighbours
+drain request           ``lm_wbuild``     ``lm_array``         6      3     neighbours
+drain words             ``lm_array``      ``lm_wbuild``        2,561  1     neighbours
+weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1     diagonal neighbours
+record writes           ``lm_wbuild``     ``lm_dma``           1,070        across ``lm_seq``,
+                                                                            ``lm_gram`` and ``lm_chol``
+record response         ``lm_dma``        ``lm_wbuild``        7            across ``lm_seq``,
+                                                                            ``lm_gram`` and ``lm_chol``
+======================  ================  ===================  =====  ====  ==============================
 
 Weight store and stream path:
 
-======================  ================  ===================  =====  ====
-Bundle                  From              To                   Bits   Sink
-======================  ================  ===================  =====  ====
-bank states             ``lm_wstore``     ``lm_seq``           22
-bank commands           ``lm_seq``        ``lm_wstore``        24
-load status             ``lm_wstore``     ``lm_seq``           3
-load words              ``lm_wstore``     ``lm_array``         1,063  3
-swap done               ``lm_array``      ``lm_wstore``        1
-beat tags               ``lm_ingress``    ``lm_seq``           30
-FIFO level              ``lm_ingress``    ``lm_seq``           8
-issues                  ``lm_seq``        ``lm_ingress``       9
-filter beats            ``lm_ingress``    ``lm_array``         1,056  3
-results                 ``lm_array``      ``lm_egress``        3,102  1
-egress credit           ``lm_egress``     ``lm_seq``           1
-======================  ================  ===================  =====  ====
+======================  ================  ===================  =====  ====  ==============================
+Bundle                  From              To                   Bits   Sink  Floorplan
+======================  ================  ===================  =====  ====  ==============================
+bank states             ``lm_wstore``     ``lm_seq``           22           neighbours
+bank commands           ``lm_seq``        ``lm_wstore``        24           neighbours
+load status             ``lm_wstore``     ``lm_seq``           3            neighbours
+load words              ``lm_wstore``     ``lm_array``         1,063  3     neighbours
+swap done               ``lm_array``      ``lm_wstore``        1            neighbours
+beat tags               ``lm_ingress``    ``lm_seq``           30           across the top band
+FIFO level              ``lm_ingress``    ``lm_seq``           8            across the top band
+issues                  ``lm_seq``        ``lm_ingress``       9            across the top band
+filter beats            ``lm_ingress``    ``lm_array``         1,056  3     across ``lm_egress``
+results                 ``lm_array``      ``lm_egress``        3,102  1     neighbours
+egress credit           ``lm_egress``     ``lm_seq``           1            across the top band
+======================  ================  ===================  =====  ====  ==============================
 
-The bank commands are ``rd_open`` (2 bits), the load request with its
-swap count (14), ``rd_close`` (2) and ``free_job`` (6). In the weight
-writes only the data are registered at the sink, because the store
-decides on ``i_wr_valid`` in the same cycle.
+"Across the top band" means that ``lm_gram``, ``lm_chol`` and
+``lm_wbuild`` stand between the two ends. The bank commands are
+``rd_open`` (2 bits), the load request with its swap count (14),
+``rd_close`` (2) and ``free_job`` (6). In the weight writes only the data
+are registered at the sink, because the store decides on ``i_wr_valid``
+in the same cycle.
 
 Inside ``lm_array`` the rows are blocks of their own. A row takes 2,119
 bits from its group stage and returns 2,736 (its two result lanes with
@@ -743,9 +770,36 @@ The widest bundle is the result bundle from ``lm_array`` to
 ``lm_egress`` at 3,102 bits: 32 lanes of 80-bit sums, 32 exponents, 16
 gains and the tag. It is just above 3,000 bits. The drain words (2,561)
 and the row outputs (2,736) come next, and every other bundle is at most
-1,540 bits. The bundles of more than 1,000 bits are the five at the array
-(build steps, drain words, load words, filter beats and results), the H
-store data, the weight writes and the record writes.
+2,119 bits. The bundles of more than 1,000 bits meet these edges:
+
+================  =====  ===================================  ===================================
+Bundle            Bits   Leaves                               Arrives at
+================  =====  ===================================  ===================================
+build steps       1,540  bottom edge of ``lm_wbuild``, over   the input stages in both outer
+                         the middle channel                   channels
+drain words       2,561  drain select in the middle channel   bottom edge of ``lm_wbuild``
+load words        1,063  right edge of ``lm_wstore``, facing  the input stages in both outer
+                         the left outer channel               channels
+filter beats      1,056  bottom edge of ``lm_ingress``,       the input stages in both outer
+                         facing the top of ``lm_egress``      channels
+results           3,102  result select in the middle channel  bottom edge of ``lm_egress``, over
+                                                              the right column
+H store data      1,024  right edge of ``lm_gram``            left edge of ``lm_wbuild``
+weight writes     1,049  left edge of ``lm_wbuild``, low end  top edge of ``lm_wstore``, right end
+record writes     1,070  left edge of ``lm_wbuild``           right edge of ``lm_dma``
+row operands      2,119  group stage in the outer channel     outer edge of the row (left in
+                                                              rows 0 to 7, right in rows 8 to 15)
+row outputs       2,736  inner edge of the row                drain and result select in the
+                                                              middle channel
+================  =====  ===================================  ===================================
+
+Every input of the array passes one input stage, and its copies for the
+two halves sit in the two outer channels. Each input bundle therefore
+reaches the far column across the array, over the rows on M7 to M9 or
+through the channel between the bands. Three wide bundles do not join
+neighbours: the filter beats pass ``lm_egress``, the H store data pass
+``lm_chol``, and the record writes pass ``lm_seq``, ``lm_gram`` and
+``lm_chol``.
 
 The ``cancel`` bits reach five units and are the only bundle with such a
 fan-out. They leave a flop in ``lm_regs_jobq`` and have no further stage
