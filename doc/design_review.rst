@@ -221,7 +221,7 @@ ranges of ``x_k``, ``sh``, ``F`` and the value exponent over 3,000 random
 and extreme model blocks, the bounds of the probe's 44-bit sums, the
 240-cycle weight build (167.0 cycles measured by ``make
 test-wbuild_random``), the H store port per 64x16 block, the precoding of
-207 blocks (45,900 cycles against 54,000, ``make test-top_precode_207``)
+207 blocks (45,915 cycles against 54,000, ``make test-top_precode_207``)
 and the line-rate uplink slot (0 stall cycles, ``make
 test-top_linerate_slot``), both run on the RTL with the measured factors.
 
