@@ -573,7 +573,9 @@ two credits in hand. ``lm_egress`` returns one with a registered pulse on
 ``o_credit`` for every entry that leaves the FIFO, whether sent or dropped
 as a marker. The FIFO therefore never overflows, whatever the depth of the
 array and of the five registers, and egress asserts it
-(``a_never_full``).
+(``a_never_full``). A head that waits for a credit alone issues 3 cycles
+after the pulse reaches ``lm_seq``: the count, the registered credit test
+and the issue register. The sequencer tests hold the RTL to that delay.
 
 Memories of the stream path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
