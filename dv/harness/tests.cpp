@@ -4,6 +4,7 @@
 #include "cover.h"
 #include "lm_regs.h"
 #include "tests_structure.h"
+#include "tests_verify.h"
 
 #include <algorithm>
 #include <cmath>
@@ -1727,5 +1728,8 @@ const TestCase kTests[] = {
     {"top_grant_spacing_dl", test_grant_spacing_dl, 2000000},
     {"top_issue_tags", test_issue_tags, 2000000},
     {"top_swap_reset", test_swap_reset, 1500000},
+    {"top_narrow_blocks", test_narrow_blocks, 3000000},
+    {"top_apb_strobes", test_apb_strobes, 1000000},
+    {"top_idle_drop", test_idle_drop, 1000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);
