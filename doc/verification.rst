@@ -574,6 +574,35 @@ top_issue_tags         a poisoned block among narrow blocks,        PS-1, PS-3
                        M = 40 and 64
 top_swap_reset         reset between the two beats of an RE in a    PS-3
                        narrow-block stream, then narrow jobs
+top_narrow_blocks      uplink MMSE jobs of one time block, 48       narrow blocks
+                       subcarriers by 3 symbols, with nb = 1, 2,
+                       3, 4, 6, 8, 12 and 16 at 64x16 and nb = 1,
+                       2, 4 and 8 at 32x4, one RE every 3.8
+                       cycles once the weights are ready; every
+                       block visit whose REs waited for the
+                       filter is timed on the layer output and
+                       held to the longer of its filter cycles
+                       and 36 + S = 40
+top_apb_strobes        every read-write register written with each  register map
+                       of the 16 strobe patterns, ID and
+                       IRQ_COAL_TIMER at addresses with bits [1:0]
+                       set, IRQ_STATUS written with the strobe of
+                       byte 0 low, ABORT without its go byte or
+                       its job number byte and then aborting a
+                       queued job, COUNTER_CLEAR with no strobe
+                       after dropped beats
+top_idle_drop          beats on both inputs while no job waits for  stream framing
+                       a stream, after reset and after an uplink
+                       and a downlink job, with a start of job
+                       naming an ended job; all must be taken and
+                       counted in DROP_COUNT
+regs_header            a script reads the register, descriptor,     register
+                       completion and block record tables of the    header
+                       interface chapter and compares them with
+                       ``sw/include/lm_regs.h`` as the C compiler
+                       evaluates it: offsets, field positions and
+                       widths, reset values, codes, flags and the
+                       layout of the structures
 =====================  ===========================================  ==============
 
 Cover points
@@ -654,6 +683,15 @@ top_accuracy        pass    242,523      128       worst layer -68.3 dB at
                                                    10^3, -45.2 dB at 10^5
 top_gain            pass    47,714       19        58 carried gains, ties and
                                                    both rails in 154 jobs
+top_narrow_blocks   fail    80,771       24        present RTL, visits of 41
+                                                   cycles against 40 (known
+                                                   issue)
+top_apb_strobes     pass    5,667        1.1       present RTL, 208 partial
+                                                   writes
+top_idle_drop       pass    1,843        0.4       present RTL, 24 beats
+                                                   dropped
+regs_header         pass                           170 comparisons, no
+                                                   mismatch
 ==================  ======  ===========  ========  ===========================
 
 Beyond the fixed seeds, seeds 100 to 115 of top_sizes, top_faults,
@@ -1237,15 +1275,28 @@ the other direction            job on its own input or at a watchdog timeout.
                                downlink job therefore waits for the watchdog.
 Narrow frequency blocks        A block boundary after a block of n REs stalls
                                the filter while the next block's weights load
-                               from the single-port bank. Each load now also
-                               waits for the array's swap-done pulse and takes
-                               36 + S cycles from its request to its last word
-                               (S = 4), so the stall is longer than the 33 -
-                               2n cycles measured before the pipelined array.
-                               It was not measured per block on the present
-                               RTL. The line-rate slot still meets its target
-                               (``make test-top_linerate_slot``, 0 stall
-                               cycles).
+                               from the single-port bank. top_narrow_blocks
+                               offers uplink jobs of one time block at one RE
+                               every 3.8 cycles and times every block visit
+                               whose REs waited for the filter on the layer
+                               output. Each such visit took 41 cycles from
+                               one swap to the next, at 64x16 and at 32x4 and
+                               for every nb from 1 to 16, so the stall at a
+                               boundary is 41 - n b cycles for REs of b
+                               beats: 39, 37, 35, 33, 29, 25, 17 and 9 at
+                               64x16 with nb = 1, 2, 3, 4, 6, 8, 12 and 16.
+                               The microarchitecture chapter (section Array
+                               budget) counts a visit bound by its load as
+                               36 + S = 40 cycles, so the test fails by one
+                               cycle per visit and is a known failure. A
+                               visit of 41 cycles keeps up with the line only
+                               for n of 11 or more, and at nb = 1 and 64x16
+                               the input was held for 2,832 cycles in 144
+                               REs. For the 16-subcarrier slot, 1,035 visits
+                               of 41 cycles and the 414 pass pairs come to
+                               56,097 of 62,700 cycles, and
+                               ``make test-top_linerate_slot`` reports 0
+                               stall cycles.
 Coverage                       ``make coverage`` has completed by hand but is
                                not in CI until a run on an idle machine is
                                timed. It was last run on the RTL before the
@@ -1366,6 +1417,19 @@ Gate-level run of the top      Only one small uplink and one small downlink
                                on the present RTL. The routed netlist, timing
                                and the other top-level tests were not run at
                                gate level.
+Interface rules without a      No top-level test clears CTRL.ENABLE while
+top-level test                 descriptors are fetched, runs a descriptor ring
+                               smaller than the queue or filled to DESC_TAIL =
+                               DESC_HEAD + size, puts garbage in the words and
+                               bits of a descriptor that are ignored, or
+                               checks the cycle of ``o_pslverr`` within an
+                               access and of ``o_irq`` after an IRQ_ENABLE
+                               write. The outcomes of two requests in one
+                               cycle are checked only by regs_jobq_basic.
+                               No test counts the H read that ends a
+                               cancelled job's weight path or the two beats
+                               that the input of the other direction takes
+                               before it is held.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
                                thresholds (2,048 bits) are flops with several
                                write ports, within the 4,096-bit limit but not
