@@ -596,6 +596,13 @@ top_idle_drop          beats on both inputs while no job waits for  stream frami
                        and a downlink job, with a start of job
                        naming an ended job; all must be taken and
                        counted in DROP_COUNT
+top_ring_control       a descriptor ring of four entries, filled    descriptor
+                       to DESC_TAIL = DESC_HEAD + 4 in three        ring, CTRL
+                       rounds of mixed jobs, then CTRL.ENABLE
+                       cleared two accesses after a doorbell;
+                       DESC_HEAD must stay put for 3,000 cycles
+                       short of the tail, and the jobs run once
+                       fetching is enabled again
 regs_header            a script reads the register, descriptor,     register
                        completion and block record tables of the    header
                        interface chapter and compares them with
@@ -690,6 +697,8 @@ top_apb_strobes     pass    5,667        1.1       present RTL, 208 partial
                                                    writes
 top_idle_drop       pass    1,843        0.4       present RTL, 24 beats
                                                    dropped
+top_ring_control    pass    17,666       4.5       present RTL, 16 jobs, the
+                                                   fetch held at 2 of 4
 regs_header         pass                           170 comparisons, no
                                                    mismatch
 ==================  ======  ===========  ========  ===========================
@@ -1417,11 +1426,8 @@ Gate-level run of the top      Only one small uplink and one small downlink
                                on the present RTL. The routed netlist, timing
                                and the other top-level tests were not run at
                                gate level.
-Interface rules without a      No top-level test clears CTRL.ENABLE while
-top-level test                 descriptors are fetched, runs a descriptor ring
-                               smaller than the queue or filled to DESC_TAIL =
-                               DESC_HEAD + size, puts garbage in the words and
-                               bits of a descriptor that are ignored, or
+Interface rules without a      No top-level test puts garbage in the words
+top-level test                 and bits of a descriptor that are ignored, or
                                checks the cycle of ``o_pslverr`` within an
                                access and of ``o_irq`` after an IRQ_ENABLE
                                write. The outcomes of two requests in one

@@ -1731,5 +1731,6 @@ const TestCase kTests[] = {
     {"top_narrow_blocks", test_narrow_blocks, 3000000},
     {"top_apb_strobes", test_apb_strobes, 1000000},
     {"top_idle_drop", test_idle_drop, 1000000},
+    {"top_ring_control", test_ring_control, 2000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);

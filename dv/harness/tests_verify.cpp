@@ -410,3 +410,70 @@ void test_idle_drop(Env &env) {
   offer(PORT_LAYER, jobs[0]->job_number(), "after a downlink job");
   offer(PORT_ANTENNA, jobs[0]->job_number(), "after a downlink job");
 }
+
+// A descriptor ring of four entries filled to its size, and descriptor
+// fetch held off and resumed with CTRL.ENABLE
+void test_ring_control(Env &env) {
+  env.memory.timing.read_latency_min = 6;
+  env.memory.timing.read_latency_max = 24;
+  env.layer_sink.ready = 0.8;
+  env.antenna_sink.ready = 0.8;
+  env.reset(10);
+  env.start(2, 6);
+
+  // Three rounds of four jobs, each round with DESC_TAIL a whole ring ahead of DESC_HEAD
+  const int ring = 4;
+  for (int round = 0; round < 3; ++round) {
+    std::vector<Job *> jobs;
+    for (int i = 0; i < ring; ++i) {
+      JobConfig config = shape(i % 2 ? DIR_DOWNLINK : DIR_UPLINK, (round + i) % 3, 8 * (1 + (round + i) % 4), 2, 2, 6,
+                               2, 1);
+      jobs.push_back(&env.make_job(config, {}, stream_options(config)));
+    }
+    uint32_t head = read_checked(env, LM_REG_DESC_HEAD, "DESC_HEAD");
+    for (Job *job : jobs) env.submit(*job);
+    if (((static_cast<uint32_t>(jobs.back()->ring_index) + 1 - head) & 0xffff) != static_cast<uint32_t>(ring))
+      env.bench.fail("cover: DESC_TAIL is not a whole ring ahead of DESC_HEAD " + std::to_string(head));
+    env.driver.doorbell();
+    env.driver.wait_fetched();
+    for (Job *job : jobs) env.stream(*job, 0.0, 0.1);
+    env.finish(kHangCycles);
+  }
+  env.check_all();
+  std::printf("ring of %d: %zu jobs in three full rounds\n", ring, env.jobs.size() - env.first_job);
+
+  // CTRL.ENABLE cleared two accesses after the doorbell: reads under way complete, and no new one starts
+  env.next_batch();
+  std::vector<Job *> jobs;
+  for (int i = 0; i < ring; ++i) {
+    JobConfig config = shape(i % 2 ? DIR_UPLINK : DIR_DOWNLINK, ALG_MMSE, 16, 4, 4, 8, 2, 2);
+    jobs.push_back(&env.make_job(config, {}, stream_options(config)));
+  }
+  for (Job *job : jobs) env.submit(*job);
+  uint32_t tail = (static_cast<uint32_t>(jobs.back()->ring_index) + 1) & 0xffff;
+  env.apb.post(true, LM_REG_DESC_TAIL, tail);
+  auto stop = env.apb.post(true, LM_REG_CTRL, 0);
+  while (!stop->done) env.bench.tick();
+  env.bench.ticks(400);
+  uint32_t held = read_checked(env, LM_REG_DESC_HEAD, "DESC_HEAD");
+  env.bench.ticks(3000);
+  uint32_t later = read_checked(env, LM_REG_DESC_HEAD, "DESC_HEAD");
+  std::printf("CTRL.ENABLE cleared: DESC_HEAD %u, %u after 3,000 cycles, DESC_TAIL %u\n", held, later, tail);
+  if (later != held) env.bench.fail("DESC_HEAD moved from " + std::to_string(held) + " to " + std::to_string(later) +
+                                    " with CTRL.ENABLE clear");
+  if (held == tail) env.bench.fail("cover: every descriptor was read before CTRL.ENABLE was cleared");
+  uint32_t status = read_checked(env, LM_REG_STATUS, "STATUS");
+  uint32_t fetched = (held - static_cast<uint32_t>(jobs.front()->ring_index)) & 0xffff;
+  if (LM_STATUS_JOBS(status) > fetched)
+    env.bench.fail("STATUS " + hex(status, 8) + " counts more jobs than the " + std::to_string(fetched) +
+                   " descriptors read");
+
+  // Streams of the jobs read so far, then fetch again
+  size_t streamed = 0;
+  for (; streamed < fetched; ++streamed) env.stream(*jobs[streamed], 0.0, 0.1);
+  write_checked(env, LM_REG_CTRL, LM_CTRL_ENABLE, 0xf, "CTRL");
+  env.driver.wait_fetched();
+  for (; streamed < jobs.size(); ++streamed) env.stream(*jobs[streamed], 0.0, 0.1);
+  env.finish(kHangCycles);
+  env.check_all();
+}
