@@ -96,8 +96,8 @@ NarrowResult run_narrow(Env &env, const NarrowShape &narrow, std::vector<uint64_
   for (size_t i = first_output; i < env.layer_sink.beats.size(); ++i)
     if ((env.layer_sink.beats[i].user >> 8) == job.job_number()) leave.push_back(env.layer_sink.cycles[i]);
   if (leave.size() != res)
-    env.bench.fail("narrow nb " + std::to_string(narrow.nb) + ": " + std::to_string(leave.size()) + " layer beats for " +
-                   std::to_string(res) + " REs");
+    env.bench.fail("narrow nb " + std::to_string(narrow.nb) + ": " + std::to_string(leave.size()) +
+                   " layer beats for " + std::to_string(res) + " REs");
 
   // An RE that could have left before its predecessor did waited for the filter
   uint64_t latency = UINT64_MAX;
@@ -250,7 +250,8 @@ void check_register_strobes(Env &env) {
     uint32_t id = read_checked(env, LM_REG_ID | low, "ID at " + hex(LM_REG_ID | low, 3));
     if (id != LM_ID_VALUE) env.bench.fail("MISMATCH ID read at " + hex(LM_REG_ID | low, 3) + ": got " + hex(id, 8));
     uint32_t value = 0x00a5c300u | (low << 4);
-    write_checked(env, LM_REG_IRQ_COAL_TIMER | low, value, 0xf, "IRQ_COAL_TIMER at " + hex(LM_REG_IRQ_COAL_TIMER | low, 3));
+    std::string where = "IRQ_COAL_TIMER at " + hex(LM_REG_IRQ_COAL_TIMER | low, 3);
+    write_checked(env, LM_REG_IRQ_COAL_TIMER | low, value, 0xf, where);
     uint32_t got = read_checked(env, LM_REG_IRQ_COAL_TIMER, "IRQ_COAL_TIMER");
     if (got != value)
       env.bench.fail("MISMATCH IRQ_COAL_TIMER written at " + hex(LM_REG_IRQ_COAL_TIMER | low, 3) + ": expected " +

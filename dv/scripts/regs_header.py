@@ -209,8 +209,11 @@ def evaluate(header, work, objects, functions, structs, enums):
     binary = work / "regs_dump"
     source.write_text("\n".join(lines) + "\n")
     compiler = os.environ.get("CC", "cc")
-    build = subprocess.run([compiler, "-std=c11", "-O0", "-Wall", "-Werror", f"-I{header.parent}", "-o", str(binary),
-                            str(source)], capture_output=True, text=True)
+    try:
+        build = subprocess.run([compiler, "-std=c11", "-O0", "-Wall", "-Werror", f"-I{header.parent}", "-o",
+                                str(binary), str(source)], capture_output=True, text=True)
+    except OSError as error:
+        sys.exit(f"FAIL: cannot run the C compiler {compiler}: {error}")
     if build.returncode:
         sys.exit(f"FAIL: the header does not compile with {compiler}:\n{build.stderr}")
     run = subprocess.run([str(binary)], capture_output=True, text=True, check=True)
@@ -308,7 +311,9 @@ class Header:
 # Checks
 
 def fmt(field):
-    return field if isinstance(field, str) else (f"[{field[0]}]" if field[0] == field[1] else f"[{field[0]}:{field[1]}]")
+    if isinstance(field, str):
+        return field
+    return f"[{field[0]}]" if field[0] == field[1] else f"[{field[0]}:{field[1]}]"
 
 
 def check_registers(check, tables, header, register_macros):
