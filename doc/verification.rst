@@ -603,6 +603,10 @@ top_ring_control       a descriptor ring of four entries, filled    descriptor
                        DESC_HEAD must stay put for 3,000 cycles
                        short of the tail, and the jobs run once
                        fetching is enabled again
+top_desc_garbage       8 jobs of mixed shapes whose descriptors     descriptor
+                       hold random bits in every word and field
+                       position that the block ignores, against
+                       the model
 regs_header            a script reads the register, descriptor,     register
                        completion and block record tables of the    header
                        interface chapter and compares them with
@@ -699,6 +703,7 @@ top_idle_drop       pass    1,843        0.4       present RTL, 24 beats
                                                    dropped
 top_ring_control    pass    17,666       4.5       present RTL, 16 jobs, the
                                                    fetch held at 2 of 4
+top_desc_garbage    pass    10,673       2.2       present RTL, 8 jobs
 regs_header         pass                           170 comparisons, no
                                                    mismatch
 ==================  ======  ===========  ========  ===========================
@@ -1426,16 +1431,14 @@ Gate-level run of the top      Only one small uplink and one small downlink
                                on the present RTL. The routed netlist, timing
                                and the other top-level tests were not run at
                                gate level.
-Interface rules without a      No top-level test puts garbage in the words
-top-level test                 and bits of a descriptor that are ignored, or
-                               checks the cycle of ``o_pslverr`` within an
-                               access and of ``o_irq`` after an IRQ_ENABLE
-                               write. The outcomes of two requests in one
-                               cycle are checked only by regs_jobq_basic.
-                               No test counts the H read that ends a
-                               cancelled job's weight path or the two beats
-                               that the input of the other direction takes
-                               before it is held.
+Interface rules without a      No top-level test checks the cycle of
+top-level test                 ``o_pslverr`` within an access or of ``o_irq``
+                               after an IRQ_ENABLE write. The outcomes of two
+                               requests in one cycle are checked only by
+                               regs_jobq_basic. No test counts the H read
+                               that ends a cancelled job's weight path or the
+                               two beats that the input of the other
+                               direction takes before it is held.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
                                thresholds (2,048 bits) are flops with several
                                write ports, within the 4,096-bit limit but not

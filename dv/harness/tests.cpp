@@ -1732,5 +1732,6 @@ const TestCase kTests[] = {
     {"top_apb_strobes", test_apb_strobes, 1000000},
     {"top_idle_drop", test_idle_drop, 1000000},
     {"top_ring_control", test_ring_control, 2000000},
+    {"top_desc_garbage", test_descriptor_garbage, 2000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);

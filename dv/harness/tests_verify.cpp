@@ -478,3 +478,45 @@ void test_ring_control(Env &env) {
   env.finish(kHangCycles);
   env.check_all();
 }
+
+// Random bits in every descriptor word and field position that the block ignores
+void test_descriptor_garbage(Env &env) {
+  env.memory.timing.read_latency_min = 6;
+  env.memory.timing.read_latency_max = 30;
+  env.memory.timing.r_valid = 0.9;
+  env.layer_sink.ready = 0.8;
+  env.antenna_sink.ready = 0.8;
+  env.reset(10);
+  env.start();
+
+  // Bits that carry a field, per descriptor word
+  Descriptor used{};
+  used[0] = LM_DESC_CFG(~0u, ~0u, ~0u, ~0u, ~0u);
+  used[1] = LM_DESC_SHAPE(~0u, ~0u, ~0u);
+  used[2] = used[3] = used[6] = used[10] = used[12] = ~0u;
+  used[4] = used[7] = used[11] = 0xffu;
+  used[8] = 0xffffffu;
+
+  std::vector<Job *> jobs;
+  for (int i = 0; i < 8; ++i) {
+    int direction = i % 2 ? DIR_DOWNLINK : DIR_UPLINK;
+    JobConfig config = shape(direction, i % 3, 8 * (1 + (3 * i) % 8), 1 + (5 * i) % 8, 1 + (7 * i) % 16,
+                             5 + 3 * i, 1 + i % 4, 1 + i % 3);
+    config.k = std::min(config.k, config.m);
+    Job &job = env.make_job(config, {}, stream_options(config));
+    for (size_t word = 0; word < job.descriptor.size(); ++word)
+      job.descriptor[word] |= static_cast<uint32_t>(env.bench.rng()()) & ~used[word];
+    if (descriptor_malformed(job.descriptor)) env.bench.fail("cover: job " + std::to_string(i) + " is malformed");
+    jobs.push_back(&job);
+  }
+  for (Job *job : jobs) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  for (Job *job : jobs) env.stream(*job, 0.0, 0.1);
+  env.finish(kHangCycles);
+  lm::Expected want = env.check_all();
+  for (const lm::Completion &completion : want.completions)
+    if ((completion.bytes[1] & 0xf) != lm::kStatusOk)
+      env.bench.fail("cover: job " + std::to_string(completion.job_index) + " is not OK in the reference");
+  std::printf("%zu jobs with random ignored descriptor bits match the reference\n", jobs.size());
+}

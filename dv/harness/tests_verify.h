@@ -8,5 +8,6 @@ void test_narrow_blocks(Env &env);
 void test_apb_strobes(Env &env);
 void test_idle_drop(Env &env);
 void test_ring_control(Env &env);
+void test_descriptor_garbage(Env &env);
 
 #endif

@@ -8,7 +8,8 @@ regs_header_TOP := dv/scripts/regs_header.py
 regs_header_ARGS := --name regs_header --doc doc/interface.rst --header sw/include/lm_regs.h \
   --work $(TEST_DIR)/regs_header
 
-VERIFY_TESTS := top_narrow_blocks top_apb_strobes top_idle_drop top_ring_control
+VERIFY_TESTS := top_narrow_blocks top_apb_strobes top_idle_drop top_ring_control \
+  top_desc_garbage
 TESTS += $(VERIFY_TESTS)
 top_narrow_blocks_SEED := 51
 top_narrow_blocks_TIMEOUT := 900
@@ -18,6 +19,8 @@ top_idle_drop_SEED := 53
 top_idle_drop_TIMEOUT := 300
 top_ring_control_SEED := 54
 top_ring_control_TIMEOUT := 300
+top_desc_garbage_SEED := 55
+top_desc_garbage_TIMEOUT := 300
 
 $(foreach t,$(VERIFY_TESTS),$(eval $(t)_KIND := cxxrun)$(eval $(t)_HARNESS := $(HARNESS_BIN))\
   $(eval $(t)_ARGS := --test $(t) --seed $($(t)_SEED)))
