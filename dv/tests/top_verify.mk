@@ -1,5 +1,6 @@
 # Checks of what a user of the block relies on: the register header against the interface chapter,
-# narrow frequency blocks at the line rate, and APB write strobes.
+# narrow frequency blocks at the line rate, APB write strobes, beats with no job waiting, a full
+# descriptor ring with fetch held by CTRL.ENABLE, and ignored descriptor bits.
 # This file must sort after top.mk, which defines the harness.
 
 TESTS += regs_header
