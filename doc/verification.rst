@@ -1309,8 +1309,8 @@ Narrow frequency blocks        A block boundary after a block of n REs stalls
                                REs. For the 16-subcarrier slot, 1,035 visits
                                of 41 cycles and the 414 pass pairs come to
                                56,097 of 62,700 cycles, and
-                               ``make test-top_linerate_slot`` reports 0
-                               stall cycles.
+                               ``make test-top_linerate_slot`` on the same
+                               RTL reports 0 stall cycles.
 Coverage                       ``make coverage`` has completed by hand but is
                                not in CI until a run on an idle machine is
                                timed. It was last run on the RTL before the
