@@ -1024,21 +1024,29 @@ m014, m019 and m023 are the known equivalent rows. m053 was new and also survive
 proved equivalent with eqy (see below). The proofs then passed under ``make mutants-equiv``, so no
 row is waived.
 
+When the ingress took the shared skid buffer for its input slices, its seven rows moved two lines
+down, and they were re-anchored in the table to the same text. The last run of ``make mutants
+JOBS=2`` was on 21 December 2026, on the RTL of commit b5141ea (the reset of the array row's
+rounding-bit index). Every row was found on its recorded line. 26 rows were killed and the four
+equivalent rows survived, and their four proofs passed, so the target passed. The rows took 2
+minutes and the whole target 20 minutes on the shared machine. The table gives the lines of that
+run.
+
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
 ====  =========  ========  ==============================================  ==========
 m001  wstore     control   lm_wstore 219, ``==`` to ``!=``                 killed
-m002  ingress    control   lm_ingress 225, ``==`` to ``!=``                killed
-m003  ingress    control   lm_ingress 303, ``1'b1`` to ``1'b0``            killed
+m002  ingress    control   lm_ingress 227, ``==`` to ``!=``                killed
+m003  ingress    control   lm_ingress 305, ``1'b1`` to ``1'b0``            killed
 m004  regs_jobq  control   lm_regs_jobq_decode 236, ``1'b1`` to ``1'b0``   killed
 m005  seq        control   lm_seq_fetch 237, ``+`` to ``-``                killed
-m006  ingress    control   lm_ingress 308, ``&&`` to ``||``                killed
-m007  ingress    control   lm_ingress 379, ``&&`` to ``||``                killed
+m006  ingress    control   lm_ingress 310, ``&&`` to ``||``                killed
+m007  ingress    control   lm_ingress 381, ``&&`` to ``||``                killed
 m009  seq        control   lm_seq_filt 417, ``1'b1`` to ``1'b0``           killed
-m010  ingress    control   lm_ingress 538, ``<`` to ``<=``                 killed
+m010  ingress    control   lm_ingress 540, ``<`` to ``<=``                 killed
 m011  regs_jobq  control   lm_regs_jobq_counters 41, ``1'b0`` to ``1'b1``  killed
-m013  ingress    control   lm_ingress 482, ``1'b0`` to ``1'b1``            killed
-m014  ingress    control   lm_ingress 264, ``1'b1`` to ``1'b0``            equivalent
+m013  ingress    control   lm_ingress 484, ``1'b0`` to ``1'b1``            killed
+m014  ingress    control   lm_ingress 266, ``1'b1`` to ``1'b0``            equivalent
 m015  regs_jobq  control   lm_regs_jobq_apb 233, ``1'b1`` to ``1'b0``      killed
 m031  egress     control   lm_egress 444, ``1'b0`` to ``1'b1``             killed
 m053  dma        control   lm_dma_write 165, ``+`` to ``-``                equivalent
@@ -1174,9 +1182,9 @@ to, which the table gives.
 The ingress now has its own beat FIFO with a data RAM and a tag RAM,
 so the proof of m014 was rewritten for it. It still uses a 4-entry FIFO
 and leaves the pushed tag unmatched, so that every word of both RAMs is
-compared with its write enable in view. The four proofs took 10 minutes
-at three jobs on the shared machine: m014 3 minutes, m019 6, and m023
-and m053 under a minute each. The proof of m014 also fails as it should
+compared with its write enable in view. In the last run the four proofs
+took 18 minutes at two jobs on the shared machine: m014 4 minutes, m019
+12, and m023 and m053 under a minute each. The proof of m014 also fails as it should
 on a copy in which the last-beat flag of a data beat is wrong.
 
 Coverage
