@@ -1092,92 +1092,100 @@ being redesigned and its lines will not last.
 
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
-to shorten the build, and runs the top-level tests of ``make test`` in the
-order of the test list, followed by the script tests top_num_ul,
-top_num_store, top_num_dl, top_accuracy and top_gain, which run the same
-harness and compare every job bit for bit. ``--top-tests`` runs a subset of them. Make starts no further test
-after the first failure, so a killed row usually costs a build and a few
-short tests. The unmutated copy runs first and must pass every test. It is not in CI
-because every row needs its own build of the top.
+to shorten the build, and runs the 16 tests of the top-level test list
+(top_regs to top_sizes_100) in their order, followed by the script tests
+top_num_ul, top_num_store, top_num_dl, top_accuracy and top_gain, which
+run the same harness and compare every job bit for bit. The structure
+tests, top_dl_direction and the robustness shards are not in the list.
+``--top-tests`` runs a subset of them. Make starts no further test after
+the first failure, so a killed row usually costs a build and a few short
+tests. The unmutated copy runs first and must pass every test. It is not
+in CI because every row needs its own build of the top.
 
-The rows were last run on the RTL with the uplink layer gains and the
-stored uplink rows, with ``make mutants-top MUTANT_ROWS=2
-MUTANT_BUILD_JOBS=1 MUTANT_TEST_JOBS=1``. That was before the units were
-changed to drive every output from a flop, and they have not been run
-since. The change moved 12 of their lines, which were re-anchored in the
-table, and removed m037 (``head_known`` in lm_seq_filt now also checks the
-cancel register) and m038 (``read_busy_r`` is gone from lm_wstore). The
-table below gives the lines as they were in that run. The unmutated copy
-passed all 21 top-level tests, and 19 of the 20 rows were killed. m047
-survived again and stays in the table as equivalent. One test ran at a
-time, so each killed row stopped at the first test it failed, which the
-table gives:
+Since the run before, m037 and m038 were removed (``head_known`` in
+lm_seq_filt now also checks the cancel register, and ``read_busy_r`` is
+gone from lm_wstore), and the lines of the other rows moved several times.
+They were re-anchored each time to the nearest line that holds the same
+text, and we checked that each is still the same statement. The text of
+m039 also stands on line 451, in the reset branch of lm_ingress, and the
+row is the one on line 519 that starts the next job. The line of m052 left
+the five-line window when the pivot check gained its attempt count and
+the first-attempt floor. The same branch, which sets ``at_least`` to 0 for
+a negative pivot against a positive threshold, now stands on line 169, and
+the row was re-anchored to it. No row was redrawn.
+
+The rows were last run on 21 December 2026, on the RTL of commit b5141ea,
+with ``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=1
+MUTANT_TEST_JOBS=1``. The unmutated copy passed all 21 tests. After seven
+rows the free memory of the machine fell below 1 GB while both rows
+compiled their harness, so the run was stopped, and the other eleven rows
+ran one at a time with ``dv/scripts/mutants.py run --top --ids`` at one
+compile job and two tests at a time. Their unmutated copy passed all 21
+tests again. Every row was found on its recorded line. 17 of the 18 rows
+were killed and m047 survived, as in the run before, and stays in the
+table as equivalent. A row that ran two tests at a time can fail both of
+them, and the table gives each failing test:
 
 =====  =========  ==============================  ========  ==================
-Row    Unit       Line and fault                  Outcome   First failing test
+Row    Unit       Line and fault                  Outcome   Failing tests
 =====  =========  ==============================  ========  ==================
-m033   dma        lm_dma_write 105, ``&&`` to     killed    top_ul_small
+m033   dma        lm_dma_write 133, ``&&`` to     killed    top_ul_small
                   ``||``
-m034   egress     lm_egress 407, ``1'b0`` to      killed    top_ul_64x16
+m034   egress     lm_egress 446, ``1'b0`` to      killed    top_ul_64x16
                   ``1'b1``
-m035   ingress    lm_ingress 482, ``||`` to       killed    top_faults
+m035   ingress    lm_ingress 474, ``||`` to       killed    top_faults
                   ``&&``
-m036   regs_jobq  lm_regs_jobq 371, ``&&`` to     killed    top_ul_small
+m036   regs_jobq  lm_regs_jobq 375, ``&&`` to     killed    top_ul_small
                   ``||``
-m037   seq        lm_seq_filt 185, ``==`` to      killed    top_ul_small
-                  ``!=``
-m038   wstore     lm_wstore 301, ``1'b1`` to      killed    top_ul_small
+m039   ingress    lm_ingress 519, ``1'b1`` to     killed    top_ul_small
                   ``1'b0``
-m039   ingress    lm_ingress 527, ``1'b1`` to     killed    top_ul_small
-                  ``1'b0``
-m040   regs_jobq  lm_regs_jobq 434, ``1'b1`` to   killed    top_ul_small
+m040   regs_jobq  lm_regs_jobq 438, ``1'b1`` to   killed    top_ul_small
                   ``1'b0``
 m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small
                   to ``<=``
-m042   ingress    lm_ingress 266, ``1'b0`` to     killed    top_regs
-                  ``1'b1``
-m043   array      lm_array_cell 136, ``+`` to     killed    top_ul_small
-                  ``-``
+m042   ingress    lm_ingress 269, ``1'b0`` to     killed    top_regs,
+                  ``1'b1``                                  top_ul_small
+m043   array      lm_array_cell 133, ``+`` to     killed    top_ul_small,
+                  ``-``                                     top_ul_64x16
 m044   chol       lm_chol_drain 155, ``==`` to    killed    top_ul_small
                   ``!=``
-m045   fp32_fma   lm_fp32_fma 201, ``-`` to       killed    top_ul_small
-                  ``+``
-m046   gram       lm_gram 369, ``||`` to ``&&``   killed    top_faults
+m045   fp32_fma   lm_fp32_fma 201, ``-`` to       killed    top_ul_small,
+                  ``+``                                     top_ul_64x16
+m046   gram       lm_gram 417, ``||`` to ``&&``   killed    top_faults
 m047   sfu        lm_sfu 57, ``1'b0`` to          survived  none (equivalent)
                   ``1'b1``
-m048   gram       lm_gram 291, ``1'b1`` to        killed    top_ul_small
-                  ``1'b0``
-m049   array      lm_array_row 131, ``||`` to     killed    top_ul_small
+m048   gram       lm_gram 336, ``1'b1`` to        killed    top_ul_small,
+                  ``1'b0``                                  top_ul_64x16
+m049   array      lm_array_row 130, ``||`` to     killed    top_ul_small
                   ``&&``
-m050   chol       lm_chol 220, ``&&`` to ``||``   killed    top_regs
-m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small
-m052   chol       lm_chol_pivot 126, ``1'b0`` to  killed    top_num_ul
-                  ``1'b1``
+m050   chol       lm_chol 246, ``&&`` to ``||``   killed    top_regs,
+                                                            top_ul_small
+m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small,
+                                                            top_ul_64x16
+m052   chol       lm_chol_pivot 169, ``1'b0`` to  killed    top_faults
+                  ``1'b1``, re-anchored from 126
 =====  =========  ==============================  ========  ==================
 
-The run took 85 minutes on the shared machine. The unmutated copy took
-13 minutes and a killed row 4 to 9, of which the harness build at one
-compile job took 4 to 7.
+The stopped run took 35 minutes and the second run 59, on the shared
+machine. An unmutated copy took 6 to 12 minutes, a killed row 3 to 6 and
+the surviving m047 8, mostly in the harness build at one compile job.
 
 m047 passed all 21 top-level tests and is equivalent to the design, by the
 argument in its row. ``halve()`` in lm_sfu flushes y only when its biased
-exponent is at most 1, but y0 and y1 approximate x^-1/2, whose seed
-exponent stays between 62 and 191 for every FP32 x, so the flush branch is
-never taken. The coverage run also finds its return line never hit.
+exponent is at most 1, but it is applied only to y0 and y1 of the inverse
+square root, which approximate x^-1/2, whose seed exponent stays between
+62 and 191 for every FP32 x, so the flush branch is never taken. lm_sfu
+has not changed since the row was drawn. The coverage run also finds its
+return line never hit.
 
 m052 lets a negative pivot pass against a positive threshold, which
-happens only when rounding takes the pivot of a nearly singular Gram below
-zero. It passes the 16 tests of ``make test`` that run before the script
-tests, because the singular ZF Grams of top_faults have zero layer columns,
-whose pivots are exactly zero, and no other test in that list has nearly
-dependent layers. top_num_ul then fails on the 8x2 ZF block whose layer 1
-is layer 0 divided by 4. The reference retries the block and the design
-flags the layer weak instead (``RETRIED|OUT_SAT`` expected,
-``WEAK|OUT_SAT`` read). An earlier run of m052 against the script tests
-alone also failed top_num_dl, where the reference flags
-``RETRIED|PIVOT_FAIL`` and the design flags neither. m034, m037, m038, m046
-and m048 were re-anchored in earlier runs to the lines their text had moved
-to, which the table gives.
+happens only when rounding takes a pivot below zero. On the present RTL it
+fails top_faults, the ninth test, on job 30, where the reference retries
+the block and then fails its pivot (``RETRIED|PIVOT_FAIL`` expected) and
+the copy flags the layer weak instead (``WEAK|OUT_SAT`` read). In the run
+before, when every pivot was checked against its own diagonal, it passed
+the first 16 tests and was first caught by top_num_ul, on the 8x2 ZF
+block whose layer 1 is layer 0 divided by 4.
 
 The ingress now has its own beat FIFO with a data RAM and a tag RAM,
 so the proof of m014 was rewritten for it. It still uses a 4-entry FIFO
@@ -1325,10 +1333,11 @@ Coverage                       ``make coverage`` has completed by hand but is
                                job table read ports, the registered unit
                                outputs and the pipelined array, and not on the
                                present RTL.
-Top-level mutation rows        ``make mutants-top`` was last run on the RTL
-                               before the same change and not on the present
-                               RTL. The unit rows of ``make mutants`` run on
-                               it.
+Top-level mutation rows        m047 survives every top-level test and is
+                               counted as equivalent by argument, without a
+                               proof. The structure tests, top_dl_direction
+                               and the robustness shards are not in the test
+                               list of ``make mutants-top``.
 Faint copies under light RZF   With an RZF regularization between the first-
                                attempt threshold and the first retry loading
                                (2^-20 to 2^-15 of the largest diagonal), a
