@@ -6,7 +6,7 @@ written in C++ from the interface and numerics chapters without reading the
 RTL. The hardest units have testbenches of their own that call the model's
 unit routines through DPI-C, and a C++ testbench drives the whole top level
 through its ports and compares every result with the model's job-level
-class. Queue ordering and the bank states are also proved formally, 50
+class. Queue ordering and the bank states are also proved formally, 48
 planted faults check that the unit tests and the top-level tests catch real
 bugs, and line and branch coverage is measured in Verilator.
 
