@@ -1228,67 +1228,88 @@ never hit, or an exclusion matches nothing. Exclusions are kept in
 none.
 
 ``make coverage`` is run by hand and is not part of CI. It was last run on
-the RTL with the uplink layer gains and the stored uplink rows, the same
-RTL as the top-level mutation rows. That RTL came before the job table
+21 December 2026 on the RTL of commit ``5db23a0``, which has the job table
 read ports, the registered unit outputs, the tags sent ahead of the
-ingress data, the egress credits and the pipelined array, so the figures
-below are of the earlier RTL and ``make coverage`` has not been run on the
-current one. The 54 tests were split over seven
-make runs with ``COVERAGE_TESTS`` and ``COVERAGE_BUILD_JOBS=1``, with at
-most three tests at once, on a machine shared with layouts. The top's
-coverage build took 14 minutes, its 17 tests 7 minutes and the five script
-tests 5. Each of the three decomposition builds took 30 to 50 minutes at
-one compile job, and the whole run took two hours.
-
-wstore_sva does not build under Verilator on this RTL, because its
-testbench leaves the new ``o_wload_gain`` output of ``lm_wstore``
-unconnected and Verilator stops on the PINMISSING warning. The simulator
-accepts it, so ``make test`` still passes it. For this run it was built
-with ``COVERAGE_FLAGS="--coverage-line --coverage-user -Wno-PINMISSING"``,
-and a plain ``make coverage`` fails on it until the port is connected.
-``make coverage-report`` over all 54 runs passed:
+ingress data, the egress credits and the pipelined array. It ran as one
+make run, ``make coverage COVERAGE_BUILD_JOBS=2 JOBS=2 -j2``, with two
+tests at once (``JOBS`` is the number of tests the inner make runs at
+once) on a machine shared with layouts, and took 1 hour 41 minutes. The
+builds take most of that. The top's coverage build took 20 minutes and
+each build of the array and decomposition testbenches 10 to 22 minutes,
+while the 29 top-level tests ran in about 12 minutes at the end. All 67
+tests passed and the report passed:
 
 ==========  ========================  ========================
 Unit        Lines                     Branches
 ==========  ========================  ========================
-array       242 of 242, 100 %         112 of 112, 100 %
-chol        587 of 591, 99.3 %        166 of 166, 100 %
-dma         96 of 96, 100 %           30 of 30, 100 %
-egress      162 of 166, 97.6 %        44 of 48, 91.7 %
+array       379 of 379, 100 %         156 of 156, 100 %
+chol        607 of 611, 99.3 %        174 of 174, 100 %
+dma         153 of 153, 100 %         52 of 52, 100 %
+egress      185 of 189, 97.9 %        50 of 54, 92.6 %
 fifo        45 of 45, 100 %           26 of 26, 100 %
 fp32        91 of 91, 100 %           30 of 30, 100 %
 gram        293 of 293, 100 %         108 of 108, 100 %
-ingress     230 of 230, 100 %         63 of 64, 98.4 %
+ingress     285 of 285, 100 %         85 of 86, 98.8 %
 ram         19 of 19, 100 %           12 of 12, 100 %
-regs        374 of 374, 100 %         124 of 126, 98.4 %
-seq         263 of 268, 98.1 %        112 of 112, 100 %
+regs        409 of 409, 100 %         134 of 136, 98.5 %
+seq         359 of 365, 98.4 %        145 of 146, 99.3 %
 sfu         272 of 277, 98.2 %        31 of 34, 91.2 %
-skid        23 of 23, 100 %           8 of 8, 100 %
-top         10 of 10, 100 %           8 of 8, 100 %
-wbuild      1,246 of 1,249, 99.8 %    473 of 488, 96.9 %
-wstore      173 of 175, 98.9 %        68 of 68, 100 %
-all RTL     4,126 of 4,149, 99.4 %    1,415 of 1,440, 98.3 %
+skid        28 of 28, 100 %           10 of 10, 100 %
+top         16 of 16, 100 %           15 of 16, 93.8 %
+wbuild      1,275 of 1,278, 99.8 %    477 of 492, 97.0 %
+wstore      203 of 205, 99.0 %        71 of 72, 98.6 %
+all RTL     4,619 of 4,643, 99.5 %    1,576 of 1,604, 98.3 %
 ==========  ========================  ========================
 
 Every unit is above the bar, so no point needed an exclusion or a new
-test. ``top`` is ``lm_top`` itself, which is mostly wiring. The modules
-lowest in branches are ``lm_regs_jobq_counters`` and ``lm_wbuild_row`` (3
-of 4 and 6 of 8) and ``lm_wbuild_drain`` (22 of 26). The three cover
-properties of the weight-store checker were hit 92, 7,077 and 5 times.
+test. ``top`` is ``lm_top`` itself, which is mostly wiring. The lowest
+units are egress in lines and sfu in branches, and the modules lowest in
+branches are ``lm_regs_jobq_counters`` and ``lm_wbuild_row`` (3 of 4 and 6
+of 8) and ``lm_wbuild_drain`` (22 of 26). The five cover properties of the
+weight-store checker were hit 100, 6,539, 2, 758 and 59 times.
 
-Most of the 25 branches left are in the units that the layer gains
-changed, and five gaps matter. In ``lm_egress`` the four saturation
-clamps (lines 162 to 179) are never taken, so no test, top_gain included,
-drives a value past them. In ``lm_wbuild_drain`` a layer that is not kept
-is never masked to zero (lines 79 and 80), and the 16-bit saturation of a
-stored row is never hit, neither there nor in ``lm_wbuild_row``. In ``lm_wbuild_scale`` the
-alignment gap never exceeds ``ALIGN_MAX`` (line 156), and its last four
-states never wait on back-pressure (lines 211 to 226). The rest are the
-flush branch of ``halve()`` in ``lm_sfu`` (row m047) and an output-stage
-test of ``lm_sfu`` that is never reached (line 273), counters that never
-saturate in ``lm_regs_jobq`` and ``lm_ingress``, and waits of
-``lm_wbuild_build`` and ``lm_wbuild_measure`` on back-pressure.
+Nine of the 28 branches left are counted wrongly by Verilator 5.052. In a
+function, the taken side of an ``if`` whose body is a ``return`` is never
+counted, and the return after it is counted on every call, as a small
+function built alone also shows. These are the 18-bit clamp and the int16
+saturation of ``lm_egress`` (lines 172 to 191), the flush of ``halve()``
+in ``lm_sfu`` (line 56) and ``sat16()`` in ``lm_wbuild_drain`` and
+``lm_wbuild_row``. On a copy of ``lm_egress`` with the two functions
+written with ``else``, egress_random and egress_macros took each of the
+four clamps more than 300,000 times. On such a copy of ``lm_sfu``,
+sfu_vectors still never flushes in ``halve()``, as row m047 (section
+Top-level rows) argues it cannot. The top-level tests were not rerun on
+that copy. The same change to the weight build was not run, so it is not
+known whether its saturation is reached.
 
+These points cannot be reached, and are left in the counts:
+
+- the ``default`` arms of the state machines of ``lm_wstore``,
+  ``lm_wbuild_build``, ``lm_wbuild_measure`` and ``lm_wbuild_scale``,
+  because every state that the registers can hold has its own arm
+- the ``default`` of ``lm_sfu_table`` (line 217), which covers addresses
+  0x40 to 0x7f, a reciprocal with the parity bit set that ``lm_sfu`` never
+  forms
+- the pad stages of ``lm_sfu`` (lines 272 to 276), of which there are none
+  with ``SFU_LAT`` = 32 and ``FMA_LAT`` = 5, because the result is
+  registered in stage 32 already
+- the end of a fetch without a read ahead in ``lm_wstore`` (line 372),
+  which needs a written slot of ``NFB_MAX`` or more
+
+The rest can be reached but no test does. In ``lm_seq_filt`` the preload
+of the next frequency block into an empty shadow set outside a swap (lines
+480 to 485) is never taken, and in ``lm_seq_tagq`` no head tag is looked
+up a second time (line 75). In ``lm_top`` no word 0 reaches the array in
+the cycle in which a load is accepted (line 812). In ``lm_chol_pivot`` no
+threshold is taken from a base with a zero exponent (lines 148 to 150 and
+162 to 164). Counters never saturate in ``lm_regs_jobq``,
+``lm_regs_jobq_counters`` and ``lm_ingress``. In the weight build a layer
+that is not kept is never masked in ``lm_wbuild_drain`` (lines 79 and 80),
+the alignment gap never exceeds ``ALIGN_MAX`` in ``lm_wbuild_scale`` (line
+159), and eight waits are never taken: ``lm_wbuild_build`` on probe room
+and on the output (lines 205 and 258), ``lm_wbuild_measure`` on the feed
+and on the output (lines 161 and 175) and the last four states of
+``lm_wbuild_scale`` (lines 214 to 229).
 Known issues
 ------------
 
