@@ -1274,13 +1274,14 @@ counted, and the return after it is counted on every call, as a small
 function built alone also shows. These are the 18-bit clamp and the int16
 saturation of ``lm_egress`` (lines 172 to 191), the flush of ``halve()``
 in ``lm_sfu`` (line 56) and ``sat16()`` in ``lm_wbuild_drain`` and
-``lm_wbuild_row``. On a copy of ``lm_egress`` with the two functions
-written with ``else``, egress_random and egress_macros took each of the
-four clamps more than 300,000 times. On such a copy of ``lm_sfu``,
+``lm_wbuild_row``. We ran copies of these four files with the functions
+written with ``else``. There egress_random and egress_macros took each of
+the four clamps of ``lm_egress`` more than 300,000 times, and
+wbuild_random took both saturations of ``sat16()`` in ``lm_wbuild_drain``
+(129 and 64 times) and in ``lm_wbuild_row`` (96,719 and 88,419 times).
 sfu_vectors still never flushes in ``halve()``, as row m047 (section
 Top-level rows) argues it cannot. The top-level tests were not rerun on
-that copy. The same change to the weight build was not run, so it is not
-known whether its saturation is reached.
+the copies.
 
 These points cannot be reached, and are left in the counts:
 
