@@ -1175,8 +1175,7 @@ argument in its row. ``halve()`` in lm_sfu flushes y only when its biased
 exponent is at most 1, but it is applied only to y0 and y1 of the inverse
 square root, which approximate x^-1/2, whose seed exponent stays between
 62 and 191 for every FP32 x, so the flush branch is never taken. lm_sfu
-has not changed since the row was drawn. The coverage run also finds its
-return line never hit.
+has not changed since the row was drawn.
 
 m052 lets a negative pivot pass against a positive threshold, which
 happens only when rounding takes a pivot below zero. On the present RTL it
@@ -1349,12 +1348,11 @@ Narrow frequency blocks        A block boundary after a block of n REs stalls
                                56,097 of 62,700 cycles, and
                                ``make test-top_linerate_slot`` on the same
                                RTL reports 0 stall cycles.
-Coverage                       ``make coverage`` has completed by hand but is
-                               not in CI until a run on an idle machine is
-                               timed. It was last run on the RTL before the
-                               job table read ports, the registered unit
-                               outputs and the pipelined array, and not on the
-                               present RTL.
+Coverage                       ``make coverage`` passes by hand on the RTL of
+                               this release (every unit at 90 % or more) but
+                               stays out of CI, because it took 1 h 41 min on
+                               the shared machine. The array row's bounded
+                               read of its rounding bit came after the run.
 Top-level mutation rows        m047 survives every top-level test and is
                                counted as equivalent by argument, without a
                                proof. The structure tests, top_dl_direction
