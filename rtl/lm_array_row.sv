@@ -275,8 +275,7 @@ module lm_array_row
 
   assign shift_less = shift_any ? shift_amount - 1'b1 : '0;
 
-  // The rounding bit is read at shift_less_r, which has to hold a bit index from reset on, so
-  // that the read never leaves shift_in_re before the first beat has set it
+  // Rounding select, reset so that no carry is added before the first aligned beat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shift_any_r  <= 1'b0;
@@ -308,8 +307,17 @@ module lm_array_row
   assign kept_im = shift_first_r ? WIDE_W'(lane0_im_r) : held_im;
   assign shifted_re = shift_in_re >>> shift_amount_r;
   assign shifted_im = shift_in_im >>> shift_amount_r;
-  assign carry_re = shift_any_r && shift_in_re[shift_less_r];
-  assign carry_im = shift_any_r && shift_in_im[shift_less_r];
+
+  // The rounding bit is read from the shifter's input widened to every value of the index, so an
+  // index past bit 40 reads the sign instead of X. The shift is clamped to 40, so only a netlist
+  // that powers up with a stray index ever reads there.
+  logic signed [2**SHIFT_AMOUNT_W-1:0] round_src_re;
+  logic signed [2**SHIFT_AMOUNT_W-1:0] round_src_im;
+
+  assign round_src_re = (2 ** SHIFT_AMOUNT_W)'(shift_in_re);
+  assign round_src_im = (2 ** SHIFT_AMOUNT_W)'(shift_in_im);
+  assign carry_re = shift_any_r && round_src_re[shift_less_r];
+  assign carry_im = shift_any_r && round_src_im[shift_less_r];
   assign aligned_re = ACC_W'(shifted_re + kept_re + WIDE_W'(carry_re));
   assign aligned_im = ACC_W'(shifted_im + kept_im + WIDE_W'(carry_im));
 
