@@ -362,375 +362,166 @@ violations left by the detailed router. The script fails if a report or a
 section is missing or a line cannot be read, and it exits 1 when a slack
 is negative or a routing violation is left.
 
-A unit is laid out alone, with its ports spread along the die edge. It
-routes on M2 to M6 and keeps its pins on M4 to M6, because the abstract
-of a block obstructs every layer that the unit uses and a parent runs its
-supply straps and its own wires over the block on M7 (section
-Hierarchical layout). Units have thousands of port bits (5,902 in
-``lm_seq``), so pins take every track on M4 to M6, and ``lm_seq`` gets a
-core utilization of 20 % instead of 40 % to make room for them on its
-edge. The port paths of a unit layout
-therefore carry wires to the edge that the same paths inside ``lm_top``
-would not have.
+A unit is laid out alone at full size. It routes on M2 to M6 and keeps its
+pins on M4 to M6, because the abstract of a block obstructs every layer
+that the unit uses and the top runs its supply straps and its own wires
+over the block from M7 up (section Hierarchical layout). Each unit puts
+its pins on the edges that face its partners on the top's floorplan.
+``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk`` lists the port patterns of each
+edge, and ``syn/block_pins.tcl`` turns them into pin constraints before
+the pins are placed:
 
-Each row was measured by ``make pnr PNR_UNIT=<unit>``. Slacks are in ps.
-The reset columns give the worst path from ``i_rst_n``.
+============== ===================================================================
+Unit           Pin edges
+============== ===================================================================
+lm_seq         left: H requests to the DMA. Top: job table and retire. Bottom:
+               bank traffic of the store. Right: the rest (gram, weight build,
+               ingress, egress)
+lm_dma         left: AXI. Top: descriptors and completions. Right: H requests and
+               beats, record writes
+lm_regs_jobq   left: APB and the interrupt. Bottom: descriptors and completions.
+               Right: job table, events and counters
+lm_gram        right: matrices and the H store reads. Left: the rest
+lm_chol        right: inverses. Left: the rest
+lm_wbuild      bottom: build steps and drains. Left: the rest
+lm_wstore      right: load words and the swap pulse. Top: the rest
+lm_ingress     bottom: filter beats. Right: input streams. Left: the rest
+lm_egress      bottom: results. Right: output streams. Left: the rest
+lm_array_row   left: all inputs. Right: all outputs
+============== ===================================================================
+
+Units have thousands of port bits, so those with one crowded edge get a
+lower core utilization: 20 % for ``lm_seq``, 30 % for ``lm_dma``,
+``lm_ingress`` and ``lm_egress`` (``syn/config.mk``), against 40 % for
+the others. The port paths of a unit layout carry wires to the edge that
+the same paths inside ``lm_top`` would not have.
+
+Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of this
+release.
+Slacks are in ps. The reset columns give the worst path from ``i_rst_n``.
 
 ============== ======== ======= ======== ======= ============= =============
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
                                                  WC / BC       WC / BC
 ============== ======== ======= ======== ======= ============= =============
-lm_seq         +378     +25     +704     +11     +1455 / +1629 +28 / +40
-lm_dma         +585     +26     +777     +15     +1001 / +1377 +26 / +55
-lm_sfu         +218     +35     +1225    +16     +1523 / +1629 +79 / +79
-lm_fp32_fma    +213     +16     +1035    +16     +1752 / +1776 +43 / +48
-lm_ingress     +445     +28     +697     +7      +1049 / +1351 +61 / +83
-lm_egress      +267     +22     +676     +6      +1275 / +1487 +70 / +73
-lm_regs_jobq   +438     +9      +805     -69     +1198 / +1454 +42 / +66
-lm_wstore      -30      +14     +282     -150    +198 / +717   +331 / +323
-lm_wbuild      +190     +47     +882     +13     +526 / +1023  +119 / +149
-lm_chol        +228     +42     +1001    +14     +681 / +1062  +42 / +112
-lm_gram        +320     +3      +953     +0      +677 / +1117  +90 / +126
+lm_seq         +730.3   +7.3    +1343.0  +1.6    +1347 / +1556 +68 / +69
+lm_dma         +587.7   +5.0    +1362.9  +12.0   +1456 / +1587 +32 / +58
+lm_regs_jobq   +470.3   +1.3    +1112.6  +9.8    +959 / +1329  +72 / +88
+lm_ingress     +1040.6  +17.1   +1375.4  +6.3    +1267 / +1485 +48 / +67
+lm_egress      +241.7   +24.1   +1084.3  +7.1    +1207 / +1448 +35 / +64
+lm_gram        +306.0   +30.8   +1142.3  -65.4   +1170 / +1342 +56 / +106
+lm_chol        +231.6   +50.9   +1150.0  +8.0    +804 / +1188  +81 / +120
+lm_wbuild      +107.8   +15.0   +845.0   -69.0   +292 / +879   +106 / +140
+lm_wstore      -441.5   +6.1    +112.4   -8.5    +506 / +788   +290 / +328
+lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ======== ======= ======== ======= ============= =============
 
-============== ========= ====== ========== =========== ========== ========
-Unit           Cells     Macros Area (µm²) Utilization Violations Run time
-============== ========= ====== ========== =========== ========== ========
-lm_seq         8,226     0      863        32 %        0          4 min
-lm_dma         18,884    0      2,231      64 %        0          4 min
-lm_sfu         23,283    0      3,150      42 %        0          5 min
-lm_fp32_fma    4,694     0      612        44 %        0          5 min
-lm_ingress     41,279    17     9,639      50 %        0          3 min
-lm_egress      136,785   17     20,571     48 %        0          22 min
-lm_regs_jobq   75,624    0      8,647      58 %        0          9 min
-lm_wstore      156,821   216    624,787    41 %        0          89 min
-lm_wbuild      948,999   128    158,331    45 %        0          23 min
-lm_chol        423,871   48     69,029     43 %        0          14 min
-lm_gram        216,084   40     60,458     42 %        0          11 min
-============== ========= ====== ========== =========== ========== ========
+============== ========= ====== ========== =========== ========== ======== ===========
+Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory
+============== ========= ====== ========== =========== ========== ======== ===========
+lm_seq         6,539     0      793        27 %        0          5 min    0.4 GB
+lm_dma         23,600    0      2,779      47 %        0          18 min   0.5 GB
+lm_regs_jobq   61,505    0      8,276      46 %        0          26 min   1.0 GB
+lm_ingress     34,386    18     9,120      37 %        0          24 min   0.7 GB
+lm_egress      144,887   17     22,181     35 %        0          47 min   2.2 GB
+lm_gram        227,873   40     62,475     42 %        0          59 min   3.9 GB
+lm_chol        434,616   48     70,489     43 %        0          79 min   5.9 GB
+lm_wbuild      934,605   128    157,769    44 %        0          79 min   11.5 GB
+lm_wstore      145,032   216    623,768    41 %        0          99 min   7.2 GB
+lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB
+============== ========= ====== ========== =========== ========== ======== ===========
 
-Cells are counted without fillers and tap cells, and include the buffers
+Cells are counted without fillers and tap cells and include the buffers
 that the flow added. Area is the area of those cells and the macros, and
 utilization is its share of the core. Violations are those that the
-detailed router left. The run time is the wall time of the whole flow on a
-machine shared with other jobs.
+detailed router left. The run time is the wall time of the whole flow,
+with up to nine layouts and the coverage and mutation runs sharing the
+8 cores at a load of 15 to 35, and the peak is the largest resident size
+of one step (``/usr/bin/time -v``). ``make pnr-abstract`` took 2 to 26
+minutes per unit, nearly all of it in writing the two timing models.
 
-The rows of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_egress``,
-``lm_regs_jobq``, ``lm_gram`` and ``lm_chol`` come from layouts on M2 to M6, made
-again from the same netlists for their abstracts. Where another row has
-not been redone since the limit was set, it comes from a layout that also
-routed on M7.
+Six units and the row meet both corners with no violation. Three units miss:
 
-``lm_seq`` meets timing at both corners with ``port_clock`` following its
-tree. Its closest hold path at the fast corner runs from
-``u_fetch.addr_r[6]`` to the output ``o_hreq_addr[6]`` (+11 ps), and paths
-that end at a register meet hold there by 16 ps. Hold repair added 312
-buffers after the clock tree and 74 after global routing.
+* ``lm_gram`` misses hold at the fast corner by 65.4 ps on its outputs
+  ``o_hrd_data`` to the weight build, against ``port_clock``. Paths that
+  end at a register or a macro meet hold there by 7.7 ps. This is the
+  mismatch of corners described below, which the top does not have.
+* ``lm_wstore`` misses setup at the slow corner by 441.5 ps from the input
+  ``i_load_f`` through the bank address add to the address pins of the
+  macros of bank 1, and hold at the fast corner by 8.5 ps on a port path.
+  The input arrives at 833 ps (30 % of the period, the SDC's budget for a
+  neighbour's wire), crosses about 0.7 mm of buffered wire to the add, and
+  the address then fans out over the 1.2 mm die to 108 macros. The store
+  uses the load request of ``lm_seq`` in the cycle it arrives. The fix is
+  a register stage for the load request at the store's input, which costs
+  one cycle per block load (a load-bound block visit of 42 cycles instead
+  of 41, still within the 62,700 cycles of an uplink time block). It is
+  not made in this release. Paths that start at a register meet setup.
+* ``lm_wbuild`` misses hold at the fast corner by 69.0 ps on its outputs
+  ``o_wr_data`` to the store, the same mismatch of corners. Paths that end
+  at a register or a macro meet hold there by 8.1 ps.
 
-``lm_dma`` keeps its second hold repair after the clock tree (see below),
-which on M6 added 4,113 buffers to the 2,555 of the first and left no
-hold miss.
+The layouts that needed more than one run:
 
-``lm_ingress`` on M6 with the stock settings missed hold at the fast
-corner, by 77 ps at the output ``o_beat_data[381]`` and by 6 ps at bit 23
-of the write data of a macro in ``u_fifo``, driven from ``u_ant_skid.main_data_r[651]``. Hold repair found
-4,208 endpoints that missed hold after the clock tree and 2,305 after
-global routing, and both times stopped at its limit of new buffers (6,486
-and 7,781 added). The layout on M7 had met hold by 11 ps, although its
-repair after the clock tree had reached the same limit. We have not looked
-into why more was left on M6. The output miss is the mismatch of corners
-in ``port_clock`` described below for ``lm_dma``, which the top does not
-have, but the miss at the macro is real. With the second hold repair of
-``lm_dma`` after the clock tree, which added 7,341 buffers (and 300 more
-after global routing), the unit meets both corners, and its rows above
-come from that layout. Its closest hold paths at the fast corner are the
-read address of a macro in ``u_fifo`` from ``u_fifo.g_ram.read_pointer_r[4]``
-(+7 ps) and the output ``o_beat_data[57]`` (+18 ps). This layout was made
-with the two settings given on the command line of ``make pnr`` and
-``make pnr-abstract``. They are now in ``syn/unit_lm_ingress.mk``, so
-``make pnr PNR_UNIT=lm_ingress`` applies them.
+* ``lm_dma`` missed hold at the slow corner by 3.1 ps with the stock
+  settings. It now has the 20 ps hold-repair margin of ``lm_chol`` and
+  ``lm_wbuild`` (``LM_HOLD_MARGIN_lm_dma``), and the row above is that run.
+* ``lm_ingress`` stopped in global routing. The macro placer had lined up
+  the FIFO's 17 register files along the bottom edge, where the filter
+  beats leave, and 620 nets had to pass a 2 µm gap between the last macro
+  and the die edge. ``syn/macro_grid.tcl`` now puts them in a grid of nine
+  columns in the middle of the core, and the unit runs at 30 %.
+* ``lm_wbuild`` stopped at the end of global routing with an overflow of
+  8,485 tracks in 2 % of the die, beside a cluster of 36 RAM macros at the
+  right edge, after 62 minutes and 8.9 GB. ``syn/unit_lm_wbuild.mk`` now
+  lets global routing finish with its overflow, and the flow went on from
+  the clock tree database. The detailed router cleared the overflow with
+  no violation. A full disk lost the first detailed route when it wrote
+  its database, and the one after it took 17 minutes and 11.5 GB. The run
+  time in the table is the sum of the runs that reached the end.
 
-``lm_regs_jobq`` keeps the stock settings. On M6 it misses hold at the
-fast corner by 69 ps at the output ``o_job_addr[1708]``, and paths that
-end at a register meet hold there by 14 ps. Hold repair stopped at its
-limit after the clock tree (8,241 endpoints, 10,754 buffers) and again
-after global routing (6,625 endpoints, 12,903 buffers).
+The table gives each layout as the flow checks it. The outputs of a unit
+end at the registers of a neighbour on the same tree and at the same
+corner, but ``port_clock`` follows the tree with one early and one late
+latency over both corners. At the fast corner an output launched at the
+fast corner's arrival is captured at an arrival of the slow corner, so
+every output bit needs about 60 ps of hold buffers that the top does not
+need. In ``lm_gram`` the output ``o_hrd_data[1007]`` leaves its register
+at 233 ps and is captured at 440 ps. ``lm_top`` checks the real skew
+between the blocks through their timing models. A ``port_clock`` latency
+for each corner would remove this miss from every unit layout.
 
-Since ``lm_wstore`` started to send the gain of each loaded word (16 more
-output pins and 272 more registers), two layouts of its netlist stalled in
-global placement. The timing repair inside the placer had added about
-35,000 µm² of cells to the 5,191 µm² that it started with, the weighted
-wire length had grown about twentyfold, and the worst slack stayed at
-about -20 ns. The earlier layout had taken 33 minutes for the whole flow.
+``lm_wstore`` is placed without timing weights
+(``GPL_TIMING_DRIVEN = 0`` in ``syn/unit_lm_wstore.mk``). Its logic takes
+under 1 % of the rows of a die of 216 macros and connects to pins spread
+over 1.2 mm. At its first timing look the placer saw unbuffered nets of
+about 2 mm, and its repair and net weights pulled the cells towards
+macro pins that cannot move, so it never settled. The resize step after
+placement and the repairs after the clock tree buffer those nets instead.
+The read data path of the store is the one to watch: its select goes out
+to the AND-OR gates at the outputs of the 54 macros that hold each bit,
+and the OR tree comes back across the die to ``wload_data_r`` in one
+cycle. It meets setup, but a larger macro array would need a register
+stage there.
 
-The cause is the timing-driven mode of the placer on a die that is almost
-all macros. We placed the same floorplan without timing and looked at the
-nets. The store's logic takes 0.6 % of the free rows and connects to the
-pins of 216 macros spread over the whole die, so 1,255 nets are longer than
-0.8 mm. Before any buffering, the worst path runs from ``i_load_valid``
-through the load enable (one inverter that drives 226 loads over about
-2 mm) into ``wload_data_r`` and misses by 24.6 ns, and ``write_bank_r``
-drives the address pins of 108 macros through a single gate with a slew of
-23 ns. These are the -20 ns that the placer saw. Its repair buffers such
-nets, but the weights that it then puts on them pull the cells toward ends
-that cannot move, because they are macro pins, and the next round finds
-the same misses. The gain registers only add more nets of this kind, and we
-think that the earlier netlist settled by luck.
+The units with ``fakeregfile_128x64`` macros (``lm_ingress``,
+``lm_chol``) do not route with the platform's abstract of that macro. Its
+M4 supply rects are 96 nm wide and start 24 nm inside the inner edge of
+the signal pins, and 131 of its 210 signal pins lie within 72 nm of one of
+them. The asap7 rules ask for 72 nm between a wire wider than 24 nm and any
+other M4 wire, so the wire that enters such a pin breaks the rule at the
+pin. ``make pnr`` therefore writes a corrected copy of the abstract into
+``abstract/`` of the layout folder with ``syn/macro_abstract.py``, which
+pulls the end of every M4 supply rect back until it is 72 nm from every
+signal pin, and ``syn/config.mk`` passes that copy to the flow for this
+macro alone. The pins, the size, the obstructions and the Liberty timing
+are unchanged. Because the macros are fake (abstract and timing only),
+nothing is drawn that the copy would contradict, but a real register file
+would need the same clearance in its own abstract.
 
-``syn/unit_lm_wstore.mk`` therefore turns timing-driven placement off for
-this unit and leaves the buffering to the resize step after placement and
-to the repairs after the clock tree. It also runs the second hold repair
-after the clock tree with a 50 % buffer allowance (``syn/pnr_hold.tcl``),
-as in ``lm_dma``. Global placement then ended at iteration 201 after
-8 minutes, with 8.6 m of wire. After the resize step the worst slack was
--1,684 ps, from ``i_load_valid`` to ``wload_exp_r``. The setup repair after
-the clock tree brought the paths between registers to +49 ps
-(``ahead_r[1]`` to ``wload_data_r[445]``) and left -268 ps on port paths,
-the worst from ``i_load_bank`` to the chip enable of a macro. Hold repair
-inserted 40,321 buffers and then 3,529 more. Global routing left an
-overflow of 1,535 tracks on 1,520 gcell edges, most of them on M6 and
-0.1 % of the die above capacity, and the setup repair after it left
--132 ps at ``o_wload_valid``.
-
-That run (``make pnr PNR_UNIT=lm_wstore``) was killed during the repair
-after global routing, at 6.3 GB of its own, when the machine ran out of
-memory with other layouts beside it. It had taken 75 minutes to that point
-at a load of about 30. Routing was then run again from its clock tree
-database with the machine nearly to itself (``make pnr PNR_UNIT=lm_wstore
-PNR_STAGE="do-route do-finish" PNR_ARGS="MAX_ROUTING_LAYER=M7"``, because
-this layout had placed its pins before units were limited to M6), in
-13.5 minutes and 8.1 GB, and its rows above come from it.
-``make equiv-pnr EQ_UNIT=lm_wstore`` proved its routed netlist, and
-``make pnr-abstract`` wrote its abstract, which obstructs M7 like the
-layout. It routes with
-no violation. Both misses are on the one combinational path through the
-unit, from ``i_wr_job`` to ``o_wr_ready``, which misses setup at the slow
-corner by 30 ps and hold at the fast corner by 150 ps for the reasons
-given for the earlier layout below. Paths that end at a register or a
-macro meet setup by 128 ps and hold by 14 ps at the slow corner and by
-14 ps at the fast one.
-
-The read data path is the one to watch in the store. Its select (from
-``ahead_r``, or from ``i_load_valid`` on a read-ahead hit) goes out to the
-AND-OR gates at the outputs of the 54 macros that hold each bit, and the OR
-tree comes back across the die to ``wload_data_r``, all in one cycle. It
-missed by 1.6 ns before the clock tree and met only after sizing, so a
-larger macro array would need a register stage in that path.
-
-The earlier layout of ``lm_wstore`` missed setup at the slow corner by
-107 ps and hold at the fast corner by 130 ps, both on port paths. Its 216
-macros make a die of about 1.2 mm a side, and its clock tree arrives
-between about 530 ps and 940 ps. ``port_clock`` takes the late arrival at an input and the early
-one at an output, so the combinational path from ``i_wr_job`` to
-``o_wr_ready`` is charged the whole spread of the tree (about 400 ps) on
-top of about 520 ps of wire to the output pin. The hold miss is at
-``o_wload_valid``, launched at 554 ps and captured at 937 ps. Paths between
-registers meet setup by 53 ps and hold by 14 ps. Inside ``lm_top`` the
-store will not sit alone on its own die with its ports at the edge, so
-these port figures say more about the unit layout than about the chip.
-
-``lm_wbuild`` was laid out twice from the netlist of the final RTL
-(``make pnr PNR_UNIT=lm_wbuild``). The row above is the second layout,
-which routes with no violation and meets setup and hold at both corners.
-It differs from the first only in a hold-repair margin of 20 ps, as in
-``lm_chol`` (``LM_HOLD_MARGIN_lm_wbuild`` in ``syn/config.mk``), and it
-took 23 minutes with the machine to itself. Setup is met at the slow
-corner by 190 ps, and the margin added about 23,000 cells of hold buffers.
-The first layout, with no margin, met setup by 243 ps on the rounding
-bias add of the drain (``u_scale.u_drain.align_r[35]`` to
-``u_scale.u_drain.biased_r[43][39]``) and missed hold at the fast corner
-on two endpoints, by 3.6 ps and 0.7 ps. The worse one ran from
-``u_build.masked_r[1091]`` through one inverter into bit 3 of the write
-data of the ``fakeregfile_64x64`` in ``u_hold.u_ram.g_row[0].g_column[17]``,
-whose clock arrives 31 ps after the register's and which asks for 50 ps
-of hold. The other was the output ``o_wr_data[301]``. Hold repair found
-13,517 endpoints that missed hold after the clock tree and 1,930 after
-global routing, and inserted 95,108 hold buffers in all, which is why the
-layouts have about 200,000 cells more than synthesis. The first layout
-took 46 minutes beside two other layouts and peaked at 10.7 GB in
-detailed routing. The layout of the RTL before the change had 955,580
-cells, met setup by 192 ps and missed hold at the fast corner by 5 ps.
-
-Both layouts above routed on M7, so ``lm_wbuild`` was laid out a third
-time on M2 to M6 for its abstract, with the same netlist and settings
-(``make pnr PNR_UNIT=lm_wbuild``). That layout did not finish, and the
-row above is still the second layout. Placement showed nothing unusual.
-Global placement ended at an overflow of 0.10, and after the clock tree
-the setup repair left the slow corner with a worst slack of +204 ps. Hold
-repair then found 33,411 endpoints short of the 20 ps margin, about as
-many as in the second layout (33,047). The run was stopped from outside
-after 36 minutes, in that repair, at 8.9 GB, when another layout needed
-the memory. The abstract of ``lm_wbuild`` in ``build/blocks`` therefore
-still comes from the second layout, with obstructions and pins on M7, and
-a parent cannot run its supply straps over it.
-
-A fourth layout on M2 to M6, from the same netlist and settings, ran to
-the end (``make pnr PNR_UNIT=lm_wbuild``, 46 minutes, 12.2 GB). It routes
-with no violation (958,071 cells, 159,401 µm², 45 %) and meets setup by
-208 ps at the slow corner, but misses hold at the fast corner by 40 ps at
-the output ``o_wr_data[166]`` from ``u_scale.wr_data_r[166]``, the
-mismatch of corners in ``port_clock`` described for ``lm_dma``. Paths that
-end at a register or a macro meet hold there by 12 ps. Its abstract was
-being written when this landing closed, so the row above stays the second
-layout.
-
-With the stock settings ``lm_dma`` and ``lm_regs_jobq`` miss hold at the
-fast corner on outputs, by 44 ps and 64 ps (``o_axi_wdata`` and
-``o_job_addr``). The tree itself is well balanced. In ``lm_dma`` it
-reaches every register between 67 ps and 82 ps at the fast corner and
-between 125 ps and 144 ps at the slow one. ``port_clock`` gets one early
-and one late latency over both corners, though, so at the fast corner an
-output launched by a register at 71 ps is captured at 133 ps, which is an
-arrival of the slow corner. In ``lm_regs_jobq`` the same figures
-are 110 ps and 196 ps. Every output bit then needs about 60 ps of hold
-buffers. Hold repair found 2,566 and 8,233 endpoints that missed hold after
-the clock tree and stopped at its limit of new buffers (20 % of the
-instances, 2,553 and 10,643).
-
-We tried a second hold repair right after the first in both units, with
-a limit of 50 % (``syn/pnr_hold.tcl`` as the post-CTS hook). In
-``lm_dma`` it added 3,029 buffers and left no hold miss, so
-``syn/unit_lm_dma.mk`` keeps it and the row above is that layout. It has
-only 53 cells more than the stock layout, because there the repair after
-global routing added almost as many buffers, but too late and too few. In
-``lm_regs_jobq`` the second repair reached its own limit at 31,928
-buffers with the worst output still 69 ps short, and the flow stops with
-an error at that limit. At the rate of that repair (about 10 ps of the
-total miss per buffer) the unit would need some 11,000 buffers more on top
-of the 42,571 that the two repairs had added. ``lm_regs_jobq`` therefore
-keeps the stock settings, and its row above is the stock layout, which
-still misses (by 64 ps on M7 and by 69 ps on M6).
-
-The table gives each layout as the flow checks it. For ``lm_top`` a
-different figure counts. The outputs of a unit end at the registers of a
-neighbour on the same tree, at the same corner. We read it from the routed
-designs of ``make pnr`` by giving ``port_clock`` the fast corner's own
-arrivals (the earliest and the latest register of the unit) and checking
-hold there again. The stock layouts then meet hold on outputs by 7 ps in
-``lm_dma`` and 10 ps in ``lm_regs_jobq``, and the padded ``lm_dma`` by
-70 ps. Paths that end at a register, which include the input ports, meet
-hold at the fast corner by 15 ps in both ``lm_dma`` layouts and by 15 ps in
-``lm_regs_jobq``. The padding of ``lm_dma`` is therefore spent on a
-mismatch of corners that the top does not have, and ``lm_top`` checks the
-real skew between the blocks. A ``port_clock`` latency for each corner would
-remove the miss from every unit layout without buffers.
-
-``make pnr-abstract PNR_UNIT=<unit> BLOCK_DIR=build/blocks`` wrote the
-abstracts of ``lm_seq``, ``lm_dma``, ``lm_ingress``, ``lm_regs_jobq`` and
-``lm_egress`` from the layouts in the table. It took 2 to 15 minutes per
-unit on the shared machine, nearly all of it in writing the two timing
-models. The abstract of ``lm_regs_jobq`` comes from the layout with the
-hold miss above. None of these five abstracts has a
-shape on M7.
-
-``lm_ingress`` did not route with the platform's abstract of
-``fakeregfile_128x64``. Its 17 macros keep their pins on M4, and the
-detailed router left 1,442 violations (spacing, end-of-line and shorts on
-M4) with a 2 um halo around the macros and 1,333 with a 5 um halo, nearly
-all at the pin edges of the macros. The cause is in the abstract itself.
-Its M4 supply rects are 96 nm wide and start 24 nm inside the inner edge
-of the signal pins, and 131 of its 210 signal pins lie within 72 nm of
-one of them. The asap7 rules ask for 72 nm between a wire wider than
-24 nm and any other M4 wire, so the wire that enters such a pin breaks the
-rule at the pin, and the M4 obstruction, which starts only at 100 nm,
-leaves those rects open to the router. ``fakeregfile_64x64`` keeps its
-supply rects exactly 72 nm from its pins and routes cleanly.
-
-The layout therefore reads a corrected copy of that abstract.
-``make pnr`` writes it into ``abstract/`` of the layout folder with
-``syn/macro_abstract.py``, which pulls the end of every M4 supply rect
-back until it is 72 nm from every signal pin, and ``syn/config.mk``
-passes that copy to the flow in place of the platform's for this macro
-alone. In ``fakeregfile_128x64`` 80 of the 88 supply rects now start at
-96 nm instead of 48 nm, as in ``fakeregfile_64x64``. The pins, the size,
-the obstructions and the Liberty timing are unchanged, and the macro
-grid still connects to the rects from M5. Because the macros are fake (abstract
-and timing only), nothing is drawn that the copy would contradict. A real
-register file would need the same clearance in its own abstract.
-
-With the corrected abstract ``lm_ingress`` routes with no violation and
-meets timing at both corners. Hold repair found 4,183 endpoints that
-missed hold after the clock tree and added 5,993 buffers before it reached
-its limit, and 7,191 more after global routing, so the layout has 40,345
-cells against 20,349 after synthesis. The closest hold path at the fast
-corner runs from ``u_fifo.g_ram.head_r[1018]`` to ``o_beat_data[989]``
-(+11 ps), and the closest one that ends at a register or a macro from
-``u_ant_skid.main_data_r[891]`` to the write data of a macro in ``u_fifo``
-(+14 ps).
-
-``lm_chol`` holds 16 ``fakeregfile_128x64`` macros beside 32
-``fakeregfile_64x64`` and, with the corrected abstract, routes with no
-violation. Its first layout missed hold at the fast corner by 7 ps, on the
-write data of a macro. ``u_intake.kept_wdata_r[45]`` drives bit 45 of the
-write data of the ``fakeregfile_128x64`` in ``g_lane[12].u_lane.u_kept``
-through one inverter, 80 ps in all. The register sees the clock at 233 ps
-and the macro at 252 ps, and the macro asks for 50 ps of hold after its
-clock on top of the 20 ps of uncertainty. Hold repair had found 1,315
-endpoints that missed hold after the clock tree and 31 after global
-routing, added 5,537 and 5,246 buffers and not reached its limit. We
-think the miss comes from the difference between the wires that global
-routing estimates and those that the final extraction sees.
-
-``syn/config.mk`` therefore has hold repair aim 20 ps above zero in
-``lm_chol`` (``HOLD_SLACK_MARGIN``). The next layout, with that margin,
-met timing at both corners. The repair now found 19,219
-endpoints after the clock tree and 1,185 after global routing and added
-21,764 and 1,708 buffers, 12,684 cells more than the first layout, and
-setup at the slow corner did not move (+239 ps, inside the FMA of lane 0,
-``u_first_im.sign_p_2_r`` to ``u_first_im.magnitude_r[64]``). The closest
-hold path at the fast corner now runs from ``u_second_re.result_r[28]`` of
-lane 3 into a ``fakeregfile_64x64`` of ``u_obuf`` (+9 ps). The other units
-keep a margin of zero. That layout routed on M7. The row above comes from
-a layout of the same netlist on M2 to M6 for its block abstract
-(``make pnr PNR_UNIT=lm_chol``, 14 minutes, 6.2 GB), which routes with no
-violation and meets both corners. ``make pnr-abstract PNR_UNIT=lm_chol``
-wrote its abstract, with no shape on M7, and
-``make equiv-pnr EQ_UNIT=lm_chol`` proved its routed netlist. It came
-after the whole-top attempt below, which therefore still holds
-``lm_chol`` as cells.
-
-``lm_egress`` routes with no violation and meets timing at both corners.
-Its latest path at the slow corner is the gain product of stage 2
-(``gain1_r[226]`` to ``scaled2_r[1623]``, +250 ps), the same multiply
-that holds the latest path after synthesis. Hold repair found 4,706
-endpoints that missed hold after the clock tree and added 23,587 buffers
-before it reached its limit, and 2,213 more after global routing, so the
-layout has 137,332 cells against 97,293 after synthesis. The closest hold path at the fast
-corner runs from ``out4_r[698]`` to the write data of a macro in
-``u_fifo`` (+7 ps).
-
-``lm_top`` (3,534,703 cells after synthesis) and ``lm_array`` (about
-2 million) are too large for a flat layout on this machine. The layout of
-``lm_chol`` peaked at 6.2 GB and that of ``lm_wbuild`` at 10.7 GB, so a
-flat top at the same memory per cell would need several times its 23 GB.
-Both are laid out with their units as blocks instead (section
-Hierarchical layout).
-
-``lm_gram`` routes with no violation and meets timing at both corners.
-Its latest path at the slow corner is in the adder tree of ``u_mac``
-(``g_level[5].sum_r`` to ``g_level[6].sum_r``, +341 ps), not the select
-of ``tag_r[0].diag`` that was the latest path after synthesis. Hold repair
-added 16,939 buffers after the clock tree and 6,801 after global routing,
-which is why the layout has 224,649 cells against 182,044 after synthesis.
-The closest hold path at the fast corner runs from ``tag_r[0]`` to
-``tag_r[1]`` (+7 ps). Neither its RTL nor the package has changed since
-its netlist was made, so that netlist was laid out again for the block
-abstract of the top. The second layout gave the same slacks, cells and area
-as the first, which took 12 minutes. It took 53 minutes with the machine
-at a load of about 30, and peaked at 3.9 GB. ``make pnr-abstract
-PNR_UNIT=lm_gram`` then wrote its abstract in 7 minutes, and
-``make equiv-pnr EQ_UNIT=lm_gram`` proved its routed netlist in 47 s.
-
-Both of those layouts routed on M7. A third one on M2 to M6, from the same
-netlist, gives the row above. It took 11 minutes, routes with no
-violation and meets both corners, but hold at the fast corner only just.
-The write address from ``u_fill.col_addr_r[2]`` into the macro of
-``u_columns.g_row[0].g_column[12]`` meets it by 0.2 ps. The latest path at
-the slow corner now runs from the input ``i_job_cfg[1289]`` to
-``diag_top_r[39]`` (+320 ps). Hold repair added 14,942 buffers after the
-clock tree and 788 after global routing. Its abstract, written in 2
-minutes, replaces the one of the second layout, and ``make equiv-pnr EQ_UNIT=lm_gram`` proved the routed
-netlist in 18 s.
+``lm_top`` (3.6 million cells after synthesis) and ``lm_array`` (about
+2 million) are too large for a flat layout on this machine, so both are
+laid out with their units or rows as blocks (section Hierarchical layout).
 
 Hierarchical layout
 -------------------
@@ -918,22 +709,15 @@ were pipelined. With the stages by half and group of rows the row has one
 shared operand port (``i_op_data``) instead of two, and 4,859 pins. Its
 abstract is 299.6 µm by 150.8 µm.
 
-``make pnr PNR_UNIT=lm_array_row`` on the present RTL (124,273 cells
-after synthesis) took about 21 minutes beside other jobs and meets both
-corners with no routing violation:
-
-============== ======== ======= ======== ======= ============= =============
-Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
-                                                 WC / BC       WC / BC
-============== ======== ======= ======== ======= ============= =============
-lm_array_row   +107.5   +8.5    +1037.3  +0.5    +1119 / +1392 +71 / +99
-============== ======== ======= ======== ======= ============= =============
-
-The layout has 162,966 cells without fillers and tap cells, 20,983 µm² at
-47 % utilization. ``make pnr-abstract PNR_UNIT=lm_array_row`` wrote its
-abstract and timing models, and ``make synth SYNTH_TOP=lm_array
-SYNTH_BLOCKS=lm_array_row`` gives 142,401 cells (44,189 registers) around
-the 16 rows, with an estimate that meets the clock by 358 ps.
+The row of this release (124,372 cells after synthesis) is in the table
+of section Layout. It meets both corners with no routing violation, and
+``make pnr-abstract PNR_UNIT=lm_array_row`` wrote the abstract that the
+top uses. An earlier layout of the row, before its rounding bit was read
+from the widened shifter input, met both corners as well (+107.5 ps of
+setup at the slow corner, +0.5 ps of hold at the fast one), and
+``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row`` on that
+version gave 142,401 cells (44,189 registers) around the 16 rows, with an
+estimate that meets the clock by 358 ps.
 
 ``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_row`` was tried twice
 on the present RTL, with placement neither timing nor routability driven,
