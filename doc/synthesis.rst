@@ -426,7 +426,7 @@ lm_ingress     34,386    18     9,120      37 %        0          24 min   0.7 G
 lm_egress      144,887   17     22,181     35 %        0          47 min   2.2 GB
 lm_gram        227,873   40     62,475     42 %        0          59 min   3.9 GB
 lm_chol        434,616   48     70,489     43 %        0          79 min   5.9 GB
-lm_wbuild      934,605   128    157,769    44 %        0          79 min   11.5 GB
+lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB
 lm_wstore      145,032   216    623,768    41 %        0          99 min   7.2 GB
 lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB
 ============== ========= ====== ========== =========== ========== ======== ===========
@@ -473,11 +473,11 @@ The layouts that needed more than one run:
   columns in the middle of the core, and the unit runs at 30 %.
 * ``lm_wbuild`` stopped at the end of global routing with an overflow of
   8,485 tracks in 2 % of the die, beside a cluster of 36 RAM macros at the
-  right edge, after 62 minutes and 8.9 GB. ``syn/unit_lm_wbuild.mk`` now
+  right edge, after 62 minutes and 8.5 GB. ``syn/unit_lm_wbuild.mk`` now
   lets global routing finish with its overflow, and the flow went on from
   the clock tree database. The detailed router cleared the overflow with
   no violation. A full disk lost the first detailed route when it wrote
-  its database, and the one after it took 17 minutes and 11.5 GB. The run
+  its database, and the one after it took 17 minutes and 10.9 GB. The run
   time in the table is the sum of the runs that reached the end.
 
 The table gives each layout as the flow checks it. The outputs of a unit
