@@ -19,7 +19,7 @@ gate_netlist = $(BUILD)/synth/$(1)/$(1).v
 define gate_wrapper_rule
 $(GATE_DIR)/$(1).sv: $(call gate_netlist,$(1)) rtl/$(1).sv dv/scripts/gate_wrapper.py
 	@mkdir -p $$(@D)
-	$(PYTHON) dv/scripts/gate_wrapper.py rtl/$(1).sv $(1) $(call gate_netlist,$(1)) $$@
+	$(PYTHON) dv/scripts/gate_wrapper.py wrap rtl/$(1).sv $(1) $(call gate_netlist,$(1)) $$@
 endef
 $(foreach u,lm_seq lm_egress,$(eval $(call gate_wrapper_rule,$(u))))
 
@@ -66,6 +66,27 @@ GATE_TOP_TESTS := gate_top_ul gate_top_dl
 gate_top_ul_SOURCE := top_ul_small
 gate_top_dl_SOURCE := top_dl_small
 
+# A top synthesized with blocks names them in the file blocks beside its netlist, and each block is then
+# read from its own netlist, of make synth or, with GATE_BLOCK_NETLISTS=routed, of make pnr.
+# GATE_NETLIST_<block> names another netlist for one block.
+GATE_TOP_BLOCKS ?= $(strip $(file < $(dir $(GATE_TOP_NETLIST))blocks))
+GATE_BLOCK_NETLISTS ?= synth
+gate_routed_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+gate_stage_netlist = $(if $(filter routed,$(GATE_BLOCK_NETLISTS)),$(gate_routed_netlist),$(gate_netlist))
+gate_block_netlist = $(or $(GATE_NETLIST_$(1)),$(call gate_stage_netlist,$(1)))
+GATE_TOP_LIST := $(GATE_DIR)/lm_top.f
+
+# The list is written only when every module is defined once, in the netlists and the libraries
+# together, and every block instance connects every port of its block at the port's width. The
+# simulator would take a second definition of a module with a warning and leave an unconnected or
+# narrower port at Z, so this check runs before every replay.
+.PHONY: gate-top-list
+gate-top-list: $(GATE_LIBS)
+	@echo "gate-level top: $(GATE_TOP_NETLIST)$(if $(GATE_TOP_BLOCKS), with $(GATE_BLOCK_NETLISTS) blocks)"
+	@$(PYTHON) dv/scripts/gate_wrapper.py assemble --top lm_top --netlist $(GATE_TOP_NETLIST) \
+	  $(foreach b,$(GATE_TOP_BLOCKS),--block $(b)=$(call gate_block_netlist,$(b))) --libs $(GATE_LIBS) \
+	  $(GATE_TOP_LIST)
+
 .PHONY: gatesim-top
 gatesim-top:
 	@rm -f $(foreach t,$(GATE_TOP_TESTS),$(TEST_DIR)/$(t)/result)
@@ -90,9 +111,9 @@ $(GATE_DIR)/$(1).trace: harness
 
 $(1)_KIND := sv
 $(1)_TOP := tb_lm_top_gate
-$(1)_FILES := $(GATE_LIBS) $(GATE_TOP_NETLIST) dv/tb/tb_lm_top_gate.sv
+$(1)_FILES := $(GATE_LIBS) $(GATE_TOP_LIST) dv/tb/tb_lm_top_gate.sv
 $(1)_ARGS := $(SIM_GATE_FLAGS) +trace=$(GATE_DIR)/$(1).trace +name=$(1)
 $(1)_TIMEOUT := 7200
-test-$(1): $(GATE_LIBS) $(GATE_DIR)/$(1).trace
+test-$(1): $(GATE_LIBS) gate-top-list $(GATE_DIR)/$(1).trace
 endef
 $(foreach t,$(GATE_TOP_TESTS),$(eval $(call gate_top_rule,$(t))))
