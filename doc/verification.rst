@@ -893,34 +893,79 @@ model too.
 The replay does not react to the outputs. AXI latencies and back-pressure
 come from the trace, so a netlist that is correct but a cycle later than
 the RTL fails as well. ``make gatesim-top`` runs both tests one after the
-other, because each needs about 10 GB, and ``GATE_TOP_NETLIST`` can name
-a netlist in another build folder.
+other, because each needs about 10 GB.
 
-Both pass on the netlist of the release RTL (3,534,703 cells, 499,685 of
-them registers). The figures were measured with ``make gatesim-top``. The
-wall time includes reading the netlist, and the memory is the peak
-proportional set size of the simulator, sampled every 5 s.
+The top is laid out with its units as blocks (Synthesis chapter, section
+Hierarchical layout), so its final netlist comes in pieces.
+``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_array_row lm_seq lm_dma
+lm_regs_jobq lm_ingress lm_egress lm_gram lm_chol lm_wbuild lm_wstore"``
+gives the top's own cells, the array's stages among them, with one cell
+for each of the 16 rows and the nine other units, and
+``make synth SYNTH_TOP=<unit>`` gives the netlist of each block. The
+replay reads the file ``blocks`` that synthesis writes beside the top
+netlist and simulates the top netlist together with the netlist of every
+block named there. A top netlist without blocks is simulated alone.
+
+=======================  ====================================================
+Variable                 Meaning
+=======================  ====================================================
+``GATE_TOP_NETLIST``     The top netlist, ``build/synth/lm_top/lm_top.v``
+                         unless given
+``GATE_TOP_BLOCKS``      Its blocks, read from ``blocks`` beside it unless
+                         given
+``GATE_BLOCK_NETLISTS``  ``synth`` (the default) for
+                         ``build/synth/<unit>/<unit>.v``, or ``routed`` for
+                         the ``6_final.v`` of ``make pnr PNR_UNIT=<unit>``
+``GATE_NETLIST_<unit>``  Another netlist for one block, such as a copy with a
+                         planted fault
+=======================  ====================================================
+
+Before the replays, ``dv/scripts/gate_wrapper.py assemble`` checks the
+assembly and writes the list of netlists that the testbench reads
+(``build/gate/lm_top.f``). It fails, and no replay runs, if a module is
+defined twice among the netlists and the cell and macro models, if a
+block has no netlist or no instance, or if a block instance has
+parameters, names a port that its block lacks, or leaves an input port
+open or connects a port with a different number of bits. We check this
+ourselves because the simulator keeps the last of two definitions with
+only a warning, and leaves a port that is open or connected to fewer bits
+at Z. On the assembly below it counted 25 block instances and 102,974
+connected pin bits.
+
+The replays were run on the RTL of commit ``5db23a0``, with the block
+netlists of ``make synth SYNTH_TOP=<unit>`` on that RTL (1,990,208 cells
+in the 16 rows and 1,564,964 in the nine other units). The top netlist
+available so far is a trial, synthesized with the same ``SYNTH_BLOCKS``
+against timing models of the blocks that give only their ports, written
+from the block netlists (140,633 cells, 44,189 of them registers). The
+whole assembly holds 3,695,805 cells, 574,872 of them registers. The wall
+time includes writing the trace and reading the netlists, and the memory
+is the largest resident size of the simulator (``/usr/bin/time -v``).
 
 ===========  ====================  ======  =========  =======  ======
 Test         Run on the RTL        Cycles  Wall time  Memory   Result
 ===========  ====================  ======  =========  =======  ======
-gate_top_ul  top_ul_small, seed 2  2,217   112 s      10.6 GB  pass
-gate_top_dl  top_dl_small, seed 4  1,883   98 s       10.4 GB  pass
+gate_top_ul  top_ul_small, seed 2  2,263   152 s      7.7 GB   pass
+gate_top_dl  top_dl_small, seed 4  1,947   146 s      7.7 GB   pass
 ===========  ====================  ======  =========  =======  ======
 
 No handshake or interrupt output was X after the first reset edge. The
 AXI address, length and write data and the data, tlast and tuser of both
-output streams were X in 39 to 1,155 cycles where their valid was low,
-which the interfaces allow. To see that the replay catches a register
-that reset misses, the interrupt status bit ``u_irq.status_r[0]`` of a
-copy of the netlist was made to hold its start value. gate_top_dl then
-failed with ``o_irq`` at X from cycle 32, once the driver had enabled the
-interrupt.
+output streams were X in 39 to 1,179 cycles where their valid was low,
+which the interfaces allow.
 
-The routed netlist, timing (the cells run without their specify blocks),
-the other top-level tests and other seeds were not run at gate level. A
-register that reset misses is found only if its X reaches a compared
-output within these two short jobs.
+To see that the block netlists are really simulated, the interrupt status
+bit ``u_irq.status_r[0]`` of a copy of the ``lm_regs_jobq`` netlist had
+its clock pin tied low, so that the flop keeps its start value, and
+gate_top_dl ran on the assembly with that copy
+(``GATE_NETLIST_lm_regs_jobq``). It failed with ``o_irq`` at X from cycle
+33, once the driver had enabled the interrupt, and 1,913 mismatches in
+all.
+
+The routed block netlists, timing (the cells run without their specify
+blocks), the other top-level tests and other seeds were not run at gate
+level. A register that reset misses is found only if its X reaches a
+compared output within these two short jobs.
 
 Formal proofs
 -------------
