@@ -942,18 +942,19 @@ the top-level tests on the synthesized top from X and compares the outputs
 cycle by cycle (verification chapter, section Gate-level replay). The top
 is simulated as it is laid out: the netlist of
 ``make synth SYNTH_TOP=lm_top`` with the array rows and the nine other
-units as blocks, together with the netlist of ``make synth
-SYNTH_TOP=<unit>`` for each block. A check before the replay fails if a
-module is defined twice or a block port is left open or connected at
-another width. Both replays pass on the block netlists of the present RTL
-inside a trial top netlist, synthesized against models of the blocks
-that give only their ports. Every unit therefore runs at gate level
-inside the top. On their own, ``lm_array_row``, ``lm_chol``,
-``lm_wbuild``, ``lm_ingress``, ``lm_wstore``, ``lm_regs_jobq``,
-``lm_sfu`` and ``lm_fp32_fma`` were not run at gate level. The
-testbenches of ``lm_chol``, ``lm_ingress`` and ``lm_wstore`` read
-internal signals, ``lm_regs_jobq`` and ``lm_sfu`` set parameters of the
-unit, and the FMA testbench prints a fixed pass line.
+units as blocks, together with each block's own netlist, of
+``make synth SYNTH_TOP=<unit>`` or, with ``GATE_BLOCK_NETLISTS=routed``,
+of its layout. A check before the replay fails if a module is defined
+twice or a block port is left open or connected at another width. On the
+RTL of commit ``5db23a0`` both replays pass with the synthesized blocks
+and with the routed ones.
+
+Every unit therefore runs at gate level inside the top. On their own,
+``lm_array_row``, ``lm_chol``, ``lm_wbuild``, ``lm_ingress``,
+``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and ``lm_fp32_fma`` were not
+run at gate level. The testbenches of ``lm_chol``, ``lm_ingress`` and
+``lm_wstore`` read internal signals, ``lm_regs_jobq`` and ``lm_sfu`` set
+parameters of the unit, and the FMA testbench prints a fixed pass line.
 
 Other findings
 --------------

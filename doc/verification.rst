@@ -893,7 +893,7 @@ model too.
 The replay does not react to the outputs. AXI latencies and back-pressure
 come from the trace, so a netlist that is correct but a cycle later than
 the RTL fails as well. ``make gatesim-top`` runs both tests one after the
-other, because each needs about 10 GB.
+other, because each needs 8 to 10 GB.
 
 The top is laid out with its units as blocks (Synthesis chapter, section
 Hierarchical layout), so its final netlist comes in pieces.
@@ -932,40 +932,51 @@ only a warning, and leaves a port that is open or connected to fewer bits
 at Z. On the assembly below it counted 25 block instances and 102,974
 connected pin bits.
 
-The replays were run on the RTL of commit ``5db23a0``, with the block
-netlists of ``make synth SYNTH_TOP=<unit>`` on that RTL (1,990,208 cells
-in the 16 rows and 1,564,964 in the nine other units). The top netlist
-available so far is a trial, synthesized with the same ``SYNTH_BLOCKS``
-against timing models of the blocks that give only their ports, written
-from the block netlists (140,633 cells, 44,189 of them registers). The
-whole assembly holds 3,695,805 cells, 574,872 of them registers. The wall
-time includes writing the trace and reading the netlists, and the memory
-is the largest resident size of the simulator (``/usr/bin/time -v``).
+The replays were run on the RTL of commit ``5db23a0``. The top netlist is
+that of ``make synth SYNTH_TOP=lm_top`` with the ten blocks above, timed
+by the abstracts of the unit layouts of that RTL (141,305 cells, 44,189 of
+them registers). The synthesized blocks are the netlists of
+``make synth SYNTH_TOP=<unit>`` on the same RTL, with 1,990,208 cells in
+the 16 rows and 1,564,964 in the nine other units, so that assembly holds
+3,696,477 cells, 574,872 of them registers. The routed blocks are the
+``6_final.v`` of ``make pnr PNR_UNIT=<unit>`` on the same RTL
+(``GATE_BLOCK_NETLISTS=routed``), 4,567,747 cells with the buffers of the
+layouts. The wall time includes writing the trace and reading the
+netlists, and the memory is the largest resident size of the simulator
+(``/usr/bin/time -v``).
 
-===========  ====================  ======  =========  =======  ======
-Test         Run on the RTL        Cycles  Wall time  Memory   Result
-===========  ====================  ======  =========  =======  ======
-gate_top_ul  top_ul_small, seed 2  2,263   152 s      7.7 GB   pass
-gate_top_dl  top_dl_small, seed 4  1,947   146 s      7.7 GB   pass
-===========  ====================  ======  =========  =======  ======
+===========  ====================  ======  ===========  =========  =======  ======
+Test         Run on the RTL        Cycles  Blocks       Wall time  Memory   Result
+===========  ====================  ======  ===========  =========  =======  ======
+gate_top_ul  top_ul_small, seed 2  2,263   synthesized  129 s      7.7 GB   pass
+gate_top_dl  top_dl_small, seed 4  1,947   synthesized  114 s      7.5 GB   pass
+gate_top_ul  top_ul_small, seed 2  2,263   routed       117 s      8.4 GB   pass
+gate_top_dl  top_dl_small, seed 4  1,947   routed       112 s      9.4 GB   pass
+===========  ====================  ======  ===========  =========  =======  ======
 
 No handshake or interrupt output was X after the first reset edge. The
 AXI address, length and write data and the data, tlast and tuser of both
 output streams were X in 39 to 1,179 cycles where their valid was low,
-which the interfaces allow.
+which the interfaces allow. These counts are the same with synthesized
+and routed blocks. Before the top netlist existed, both replays also
+passed on a trial top netlist, synthesized with the same blocks against
+models that give only their ports.
 
 To see that the block netlists are really simulated, the interrupt status
 bit ``u_irq.status_r[0]`` of a copy of the ``lm_regs_jobq`` netlist had
 its clock pin tied low, so that the flop keeps its start value, and
-gate_top_dl ran on the assembly with that copy
-(``GATE_NETLIST_lm_regs_jobq``). It failed with ``o_irq`` at X from cycle
-33, once the driver had enabled the interrupt, and 1,913 mismatches in
-all.
+gate_top_dl ran with that copy (``GATE_NETLIST_lm_regs_jobq``) and the
+other synthesized blocks. It failed with ``o_irq`` at X from cycle 33,
+once the driver had enabled the interrupt, and 1,913 mismatches in all.
 
-The routed block netlists, timing (the cells run without their specify
-blocks), the other top-level tests and other seeds were not run at gate
-level. A register that reset misses is found only if its X reaches a
-compared output within these two short jobs.
+The cells run without their specify blocks, so these runs say nothing of
+timing. The routed netlists of ``lm_gram`` and ``lm_wstore`` come from
+layouts that miss timing (``lm_gram`` hold at the fast corner by 65 ps,
+``lm_wstore`` setup at the slow corner by 442 ps and hold at the fast
+corner by 9 ps), which a replay cannot show.
+The routed top itself, the other top-level tests and other seeds were not
+run at gate level. A register that reset misses is found only if its X
+reaches a compared output within these two short jobs.
 
 Formal proofs
 -------------

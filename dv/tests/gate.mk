@@ -60,7 +60,7 @@ test-gate_seq: $(GATE_DIR)/lm_seq.sv
 # Top-level replays: the C++ testbench runs one small job on the RTL and writes every port in every cycle,
 # and the netlist of lm_top is then driven with those inputs and compared with those outputs from X. The
 # trace is written again on every run, so it always follows the RTL and model of the working tree. The
-# netlist is large (about 10 GB in the simulator), so run one replay at a time.
+# netlist is large (8 to 10 GB in the simulator), so run one replay at a time.
 GATE_TOP_NETLIST ?= $(call gate_netlist,lm_top)
 GATE_TOP_TESTS := gate_top_ul gate_top_dl
 gate_top_ul_SOURCE := top_ul_small
