@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Netlists for gate-level runs.
-
-gate_wrapper.py wrap RTL.sv MODULE NETLIST.v OUT.sv
-    wrap a unit netlist in the RTL ports of the unit
-gate_wrapper.py assemble --top MODULE --netlist TOP.v [--block NAME=NETLIST.v ..] --libs LIBS.f OUT.f
-    check a hierarchical netlist and its block netlists against each other and list them in OUT.f
-"""
+"""Netlists for gate-level runs: wrap a unit netlist in its RTL ports, or check and list a top with its blocks"""
 
 import argparse
 import os
@@ -172,13 +166,9 @@ def expression_width(items, nets):
         if kind == "const":
             return constant_width(value)
         if kind == "num":
-            # Replication: a count and a concatenation
-            if position < len(items) and items[position] == ("mark", "{"):
-                position += 1
-                width = concatenation()
-                return int(value) * width
             raise AssemblyError(f"unsized number {value}")
         if kind == "mark" and value == "{":
+            # Replication: a count and a concatenation
             if items[position][0] == "num" and items[position + 1] == ("mark", "{"):
                 count = int(items[position][1])
                 position += 2
@@ -358,7 +348,7 @@ def assemble(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
     wrap_parser = commands.add_parser("wrap")
     wrap_parser.add_argument("rtl")
