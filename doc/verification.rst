@@ -943,7 +943,9 @@ the 16 rows and 1,564,964 in the nine other units, so that assembly holds
 (``GATE_BLOCK_NETLISTS=routed``), 4,567,747 cells with the buffers of the
 layouts. The wall time includes writing the trace and reading the
 netlists, and the memory is the largest resident size of the simulator
-(``/usr/bin/time -v``).
+(``/usr/bin/time -v``). Each row was measured with ``make test-gate_top_ul``
+or ``make test-gate_top_dl``, and ``make gatesim-top`` then passed both
+again on the synthesized blocks in 181 s.
 
 ===========  ====================  ======  ===========  =========  =======  ======
 Test         Run on the RTL        Cycles  Blocks       Wall time  Memory   Result
@@ -973,10 +975,10 @@ The cells run without their specify blocks, so these runs say nothing of
 timing. The routed netlists of ``lm_gram`` and ``lm_wstore`` come from
 layouts that miss timing (``lm_gram`` hold at the fast corner by 65 ps,
 ``lm_wstore`` setup at the slow corner by 442 ps and hold at the fast
-corner by 9 ps), which a replay cannot show.
-The routed top itself, the other top-level tests and other seeds were not
-run at gate level. A register that reset misses is found only if its X
-reaches a compared output within these two short jobs.
+corner by 9 ps), which a replay cannot show. The routed top itself, the
+other top-level tests and other seeds were not run at gate level. A
+register that reset misses is found only if its X reaches a compared
+output within these two short jobs.
 
 Formal proofs
 -------------
