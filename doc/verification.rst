@@ -1488,8 +1488,8 @@ Layout                         The units were laid out alone at full size on
 Whole-top synthesis            The estimate of ``make synth SYNTH_TOP=lm_top``
                                on the present RTL misses the clock by 23 ps on
                                the accumulator loop of one array cell. The row
-                               meets the clock by 10 ps in its own synthesis
-                               and by 107.5 ps after its layout, which is how
+                               meets the clock by 3 ps in its own synthesis
+                               and by 139.9 ps after its layout, which is how
                                the top is built.
 Result bundle                  The results from ``lm_array`` to ``lm_egress``
                                are 3,102 bits wide (32 lanes of accumulators,
@@ -1519,13 +1519,14 @@ Probe read latency             The probe's own tests run at both ``HRD_LAT``
                                first block and passed wbprobe_random, and a
                                copy one cycle later than its ``READ_LAT``
                                failed both.
-Gate-level run of the top      Only one small uplink and one small downlink
-                               job were replayed on the top's synthesized
-                               netlist from X (``make gatesim-top``), on the
-                               RTL before the structure change. It was not run
-                               on the present RTL. The routed netlist, timing
-                               and the other top-level tests were not run at
-                               gate level.
+Gate-level run of the top      One small uplink and one small downlink job
+                               are replayed from X on the top's netlist with
+                               its units and rows as blocks, joined with each
+                               block's own netlist (``make gatesim-top``). Both
+                               pass with the synthesized and with the routed
+                               block netlists. The routed top, timing and the
+                               other top-level tests were not run at gate
+                               level.
 Interface rules without a      No top-level test checks the cycle of
 top-level test                 ``o_pslverr`` within an access or of ``o_irq``
                                after an IRQ_ENABLE write. The outcomes of two
