@@ -945,7 +945,11 @@ layouts. The wall time includes writing the trace and reading the
 netlists, and the memory is the largest resident size of the simulator
 (``/usr/bin/time -v``). Each row was measured with ``make test-gate_top_ul``
 or ``make test-gate_top_dl``, and ``make gatesim-top`` then passed both
-again on the synthesized blocks in 181 s.
+again on the synthesized blocks in 181 s. The row's last change (its
+rounding bit read from the widened shifter input) came after these runs,
+so both replays were run once more on the RTL with that change and the
+row's new netlist in place of the old one
+(``GATE_NETLIST_lm_array_row``), and both passed.
 
 ===========  ====================  ======  ===========  =========  =======  ======
 Test         Run on the RTL        Cycles  Blocks       Wall time  Memory   Result
