@@ -231,43 +231,40 @@ Equivalence
 ``make equiv EQ_UNIT=<unit>`` proves the netlist of ``make synth`` against
 the RTL of the same unit, and ``make equiv-pnr EQ_UNIT=<unit>`` proves the
 routed netlist of ``make pnr`` against the synthesized one. Synthesis
-merges, copies and moves registers, so the checker compares the two
-designs from reset rather than flop by flop. It may not use an X of the
-RTL (the default of a ``unique case``, for example) to simplify the
-netlist, and it compares the RAM macros at their pins. Only a proof is a
-pass. A run that ends without an answer fails.
+merges, copies and moves registers, so the checker does not pair registers
+one to one. It shows instead that the netlist, from any state it can power
+up in, behaves as the RTL does from some state of the RTL's choosing. No
+reset is assumed, so a reset in the RTL does not narrow the states that the
+netlist may start in. The checker may not use an X of the RTL (the default
+of a ``unique case``, for example) to simplify the netlist, and it compares
+the RAM macros at their pins. Only a proof is a pass. A run that ends
+without an answer fails.
 
-============== ================== ======== ==========================
-Unit           Netlist vs RTL     Time     Routed vs synthesized
-============== ================== ======== ==========================
-lm_seq         proved             37 s     proved
-lm_dma         proved             27 s     proved
-lm_sfu         proved             63 s     proved
-lm_fp32_fma    proved             11 s     proved
-lm_ingress     proved             87 s     proved
-lm_egress      proved             398 s    proved
-lm_regs_jobq   proved             92 s     proved
-lm_wstore      proved             189 s    proved
-lm_gram        proved             419 s    proved
-lm_chol        proved             647 s    proved
-lm_wbuild      proved             661 s    proved
-lm_array_row   no answer, and     929 s    proved
-               proved with X as
-               any value (603 s)
-lm_array       proved, rows as    808 s    not run
-               blocks
-lm_top         trial netlist      908 s    not run
-               proved, units as
-               blocks
-============== ================== ======== ==========================
+Every row below was run on the RTL of commit ``b5141ea``, on the netlists
+and layouts made from it. Time is the wall time of the target, run under
+``nice`` with two threads (``EQ_THREADS=2``) beside the unit layouts. Peak
+is the largest sum of the resident memory of the run's processes, sampled
+every 3 s, or the largest single process where a run was too short to be
+sampled.
 
-Each time is the wall time of ``make equiv`` on a shared machine, and
-``make equiv-pnr`` took under 30 s on every unit but ``lm_wbuild``.
-``make equiv EQ_UNIT=lm_wstore`` took 23 s before and 189 s in its
-latest run, on a machine at a load of about 30. ``lm_seq``, ``lm_dma``,
-``lm_ingress``, ``lm_egress`` and ``lm_regs_jobq`` were checked with two
-threads (``EQ_THREADS=2``) beside several layouts, which is why their times
-are longer than before.
+============== ================= ======= ============= ======== ========
+Unit           Check             RTL     Result        Time     Peak
+============== ================= ======= ============= ======== ========
+lm_seq         netlist vs RTL    b5141ea proved        6 s      0.3 GB
+lm_seq         routed vs netlist b5141ea proved        6 s      0.1 GB
+lm_dma         netlist vs RTL    b5141ea proved        9 s      0.4 GB
+lm_dma         routed vs netlist b5141ea proved        3 s      0.1 GB
+lm_regs_jobq   netlist vs RTL    b5141ea proved        31 s     1.2 GB
+lm_regs_jobq   routed vs netlist b5141ea proved        13 s     0.4 GB
+lm_ingress     netlist vs RTL    b5141ea proved        13 s     0.5 GB
+lm_ingress     routed vs netlist b5141ea proved        6 s      0.2 GB
+lm_egress      netlist vs RTL    b5141ea proved        77 s     1.8 GB
+lm_egress      routed vs netlist b5141ea proved        9 s      0.5 GB
+lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
+lm_wstore      netlist vs RTL    b5141ea proved        40 s     1.6 GB
+lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
+lm_array_row   routed vs netlist b5141ea proved        12 s     0.6 GB
+============== ================= ======= ============= ======== ========
 
 The array and the top are too large to check flat (2 and 3.5 million
 cells), so we check them in pieces, the same way they are laid out
@@ -284,68 +281,44 @@ checker cannot see either. For the first, both targets run
 ``syn/block_ports.py``, which compares the pins of each abstract in
 ``BLOCK_DIR`` with the port bits of the module by name and direction, and
 fails on any difference. A block without an abstract is reported as not
-checked. The second is taken from the layout flow.
+checked. The second is taken from the layout flow. An earlier run showed
+that the block pins are really compared: two bits swapped at a row's input
+or output in a copy of the array's netlist were each found as a
+difference.
 
-The ``lm_array`` entry of the table is the netlist of
-``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row`` (59,626 cells
-and 16 row blocks), the one that the array layout reads. The proof
-compared 50,320 block pins, with a peak of 1.4 GB. The 5,881 signal pins of
-the row abstract match the ports of ``lm_array_row``. The routed row
-(169,807 cells, from the layout whose abstract the array reads) was proved
-against the row netlist by ``make equiv-pnr EQ_UNIT=lm_array_row`` in 34 s.
+``make equiv EQ_UNIT=lm_array_row`` still ends with no answer, although
+the RTL now resets ``shift_less_r`` and ``shift_any_r``. The checker found
+no relation between the registers of the two designs, and the
+stage-by-stage search ran out of its budget with 104,122 points open. The
+cause is the read of the rounding bit, ``shift_in_re[shift_less_r]`` and
+the same of ``shift_in_im``. The 6-bit index can hold 41 to 63, past the
+end of ``[40:0]``, where the RTL reads X. Synthesis fills those entries
+with bit ``shift_less_r - 32``, because its mux tree drops the top bit of
+the index (the word-level stage of the netlist shows the 64 entries). The
+case that is left open is a netlist that powers up with ``shift_any_r``
+set and ``shift_less_r`` at 41 or above, and that takes an uplink result
+into ``res_r[0]`` (``i_filt_stage[7]`` and ``ul7_r`` high) before a reset
+or an ``i_filt_stage[6]`` cycle has loaded the index. The netlist then
+adds a defined bit as the carry, where the RTL with the same index adds X.
+Started with an index 32 lower, the RTL would match, but the checker
+would have to pair the two index registers by something other than
+equality, and it does not find that. The reset cannot close the case,
+because the check assumes none.
 
-To show that the block pins are really compared, we synthesized the array
-with the rows as black boxes (59,130 cells) and made two copies of the
-netlist. In one, two bits of the ``i_row`` input of row 3 were swapped,
-and in the other two bits of the ``o_res`` output of row 5. The unchanged
-netlist was proved in 212 s. Both copies failed with a difference, at
-``g_row[3].u_row.i_row[1]`` and at ``o_res_data[958]``, after about
-42 minutes each on a loaded machine. Checked against the unchanged netlist
-in the mode of ``make equiv-pnr``, they failed at the same two points in
-under two minutes.
+The change needed is in ``rtl/lm_array_row.sv``: every value of the index
+must pick a defined bit. For example, the rounding bit can be taken from
+copies of ``shift_in_re`` and ``shift_in_im`` sign-extended to
+``2 ** SHIFT_AMOUNT_W`` (64) bits, which read the same bits as now for
+every index up to 40. We tried this on a copy of the RTL. Synthesis no
+longer warned about the read, and ``make equiv EQ_UNIT=lm_array_row``
+proved the copy's netlist (124,372 cells) in 139 s with a peak of 2.5 GB. Naming the reset in the check instead was tried
+twice on the present netlist, and both runs were stopped for memory before
+an answer. The routed row (159,669 cells) was proved against the present
+row netlist, so once the RTL change lands the row needs a new synthesis,
+both checks and its layout again.
 
-The array as a whole is proved only with X as any value, because the row
-netlist is.
-``make equiv EQ_UNIT=lm_array_row`` (124,963 cells) ended after 929 s with
-no answer. The checker found no relation between the registers of the two
-designs, and the stage-by-stage search that the synthesis stages guide ran
-out of its budget with 104,122 points open. Naming the synchronous reset
-(held for two cycles) did not help. That run also ended with no answer,
-after 3,086 s. The only X in the row's RTL is the read of
-``shift_in_re`` and ``shift_in_im`` at ``shift_less_r`` (section Other
-findings). That register has no reset, so at power-up it can hold an
-index past 40, where the RTL reads X and the netlist some fixed bit, and
-the checker may not use that X to match the two. With
-``EQ_GOLDEN_X=dont_care``, which lets each X of the RTL take any value,
-``make equiv EQ_UNIT=lm_array_row`` proved the same netlist in 603 s, with
-a peak of 3.9 GB. That proof says less. It shows the netlist equal to the
-RTL wherever the RTL's value is defined. Arrays of 64 entries, or an index
-that cannot pass 40, would remove this X from the RTL. The routed array
-has not been checked, because its layout had not finished.
-
-``lm_top`` was checked on a trial netlist of
-``make synth SYNTH_TOP=lm_top`` with the nine other units and the 16 array
-rows as blocks (59,807 cells and 25 blocks), synthesized against
-provisional timing models of ``lm_chol`` and ``lm_wstore``.
-``make equiv EQ_UNIT=lm_top`` with the same ten block modules proved it in
-908 s, with 86,774 block pins compared and a peak of 1.5 GB. The pins of
-the eight abstracts then in ``BLOCK_DIR`` matched their ports, and
-``lm_chol`` and ``lm_wstore`` had none yet. The netlist of the first
-whole-top layout, which keeps ``lm_chol`` and ``lm_wstore`` as cells and
-macros (484,118 cells and 8 block modules), came too late to be checked,
-and no routed top has been checked either.
-
-``make equiv EQ_UNIT=lm_wbuild`` proved the netlist of the final RTL
-(751,659 cells, the stored uplink rows and the split probe) in 11 minutes,
-with the checker seen at about 10.6 GB of memory and nothing else large
-on the machine. Two earlier runs on the previous RTL were stopped at 18 GB
-in use while ``lm_top`` was being synthesized beside them.
-``make equiv-pnr EQ_UNIT=lm_wbuild`` then proved the routed netlists of
-both of its layouts (926,238 and 948,999 cells, most of the difference
-from synthesis being hold buffers) against that netlist, the first in
-52 s and the second in under a minute. The one memory sample taken
-during the run saw the checker's two processes at 2.5 GB together, and
-the peak was not recorded.
+``lm_top`` has not been checked on this RTL, because its netlist with the
+units and rows as blocks was not made in time.
 
 Layout
 ------
