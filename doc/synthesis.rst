@@ -261,10 +261,18 @@ lm_ingress     routed vs netlist b5141ea proved        6 s      0.2 GB
 lm_egress      netlist vs RTL    b5141ea proved        77 s     1.8 GB
 lm_egress      routed vs netlist b5141ea proved        9 s      0.5 GB
 lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
+lm_gram        routed vs netlist b5141ea proved        19 s     0.9 GB
+lm_chol        netlist vs RTL    b5141ea proved        405 s    6.2 GB
+lm_chol        routed vs netlist b5141ea proved        37 s     1.4 GB
 lm_wstore      netlist vs RTL    b5141ea proved        40 s     1.6 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   routed vs netlist b5141ea proved        12 s     0.6 GB
 ============== ================= ======= ============= ======== ========
+
+``lm_sfu`` and ``lm_fp32_fma`` have no rows of their own, because the flat
+checks of ``lm_chol`` and ``lm_wbuild`` contain them. Nor has
+``lm_array``, whose logic between the rows is checked as part of the
+``lm_top`` netlist, which keeps the rows as blocks.
 
 The array and the top are too large to check flat (2 and 3.5 million
 cells), so we check them in pieces, the same way they are laid out
