@@ -265,6 +265,7 @@ lm_gram        routed vs netlist b5141ea proved        19 s     0.9 GB
 lm_chol        netlist vs RTL    b5141ea proved        405 s    6.2 GB
 lm_chol        routed vs netlist b5141ea proved        37 s     1.4 GB
 lm_wstore      netlist vs RTL    b5141ea proved        40 s     1.6 GB
+lm_wstore      routed vs netlist b5141ea proved        13 s     0.5 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   routed vs netlist b5141ea proved        12 s     0.6 GB
 ============== ================= ======= ============= ======== ========
