@@ -329,6 +329,14 @@ both checks and its layout again.
 ``lm_top`` has not been checked on this RTL, because its netlist with the
 units and rows as blocks was not made in time.
 
+``lm_wbuild`` (758,265 cells) has no result on this RTL. ``make equiv
+EQ_UNIT=lm_wbuild`` was started twice beside the unit's own layout, and
+both runs were stopped before an answer, after 3 and 4.5 minutes, because
+the machine's free memory fell below 2.5 GB. The checker alone had reached
+12.4 and 13.4 GB by then, more than the 10.6 GB seen on the earlier RTL, so
+the check needs the machine nearly to itself. The routed netlist of
+``lm_wbuild`` was not checked, because its layout had not finished.
+
 Layout
 ------
 
