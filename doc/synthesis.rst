@@ -264,10 +264,13 @@ lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
 lm_gram        routed vs netlist b5141ea proved        19 s     0.9 GB
 lm_chol        netlist vs RTL    b5141ea proved        405 s    6.2 GB
 lm_chol        routed vs netlist b5141ea proved        37 s     1.4 GB
+lm_wbuild      netlist vs RTL    b5141ea stopped       270 s    13.4 GB
+lm_wbuild      routed vs netlist b5141ea not run
 lm_wstore      netlist vs RTL    b5141ea proved        40 s     1.6 GB
 lm_wstore      routed vs netlist b5141ea proved        13 s     0.5 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   routed vs netlist b5141ea proved        12 s     0.6 GB
+lm_top         netlist vs RTL    b5141ea not run
 ============== ================= ======= ============= ======== ========
 
 ``lm_sfu`` and ``lm_fp32_fma`` have no rows of their own, because the flat
