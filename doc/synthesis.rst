@@ -270,7 +270,7 @@ lm_wstore      netlist vs RTL    b5141ea proved        40 s     1.6 GB
 lm_wstore      routed vs netlist b5141ea proved        13 s     0.5 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   routed vs netlist b5141ea proved        12 s     0.6 GB
-lm_top         netlist vs RTL    b5141ea not run
+lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
 ``lm_sfu`` and ``lm_fp32_fma`` have no rows of their own, because the flat
@@ -329,8 +329,18 @@ an answer. The routed row (159,669 cells) was proved against the present
 row netlist, so once the RTL change lands the row needs a new synthesis,
 both checks and its layout again.
 
-``lm_top`` has not been checked on this RTL, because its netlist with the
-units and rows as blocks was not made in time.
+``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top``
+with the nine other units and the 16 array rows as blocks (141,305 cells
+and 25 blocks), made from the abstracts of this RTL's unit layouts.
+``make equiv EQ_UNIT=lm_top`` with the same ten block modules and a copy
+of those abstracts as ``BLOCK_DIR`` proved it in 82 s, comparing 47,580
+block pins. The pins of all ten abstracts matched the ports of their
+modules. The abstract of ``lm_wbuild`` was written from its layout after
+the clock tree, before routing, and its pins are those of the final
+layout. This proof covers the logic of ``lm_top`` and ``lm_array`` between
+the blocks, and the chip is covered only as far as each block's own checks
+are: the array rows' netlist is not proved under the standard check, and
+``lm_wbuild`` has no result.
 
 ``lm_wbuild`` (758,265 cells) has no result on this RTL. ``make equiv
 EQ_UNIT=lm_wbuild`` was started twice beside the unit's own layout, and
