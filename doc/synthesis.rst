@@ -264,8 +264,8 @@ lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
 lm_gram        routed vs netlist b5141ea proved        19 s     0.9 GB
 lm_chol        netlist vs RTL    b5141ea proved        405 s    6.2 GB
 lm_chol        routed vs netlist b5141ea proved        37 s     1.4 GB
-lm_wbuild      netlist vs RTL    b5141ea stopped       270 s    13.4 GB
-lm_wbuild      routed vs netlist b5141ea not run
+lm_wbuild      netlist vs RTL    b5141ea proved        948 s    13.3 GB
+lm_wbuild      routed vs netlist b5141ea proved        51 s     2.6 GB
 lm_wstore      netlist vs RTL    b5141ea proved        40 s     1.6 GB
 lm_wstore      routed vs netlist b5141ea proved        13 s     0.5 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
@@ -312,22 +312,22 @@ set and ``shift_less_r`` at 41 or above, and that takes an uplink result
 into ``res_r[0]`` (``i_filt_stage[7]`` and ``ul7_r`` high) before a reset
 or an ``i_filt_stage[6]`` cycle has loaded the index. The netlist then
 adds a defined bit as the carry, where the RTL with the same index adds X.
-Started with an index 32 lower, the RTL would match, but the checker
-would have to pair the two index registers by something other than
-equality, and it does not find that. The reset cannot close the case,
-because the check assumes none.
+Started with an index 32 lower, the RTL would match, but the checker would
+have to pair the two index registers by something other than equality, and
+it does not find that. The reset cannot close the case, because the check
+assumes none.
 
 The change needed is in ``rtl/lm_array_row.sv``: every value of the index
 must pick a defined bit. For example, the rounding bit can be taken from
 copies of ``shift_in_re`` and ``shift_in_im`` sign-extended to
-``2 ** SHIFT_AMOUNT_W`` (64) bits, which read the same bits as now for
-every index up to 40. We tried this on a copy of the RTL. Synthesis no
-longer warned about the read, and ``make equiv EQ_UNIT=lm_array_row``
-proved the copy's netlist (124,372 cells) in 139 s with a peak of 2.5 GB. Naming the reset in the check instead was tried
-twice on the present netlist, and both runs were stopped for memory before
-an answer. The routed row (159,669 cells) was proved against the present
-row netlist, so once the RTL change lands the row needs a new synthesis,
-both checks and its layout again.
+``2**SHIFT_AMOUNT_W`` (64) bits, which read the same bits as now for every
+index up to 40. We tried this on a copy of the RTL. Synthesis no longer
+warned about the read, and ``make equiv EQ_UNIT=lm_array_row`` proved the
+copy's netlist (124,372 cells) in 139 s with a peak of 2.5 GB. Naming the
+reset in the check instead was tried on the present netlist, but every
+such run was stopped for memory before an answer. The routed row (159,669
+cells) was proved against the present row netlist, so once the RTL change
+lands the row needs a new synthesis, both checks and its layout again.
 
 ``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top``
 with the nine other units and the 16 array rows as blocks (141,305 cells
@@ -336,19 +336,18 @@ and 25 blocks), made from the abstracts of this RTL's unit layouts.
 of those abstracts as ``BLOCK_DIR`` proved it in 82 s, comparing 47,580
 block pins. The pins of all ten abstracts matched the ports of their
 modules. The abstract of ``lm_wbuild`` was written from its layout after
-the clock tree, before routing, and its pins are those of the final
-layout. This proof covers the logic of ``lm_top`` and ``lm_array`` between
-the blocks, and the chip is covered only as far as each block's own checks
-are: the array rows' netlist is not proved under the standard check, and
-``lm_wbuild`` has no result.
+the clock tree, before routing, and the LEF written later from the routed
+layout is the same file byte for byte. This proof covers the logic of
+``lm_top`` and ``lm_array`` between the blocks. The chip is covered only
+as far as each block's own checks are, and the array row's netlist is not
+proved under the standard check.
 
-``lm_wbuild`` (758,265 cells) has no result on this RTL. ``make equiv
-EQ_UNIT=lm_wbuild`` was started twice beside the unit's own layout, and
-both runs were stopped before an answer, after 3 and 4.5 minutes, because
-the machine's free memory fell below 2.5 GB. The checker alone had reached
-12.4 and 13.4 GB by then, more than the 10.6 GB seen on the earlier RTL, so
-the check needs the machine nearly to itself. The routed netlist of
-``lm_wbuild`` was not checked, because its layout had not finished.
+``make equiv EQ_UNIT=lm_wbuild`` proved the netlist (758,265 cells) in
+948 s with a peak of 13.3 GB, more than the 10.6 GB seen on the earlier
+RTL. Four earlier runs beside the unit layouts were stopped for memory
+before an answer, so the check needs most of the machine to itself.
+``make equiv-pnr EQ_UNIT=lm_wbuild`` then proved the routed netlist
+(934,605 cells) against it in 51 s, with a peak of 2.6 GB.
 
 Layout
 ------
