@@ -269,7 +269,8 @@ lm_wbuild      routed vs netlist b5141ea proved        51 s     2.6 GB
 lm_wstore      netlist vs RTL    b5141ea proved        40 s     1.6 GB
 lm_wstore      routed vs netlist b5141ea proved        13 s     0.5 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
-lm_array_row   routed vs netlist b5141ea proved        12 s     0.6 GB
+lm_array_row   netlist vs RTL    c44adb9 proved        245 s    2.2 GB
+lm_array_row   routed vs netlist c44adb9 proved        9 s      0.3 GB
 lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
@@ -298,36 +299,28 @@ that the block pins are really compared: two bits swapped at a row's input
 or output in a copy of the array's netlist were each found as a
 difference.
 
-``make equiv EQ_UNIT=lm_array_row`` still ends with no answer, although
-the RTL now resets ``shift_less_r`` and ``shift_any_r``. The checker found
-no relation between the registers of the two designs, and the
-stage-by-stage search ran out of its budget with 104,122 points open. The
-cause is the read of the rounding bit, ``shift_in_re[shift_less_r]`` and
-the same of ``shift_in_im``. The 6-bit index can hold 41 to 63, past the
-end of ``[40:0]``, where the RTL reads X. Synthesis fills those entries
-with bit ``shift_less_r - 32``, because its mux tree drops the top bit of
-the index (the word-level stage of the netlist shows the 64 entries). The
-case that is left open is a netlist that powers up with ``shift_any_r``
-set and ``shift_less_r`` at 41 or above, and that takes an uplink result
-into ``res_r[0]`` (``i_filt_stage[7]`` and ``ul7_r`` high) before a reset
-or an ``i_filt_stage[6]`` cycle has loaded the index. The netlist then
-adds a defined bit as the carry, where the RTL with the same index adds X.
-Started with an index 32 lower, the RTL would match, but the checker would
-have to pair the two index registers by something other than equality, and
-it does not find that. The reset cannot close the case, because the check
-assumes none.
+On the RTL of ``b5141ea`` the standard check of ``lm_array_row`` ended
+with no answer, although that RTL resets ``shift_less_r`` and
+``shift_any_r``. The checker found no relation between the registers of
+the two designs, and the stage-by-stage search ran out of its budget with
+104,122 points open. The cause was the read of the rounding bit,
+``shift_in_re[shift_less_r]`` and the same of ``shift_in_im``. The 6-bit
+index can hold 41 to 63, past the end of ``[40:0]``, where the RTL reads
+X. Synthesis filled those entries with bit ``shift_less_r - 32``, because
+its mux tree drops the top bit of the index. The open case was a netlist
+that powers up with ``shift_any_r`` set and ``shift_less_r`` at 41 or
+above, and that takes an uplink result into ``res_r[0]`` before a reset or
+an ``i_filt_stage[6]`` cycle has loaded the index. The reset cannot close
+the case, because the check assumes none.
 
-The change needed is in ``rtl/lm_array_row.sv``: every value of the index
-must pick a defined bit. For example, the rounding bit can be taken from
-copies of ``shift_in_re`` and ``shift_in_im`` sign-extended to
-``2**SHIFT_AMOUNT_W`` (64) bits, which read the same bits as now for every
-index up to 40. We tried this on a copy of the RTL. Synthesis no longer
-warned about the read, and ``make equiv EQ_UNIT=lm_array_row`` proved the
-copy's netlist (124,372 cells) in 139 s with a peak of 2.5 GB. Naming the
-reset in the check instead was tried on the present netlist, but every
-such run was stopped for memory before an answer. The routed row (159,669
-cells) was proved against the present row netlist, so once the RTL change
-lands the row needs a new synthesis, both checks and its layout again.
+Commit ``c44adb9`` therefore reads the rounding bit from copies of
+``shift_in_re`` and ``shift_in_im`` sign-extended to ``2**SHIFT_AMOUNT_W``
+(64) bits, which read the same bits as before for every index up to 40.
+The row was synthesized again (124,372 cells) and laid out again (the row
+of section Layout), and both checks above prove it. This is the row whose
+abstract and netlist the top uses from this release on, while the top's
+own check and the top's layout attempts below used the abstract of the
+``b5141ea`` row, whose pins and outline are the same.
 
 ``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top``
 with the nine other units and the 16 array rows as blocks (141,305 cells
@@ -1003,11 +996,10 @@ What was not run
 * A complete layout of ``lm_top`` or ``lm_array``. Each was tried with
   its units or rows as blocks and stopped before detailed routing (section
   Hierarchical layout), and no routed netlist of either exists.
-* The equivalence of the whole top's netlist with blocks, and a proof of
-  ``lm_array_row`` under the standard check (section Equivalence).
 * Synthesis of ``lm_array`` alone as one flat netlist on the current RTL.
-* The top-level gate-level runs on a routed netlist, or with more than
-  one small job per direction.
+* The top-level gate-level runs on a routed top (the routed blocks ran
+  inside the synthesized top), or with more than one small job per
+  direction.
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
   their latest paths were read.
 * Synthesis at a higher effort or for speed.
