@@ -1,7 +1,6 @@
 # Block placement of lm_top
 
 set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
 
 # Margins
 # Blocks are snapped to 1.728 um across and 8.64 um up, the least steps that keep their pins on
@@ -19,7 +18,7 @@ proc lm_snap { value step } {
 
 proc lm_master_size { master_name } {
   set master [[ord::get_db] findMaster $master_name]
-  if { $master eq "NULL" } {
+  if { $master eq "NULL" || ![$master isBlock] } {
     error "top_place: no abstract of $master_name"
   }
   set dbu [[ord::get_db_block] getDbUnitsPerMicron]
@@ -42,10 +41,12 @@ proc lm_place { inst x y orient } {
   set x [lm_snap $x $step_x]
   set y [lm_snap $y $step_y]
   place_inst -name [$inst getName] -location [list $x $y] -orientation $orient -status FIRM
-  puts "top_place: [$inst getName] at $x $y $orient"
+  puts [format "top_place: %s at %.3f %.3f %s" [$inst getName] $x $y $orient]
 }
 
+# A unit is placed from its abstract, with its lower left corner at x, y
 proc lm_place_unit { master_name x y } {
+  lm_master_size $master_name
   set insts [lm_inst_of $master_name]
   if { [llength $insts] != 1 } {
     error "top_place: expected one instance of $master_name, found [llength $insts]"
@@ -53,40 +54,21 @@ proc lm_place_unit { master_name x y } {
   lm_place [lindex $insts 0] $x $y R0
 }
 
-# A unit without an abstract is laid out in the top, with its RAMs in a grid at the corner of
-# its place and its cells around them
-proc lm_place_rams { prefix x y columns } {
-  global step_x step_y
-  set named {}
-  foreach inst [[ord::get_db_block] getInsts] {
-    if { [[$inst getMaster] isBlock] && [string match "${prefix}*" [$inst getName]] } {
-      lappend named [list [$inst getName] $inst]
-    }
+# Units and rows only
+# A unit synthesized into the top would bring its cells and RAMs, which the floorplan has no room
+# for, so any macro other than a unit or a row stops the layout.
+set units {lm_wstore lm_dma lm_seq lm_regs_jobq lm_gram lm_chol lm_wbuild lm_egress lm_ingress}
+foreach inst [$block getInsts] {
+  set master_name [[$inst getMaster] getName]
+  if { [[$inst getMaster] isBlock] && $master_name ni $units && $master_name ne "lm_array_row" } {
+    error "top_place: [$inst getName] ($master_name) is neither a unit nor an array row"
   }
-  if { $named eq {} } {
-    error "top_place: no abstract and no RAMs of $prefix"
-  }
-  set pitch_x 0.0
-  set pitch_y 0.0
-  foreach pair $named {
-    lassign [lm_master_size [[[lindex $pair 1] getMaster] getName]] width height
-    set pitch_x [expr { max($pitch_x, [lm_snap [expr { $width + 12.0 }] $step_x]) }]
-    set pitch_y [expr { max($pitch_y, [lm_snap [expr { $height + 8.0 }] $step_y]) }]
-  }
-  set index 0
-  foreach pair [lsort -dictionary -index 0 $named] {
-    lm_place [lindex $pair 1] [expr { $x + ($index % $columns) * $pitch_x }] \
-      [expr { $y + ($index / $columns) * $pitch_y }] R0
-    incr index
-  }
-  puts "top_place: $index RAMs of $prefix in $columns columns"
-  return [list [expr { $columns * $pitch_x }] [expr { ceil($index / double($columns)) * $pitch_y }]]
 }
 
 # Sizes
 foreach {key master_name} {
-  build lm_wbuild gram lm_gram
-  regs lm_regs_jobq dma lm_dma seq lm_seq ingress lm_ingress egress lm_egress row lm_array_row
+  store lm_wstore row lm_array_row dma lm_dma seq lm_seq regs lm_regs_jobq gram lm_gram
+  chol lm_chol build lm_wbuild egress lm_egress ingress lm_ingress
 } {
   lassign [lm_master_size $master_name] width($key) height($key)
 }
@@ -94,13 +76,7 @@ foreach {key master_name} {
 # Weight store
 set x0 [lm_snap $edge_margin $step_x]
 set y0 [lm_snap $edge_margin $step_y]
-if { [llength [lm_inst_of lm_wstore]] == 1 } {
-  lassign [lm_master_size lm_wstore] width(store) height(store)
-  lm_place_unit lm_wstore $x0 $y0
-} else {
-  lm_place_rams u_wstore. $x0 $y0 26
-  lassign {1235.252 1235.252} width(store) height(store)
-}
+lm_place_unit lm_wstore $x0 $y0
 
 # Array rows
 # Row r stands at level r mod 8 of column r / 8. The right column is mirrored, so both turn
@@ -128,9 +104,8 @@ set array_right [expr { $right_x + $width(row) + $outer_channel }]
 set array_top [expr { $y0 + 7 * $row_pitch + $height(row) }]
 set bottom_top [expr { max($y0 + $height(store), $array_top) }]
 
-# Weight path along the top
-# DMA, sequencer and registers stack at the left, then gram, chol and the weight build, and the
-# egress with the ingress above it at the right.
+# Job control and the weight path along the top
+# DMA and sequencer stand at the left with the registers above them, then gram and chol.
 set y1 [expr { $bottom_top + $channel }]
 set x $x0
 lm_place_unit lm_dma $x $y1
@@ -139,24 +114,28 @@ lm_place_unit lm_regs_jobq $x [expr { $y1 + max($height(dma), $height(seq)) + $c
 set x [expr { $x + max($width(regs), $width(dma) + $channel + $width(seq)) + $channel }]
 lm_place_unit lm_gram $x $y1
 set x [expr { $x + $width(gram) + $channel }]
-if { [llength [lm_inst_of lm_chol]] == 1 } {
-  lassign [lm_master_size lm_chol] width(chol) height(chol)
-  lm_place_unit lm_chol $x $y1
-} else {
-  lm_place_rams u_chol. $x $y1 16
-  lassign {404.0 404.0} width(chol) height(chol)
-}
+lm_place_unit lm_chol $x $y1
 set x [expr { $x + $width(chol) + $channel }]
 
-# The weight build moves right towards the middle channel of the array, as far as the egress
-# leaves room
+# Over the array
+# The weight build, the egress and the ingress meet the array with their lower edges. The build
+# and the egress share the middle channel, where the drain and result selects sit, unless chol
+# pushes the build further right.
 set middle [expr { $left_x + $width(row) + $middle_channel / 2 }]
-set x [expr { max($x, min($middle - $width(build) / 2, \
-  $array_right - $width(egress) - $channel - $width(build))) }]
+set x [expr { max($x, $middle - $channel / 2 - $width(build)) }]
 lm_place_unit lm_wbuild $x $y1
 set x [expr { $x + $width(build) + $channel }]
 lm_place_unit lm_egress $x $y1
-lm_place_unit lm_ingress $x [expr { $y1 + $height(egress) + $channel }]
+set x [expr { $x + $width(egress) + $channel }]
+lm_place_unit lm_ingress $x $y1
+foreach master_name {lm_wbuild lm_egress lm_ingress} {
+  set box [[lindex [lm_inst_of $master_name] 0] getBBox]
+  set dbu [$block getDbUnitsPerMicron]
+  if { [$box xMin] / double($dbu) >= $array_right
+       || [$box xMax] / double($dbu) <= $left_x - $outer_channel } {
+    error "top_place: $master_name does not stand over the array"
+  }
+}
 
 # Every block must lie inside the core
 set core [$block getCoreArea]

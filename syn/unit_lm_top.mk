@@ -2,10 +2,12 @@
 
 # Die
 # The blocks take about 3 mm2. Channels are 30 um between units, 40 um outside the two columns of
-# array rows and 100 um between them, and every block keeps 20 um from the die edge.
+# array rows and 100 um between them, and every block keeps 20 um from the die edge. The die is
+# as wide as the weight build, the egress and the ingress side by side over the array, with gram,
+# chol and the job control left of them.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2062.8 1920.24
-export CORE_AREA = 2.16 2.16 2060.64 1918.08
+export DIE_AREA = 0 0 2125.44 1920.24
+export CORE_AREA = 2.16 2.16 2123.28 1918.08
 
 # Blocks and supply
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/top_place.tcl
