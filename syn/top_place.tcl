@@ -1,14 +1,17 @@
 # Block placement of lm_top
 
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 
 # Margins
+# The channels beside the rows hold the array's fan-out and gather stages, whose vertical wires
+# crowded the channels of the array's own layout, so they are wider than those between units.
 # Blocks are snapped to 1.728 um across and 8.64 um up, the least steps that keep their pins on
 # the tracks of M2 to M7 and their edges on the sites and rows of the top.
 set edge_margin 20.0
 set channel 30.0
-set outer_channel 40.0
-set middle_channel 100.0
+set outer_channel 60.0
+set middle_channel 150.0
 set step_x 1.728
 set step_y 8.64
 
@@ -130,22 +133,31 @@ set x [expr { $x + $width(egress) + $channel }]
 lm_place_unit lm_ingress $x $y1
 foreach master_name {lm_wbuild lm_egress lm_ingress} {
   set box [[lindex [lm_inst_of $master_name] 0] getBBox]
-  set dbu [$block getDbUnitsPerMicron]
   if { [$box xMin] / double($dbu) >= $array_right
        || [$box xMax] / double($dbu) <= $left_x - $outer_channel } {
     error "top_place: $master_name does not stand over the array"
   }
 }
 
-# Every block must lie inside the core
+# Every block must lie inside the core, and the log gives how far they reach
 set core [$block getCoreArea]
+set reach_x 0
+set reach_y 0
+set outside {}
 foreach inst [$block getInsts] {
   if { ![[$inst getMaster] isBlock] } {
     continue
   }
   set box [$inst getBBox]
+  set reach_x [expr { max($reach_x, [$box xMax]) }]
+  set reach_y [expr { max($reach_y, [$box yMax]) }]
   if { [$box xMin] < [$core xMin] || [$box yMin] < [$core yMin]
        || [$box xMax] > [$core xMax] || [$box yMax] > [$core yMax] } {
-    error "top_place: [$inst getName] reaches out of the core"
+    lappend outside [$inst getName]
   }
+}
+puts [format "top_place: blocks reach %.3f %.3f" [expr { $reach_x / double($dbu) }] \
+  [expr { $reach_y / double($dbu) }]]
+if { $outside ne {} } {
+  error "top_place: out of the core: $outside"
 }

@@ -1,13 +1,13 @@
 # Whole top, laid out with its units as hard blocks
 
 # Die
-# The blocks take about 3 mm2. Channels are 30 um between units, 40 um outside the two columns of
-# array rows and 100 um between them, and every block keeps 20 um from the die edge. The die is
+# The blocks take about 3 mm2. Channels are 30 um between units, 60 um outside the two columns of
+# array rows and 150 um between them, and every block keeps 20 um from the die edge. The die is
 # as wide as the weight build, the egress and the ingress side by side over the array, with gram,
 # chol and the job control left of them.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2125.44 1920.24
-export CORE_AREA = 2.16 2.16 2123.28 1918.08
+export DIE_AREA = 0 0 2177.28 1920.24
+export CORE_AREA = 2.16 2.16 2175.12 1918.08
 
 # Blocks and supply
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/top_place.tcl
