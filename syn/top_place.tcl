@@ -4,14 +4,15 @@ set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 
 # Margins
-# The channels beside the rows hold the array's fan-out and gather stages, whose vertical wires
-# crowded the channels of the array's own layout, so they are wider than those between units.
+# The channels beside the rows hold the array's fan-out and gather stages. The middle one takes
+# the outputs of both columns, and at 150 um its vertical wires asked for four times the tracks
+# it has, so it is wider.
 # Blocks are snapped to 1.728 um across and 8.64 um up, the least steps that keep their pins on
 # the tracks of M2 to M7 and their edges on the sites and rows of the top.
 set edge_margin 20.0
 set channel 30.0
 set outer_channel 60.0
-set middle_channel 150.0
+set middle_channel 250.0
 set step_x 1.728
 set step_y 8.64
 

@@ -2,12 +2,11 @@
 
 # Die
 # The blocks take about 3 mm2. Channels are 30 um between units, 60 um outside the two columns of
-# array rows and 150 um between them, and every block keeps 20 um from the die edge. The die is
-# as wide as the weight build, the egress and the ingress side by side over the array, with gram,
-# chol and the job control left of them.
+# array rows and 250 um between them, and every block keeps 20 um from the die edge. The die is
+# as wide as the store and the two columns with their channels.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2177.28 1920.24
-export CORE_AREA = 2.16 2.16 2175.12 1918.08
+export DIE_AREA = 0 0 2251.44 1920.24
+export CORE_AREA = 2.16 2.16 2249.28 1918.08
 
 # Blocks and supply
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/top_place.tcl
@@ -22,6 +21,11 @@ export MACRO_ROWS_HALO_Y = 2
 # cells of the top are placed for wire length alone and repaired after placement.
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
+
+# The gather cells of the array packed against the row edges at the default density, and the
+# vertical wires beside them asked for four times the tracks there, so the top's cells are spread
+# thinner.
+export PLACE_DENSITY = 0.35
 
 # Routing
 # Signals cross a block on M7 to M9 where it routes up to M6, and on M8 and M9 where it also
