@@ -749,129 +749,261 @@ about 2,700 back.
 Whole top
 ~~~~~~~~~
 
-``lm_top`` is laid out with its units as blocks on a die of 2,062.8 µm by
-1,920.24 µm (``syn/unit_lm_top.mk``). The blocks take about 3 mm² of its
-3.96 mm², and ``syn/top_place.tcl`` places them from the sizes of their
-abstracts, so a unit that comes back with another size moves its
-neighbours instead of overlapping them. The floorplan follows the data:
+``lm_top`` is laid out with every unit as a block: ``lm_wstore``,
+``lm_wbuild``, ``lm_chol``, ``lm_gram``, ``lm_seq``, ``lm_dma``,
+``lm_regs_jobq``, ``lm_ingress``, ``lm_egress`` and the 16 rows of the
+array. The top itself holds only ``lm_array`` without its rows (the
+operand fan-out, the group stages and the drain and result gather), the
+watchdog decode, the reset gate of the port handshakes and the wires
+between the blocks. ``syn/top_place.tcl`` places every unit from its
+abstract. It stops the layout if an abstract or an instance is missing,
+or if the netlist holds any other macro, which is what a unit synthesized
+into the top as cells and RAMs would bring. The places follow from the
+sizes of the abstracts, so a unit that comes back with another size moves
+its neighbours, and the log gives how far the blocks reach, from which
+the die in ``syn/unit_lm_top.mk`` is set.
 
-================ ================ ==============================================
-Block            Lower left (µm)  Place
-================ ================ ==============================================
-``lm_wstore``    20.7, 25.9       Lower left, 1,235 µm a side, beside the left
-                                  column of rows, whose shared operands it loads
-Rows 0 to 7      1,296.0, 25.9    Left column of the array
-Rows 8 to 15     1,696.9, 25.9    Right column, mirrored
-``lm_dma``       20.7, 1,296.0    Top left, with the AXI ports at the die edge
-``lm_seq``       112.3, 1,296.0   Beside the DMA
-``lm_regs_jobq`` 20.7, 1,391.0    Above the DMA, with the APB ports
-``lm_gram``      197.0, 1,296.0   Start of the weight path along the top
-``lm_chol``      606.5, 1,296.0   After ``lm_gram``
-``lm_wbuild``    1,202.7, 1,296.0 Over the middle of the array, for the build
-                                  and drain traffic
-``lm_egress``    1,828.2, 1,296.0 Top right, with the output streams
-``lm_ingress``   1,828.2, 1,537.9 Above the egress, with the input streams
-================ ================ ==============================================
+The store and the two columns of rows fill the lower part of the die, and
+the units of the job control and the weight path stand in one row above
+them. With the abstracts used below, the floorplan of the second attempt
+is:
 
-The 16 rows stand in two columns of eight, 155.52 µm apart. The right
-column is mirrored, so both columns turn their accumulator and result
-pins (2,736 per row) to a middle channel of 100 µm, where the drain and
-result select of the array sit, and their shared operands (3,145 pins per
-row) to outer channels of 40 µm, where the input registers sit. The other
-channels are 30 µm wide, and every block keeps 20 µm from the die edge for
-the pins of the top. Blocks are snapped to 1.728 µm across and 8.64 µm up.
+================ ==================== ================ ==========================================
+Block            Size (µm)            Lower left (µm)  Place
+================ ==================== ================ ==========================================
+``lm_wstore``    1,235.2 x 1,235.2    20.7, 25.9       Lower left, loads to the left column
+Rows 0 to 7      299.6 x 150.8 each   1,316.7, 25.9    Left column of the array
+Rows 8 to 15     299.6 x 150.8 each   1,868.0, 25.9    Right column, mirrored
+``lm_dma``       79.1 x 79.1          20.7, 1,296.0    Top left, AXI at the die edge
+``lm_seq``       56.8 x 56.8          131.3, 1,296.0   Right of the DMA, over the store
+``lm_regs_jobq`` 136.8 x 136.8        20.7, 1,408.3    Above the DMA, APB at the die edge
+``lm_gram``      386.9 x 386.9        217.7, 1,296.0   Start of the weight path
+``lm_chol``      407.5 x 407.5        634.2, 1,296.0   After ``lm_gram``
+``lm_wbuild``    597.7 x 597.7        1,130.1, 1,296.0 Over the left column, its right edge over
+                                                       the middle channel
+``lm_egress``    254.1 x 254.1        1,757.4, 1,296.0 Over the middle channel and the right
+                                                       column
+``lm_ingress``   159.5 x 159.5        2,040.8, 1,296.0 Over the right column, input streams at
+                                                       the die edge
+================ ==================== ================ ==========================================
 
-The top routes on M2 to M9. The rows obstruct M1 to M6, so the top crosses
-them on M7 to M9. A unit laid out before the units were moved to M6
-obstructs M7 as well and can be crossed only on M8 and M9. The supply
-grid (``syn/top_pdn.tcl``) has the platform's rails and M5 and M6 straps
-in the channels, and M8 and M9 straps (0.48 µm wide, 21.6 µm pitch) over
-the whole die. M7 straps over every block that leaves M7 open take its M6
-supply pins up to M8. A block that obstructs M7 cannot be reached this way
-(the grid builder refuses a via through its M7, PDN-0006), so it is left
-off the grid, and the log names it. In the abstracts used here these were
-``lm_wbuild``, ``lm_gram``, ``lm_egress`` and ``lm_regs_jobq``, which
-therefore have no supply in the top layout.
+The die is 2,251.44 µm by 1,920.24 µm (4.32 mm²), of which the blocks
+take 3.04 mm² (70 %). The rows stand 155.52 µm apart. The right column is
+mirrored, so both columns turn their accumulator and result pins (2,736
+per row) to the middle channel, where the drain and result gather sit,
+and their operand and control inputs (2,121 per row) to the outer
+channels, where the group stages sit. The middle channel is 250 µm wide
+and the outer ones 60 µm, and the channels between the units are 30 µm.
+Every block keeps 20 µm from the die edge and is snapped to 1.728 µm
+across and 8.64 µm up.
 
-The units' pins are spread along all four edges of their blocks, so many
-wires between blocks are 0.5 mm to 1.5 mm long. On a trial of this
-floorplan the timing-driven passes of global placement buffered these
-wires anew at each pass (the first added 530 % to the cell area) and took
-3 to 5 minutes each, and the routability pass stalled for as long. The top
-is therefore placed for wire length alone and repaired after placement
-(``GPL_TIMING_DRIVEN`` and ``GPL_ROUTABILITY_DRIVEN`` off).
+The units' pins stand on the edges that face their partners
+(``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk``, placed by
+``syn/block_pins.tcl``). In these abstracts they are:
 
-The widest bundle between blocks is not the array traffic but the job
-table, which ``lm_regs_jobq`` sends to ``lm_seq``, ``lm_gram``,
-``lm_chol``, ``lm_wbuild``, ``lm_ingress`` and ``lm_egress``. In the
-netlist below, 7,615 nets join ``lm_regs_jobq`` to ``lm_wbuild`` and
-5,608 to ``lm_seq``, and about 2,200 of them reach ``lm_gram``,
-``lm_wbuild``, ``lm_ingress`` and ``lm_egress`` alike, so they cross the
-whole width of the die. The rows, by contrast,
-connect only to cells of the top (the input registers and the drain and
-result select), 5,881 pins each.
+================ ====== ======================================================= =====
+Block            Edge   Pins                                                    Count
+================ ====== ======================================================= =====
+``lm_wstore``    Right  Load words and swap done                                1,064
+``lm_wstore``    Top    All others                                              1,112
+Array row        Left   Operands and controls                                   2,121
+Array row        Right  Accumulators and results                                2,736
+``lm_dma``       Left   AXI                                                     706
+``lm_dma``       Top    Descriptor requests and beats, completion writes        611
+``lm_dma``       Right  All others (H request and beats, record writes)         1,410
+``lm_seq``       Left   H request                                               59
+``lm_seq``       Top    Job table                                               452
+``lm_seq``       Bottom Bank states and commands, load status                   50
+``lm_seq``       Right  All others                                              436
+``lm_regs_jobq`` Left   APB and interrupt                                       89
+``lm_regs_jobq`` Bottom Descriptor requests and beats, completion writes        611
+``lm_regs_jobq`` Right  All others                                              841
+``lm_gram``      Right  Matrix, H store read and data                           1,287
+``lm_gram``      Left   All others                                              515
+``lm_chol``      Right  Inverse                                                 253
+``lm_chol``      Left   All others                                              312
+``lm_wbuild``    Bottom Build steps, drain requests and words                   4,107
+``lm_wbuild``    Left   All others                                              3,677
+``lm_egress``    Bottom Results                                                 3,102
+``lm_egress``    Right  Output streams                                          1,574
+``lm_egress``    Left   All others                                              140
+``lm_ingress``   Bottom Filter beats                                            1,056
+``lm_ingress``   Right  Input streams                                           1,574
+``lm_ingress``   Left   All others                                              224
+================ ====== ======================================================= =====
 
-``lm_chol`` and ``lm_wstore`` had no abstracts when the top was built,
-because their layouts on M6 could not start in time. They are kept in
-the top as cells and RAMs instead. ``syn/top_place.tcl`` then puts the
-RAMs of such a unit in a grid at the corner of the unit's place (216
-``fakeram7_256x256`` in 26 columns for the store, 48 register files in
-16 columns for ``lm_chol``) and the placer spreads the unit's cells
-around them. The top was synthesized by
-``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_array_row lm_wbuild
-lm_gram lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress"`` from a copy of
-the block abstracts taken at one moment, so that a unit laid out again
-during the run could not change them under the layout. It has 484,118
-cells (75,482 registers), most of them in ``lm_chol``, met the clock with
-16 ps in the add stage of an FMA of ``lm_chol`` (lane 15), and took
-4 minutes and 3.5 GB.
+The five wide bundles at the array (load words, build steps, drain
+words, filter beats and results) must join neighbours (section Physical
+structure of the architecture). Each of them leaves or enters its unit on
+the edge that faces the array across one channel: the store's right edge
+faces the left outer channel, and the lower edges of ``lm_wbuild``,
+``lm_egress`` and ``lm_ingress`` face the rows across the channel above
+them. The other three bundles of more than 1,000 bits do not join
+neighbours on this floorplan:
 
-One attempt at the layout ran, ``make pnr PNR_UNIT=lm_top
-PNR_BLOCKS="lm_array_row lm_wbuild lm_gram lm_seq lm_dma lm_regs_jobq
-lm_ingress lm_egress"`` on the netlist above. It could start only when
-the machine's large-job lock came free, 24 minutes before the end of the
-session, and it was stopped in detailed placement after 23 minutes, so
-there are no slacks, routing violations or final area of the whole top.
-What it measured, step by step:
+=============== ===== ============================================================
+Bundle          Bits  Way on the floorplan
+=============== ===== ============================================================
+H store data    1,024 ``lm_gram`` right edge to ``lm_wbuild`` left edge, over
+                      ``lm_chol``, about 530 µm
+Weight writes   1,049 ``lm_wbuild`` left edge (pins 372 µm to 592 µm up the
+                      edge) to the top edge of ``lm_wstore``, whose pins spread
+                      along all 1,235 µm of it, so up to 1.1 mm across and
+                      0.6 mm down
+Record writes   1,070 ``lm_wbuild`` left edge to ``lm_dma`` right edge, over
+                      ``lm_gram`` and ``lm_chol``, about 1.0 mm
+=============== ===== ============================================================
 
-=========================== ========= =========== =============================================
+The top's own ports leave at the die edges beside their units
+(``LM_PIN_EDGES`` of ``syn/unit_lm_top.mk``): APB, AXI and the interrupt
+on the left next to ``lm_regs_jobq`` and ``lm_dma``, the streams on the
+right next to ``lm_ingress`` and ``lm_egress``, and the clock and the
+reset at the top.
+
+The top routes on M2 to M9. Every block obstructs M1 to M6, so the top
+crosses the blocks on M7 to M9. The supply grid (``syn/top_pdn.tcl``)
+has the platform's rails and M5 and M6 straps in the channels, M8 and M9
+straps (0.48 µm wide, 21.6 µm pitch) over the whole die, and M7 straps
+over every block, which take the block's M6 supply pins up to M8. A block
+that obstructed M7 would stop the run, because the grid could not reach
+its pins. The rails and the M5 and M6 straps come from
+``syn/cell_grid.tcl``, which the grid of ``lm_array`` (``syn/block_pdn.tcl``)
+shares. On a floorplan trial with the abstracts of ``lm_dma``,
+``lm_seq``, ``lm_ingress``, ``lm_egress`` and ``lm_regs_jobq``, the grid
+put between 126 (``lm_seq``) and 2,256 (``lm_egress``) vias from the M7
+straps onto the M6 pins of each block.
+
+Global placement is neither timing nor routability driven, and the
+repair after placement buffers the wires between blocks
+(``syn/unit_lm_top.mk``). The second attempt below also places the top's
+cells at a density of 0.35 instead of 0.60.
+
+Synthesis and layout were run on one copy of the ten abstracts, taken
+when the last of them was written. The abstract of ``lm_wbuild`` in that
+copy was written from its layout after the clock tree, because its routed
+layout was still running. Its outline and pins are final, and its timing
+models use placement parasitics.
+``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_array_row lm_seq lm_dma
+lm_regs_jobq lm_ingress lm_egress lm_gram lm_chol lm_wbuild lm_wstore"``
+took 18 s and 1.8 GB. It gives 141,305 cells (44,189 registers) around
+the 25 blocks, and its estimate meets the clock with 179 ps to spare, on
+the path from ``u_seq/o_load_f[6]`` to ``u_wstore/i_load_f[6]``.
+
+Two attempts of ``make pnr PNR_UNIT=lm_top PNR_BLOCKS="lm_array_row lm_seq
+lm_dma lm_regs_jobq lm_ingress lm_egress lm_gram lm_chol lm_wbuild
+lm_wstore" PNR_CORES=6`` ran on that netlist, and neither reached a
+routed design. The times are wall times on a machine shared with other
+layouts and simulations, and the peak memory is the largest resident
+size of one step.
+
+The first attempt had a middle channel of 150 µm, the default density of
+0.60 and a die 2,177.28 µm wide. It was stopped after 31 minutes in
+global routing:
+
+=========================== ========= =========== ================================================
 Step                        Time      Peak memory Result
-=========================== ========= =========== =============================================
-Floorplan                   1.5 min   4.8 GB      Design area 1,994,002 µm², 51 % of the core
-Blocks, RAMs, grid, pins    2.7 min   3.3 GB      Four blocks without supply (see above)
-Global placement            10.8 min  5.7 GB      Overflow 0.10, wire length 74.2 m
-Repair after placement      5.4 min   10.4 GB     2,180,728 buffers in 240,056 nets, worst
-                                                  slack -21,898 ps at the slow corner
-=========================== ========= =========== =============================================
+=========================== ========= =========== ================================================
+Floorplan, blocks, grid     0.4 min   1.7 GB      Design area 3.06 mm², 74 % of the core
+Pins, global placement      3.1 min   3.0 GB      Overflow 0.099, wire length 28.2 m
+Repair after placement      0.8 min   2.7 GB      257,829 buffers on 87,870 nets (45,594 long
+                                                  wires), slew limit still missed at 15,096
+                                                  drivers, worst slack -10,967 ps
+Detailed placement          5.3 min   2.8 GB      Buffers that had been put over blocks moved
+                                                  up to 530 µm into the channels
+Clock tree and repair       12.6 min  4.3 GB      1,422 clock buffers, insertion delay 299 ps to
+                                                  1,258 ps, 107,883 buffers for setup and 81,322
+                                                  for hold
+Global routing              8 min     4.0 GB      Overflow of 11.06 million tracks on the first
+                                                  routes and 3.66 million after 10 of 30 repair
+                                                  iterations, when it fell by under 1 % an
+                                                  iteration and the run was stopped
+=========================== ========= =========== ================================================
 
-Before the repair the worst path ran from ``u_array.load_data_r[168]`` to
-row 15, 52 ns late on an unbuffered wire, and the repair found 180,835
-wires too long for one driver. The top's wires between far-apart pins,
-and not its logic, set its size: the buffers alone are four and a half times the
-cells of the netlist. Whether detailed placement, the clock tree and
-routing can carry that many on this floorplan has not been seen. A second
-attempt did not fit in the time. The next step is to bring the pins of
-each unit to the edges that face its partners (``syn/block_pins.tcl``)
-and to move ``lm_regs_jobq`` to the middle of the top row, before the
-layout is run again.
+After the clock tree (``4_cts_final.rpt``, slow corner, placement
+parasitics) the worst setup slack was -1,895 ps and the total -1,252 ns,
+on 3,550 endpoints. Hold was met but for 29 endpoints at ports, the worst
+by 0.3 ps. The clock reached ``lm_wstore`` after 288 ps and
+``u_array.swap_done_r`` after 1,242 ps, and the skew report gives
+1,008 ps with the 60 ps of uncertainty. The worst path ran
+from ``o_activity_job[3]`` of ``lm_ingress`` through the top's watchdog
+decode into ``i_job_activity[3]`` of ``lm_regs_jobq``, about 1.8 mm across
+the top row. Its wire was a chain of 32 buffers, most of them ``BUFx2``
+and ``BUFx3``, that took 2.7 ns. A timing report of the placed design
+before the clock tree counted 3,467 failing endpoints. 2,426 of them lay
+inside the array, from the half stage selects (``bld_half_r``,
+``filt_half_r``) into the group operand registers (``op_r``), 473 on the
+weight writes into ``lm_wstore``, and about 270 on the job table and
+event bundles between ``lm_regs_jobq`` and ``lm_ingress``, ``lm_egress``
+and ``lm_wbuild``.
+
+A global route of the same placed design without repair iterations
+(12.65 million tracks of overflow) put most of the overflow in the middle
+channel. In the 20,000 worst gcell edges of its congestion report,
+2.6 million of the 3.1 million tracks of overflow were vertical and lay
+in 30 µm strips along the edges of the rows, where the gather cells
+stood. There the wires asked for up to 9 times the tracks, and 5.5 % of
+the die was above 100 %. The middle of the channel had no overflow. The
+second attempt therefore widened the middle channel to 250 µm and placed
+the top's cells at a density of 0.35, so that the gather could spread
+across the channel.
+
+The second attempt ran on the floorplan of the table above and stopped in
+global routing after about 32 minutes. At the end of the clock tree stage the
+disk filled for a moment and the flow could not copy the stage's
+database, so the run went on from that database into global routing:
+
+=========================== ========= =========== ================================================
+Step                        Time      Peak memory Result
+=========================== ========= =========== ================================================
+Floorplan, blocks, grid     0.6 min   1.5 GB      Design area 3.07 mm², 71 % of the core
+Pins, global placement      2.0 min   3.2 GB      Overflow 0.100, wire length 28.4 m
+Repair after placement      0.7 min   2.8 GB      257,029 buffers on 89,778 nets (44,157 long
+                                                  wires), slew limit still missed at 13,704
+                                                  drivers, worst slack -12,126 ps
+Detailed placement          1.6 min   2.9 GB      Largest move 153 µm
+Clock tree and repair       14.2 min  5.1 GB      2,080 clock buffers, insertion delay 306 ps to
+                                                  1,269 ps, 119,429 buffers for setup and
+                                                  103,436 for hold
+Global routing              9.5 min   6.4 GB      Overflow of 10.83 million tracks on the first
+                                                  routes and 2.25 million after 15 repair
+                                                  iterations, when the router ended with
+                                                  congestion
+=========================== ========= =========== ================================================
+
+After the clock tree the worst setup slack was -1,973 ps and the total
+-1,569 ns, on 5,365 endpoints, and hold was met everywhere. The skew
+report gives 1,005 ps, again from ``lm_wstore`` to
+``u_array.swap_done_r``. The worst paths are the same as in the first
+attempt: the reset from ``i_rst_n`` through the reset gate of the AXI
+handshake to ``o_axi_wvalid`` (-1,973 ps), a path between ports that the
+budgets of the SDC leave 40 % of the period, and the watchdog activity
+from ``lm_ingress`` into ``lm_regs_jobq`` (-1,969 ps). The same global
+route without repair iterations on the placed design gave 11.29 million
+tracks of overflow (12.65 million in the first attempt), 4.7 % of the die
+above 100 % and at most 648 %, and the vertical overflow still stood in
+strips along the row edges of the middle channel, with the middle of
+the wider channel free. At the end of global routing the router found
+29,791 nets that had to cross the middle channel beside rows 5 and 13,
+against 28,713 tracks there.
+
+The best figures of the whole top are therefore those of the two tables
+above. The step where both attempts stopped is global routing, and the
+first thing to look at is the middle channel. The rows' 2,736 output
+pins each meet the gather cells at the row edge, and a wider channel and
+a lower density did not move their vertical wires away from it. The
+second is timing between units that stand far apart in the top row
+(``lm_regs_jobq`` and ``lm_seq`` at the left, ``lm_ingress`` and
+``lm_egress`` at the right), the weight writes from ``lm_wbuild`` to the
+whole top edge of ``lm_wstore``, and the 1 ns of skew between the clock
+pin of ``lm_wstore`` and the latest flops of the array.
 
 Not done:
 
-* A complete layout of ``lm_top``, in either the form above or with all
-  ten units as blocks, and its measurement by ``syn/pnr_report.py``.
-* A layout of ``lm_wstore`` on M6 with its abstract, which would take it
-  out of the top's netlist, and a top built from the M6 abstracts that
-  came after this attempt (``lm_chol``, ``lm_gram``, ``lm_egress`` and
-  ``lm_regs_jobq``), and the abstract of the M6 layout of ``lm_wbuild``.
-  Without M6 abstracts the top cannot supply a block.
-* Pin placement of the top's own ports by edge. They are placed for wire
-  length, next to the blocks that use them.
+* A routed layout of ``lm_top`` and its measurement by
+  ``syn/pnr_report.py``, so there are no slacks at the fast corner, no
+  reset slacks and no routing violations of the whole top.
+* A layout with the routed abstract of ``lm_wbuild``.
 * The equivalence check of the top's netlist with blocks.
-
-The trials that led to the settings above ran the floorplan and part of
-global placement with abstracts of ``lm_chol`` and ``lm_wstore`` made up
-for the purpose (outline and pins only, no timing), so their slacks and
-areas say nothing about the design and are not given.
 
 Reset distribution
 ------------------

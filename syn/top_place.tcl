@@ -5,8 +5,8 @@ set dbu [$block getDbUnitsPerMicron]
 
 # Margins
 # The channels beside the rows hold the array's fan-out and gather stages. The middle one takes
-# the outputs of both columns, and at 150 um its vertical wires asked for four times the tracks
-# it has, so it is wider.
+# the outputs of both columns, and at 150 um the vertical wires along the row edges asked for
+# about four times the tracks there, so it is wider.
 # Blocks are snapped to 1.728 um across and 8.64 um up, the least steps that keep their pins on
 # the tracks of M2 to M7 and their edges on the sites and rows of the top.
 set edge_margin 20.0
