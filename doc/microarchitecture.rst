@@ -657,7 +657,8 @@ channels, where the input stages sit, and their accumulator and result
 pins to the middle channel, where the drain and result select sit. The
 top band holds, from the left, ``lm_dma`` with ``lm_regs_jobq`` above it,
 ``lm_seq``, ``lm_gram``, ``lm_chol``, ``lm_wbuild`` over the middle of the
-array, and ``lm_egress`` with ``lm_ingress`` above it at the right edge.
+array, ``lm_egress`` over the middle channel and the right column, and
+``lm_ingress`` beside it over the right column at the die edge.
 Each unit puts the pins of a partner on the edge that faces it, as
 ``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk`` sets them. The Floorplan
 column says whether the two ends are neighbours, and which blocks stand
@@ -732,7 +733,9 @@ block done              ``lm_wbuild``     ``lm_seq``           186          acro
 build steps             ``lm_wbuild``     ``lm_array``         1,540  3     neighbours
 drain request           ``lm_wbuild``     ``lm_array``         6      3     neighbours
 drain words             ``lm_array``      ``lm_wbuild``        2,561  1     neighbours
-weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1     diagonal neighbours
+weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1     diagonal neighbours, the
+                                                                            store's pins spread over
+                                                                            its 1.2 mm top edge
 record writes           ``lm_wbuild``     ``lm_dma``           1,070        across ``lm_seq``,
                                                                             ``lm_gram`` and ``lm_chol``
 record response         ``lm_dma``        ``lm_wbuild``        7            across ``lm_seq``,
@@ -752,7 +755,7 @@ swap done               ``lm_array``      ``lm_wstore``        1            neig
 beat tags               ``lm_ingress``    ``lm_seq``           30           across the top band
 FIFO level              ``lm_ingress``    ``lm_seq``           8            across the top band
 issues                  ``lm_seq``        ``lm_ingress``       9            across the top band
-filter beats            ``lm_ingress``    ``lm_array``         1,056  3     across ``lm_egress``
+filter beats            ``lm_ingress``    ``lm_array``         1,056  3     neighbours
 results                 ``lm_array``      ``lm_egress``        3,102  1     neighbours
 egress credit           ``lm_egress``     ``lm_seq``           1            across the top band
 ======================  ================  ===================  =====  ====  ==============================
@@ -782,8 +785,8 @@ build steps       1,540  bottom edge of ``lm_wbuild``, over   the input stages i
 drain words       2,561  drain select in the middle channel   bottom edge of ``lm_wbuild``
 load words        1,063  right edge of ``lm_wstore``, facing  the input stages in both outer
                          the left outer channel               channels
-filter beats      1,056  bottom edge of ``lm_ingress``,       the input stages in both outer
-                         facing the top of ``lm_egress``      channels
+filter beats      1,056  bottom edge of ``lm_ingress``, over  the input stages in both outer
+                         the right column                     channels
 results           3,102  result select in the middle channel  bottom edge of ``lm_egress``, over
                                                               the right column
 H store data      1,024  right edge of ``lm_gram``            left edge of ``lm_wbuild``
@@ -799,9 +802,10 @@ Every input of the array passes one input stage, and its copies for the
 two halves sit in the two outer channels. Each input bundle therefore
 reaches the far column across the array, over the rows on M7 to M9 or
 through the channel between the bands. Three wide bundles do not join
-neighbours: the filter beats pass ``lm_egress``, the H store data pass
-``lm_chol``, and the record writes pass ``lm_seq``, ``lm_gram`` and
-``lm_chol``.
+neighbours: the H store data pass ``lm_chol``, the weight writes leave
+``lm_wbuild`` about 1 mm from the store's write pins, which spread along
+its whole top edge, and the record writes pass ``lm_seq``, ``lm_gram``
+and ``lm_chol``.
 
 The ``cancel`` bits reach five units and are the only bundle with such a
 fan-out. They leave a flop in ``lm_regs_jobq`` and have no further stage
