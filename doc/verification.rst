@@ -1474,21 +1474,29 @@ Uplink gains in the array      The array copies the staged layer gains into
                                (Loads and swaps) and has no package constant,
                                so the array and sequencer testbenches derive
                                it as ``ARRAY_FAN_LAT + 1``.
-Layout                         The units were laid out alone at full size on
-                               the RTL before the structure change (Synthesis
-                               chapter, section Layout), and their figures are
-                               of that RTL. Of the present RTL only
-                               ``lm_array_row`` is laid out, and it meets both
-                               corners. ``lm_array`` was tried twice on the
-                               present RTL with its rows as blocks, and both
-                               attempts were stopped in global routing with
-                               more than 20 million tracks of overflow. After
-                               the clock tree the first missed setup by 140 ps
-                               and hold by 913 ps, the second setup by 305 ps
-                               (202 ps between registers) and hold by 882 ps
-                               (section Pipelined array). The whole top was
-                               tried once, on the earlier RTL, and stopped
-                               after placement.
+Layout                         Every unit and the array row were laid out
+                               alone on this RTL with their abstracts, with no
+                               routing violation. ``lm_wstore`` misses setup
+                               at the slow corner by 441.5 ps from the input
+                               ``i_load_f`` through its bank address add to
+                               the macros, because it uses the load request
+                               in the cycle it arrives. ``lm_gram`` and
+                               ``lm_wbuild`` miss hold at the fast corner by
+                               65.4 ps and 69.0 ps on output ports, against
+                               a port clock that takes the slow corner's
+                               latency (Synthesis chapter, section Layout).
+                               The whole top with every unit and row as a
+                               block was tried twice, and both attempts
+                               stopped in global routing, with 3.66 and 2.25
+                               million tracks of overflow, most of it beside
+                               the rows in the array's middle channel where
+                               the gather cells stand. After the clock tree
+                               the best setup slack was -1,895 ps and about
+                               1 ns of skew (section Whole top). The fixes
+                               named there are RTL changes: a gather with
+                               fewer wires into the middle channel, a
+                               register stage for the watchdog activity and
+                               for the store's load request.
 Whole-top synthesis            The estimate of ``make synth SYNTH_TOP=lm_top``
                                on the present RTL misses the clock by 23 ps on
                                the accumulator loop of one array cell. The row
