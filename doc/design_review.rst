@@ -317,6 +317,39 @@ reading the planned structure against the RTL and the budgets.
        reads it during a build.
      - array_tight, top_grant_spacing, top_grant_spacing_dl,
        ``a_drain_after_build``
+   * - PS-6
+     - high
+     - The layout of the top with its units and rows as blocks. Every row
+       turns its 2,736 result and accumulator pins to the middle channel,
+       where the group selects of the gather stand, so at rows 5 and 13
+       29,791 nets must cross the channel against 28,713 tracks. Global
+       routing stopped at 2.25 million tracks of overflow even with the
+       channel widened from 150 to 250 µm.
+     - None in this release. The gather needs fewer wires into the channel,
+       for example the shift chain along the column that the architecture
+       allows. Listed as a known issue.
+     - ``make pnr PNR_UNIT=lm_top``, two attempts (synthesis chapter,
+       section Whole top)
+   * - PS-7
+     - medium
+     - The watchdog activity is decoded in ``lm_top`` from unit outputs,
+       with no register between the blocks, and runs about 1.8 mm from
+       ``lm_ingress`` to ``lm_regs_jobq``. After the clock tree it was the
+       worst path between registers of the top (a chain of 32 buffers,
+       2.7 ns).
+     - None in this release. Register the decode, or move it into
+       ``lm_regs_jobq``. Listed as a known issue.
+     - ``make pnr PNR_UNIT=lm_top``
+   * - PS-8
+     - medium
+     - ``lm_wstore`` uses the load request of ``lm_seq`` in the cycle it
+       arrives. The bank address add then drives 108 macros over its
+       1.2 mm die, and the unit layout misses setup by 441.5 ps on that
+       path.
+     - None in this release. A register stage for the load request at the
+       store's input, which makes a load-bound block visit 42 cycles.
+       Listed as a known issue.
+     - ``make pnr PNR_UNIT=lm_wstore``
 
 The job table read ports showed no fault of this kind. An entry is freed
 only after both the stream and the weight path of its job are done, so
