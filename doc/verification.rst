@@ -646,8 +646,9 @@ Each of these is reached by the test named:
 Results
 ~~~~~~~
 
-All top-level tests pass on the integrated top with the seeds in the test
-list. The table gives the simulated cycles and the CPU time of one run, without the build
+Every top-level test in the table below passes on the integrated top with
+the seeds in the test list (top_narrow_blocks, added later, is a listed
+known issue). The table gives the simulated cycles and the CPU time of one run, without the build
 of the top, which takes about seven minutes. Each row was measured by
 ``make test-<name>``, on a machine shared with other jobs, on the RTL
 with the uplink layer gains.
