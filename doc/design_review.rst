@@ -231,8 +231,9 @@ Physical structure
 The units are laid out as blocks, so every unit output now leaves a flop,
 no input reaches an output in the same cycle, and the array distributes
 and gathers through registered stages. These registers use up margins of
-0 to 6 cycles that the RTL relied on. The cases below were found by
-reading the planned structure against the RTL and the budgets.
+0 to 6 cycles that the RTL relied on. PS-1 to PS-5 were found by
+reading the planned structure against the RTL and the budgets, and PS-6
+to PS-8 by the layout of the top with its units as blocks.
 
 .. list-table::
    :header-rows: 1
