@@ -353,7 +353,7 @@ Code   Name        Meaning
 Flag   Name            Set when
 =====  ==============  ===============================================
 0      DEAD            a layer of some block was dead
-1      WEAK            an uplink layer of some block was weak
+1      WEAK            a layer of some block was weak
 2      RETRIED         some block needed a retry
 3      PIVOT_FAIL      some block failed after two retries
 4      H_ERR           an H read returned an error response
@@ -389,9 +389,11 @@ Bytes    Field
 =======  ==========================================================
 
 A layer is dead when its H column is all zero, or on the downlink when
-the measured power of its precoder column is zero. Only an uplink layer
-can be weak, so the weak mask of a downlink record is always 0. Dead and
-weak layers are excluded, with zero weights and a value of 0.
+the measured power of its precoder column is zero. An uplink layer is weak
+when its measured gain is turned too far, and a downlink layer when its
+precoder column cannot be held in direction (numerics chapter, sections
+Measurement and factors and Downlink column tests). Dead and weak layers
+are excluded, with zero weights and a value of 0.
 
 The uplink SINR is measured on the layer's filter row with the
 descriptor's noise variance, whatever the algorithm, so a ZF job must give

@@ -176,11 +176,11 @@ diagonal and leave a loaded condition number near 2^32, past the 24-bit
 mantissa, while against 2^-20 it fails and the block succeeds after one
 retry. An MMSE or RZF loading of 2^-20 or more of the largest diagonal
 holds the pivot of such a copy above the threshold, so that block is
-decomposed at once with its own loading (Verification, section Known
-issues). Note that a layer more than about
-60 dB below the strongest (own diagonal under 2^-20) always retries, even
-when it is independent of the others, and the loading then outweighs its
-own diagonal.
+decomposed at once with its own loading. Whether the copy's downlink
+column can then be sent is decided by section Downlink column tests. Note
+that a layer more than about 60 dB below the strongest (own diagonal under
+2^-20) always retries, even when it is independent of the others, and the
+loading then outweighs its own diagonal.
 
 A retried matrix has a loading between half and all of ``delta_r``
 relative to its largest live diagonal. It therefore has a loaded
@@ -324,7 +324,8 @@ Every live column should therefore keep ``1 - |cos theta| <= M 2^-13``
 lam I)^-1`` of the integer Gram, where ``lam`` is ``L0`` plus the retry
 loading ``delta_r 2^s``. This is a property of the recipe, not a
 requirement. A faint exact copy of another layer that passes the first
-attempt keeps fewer bits (Verification, section Known issues).
+attempt keeps fewer bits, and section Downlink column tests excludes such a
+column when it has too few.
 
 Measurement and factors
 -----------------------
@@ -377,13 +378,146 @@ retry loadings keep away from the rescued columns. Otherwise::
 ``f_k`` makes the column unit power. The record value is the measured
 power of column ``k`` of P0, at most 1 up to rounding. The scaling by a
 power of two is exact, and a result below 2^-126 would be flushed to +0.
+A live downlink layer that is not dead can still be weak by the two tests
+of section Downlink column tests, which use ``value``.
 
 A weak or dead layer is excluded. Its weights are zero and its record
-value is 0. A weak layer sets its bit in the weak mask, which is therefore
-only used on the uplink. A dead layer sets only its dead bit, whether its
-H column is all zero or its downlink column power is zero, and the job
-gets the dead-layer flag in both cases. A failed or poisoned block has
-every weight and record value 0.
+value is 0. A weak layer sets its bit in the weak mask, in both
+directions, and the job gets the weak-layer flag. A dead layer sets only
+its dead bit, whether its H column is all zero or its downlink column
+power is zero, and the job gets the dead-layer flag in both cases. A
+failed or poisoned block has every weight and record value 0.
+
+Downlink column tests
+---------------------
+
+A downlink column must never leave the block in a direction that the
+arithmetic could not hold, because ``f_k`` would then send it at full
+power. Column ``k`` of P0 is a sum over ``j`` of column ``j`` of H times
+``C[j][k]``, and when a layer is a faint copy of another under light
+loading these terms are far larger than their sum and cancel. Two
+precisions then limit the column: the 30-bit operands with the rounding in
+the array, and the FP32 inverse. We judge each where it acts. A live
+downlink layer with ``Pw_k > 0`` is weak when it fails either test
+below. Both lead to the same outcome, so their order does not matter. The
+uplink needs neither, because its SINR is measured on the
+stored rows and shows a cancelled row as the poor row that it is.
+
+Built column
+~~~~~~~~~~~~
+
+``b_k = bitlen(m_k)``, where ``m_k`` is the largest of ``v`` for ``v >=
+0`` and ``-v - 1`` for ``v < 0`` over both components of ``acc(k, a)`` for
+every antenna ``a < M``, after the high pass and before the shift ``Z_k``
+(section Filter rows). It is the number that gives ``Z_k = max(0, b_k -
+15)``. The layer is weak when::
+
+    b_k < DL_COL_BITS                     DL_COL_BITS = 7
+
+Because ``Z_k = 0`` whenever ``b_k <= 15``, such a column has ``t(k, a) =
+acc(k, a)``, so the test gives the same result on the components of ``t``.
+
+The threshold is the ``b = 7`` of section Filter rows. A column whose
+largest component is at least ``2^(b-1)`` and whose components are each
+off by at most 1/2 is turned by ``sin^2 theta <= M 2^(1-2b)``, which is
+the direction bound ``M 2^-13`` for ``b = 7``. A column of 15 bits or
+fewer is not rounded again in ``t``, so its error against ``H C``, formed
+exactly from the FP32 columns of C, is the rounding of the low pass (at
+most 1/2) plus the rounding of the operands to 30 bits (at most ``2^-16
+(|H.re| + |H.im|)`` per term, independent between terms). Over the faint
+and retried copies of the direction tests we measured that error at 0.30
+LSB rms per component at K = 2 and 0.41 at K = 16, the largest 2.4 LSB.
+Summed over the column that is about ``2 M 0.41^2 = 0.34 M`` against the
+``M/2`` that the bound allows for 7 bits. A column with fewer bits has no
+such margin. Without this test, every copy column of those tests that
+missed the bound kept 4 bits or fewer, and a column of 4 bits at M = 8 can
+be turned by -12 dB.
+
+FP32 inverse
+~~~~~~~~~~~~
+
+The error of the FP32 inverse grows with the cancellation in ``H
+G^-1``, which we measure from positive terms only. ``N_j`` is the unloaded
+diagonal ``G[j][j]`` of a live layer, rounded to FP32 nearest even and
+scaled by ``2^-s`` exactly, the conversion that ``lm_gram`` applies to the
+loaded diagonal. It lies in ``[2^-s, 2)``, so it is normal. With ``g_k =
+Ginv[k][k].re`` and ``value_k`` the value of section Measurement and
+factors, as it is before an exclusion clears it::
+
+    w_j  = mul(N_j, rsqrt(N_j))                   live j < K
+    S_k  = +0
+    for j = 0 .. K-1, live j only:
+        S_k = fma(w_j, |Ginv[j][k].re|, S_k)
+        S_k = fma(w_j, |Ginv[j][k].im|, S_k)
+    lhs  = mul(S_k, S_k)
+    rhs  = mul(mul(g_k, value_k), DL_SPREAD_MAX)  DL_SPREAD_MAX = 2^36
+
+and the layer is weak when ``lhs > rhs``. ``|x|`` clears the sign bit.
+``Ginv[j][k]`` for ``j > k`` is read from ``Ginv[k][j]``, whose components
+have the same magnitudes, and on the diagonal the imaginary part is +0.
+``DL_SPREAD_MAX`` is 0x51800000, so the last multiply is exact. Every
+operand is finite and non-negative, so no NaN arises and the comparison is
+of two real numbers. A ``value_k`` that was flushed to +0 therefore
+excludes the layer.
+
+``w_j`` is ``|H_j| 2^(-s/2)`` up to rounding, where ``H_j`` is column
+``j`` of H, and ``g_k value_k`` is the power of column ``k`` of ``H
+G^-1`` in the same scale. So ``lhs / rhs`` is ``2^-36`` times the squared
+ratio of ``sum_j |H_j| |G^-1[j][k]|`` to ``|H G^-1[., k]|``, with ``|re| +
+|im|`` in place of the modulus, which needs no square root and overstates
+the ratio by a factor of 2 at most.
+
+For layer ``b`` equal to layer ``a`` over ``c``, with a total loading
+``lam`` relative to the normalized diagonal of ``a``, column ``b`` of ``H
+(G + lam I)^-1`` is ``h_a lam / (c det)`` and its two terms have sizes
+``1 / (c det)`` and ``(1 + lam) / (c det)``. The squared ratio is
+therefore about ``4 / lam^2``, whatever ``c`` is. A copy rescued by the
+first retry has ``lam >= 2^-16``, so its squared ratio is at most about
+2^34, or 2^35 with ``|re| + |im|``. We measured the FP32 inverse on exact
+copies over 1, 2, 4, 64, 256 and 1024 that passed the first attempt under
+RZF regularizations of 2^-20 to 2^-15 of the largest diagonal, at 64x16,
+32x8, 16x4 and 8x2 (``make test-model_dl_faint_rzf_direction`` and
+``test-model_dl_copy_rzf_direction``, layers 0 and 1 of 288 blocks). The
+direction error of ``H G^-1`` itself first passed the bound at a squared
+ratio of 2^40.1, and every column at 2^36 or less stayed at least 11 dB
+below the bound. The ordinary blocks are those of ``make
+test-model_dl_ordinary_columns``. ``DL_SPREAD_MAX`` therefore lies a
+factor of 2 above any rescued copy and a factor of 16 below the first
+miss, and it excludes an exact copy under a loading below about 2^-17.
+
+=========================================  ================  ===================
+Columns                                    Squared ratio     FP32 ``H G^-1``
+=========================================  ================  ===================
+576 ordinary blocks, loaded condition      2^18.3 at most    within the bound
+numbers 10^3 to 10^5
+copies rescued by one retry                2^33.8 at most    within the bound
+copies at their first attempt, 399         2^36 at most      11.2 dB below the
+columns                                                      bound at worst
+copies at their first attempt, 107         2^36 to 2^40      within the bound
+columns
+copies at their first attempt, 69          above 2^40        16 above the bound
+columns
+=========================================  ================  ===================
+
+Excluded columns
+~~~~~~~~~~~~~~~~
+
+An excluded column is a weak layer of section Measurement and factors: its
+factor is 0 (``m_k = 0``, ``x_k = 0``, so it takes no part in ``Xmax``),
+its store words are zero, its record value is 0, its bit is set in the
+weak mask and the job gets the weak-layer flag. The other layers keep
+their rows, powers and factors, so every remaining live column leaves with
+unit power. These tests never set a dead bit.
+
+A dead layer is not tested and takes no part in any ``S_k``. A retried
+block is tested with the G^-1, ``g_k`` and ``value_k`` of the attempt that
+succeeded, and ``N_j`` does not depend on the attempt. A failed or
+poisoned block has no live layer, so nothing is tested and its record has
+no weak bit. At K = 1 neither test can exclude the layer. Its single
+operand is real with ``V`` in ``[2^29, 2^30)``, so ``b_0 >= 14``, and
+``S_0^2 / (g_0 value_0)`` is ``N_0 g_0 / value_0``, which is 1 up to
+rounding, because both ``N_0 g_0`` and ``value_0`` are ``G[0][0] / (G[0][0]
++ lam)``.
 
 Store words
 -----------

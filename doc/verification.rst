@@ -342,17 +342,29 @@ model_dl_direction            downlink ZF and RZF (regularization 2^-32    passe
                               integer noise up to 1 or 4, at 64x16, 32x8,  15 bits, power within
                               16x4 and 8x2, 2 blocks each; column power    0.0001 dB, no layer
                               and direction against float64                dropped
-model_dl_faint_direction      as model_dl_direction, with layer 1 an       passed, 360 live columns,
-                              exact copy of layer 0 over 64, 256 or 1024   every block retried once,
-                              and layer 0 on a grid of the divisor         the worst 1.1 dB below its
-                                                                           bound (ZF 8x2 over 1024,
-                                                                           ``t`` keeps 4 bits), power
-                                                                           within 0.0001 dB, no layer
-                                                                           dropped
-model_dl_faint_rzf_direction  the copies of model_dl_faint_direction,      fails (known issue), 41 of
-                              RZF only, at regularizations of 2^-20,       144 copy columns above the
-                              2^-19 and 2^-17 of the largest diagonal      bound, 1 copy dropped as
-                                                                           dead
+model_dl_faint_direction      as model_dl_direction, with layer 1 an       passed, every block
+                              exact copy of layer 0 over 64, 256 or 1024   retried once, of 48 copy
+                              and layer 0 on a grid of the divisor         columns 31 within the
+                                                                           bound and 17 excluded as
+                                                                           weak (fewer than 7 bits),
+                                                                           power within 0.0001 dB,
+                                                                           no layer dropped
+model_dl_faint_rzf_direction  the copies of model_dl_faint_direction,      passed, of 144 copy
+                              RZF only, at regularizations of 2^-20 to     columns 33 within the
+                              2^-15 of the largest diagonal                bound, 110 excluded as
+                                                                           weak (4 by the FP32
+                                                                           inverse test alone), 1
+                                                                           dead for a zero power
+model_dl_copy_rzf_direction   as model_dl_faint_rzf_direction, with        passed, of 144 copy
+                              layer 1 equal to layer 0 over 1, 2 or 4      columns 72 within the
+                                                                           bound and 72 excluded as
+                                                                           weak, all by the FP32
+                                                                           inverse test alone
+model_dl_ordinary_columns     downlink MMSE, RZF and ZF, 576 blocks at     passed, 5,616 columns,
+                              loaded condition numbers 10^3 to 10^5,       none excluded, fewest
+                              eight shapes from 8x2 to 64x16, peak         bits 16 against 7,
+                              amplitudes 32000, 4000 and 1000              largest squared spread
+                                                                           2^18.3 against 2^36
 ============================  ===========================================  ==========================
 
 ``model_dl_direction`` also holds every live column to the direction bound
@@ -364,7 +376,14 @@ and the bits that ``t`` keeps, so a failure can be placed in the
 decomposition, the downlink scaling and block floating point, or the
 rounding of ``t``. A layer reported dead whose float64 column is not zero
 fails the test. ``model_dl_direction`` also fails if a shape and
-algorithm gives no block with one retry or none with two.
+algorithm gives no block with one retry or none with two. The copy tests
+(``model_dl_faint_direction`` and the two RZF tests) accept a column
+excluded by the downlink column tests of the numerics chapter, or dead for
+a zero measured power, in place of one within the bound. They check that
+such a column has no weights and a record value of 0, and print how many
+columns of each kind they saw. ``model_dl_copy_rzf_direction`` fails if
+no column was excluded by the FP32 inverse test alone, and
+``model_dl_ordinary_columns`` fails on any exclusion.
 
 Top-level testbench
 -------------------
@@ -1421,32 +1440,6 @@ Top-level mutation rows        m047 survives every top-level test and is
                                proof. The structure tests, top_dl_direction
                                and the robustness shards are not in the test
                                list of ``make mutants-top``.
-Faint copies under light RZF   With an RZF regularization between the first-
-                               attempt threshold and the first retry loading
-                               (2^-20 to 2^-15 of the largest diagonal), a
-                               layer that is an exact copy of another over 64
-                               to 1024 passes the first attempt, and its
-                               precoder column can miss the direction bound.
-                               ``make test-model_dl_faint_rzf_direction`` runs
-                               2^-20, 2^-19 and 2^-17 and finds 41 of 144 copy
-                               columns above the bound, the worst at -3.2 dB
-                               against -27.1 dB (16x4, over 1024, at 2^-20),
-                               and one copy reported dead. The copy's column
-                               of P is about lam/divisor of the largest
-                               entries of C, so ``H C`` cancels that far.
-                               Every failing column has a lam/divisor of 2^-26
-                               or less, and no column at 2^-25 or more fails,
-                               which includes the retry loading of 2^-15 on a
-                               copy over 1024. Of the 41, 4 are above the
-                               bound already in the FP32 G^-1 (all at 2^-20),
-                               20 more in ``H C`` from the 30-bit operands,
-                               and 17 only after the rounding of ``t``. A
-                               higher first-attempt threshold only narrows the
-                               band. At 2^-18 the copies at 2^-20 and 2^-19
-                               retry and pass, but two 8x2 blocks of
-                               model_sr_loaded_condition at a loaded condition
-                               number of 10^6 then retry twice and one of them
-                               fails. The test is listed as a known failure.
 Faint copy at a factor of 1.0  A downlink copy whose measured column power is
                                exactly 1 has x_k = 0 and sets the word
                                exponent of every antenna where it is not zero,

@@ -167,8 +167,8 @@ void compute_block(const int16_t h[64][16][2], const Descriptor &desc, int poiso
   lm_model_post(ginv, desc.k, desc.dir, out->s, out->failed, poison, out->dead_mask, hi, lo, e);
   uint32_t live = lm_model_live_mask(desc.k, out->dead_mask, out->failed, poison);
   uint32_t unpowered = 0;
-  lm_model_build(hi, lo, h, desc.m, desc.k, desc.dir, e, out->s, desc.noise_var, live, out->words, out->shift,
-                 out->base_exp, out->value, &out->weak_mask, &unpowered, out->gain);
+  lm_model_build(ginv, hi, lo, h, desc.m, desc.k, desc.dir, e, out->s, desc.noise_var, live, out->words,
+                 out->shift, out->base_exp, out->value, &out->weak_mask, &unpowered, out->gain);
   out->dead_mask |= unpowered;
   out->poison = poison;
   if (desc.dir == LM_DIR_UL) {

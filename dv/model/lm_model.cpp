@@ -661,6 +661,71 @@ extern "C" void lm_model_factors(const int64_t diag[16], const uint64_t signal[1
   *dead_mask = dead;
 }
 
+// Downlink column tests
+
+extern "C" void lm_model_column_bits(const int64_t acc[2][16][32][2], int m, int k, uint32_t live_mask,
+                                     int bits[16]) {
+  for (int layer = 0; layer < 16; ++layer) {
+    bits[layer] = 0;
+    if (layer >= k || !((live_mask >> layer) & 1u)) continue;
+    uint64_t largest = 0;
+    for (int ant = 0; ant < m; ++ant) {
+      for (int part = 0; part < 2; ++part) {
+        int64_t v = acc[ant / 32][layer][ant % 32][part];
+        uint64_t mag = v >= 0 ? static_cast<uint64_t>(v) : static_cast<uint64_t>(-(v + 1));
+        if (mag > largest) largest = mag;
+      }
+    }
+    bits[layer] = bitlen(largest);
+  }
+}
+
+extern "C" void lm_model_spread(const uint32_t ginv[136][2], const int16_t h[64][16][2], int m, int k, int s,
+                                uint32_t live_mask, uint32_t spread[16]) {
+  // Unloaded diagonal in the normalized scale, and its square root
+  uint32_t weight[16] = {};
+  for (int j = 0; j < k; ++j) {
+    if (!((live_mask >> j) & 1u)) continue;
+    int64_t diag = 0;
+    for (int ant = 0; ant < m; ++ant) {
+      int64_t re = h[ant][j][0], im = h[ant][j][1];
+      diag += re * re + im * im;
+    }
+    uint32_t normalized = fp_scale_exact(fp_from_wide(static_cast<uint64_t>(diag)), -s);
+    weight[j] = fp_mul(normalized, lm_rsqrt(normalized));
+  }
+
+  for (int layer = 0; layer < 16; ++layer) {
+    spread[layer] = 0;
+    if (layer >= k || !((live_mask >> layer) & 1u)) continue;
+    uint32_t sum = 0;
+    for (int j = 0; j < k; ++j) {
+      if (!((live_mask >> j) & 1u)) continue;
+      int idx = j <= layer ? tri_index(j, layer) : tri_index(layer, j);
+      sum = lm_fma(weight[j], ginv[idx][0] & ~kFpSign, sum);
+      sum = lm_fma(weight[j], ginv[idx][1] & ~kFpSign, sum);
+    }
+    spread[layer] = sum;
+  }
+}
+
+extern "C" void lm_model_column_tests(const int bits[16], const uint32_t spread[16], const uint32_t ginv[136][2],
+                                      int k, uint32_t live_mask, uint32_t dead_mask, uint32_t factor[16],
+                                      uint32_t value[16], uint32_t *weak_mask) {
+  uint32_t weak = 0;
+  for (int layer = 0; layer < k && layer < 16; ++layer) {
+    if (!((live_mask >> layer) & 1u) || ((dead_mask >> layer) & 1u)) continue;
+    uint32_t lhs = fp_mul(spread[layer], spread[layer]);
+    uint32_t rhs = fp_mul(fp_mul(ginv[tri_index(layer, layer)][0], value[layer]), kDlSpreadMax);
+    if (bits[layer] < kDlColBits || fp_value(lhs) > fp_value(rhs)) {
+      weak |= 1u << layer;
+      factor[layer] = 0;
+      value[layer] = 0;
+    }
+  }
+  *weak_mask |= weak;
+}
+
 // Store words
 
 extern "C" void lm_model_store(const int16_t t[16][64][2], const uint32_t factor[16], int m, int k, int dir,
@@ -762,11 +827,11 @@ extern "C" void lm_model_block_acc(const int16_t hi[16][16][2], const int16_t lo
   }
 }
 
-extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
-                               const int16_t h[64][16][2], int m, int k, int dir, const int e[16], int s,
-                               uint32_t noise_var, uint32_t live_mask, int16_t words[32][32][2],
-                               uint8_t shift[64], int8_t base_exp[16], uint32_t value[16], uint32_t *weak_mask,
-                               uint32_t *dead_mask, uint16_t gain[16]) {
+extern "C" void lm_model_build(const uint32_t ginv[136][2], const int16_t hi[16][16][2],
+                               const int16_t lo[16][16][2], const int16_t h[64][16][2], int m, int k, int dir,
+                               const int e[16], int s, uint32_t noise_var, uint32_t live_mask,
+                               int16_t words[32][32][2], uint8_t shift[64], int8_t base_exp[16], uint32_t value[16],
+                               uint32_t *weak_mask, uint32_t *dead_mask, uint16_t gain[16]) {
   int64_t acc[2][16][32][2];
   lm_model_block_acc(hi, lo, h, m, k, dir, acc);
 
@@ -783,6 +848,13 @@ extern "C" void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16]
   uint32_t factor[16];
   lm_model_factors(diag, signal, interference, power, k, dir, noise_var, live_mask, z, e, s, factor, value,
                    weak_mask, dead_mask);
+  if (dir == LM_DIR_DL) {
+    int bits[16];
+    uint32_t spread[16];
+    lm_model_column_bits(acc, m, k, live_mask, bits);
+    lm_model_spread(ginv, h, m, k, s, live_mask, spread);
+    lm_model_column_tests(bits, spread, ginv, k, live_mask, *dead_mask, factor, value, weak_mask);
+  }
   lm_model_store(t, factor, m, k, dir, words, shift, base_exp, gain);
 }
 

@@ -76,6 +76,21 @@ void lm_model_factors(const int64_t diag[16], const uint64_t signal[16][2],
                       uint32_t value[16], uint32_t *weak_mask,
                       uint32_t *dead_mask);
 
+// Significant bits b_k of the largest raw accumulator component of each live layer, 0 elsewhere
+void lm_model_column_bits(const int64_t acc[2][16][32][2], int m, int k, uint32_t live_mask,
+                          int bits[16]);
+
+// FP32 spread S_k of each live layer's column of G^-1, weighted by the unloaded Gram diagonal of
+// the block's H, 0 elsewhere
+void lm_model_spread(const uint32_t ginv[136][2], const int16_t h[64][16][2], int m, int k, int s,
+                     uint32_t live_mask, uint32_t spread[16]);
+
+// Downlink column tests on the live layers that are not in dead_mask. A layer that fails one has
+// its bit set in weak_mask, which keeps its other bits, and its factor and value cleared.
+void lm_model_column_tests(const int bits[16], const uint32_t spread[16], const uint32_t ginv[136][2],
+                           int k, uint32_t live_mask, uint32_t dead_mask, uint32_t factor[16],
+                           uint32_t value[16], uint32_t *weak_mask);
+
 // Store words, exponents and gains of the sideband from the filter rows
 // and factors. words[w][lane][re/im]. shift[] per word (uplink, always 0)
 // or per antenna (downlink), base_exp[] per layer (uplink) or in [0]
@@ -84,8 +99,9 @@ void lm_model_store(const int16_t t[16][64][2], const uint32_t factor[16],
                     int m, int k, int dir, int16_t words[32][32][2],
                     uint8_t shift[64], int8_t base_exp[16], uint16_t gain[16]);
 
-// Build, drain, measurement and store of one block
-void lm_model_build(const int16_t hi[16][16][2], const int16_t lo[16][16][2],
+// Build, drain, measurement and store of one block. ginv is the block's G^-1, which the downlink
+// column tests read.
+void lm_model_build(const uint32_t ginv[136][2], const int16_t hi[16][16][2], const int16_t lo[16][16][2],
                     const int16_t h[64][16][2], int m, int k, int dir,
                     const int e[16], int s, uint32_t noise_var,
                     uint32_t live_mask, int16_t words[32][32][2],

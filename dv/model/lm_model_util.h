@@ -22,6 +22,9 @@ constexpr uint32_t kRetryLoading[3] = {0x00000000u, 0x38000000u, 0x39800000u};
 // Pivot threshold: 2^-20 on the first attempt, 2^-9 of the loaded diagonal on a retry
 constexpr int kPivotFloorExp = -20;
 constexpr int kRetryPivotRelExp = -9;
+// Downlink column tests: fewest bits of a built column, and the largest squared spread 2^36
+constexpr int kDlColBits = 7;
+constexpr uint32_t kDlSpreadMax = 0x51800000u;
 
 // Upper-triangle position of (row, column), row <= column
 inline int tri_index(int row, int col) {

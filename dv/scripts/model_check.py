@@ -411,7 +411,7 @@ def test_precoder(model, args):
         op_hi, op_lo, e = model.post(ginv, k, DIR_DL, s, failed, 0, dead)
         live = model.live_mask(k, dead, failed)
         words, shift, base_exp, value, weak, unpowered, gain = model.build(op_hi, op_lo, h, m, k, DIR_DL, e, s,
-                                                                           noise_var, live)
+                                                                           noise_var, live, ginv)
         if dead or unpowered or retries or failed or weak:
             fail(f"trial {trial}: random downlink block was not clean")
         p = np.zeros((m, k), dtype=complex)

@@ -98,8 +98,14 @@ class Model:
         gain_t = _array(np.uint16, (16,))
         lib.lm_model_store.argtypes = [rows_t, u32_16, c_int, c_int, c_int] + store_t + [gain_t]
         lib.lm_model_store.restype = None
+        lib.lm_model_column_bits.argtypes = [acc_t, c_int, c_int, u32, i32_16]
+        lib.lm_model_column_bits.restype = None
+        lib.lm_model_spread.argtypes = [tri_t, h_t, c_int, c_int, c_int, u32, u32_16]
+        lib.lm_model_spread.restype = None
+        lib.lm_model_column_tests.argtypes = [i32_16, u32_16, tri_t, c_int, u32, u32, u32_16, u32_16, p_u32]
+        lib.lm_model_column_tests.restype = None
         lib.lm_model_build.argtypes = [
-            op_t, op_t, h_t, c_int, c_int, c_int, i32_16, c_int, u32, u32,
+            tri_t, op_t, op_t, h_t, c_int, c_int, c_int, i32_16, c_int, u32, u32,
         ] + store_t + [u32_16, p_u32, p_u32, gain_t]
         lib.lm_model_build.restype = None
         lib.lm_model_filter_ul.argtypes = [
@@ -147,9 +153,14 @@ class Model:
         self.lib.lm_model_post(ginv, k, direction, s, failed, poison, dead_mask, hi, lo, e)
         return hi, lo, e
 
-    def build(self, hi, lo, h, m, k, direction, e, s, noise_var, live_mask):
+    def build(self, hi, lo, h, m, k, direction, e, s, noise_var, live_mask, ginv=None):
         """Store words, shifts, base exponents, record values, weak mask, the downlink layers found
-        dead by their zero column power and the uplink gains, of one block."""
+        dead by their zero column power and the uplink gains, of one block. The downlink needs the
+        block's G^-1 for its column tests."""
+        if ginv is None:
+            if direction == DIR_DL:
+                raise ValueError("a downlink build needs the block's G^-1")
+            ginv = np.zeros((136, 2), dtype=np.uint32)
         words = np.zeros((32, 32, 2), dtype=np.int16)
         shift = np.zeros(64, dtype=np.uint8)
         base_exp = np.zeros(16, dtype=np.int8)
@@ -157,7 +168,8 @@ class Model:
         gain = np.zeros(16, dtype=np.uint16)
         weak = ctypes.c_uint32()
         dead = ctypes.c_uint32()
-        self.lib.lm_model_build(hi, lo, np.ascontiguousarray(h, dtype=np.int16), m, k, direction,
+        self.lib.lm_model_build(np.ascontiguousarray(ginv, dtype=np.uint32), hi, lo,
+                                np.ascontiguousarray(h, dtype=np.int16), m, k, direction,
                                 np.ascontiguousarray(e, dtype=np.int32), s, noise_var, live_mask, words, shift,
                                 base_exp, value, ctypes.byref(weak), ctypes.byref(dead), gain)
         return words, shift, base_exp, value, weak.value, dead.value, gain
@@ -194,6 +206,31 @@ class Model:
                                   s, factor, value, ctypes.byref(weak), ctypes.byref(dead))
         return factor, value, weak.value, dead.value
 
+    def column_bits(self, acc, m, k, live_mask):
+        """b_k, the significant bits of each live layer's largest raw accumulator component."""
+        bits = np.zeros(16, dtype=np.int32)
+        self.lib.lm_model_column_bits(np.ascontiguousarray(acc, dtype=np.int64), m, k, live_mask, bits)
+        return bits
+
+    def spread(self, ginv, h, m, k, s, live_mask):
+        """S_k of each live downlink column as an FP32 bit pattern."""
+        spread = np.zeros(16, dtype=np.uint32)
+        self.lib.lm_model_spread(np.ascontiguousarray(ginv, dtype=np.uint32), np.ascontiguousarray(h, dtype=np.int16),
+                                 m, k, s, live_mask, spread)
+        return spread
+
+    def column_tests(self, bits, spread, ginv, k, live_mask, dead_mask, factor, value):
+        """Downlink column tests: the weak mask they set, and the factors and values with the
+        excluded layers cleared."""
+        factor = np.array(factor, dtype=np.uint32)
+        value = np.array(value, dtype=np.uint32)
+        weak = ctypes.c_uint32()
+        self.lib.lm_model_column_tests(np.ascontiguousarray(bits, dtype=np.int32),
+                                       np.ascontiguousarray(spread, dtype=np.uint32),
+                                       np.ascontiguousarray(ginv, dtype=np.uint32), k, live_mask, dead_mask, factor,
+                                       value, ctypes.byref(weak))
+        return weak.value, factor, value
+
     def store(self, t, factor, m, k, direction):
         words = np.zeros((32, 32, 2), dtype=np.int16)
         shift = np.zeros(64, dtype=np.uint8)
@@ -211,7 +248,7 @@ class Model:
         hi, lo, e = self.post(ginv, k, direction, s, failed, poison, dead)
         live = self.live_mask(k, dead, failed, poison)
         words, shift, base_exp, value, weak, unpowered, gain = self.build(hi, lo, h, m, k, direction, e, s,
-                                                                          noise_var, live)
+                                                                          noise_var, live, ginv)
         return dict(a=a, s=s, dead=dead | unpowered, ginv=ginv, retries=retries, failed=failed, hi=hi, lo=lo, e=e,
                     live=live, words=words, shift=shift, base_exp=base_exp, value=value, weak=weak, gain=gain)
 

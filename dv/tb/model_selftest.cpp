@@ -116,7 +116,7 @@ void direct_block(const int16_t h[64][16][2], const JobSpec &spec, int poison, D
   lm_model_post(ginv, spec.k, spec.dir, out.s, out.failed, poison, out.dead, hi, lo, e);
   uint32_t live = lm_model_live_mask(spec.k, out.dead, out.failed, poison);
   uint32_t unpowered = 0;
-  lm_model_build(hi, lo, h, spec.m, spec.k, spec.dir, e, out.s, spec.noise_var, live, out.words, shift, base_exp,
+  lm_model_build(ginv, hi, lo, h, spec.m, spec.k, spec.dir, e, out.s, spec.noise_var, live, out.words, shift, base_exp,
                  out.value, &out.weak, &unpowered, out.gain);
   out.dead |= unpowered;
   for (int i = 0; i < 64; ++i)

@@ -23,7 +23,7 @@ void tb_wb_model_block(const short *h, int m, int k, int dir, int alg, unsigned 
   uint32_t weak = 0;
   uint32_t unpowered = 0;
   uint16_t layer_gain[16];
-  lm_model_build(reinterpret_cast<const int16_t(*)[16][2]>(hi),
+  lm_model_build(reinterpret_cast<const uint32_t(*)[2]>(ginv), reinterpret_cast<const int16_t(*)[16][2]>(hi),
                  reinterpret_cast<const int16_t(*)[16][2]>(lo), h3, m, k, dir, e, *s, noise_var, live,
                  reinterpret_cast<int16_t(*)[32][2]>(words), shift,
                  reinterpret_cast<int8_t *>(base_exp), value, &weak, &unpowered, layer_gain);
@@ -64,6 +64,13 @@ void tb_wb_model_rows(const short *h, int m, int k, int dir, int alg, unsigned n
   lm_model_sums(t, h3, m, k, dir, live, diag, signal, interference, power);
   lm_model_factors(diag, signal, interference, power, k, dir, noise_var, live, z, e, s, factor, value, &weak,
                    &unpowered);
+  if (dir == LM_DIR_DL) {
+    int bits[16];
+    uint32_t spread[16];
+    lm_model_column_bits(acc, m, k, live, bits);
+    lm_model_spread(ginv, h3, m, k, s, live, spread);
+    lm_model_column_tests(bits, spread, ginv, k, live, unpowered, factor, value, &weak);
+  }
 }
 
 }
