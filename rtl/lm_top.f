@@ -39,6 +39,7 @@ rtl/lm_wbuild_input.sv
 rtl/lm_wbuild_post.sv
 rtl/lm_wbuild_factor_cvt.sv
 rtl/lm_wbuild_factor.sv
+rtl/lm_wbuild_energy.sv
 rtl/lm_wbuild_probe_sums.sv
 rtl/lm_wbuild_probe.sv
 rtl/lm_wbuild_row.sv

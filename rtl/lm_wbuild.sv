@@ -1,7 +1,8 @@
 // Weight build: G^-1 to weight words, sideband and record
 //
 // lm_wbuild_post turns each block's G^-1 into the hi and lo build operands, which it leaves in a
-// two-block operand store. lm_wbuild_build runs the array passes of each antenna half and drains
+// two-block operand store, and on the downlink forms the spread of each column from the weights
+// that lm_wbuild_energy draws from the block's H. lm_wbuild_build runs the array passes of each antenna half and drains
 // the raw accumulators into the hold RAM. lm_wbuild_measure rounds them to the filter rows and
 // measures them (through lm_wbuild_probe on the uplink), lm_wbuild_factor turns the sums into
 // per-layer factors, and lm_wbuild_scale writes the store words, the sideband and the
@@ -94,6 +95,33 @@ module lm_wbuild
   wb_ctx_t post_ctx;
   wb_post_t post_result;
   logic post_operand_bank;
+  logic energy_start;
+  logic energy_valid;
+  logic energy_take;
+  logic [K_MAX-1:0][FP_W-1:0] energy_w;
+  logic energy_hrd_valid;
+  logic energy_hrd_ready;
+  logic [HSLOT_W-1:0] energy_hrd_slot;
+  logic [KIDX_W-1:0] energy_hrd_layer;
+  logic energy_hrd_half;
+
+  assign energy_start = i_inv_valid && o_inv_ready && i_inv_first && i_inv_info.cfg.dir == DIR_DL;
+
+  lm_wbuild_energy u_energy (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (energy_start),
+      .i_start_info(i_inv_info),
+      .o_hrd_valid (energy_hrd_valid),
+      .i_hrd_ready (energy_hrd_ready),
+      .o_hrd_slot  (energy_hrd_slot),
+      .o_hrd_layer (energy_hrd_layer),
+      .o_hrd_half  (energy_hrd_half),
+      .i_hrd_data  (i_hrd_data),
+      .o_w_valid   (energy_valid),
+      .i_w_take    (energy_take),
+      .o_w         (energy_w)
+  );
 
   lm_wbuild_post u_post (
       .i_clk               (i_clk),
@@ -105,6 +133,9 @@ module lm_wbuild
       .i_inv_last          (i_inv_last),
       .i_inv_info          (i_inv_info),
       .i_inv_data          (i_inv_data),
+      .i_w_valid           (energy_valid),
+      .o_w_take            (energy_take),
+      .i_w                 (energy_w),
       .o_operand_wen       (operand_wen),
       .o_operand_waddr     (operand_waddr),
       .o_operand_wdata     (operand_wdata),
@@ -304,6 +335,9 @@ module lm_wbuild
   logic signed [DIAG_W-1:0] meas_diag_im;
   logic [INTF_W-1:0] meas_intf;
   logic [POW_W-1:0] meas_pow;
+  logic meas_faint;
+  logic [FP_W-1:0] meas_spread;
+  logic [FP_W-1:0] meas_gdiag;
   logic measure_slot_free_valid;
   logic [HSLOT_W-1:0] measure_slot_free;
   logic measured_valid;
@@ -343,6 +377,9 @@ module lm_wbuild
       .o_meas_diag_im   (meas_diag_im),
       .o_meas_intf      (meas_intf),
       .o_meas_pow       (meas_pow),
+      .o_meas_faint     (meas_faint),
+      .o_meas_spread    (meas_spread),
+      .o_meas_gdiag     (meas_gdiag),
       .o_slot_free_valid(measure_slot_free_valid),
       .o_slot_free      (measure_slot_free),
       .o_out_valid      (measured_valid),
@@ -382,26 +419,38 @@ module lm_wbuild
       .o_sum_norm   (sum_norm)
   );
 
-  // H store port: the build's reads come at fixed steps and keep priority over the probe's
+  // H store port: the build's reads come at fixed steps and keep priority over the probe's, and
+  // the weights of the next downlink block take what is left
   logic hrd_valid_r;
   logic [HSLOT_W-1:0] hrd_slot_r;
   logic [KIDX_W-1:0] hrd_layer_r;
   logic hrd_half_r;
 
-  assign probe_hrd_ready = !build_hrd_valid;
+  assign probe_hrd_ready  = !build_hrd_valid;
+  assign energy_hrd_ready = !build_hrd_valid && !probe_hrd_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hrd_valid_r <= 1'b0;
     end else begin
-      hrd_valid_r <= build_hrd_valid || probe_hrd_valid;
+      hrd_valid_r <= build_hrd_valid || probe_hrd_valid || energy_hrd_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    hrd_slot_r  <= build_hrd_valid ? build_hrd_slot : probe_hrd_slot;
-    hrd_layer_r <= build_hrd_valid ? build_hrd_layer : probe_hrd_layer;
-    hrd_half_r  <= build_hrd_valid ? build_hrd_half : probe_hrd_half;
+    if (build_hrd_valid) begin
+      hrd_slot_r  <= build_hrd_slot;
+      hrd_layer_r <= build_hrd_layer;
+      hrd_half_r  <= build_hrd_half;
+    end else if (probe_hrd_valid) begin
+      hrd_slot_r  <= probe_hrd_slot;
+      hrd_layer_r <= probe_hrd_layer;
+      hrd_half_r  <= probe_hrd_half;
+    end else begin
+      hrd_slot_r  <= energy_hrd_slot;
+      hrd_layer_r <= energy_hrd_layer;
+      hrd_half_r  <= energy_hrd_half;
+    end
   end
 
   assign o_hrd_valid = hrd_valid_r;
@@ -417,12 +466,14 @@ module lm_wbuild
   logic [23:0] fac_mant;
   logic signed [FEXP_W-1:0] fac_exp;
   logic fac_weak;
+  logic fac_dead;
   logic [FP_W-1:0] fac_value;
 
   lm_wbuild_factor #(
-      .DIAG_W(DIAG_W),
-      .INTF_W(INTF_W),
-      .POW_W (POW_W)
+      .DIAG_W    (DIAG_W),
+      .INTF_W    (INTF_W),
+      .POW_W     (POW_W),
+      .SPREAD_EXP(DL_SPREAD_EXP)
   ) u_factor (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -438,6 +489,9 @@ module lm_wbuild
       .i_meas_diag_im  (meas_diag_im),
       .i_meas_intf     (meas_intf),
       .i_meas_pow      (meas_pow),
+      .i_meas_faint    (meas_faint),
+      .i_meas_spread   (meas_spread),
+      .i_meas_gdiag    (meas_gdiag),
       .o_fac_valid     (fac_valid),
       .i_fac_ready     (fac_ready),
       .o_fac_last      (fac_last),
@@ -445,6 +499,7 @@ module lm_wbuild
       .o_fac_mant      (fac_mant),
       .o_fac_exp       (fac_exp),
       .o_fac_weak      (fac_weak),
+      .o_fac_dead      (fac_dead),
       .o_fac_value     (fac_value)
   );
 
@@ -494,6 +549,7 @@ module lm_wbuild
       .i_fac_mant       (fac_mant),
       .i_fac_exp        (fac_exp),
       .i_fac_weak       (fac_weak),
+      .i_fac_dead       (fac_dead),
       .i_fac_value      (fac_value),
       .o_hold_ren       (scale_hold_ren),
       .o_hold_raddr     (scale_hold_raddr),

@@ -4,8 +4,9 @@
 // low and the high pass from BLD_GRANT_LAT cycles after the grant, let the accumulators settle
 // and drain the 16 words, masked, into a slot of the hold RAM. While the words go in we keep the
 // largest magnitude of every layer, which gives each layer's row shift Z_k once the block is
-// drained. Failed and poisoned blocks, and blocks whose job is cancelled when they arrive, skip
-// the array and pass on at once. A built uplink block starts the probe on its way in.
+// drained and, on the downlink, marks a column with fewer than DL_COL_BITS bits as faint. Failed
+// and poisoned blocks, and blocks whose job is cancelled when they arrive, skip the array and pass
+// on at once. A built uplink block starts the probe on its way in.
 module lm_wbuild_build
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -522,10 +523,13 @@ module lm_wbuild_build
     o_out_blk.hold_slot = hold_slot_r;
     o_out_blk.live = built_r ? live : '0;
     o_out_blk.exp_max = post_r.exp_max;
+    o_out_blk.spread = post_r.spread;
+    o_out_blk.gdiag = post_r.gdiag;
     for (int k = 0; k < K_MAX; k++) begin
       logic [LEN_W-1:0] length;
       length = bit_length(layer_magnitude_r[k]);
       o_out_blk.z[k] = length > LEN_W'(FIT_BITS) ? ZSHIFT_W'(length - LEN_W'(FIT_BITS)) : '0;
+      o_out_blk.faint[k] = built_r && !uplink && live[k] && length < LEN_W'(DL_COL_BITS);
     end
   end
 

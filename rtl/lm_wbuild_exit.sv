@@ -173,9 +173,9 @@ module lm_wbuild_exit
   assign o_wpath_done_job   = wpath_done_job_r;
 
   // Status: a record error goes out at once, a weak or dead layer waits a cycle if both meet.
-  // Weak layers only occur on the uplink and measured dead ones only on the downlink, so one
-  // pending event per block is enough.
+  // A downlink block can have both, and one event carries both flags.
   logic layer_pending_r;
+  logic layer_weak_r;
   logic layer_dead_r;
   logic [JOB_W-1:0] layer_job_r;
   logic stat_valid_r;
@@ -206,6 +206,7 @@ module lm_wbuild_exit
   always_ff @(posedge i_clk) begin
     if (weak_new || dead_new) begin
       layer_job_r  <= exit_info_r.job;
+      layer_weak_r <= weak_new;
       layer_dead_r <= dead_new;
     end
     stat_flags_r <= '0;
@@ -214,7 +215,7 @@ module lm_wbuild_exit
       stat_flags_r.rec_err <= 1'b1;
     end else begin
       stat_job_r <= layer_job_r;
-      stat_flags_r.weak_layer <= !layer_dead_r;
+      stat_flags_r.weak_layer <= layer_weak_r;
       stat_flags_r.dead_layer <= layer_dead_r;
     end
   end
@@ -268,11 +269,6 @@ module lm_wbuild_exit
   a_dead_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dead_new |-> !layer_pending_r)
   else $error("lm_wbuild_exit: dead-layer status overrun");
-
-  a_weak_or_dead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      exit_valid_r |-> !(exit_weak_r && exit_dead_r))
-  else $error("lm_wbuild_exit: block with both weak and measured dead layers");
 
   a_ack_counter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(acks_r == '1 && i_rwr_done_valid))

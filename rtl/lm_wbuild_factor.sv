@@ -2,15 +2,18 @@
 //
 // The exact measurement sums of a layer are converted to FP32 and pass a fixed pipeline that
 // shares one FMA and one SFU: on the uplink they form the SINR denominator, its reciprocal, the
-// factor recip(A_k) and the SINR, on the downlink the factor rsqrt(Pw_k) and the scaled power. A
-// layer is taken every other cycle, so the two issues of each shared unit never meet, and results
-// wait in a FIFO whose free space gates the input. The latency is 49 cycles into an empty FIFO.
+// factor recip(A_k) and the SINR, on the downlink the factor rsqrt(Pw_k), the scaled power and,
+// for the spread test, g_k times that power. A layer is taken every other cycle, so the two issues
+// of each shared unit never meet, and results wait in a FIFO whose free space gates the input. The
+// latency is 49 cycles into an empty FIFO.
 module lm_wbuild_factor
   import lm_pkg::*;
 #(
     parameter int DIAG_W = 40,
     parameter int INTF_W = 82,
-    parameter int POW_W  = 38
+    parameter int POW_W = 38,
+    // Downlink spread limit 2^SPREAD_EXP
+    parameter int SPREAD_EXP = 36
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,6 +31,9 @@ module lm_wbuild_factor
     input  logic signed [DIAG_W-1:0] i_meas_diag_im,
     input  logic        [INTF_W-1:0] i_meas_intf,
     input  logic        [ POW_W-1:0] i_meas_pow,
+    input  logic                     i_meas_faint,
+    input  logic        [  FP_W-1:0] i_meas_spread,
+    input  logic        [  FP_W-1:0] i_meas_gdiag,
 
     // Factors and record values, one beat per layer
     output logic                     o_fac_valid,
@@ -40,6 +46,7 @@ module lm_wbuild_factor
     // are plenty.
     output logic signed [       9:0] o_fac_exp,
     output logic                     o_fac_weak,
+    output logic                     o_fac_dead,
     output logic        [  FP_W-1:0] o_fac_value
 );
 
@@ -65,12 +72,33 @@ module lm_wbuild_factor
   localparam int C_SINR = C_RDEN + SFU_LAT + 1;
   localparam int C_OUT = C_SINR + FMA_LAT;
   localparam int C_SIGNAL = C_IN + 6;
+  localparam int C_RHS = C_DEN + FMA_LAT;
   localparam int FIFO_DEPTH = 16;
   localparam int PENDING_W = $clog2(FIFO_DEPTH + 1);
 
   function automatic logic fp_positive(input logic [FP_W-1:0] value);
     return !value[FP_W-1] && value[FP_W-2-:EXP_W] != '0
         && !(value[FP_W-2-:EXP_W] == EXP_MAX && value[FRAC_W-1:0] != '0);
+  endfunction
+
+  // Downlink record value, cvt(Pw) scaled exactly by 2^value_exp, flushed below 2^-126
+  function automatic logic [FP_W-1:0] scaled_power(input logic [FP_W-2:0] power,
+                                                   input logic signed [7:0] value_exp);
+    logic signed [VEXP_W-1:0] biased;
+    biased = VEXP_W'(power[FP_W-2-:EXP_W]) + VEXP_W'(value_exp);
+    if (power[FP_W-2-:EXP_W] == '0 || biased <= 0) return '0;
+    if (biased >= VEXP_W'(EXP_MAX)) return FP_INF;
+    return {1'b0, biased[EXP_W-1:0], power[FRAC_W-1:0]};
+  endfunction
+
+  // mul(x, 2^SPREAD_EXP) of a non-negative x, exact up to the overflow to infinity
+  function automatic logic [FP_W-1:0] spread_limit(input logic [FP_W-1:0] value);
+    logic [EXP_W:0] biased;
+    biased = {1'b0, value[FP_W-2-:EXP_W]} + (EXP_W + 1)'(SPREAD_EXP);
+    if (value[FP_W-2-:EXP_W] == '0) return '0;
+    if (value[FP_W-2-:EXP_W] == EXP_MAX) return value;
+    if (biased >= (EXP_W + 1)'(EXP_MAX)) return FP_INF;
+    return {1'b0, biased[EXP_W-1:0], value[FRAC_W-1:0]};
   endfunction
 
   // Beat context carried to the output
@@ -80,6 +108,7 @@ module lm_wbuild_factor
     dir_e              dir;
     logic              live;
     logic              weak_layer;
+    logic              dead_layer;
     logic signed [7:0] value_exp;
   } meta_t;
 
@@ -89,6 +118,7 @@ module lm_wbuild_factor
     logic [MAN_W-1:0]            mant;
     logic signed [FAC_EXP_W-1:0] exp;
     logic                        weak_layer;
+    logic                        dead_layer;
     logic [FP_W-1:0]             value;
   } fac_t;
 
@@ -130,14 +160,16 @@ module lm_wbuild_factor
   meta_t meta_nxt;
   meta_t meta_in_r;
   meta_t meta_in;
-  logic diag_positive;
-  logic diag_positive_r;
-  logic diag_dominant;
+  logic  diag_positive;
+  logic  diag_positive_r;
+  logic  diag_dominant;
   logic [MAG_W-1:0] re_mag_r, im_mag_r;
   logic [DIAG_W-2:0] diag_pos_r;
   logic [INTF_W-1:0] intf_r;
   logic [POW_W-1:0] pow_r;
   logic [31:0] noise_var_r;
+  logic faint_r;
+  logic [FP_W-1:0] spread_r, gdiag_r;
 
   assign diag_positive = !i_meas_diag_re[DIAG_W-1] && i_meas_diag_re != '0;
 
@@ -147,6 +179,7 @@ module lm_wbuild_factor
     meta_nxt.dir = i_meas_dir;
     meta_nxt.live = i_meas_live;
     meta_nxt.weak_layer = 1'b0;
+    meta_nxt.dead_layer = 1'b0;
     meta_nxt.value_exp = i_meas_value_exp;
   end
 
@@ -160,6 +193,9 @@ module lm_wbuild_factor
       intf_r <= i_meas_intf;
       pow_r <= i_meas_pow;
       noise_var_r <= i_meas_noise_var;
+      faint_r <= i_meas_faint;
+      spread_r <= i_meas_spread;
+      gdiag_r <= i_meas_gdiag;
     end
   end
 
@@ -167,10 +203,13 @@ module lm_wbuild_factor
   // the turn of its gain (W H)kk = 1 + j B_k / A_k to about 14 degrees.
   assign diag_dominant = diag_positive_r && {2'b00, re_mag_r} > {im_mag_r, 2'b00};
 
+  // A downlink column with no power is dead. One with power is weak when it is faint, and the
+  // spread test below can still make it weak.
   always_comb begin
     meta_in = meta_in_r;
     meta_in.weak_layer = meta_in_r.live
-        && (meta_in_r.dir == DIR_UL ? !diag_dominant : pow_r == '0);
+        && (meta_in_r.dir == DIR_UL ? !diag_dominant : pow_r != '0 && faint_r);
+    meta_in.dead_layer = meta_in_r.live && meta_in_r.dir == DIR_DL && pow_r == '0;
   end
 
   // Conversions
@@ -242,18 +281,33 @@ module lm_wbuild_factor
       .o_fp   (signal_fp)
   );
 
-  // Context line
-  meta_t meta_line_r[C_IN+1:C_OUT];
+  // Context line; the spread test joins the weak bit after C_RHS
+  meta_t meta_line_r [C_IN+1:C_OUT];
+  logic  spread_weak;
 
   always_ff @(posedge i_clk) begin
     meta_line_r[C_IN+1] <= meta_in;
     for (int c = C_IN + 2; c <= C_OUT; c++) begin
       meta_line_r[c] <= meta_line_r[c-1];
+      if (c == C_RHS + 1) meta_line_r[c].weak_layer <= meta_line_r[c-1].weak_layer || spread_weak;
     end
   end
 
-  // Shared FMA: the denominator at C_DEN, the SINR at C_SINR
+  // Spread test operands held to their cycles: g_k to C_DEN, S_k^2 to C_RHS
+  logic [FP_W-1:0] gdiag_line_r [C_IN+1:C_DEN];
+  logic [FP_W-1:0] spread_line_r[C_IN+1:C_RHS];
+
+  always_ff @(posedge i_clk) begin
+    gdiag_line_r[C_IN+1]  <= gdiag_r;
+    spread_line_r[C_IN+1] <= spread_r;
+    for (int c = C_IN + 2; c <= C_DEN; c++) gdiag_line_r[c] <= gdiag_line_r[c-1];
+    for (int c = C_IN + 2; c <= C_RHS; c++) spread_line_r[c] <= spread_line_r[c-1];
+  end
+
+  // Shared FMA: the denominator (uplink) or g_k times the column power (downlink) at C_DEN, the
+  // SINR at C_SINR
   logic fma_den;
+  logic fma_rhs;
   logic fma_sinr;
   logic fma_valid;
   logic [FP_W-1:0] fma_a, fma_b, fma_c;
@@ -261,8 +315,9 @@ module lm_wbuild_factor
   logic [FP_W-1:0] fma_result;
 
   assign fma_den   = stage_r[C_DEN] && meta_line_r[C_DEN].dir == DIR_UL;
+  assign fma_rhs   = stage_r[C_DEN] && meta_line_r[C_DEN].dir == DIR_DL;
   assign fma_sinr  = stage_r[C_SINR] && meta_line_r[C_SINR].dir == DIR_UL;
-  assign fma_valid = fma_den || fma_sinr;
+  assign fma_valid = fma_den || fma_rhs || fma_sinr;
 
   // Shared SFU: recip of the denominator at C_RDEN, the factor at C_FACTOR
   logic sfu_rden;
@@ -339,6 +394,10 @@ module lm_wbuild_factor
       fma_a = noise_fp_r;
       fma_b = pow_fp;
       fma_c = intf_fp;
+    end else if (fma_rhs) begin
+      fma_a = gdiag_line_r[C_DEN];
+      fma_b = scaled_power(pow_fp[FP_W-2:0], meta_line_r[C_DEN].value_exp);
+      fma_c = FP_NEG_ZERO;
     end else begin
       fma_a = signal_sinr_r;
       fma_b = rden_r;
@@ -356,6 +415,22 @@ module lm_wbuild_factor
       .o_valid (fma_out_valid),
       .o_result(fma_result)
   );
+
+  // Spread test: weak when S_k^2 > mul(mul(g_k, value_k), 2^SPREAD_EXP), both sides non-negative
+  logic rhs_valid_r;
+  logic [FP_W-1:0] rhs_limit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rhs_valid_r <= 1'b0;
+    end else begin
+      rhs_valid_r <= stage_r[C_RHS-1] && meta_line_r[C_RHS-1].dir == DIR_DL;
+    end
+  end
+
+  assign rhs_limit = spread_limit(fma_result);
+  assign spread_weak = rhs_valid_r && meta_line_r[C_RHS].live && !meta_line_r[C_RHS].dead_layer
+      && spread_line_r[C_RHS] > rhs_limit;
 
   // Factor split into significand and exponent, held until the SINR is out
   localparam int C_SPLIT = C_FACTOR + SFU_LAT;
@@ -377,25 +452,12 @@ module lm_wbuild_factor
     end
   end
 
-  // Downlink record value, cvt(Pw) scaled exactly by 2^value_exp, flushed below 2^-126
+  // Downlink record value
   meta_t meta_out;
-  logic [FP_W-2:0] power;
-  logic signed [VEXP_W-1:0] value_biased;
   logic [FP_W-1:0] value_dl;
 
   assign meta_out = meta_line_r[C_OUT];
-  assign power = power_line_r[C_OUT][FP_W-2:0];
-  assign value_biased = VEXP_W'(power[FP_W-2-:EXP_W]) + VEXP_W'(meta_out.value_exp);
-
-  always_comb begin
-    if (power[FP_W-2-:EXP_W] == '0 || value_biased <= 0) begin
-      value_dl = '0;
-    end else if (value_biased >= VEXP_W'(EXP_MAX)) begin
-      value_dl = FP_INF;
-    end else begin
-      value_dl = {1'b0, value_biased[EXP_W-1:0], power[FRAC_W-1:0]};
-    end
-  end
+  assign value_dl = scaled_power(power_line_r[C_OUT][FP_W-2:0], meta_out.value_exp);
 
   // Output
   fac_t fac_in;
@@ -404,12 +466,13 @@ module lm_wbuild_factor
   logic fifo_ready;
   logic [PENDING_W-1:0] fifo_count;
 
-  assign keep = meta_out.live && !meta_out.weak_layer;
+  assign keep = meta_out.live && !meta_out.weak_layer && !meta_out.dead_layer;
 
   always_comb begin
     fac_in.last = meta_out.last;
     fac_in.layer = meta_out.layer;
     fac_in.weak_layer = meta_out.weak_layer;
+    fac_in.dead_layer = meta_out.dead_layer;
     fac_in.mant = keep ? mant_line_r[C_OUT] : '0;
     fac_in.exp = keep ? exp_line_r[C_OUT] : '0;
     if (!keep) begin
@@ -442,6 +505,7 @@ module lm_wbuild_factor
   assign o_fac_mant = fac_out.mant;
   assign o_fac_exp = fac_out.exp;
   assign o_fac_weak = fac_out.weak_layer;
+  assign o_fac_dead = fac_out.dead_layer;
   assign o_fac_value = fac_out.value;
 
   // Assertions
@@ -475,7 +539,7 @@ module lm_wbuild_factor
 
   a_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(fma_den && fma_sinr) && !(sfu_rden && sfu_factor))
+      !(fma_den && fma_sinr) && !(fma_rhs && fma_sinr) && !(sfu_rden && sfu_factor))
   else $error("lm_wbuild_factor: two issues in one FMA or SFU slot");
 `endif
 

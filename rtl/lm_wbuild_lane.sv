@@ -1,10 +1,11 @@
 // One layer of lm_wbuild post-processing
 //
-// Lane k holds column k of G^-1 for two blocks and owns one FMA. The controller drives every
-// lane with the same operation each cycle, so the lanes run in lockstep and only their data
-// differ. Each component of row k of R (uplink) or column k of C (downlink) is formed twice,
-// once to find its largest exponent and once more to convert it to the hi and lo components of
-// the block floating-point operand in two stages.
+// Lane k holds column k of G^-1 for two blocks and owns one FMA for the passes. The controller
+// drives every lane with the same operation each cycle, so the lanes run in lockstep and only
+// their data differ. Each component of row k of R (uplink) or column k of C (downlink) is formed
+// twice, once to find its largest exponent and once more to convert it to the hi and lo
+// components of the block floating-point operand in two stages. A second FMA forms the spread
+// S_k of a downlink column.
 module lm_wbuild_lane
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -40,7 +41,18 @@ module lm_wbuild_lane
     input logic            i_sfu_wen,
     input logic [FP_W-1:0] i_sfu_y,
 
+    // Downlink spread chain
+    input logic            i_chain_load,
+    input logic            i_chain_op,
+    input logic            i_chain_first,
+    input logic            i_chain_im,
+    input logic [FP_W-1:0] i_chain_w,
+    input logic            i_spread_op,
+    input logic            i_spread_wen,
+
     output logic [    FP_W-1:0] o_diag,
+    output logic [    FP_W-1:0] o_gdiag,
+    output logic [    FP_W-1:0] o_spread,
     output logic                o_nonzero,
     output logic [   EXP_W-1:0] o_exp_max,
     output logic [SAMPLE_W-1:0] o_hi,
@@ -236,8 +248,57 @@ module lm_wbuild_lane
     end
   end
 
+  // Spread chain: S_k = fma(w_j, |Ginv[j][k].re|, S_k), then the same with .im, and S_k^2 at the
+  // end. The FMA result goes straight back to the addend, so one step takes FMA_LAT cycles.
+  logic [FP_W-2:0] chain_re_r, chain_im_r;
+  logic [FP_W-1:0] gdiag_r, spread_r;
+  logic chain_valid;
+  logic [FP_W-1:0] chain_a, chain_b, chain_c;
+  logic chain_out_valid;
+  logic [FP_W-1:0] chain_result;
+
+  always_ff @(posedge i_clk) begin
+    if (i_chain_load) begin
+      chain_re_r <= col_rdata.re[FP_W-2:0];
+      chain_im_r <= col_rdata.im[FP_W-2:0];
+    end
+    if (i_op == OP_DIAG) begin
+      gdiag_r <= col_rdata.re;
+    end
+    if (i_spread_wen) begin
+      spread_r <= chain_result;
+    end
+  end
+
+  assign chain_valid = i_chain_op || i_spread_op;
+
+  always_comb begin
+    if (i_spread_op) begin
+      chain_a = chain_result;
+      chain_b = chain_result;
+      chain_c = FP_NEG_ZERO;
+    end else begin
+      chain_a = i_chain_w;
+      chain_b = {1'b0, i_chain_im ? chain_im_r : chain_re_r};
+      chain_c = i_chain_first ? '0 : chain_result;
+    end
+  end
+
+  lm_fp32_fma u_chain_fma (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (chain_valid),
+      .i_a     (chain_a),
+      .i_b     (chain_b),
+      .i_c     (chain_c),
+      .o_valid (chain_out_valid),
+      .o_result(chain_result)
+  );
+
   // Outputs
   assign o_diag = diag_r;
+  assign o_gdiag = gdiag_r;
+  assign o_spread = spread_r;
   assign o_nonzero = nonzero_r;
   assign o_exp_max = exp_max_r;
   assign o_hi = hi_r;
@@ -248,6 +309,11 @@ module lm_wbuild_lane
   a_result_with_writeback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_writeback_op != OP_NONE |-> fma_valid)
   else $error("lm_wbuild_lane %0d: writeback without an FMA result", LANE);
+
+  a_chain_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_chain_op && !i_chain_first) || i_spread_op || i_spread_wen |-> chain_out_valid)
+  else $error("lm_wbuild_lane %0d: spread step without the previous result", LANE);
 `endif
 
 endmodule

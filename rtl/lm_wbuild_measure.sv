@@ -49,6 +49,9 @@ module lm_wbuild_measure
     output logic signed [DIAG_W-1:0] o_meas_diag_im,
     output logic        [INTF_W-1:0] o_meas_intf,
     output logic        [ POW_W-1:0] o_meas_pow,
+    output logic                     o_meas_faint,
+    output logic        [  FP_W-1:0] o_meas_spread,
+    output logic        [  FP_W-1:0] o_meas_gdiag,
 
     // H slot release of a measured uplink block
     output logic               o_slot_free_valid,
@@ -300,6 +303,9 @@ module lm_wbuild_measure
     feed_in.live = blk_r.live;
     feed_in.value_exp = uplink ? '0 : value_exp;
     feed_in.power = uplink ? '0 : power_r;
+    feed_in.faint = uplink ? '0 : blk_r.faint;
+    feed_in.spread = uplink ? '0 : blk_r.spread;
+    feed_in.gdiag = uplink ? '0 : blk_r.gdiag;
   end
 
   assign feed_push = state_r == M_START && blk_r.built && uplink && feed_ready
@@ -341,6 +347,9 @@ module lm_wbuild_measure
   assign o_meas_diag_im = feed_uplink ? i_sum_diag_im : '0;
   assign o_meas_intf = feed_uplink ? i_sum_intf : '0;
   assign o_meas_pow = feed_uplink ? i_sum_norm : feed_head.power[layer];
+  assign o_meas_faint = feed_head.faint[layer];
+  assign o_meas_spread = feed_head.spread[layer];
+  assign o_meas_gdiag = feed_head.gdiag[layer];
   assign meas_take = o_meas_valid && i_meas_ready;
   assign feed_pop = meas_take && o_meas_last;
 

@@ -49,10 +49,13 @@ package lm_wbuild_pkg;
     logic [AXI_ADDR_W-1:0] rec_base;
   } wb_ctx_t;
 
-  // Per-block results of post-processing
+  // Per-block results of post-processing. On the downlink spread is S_k^2 and gdiag is
+  // Ginv[k][k].re, both FP32, for the test of the FP32 inverse.
   typedef struct packed {
     logic [K_MAX-1:0]            nonzero;
     logic [K_MAX-1:0][EXP_W-1:0] exp_max;
+    logic [K_MAX-1:0][FP_W-1:0]  spread;
+    logic [K_MAX-1:0][FP_W-1:0]  gdiag;
   } wb_post_t;
 
   // Post-processing program, as load cycles after the start of the block. The downlink first
@@ -66,7 +69,23 @@ package lm_wbuild_pkg;
   localparam int POST_TAIL = 2 * R_OPS - 1 + DEP + CONV_LAT + 2;
   localparam int T_POST_END_UL = T_SCAN_UL + POST_TAIL;
   localparam int T_POST_END_DL = T_SCAN_DL + POST_TAIL;
-  localparam int POST_T_W = $clog2(T_POST_END_DL + 2);
+
+  // Downlink spread chain. Each lane runs S_k = fma(w_j, |Ginv[j][k]|, S_k) over j, re before im,
+  // on an FMA of its own that takes its sum straight back. Column entry j is read at T_CHAIN + j
+  // CHAIN_STEP, and a scan or scale op that meets the read waits a cycle. S_k^2 follows the last
+  // step.
+  localparam int T_CHAIN = 1;
+  localparam int CHAIN_STEP = 2 * FMA_LAT;
+  localparam int T_BOUND_END = T_CHAIN + K_MAX * CHAIN_STEP + 2 + FMA_LAT + 1;
+  localparam int POST_END_MAX = T_POST_END_DL + K_MAX > T_BOUND_END ? T_POST_END_DL + K_MAX
+      : T_BOUND_END;
+  localparam int POST_T_W = $clog2(POST_END_MAX + 2);
+
+  // Built-column test: fewest significant bits of a live downlink column before its shift Z_k
+  localparam int DL_COL_BITS = 7;
+
+  // FP32 inverse test: largest S_k^2 against g_k times the column power, DL_SPREAD_MAX = 2^36
+  localparam int DL_SPREAD_EXP = 36;
 
   // H store read as the stages see it, one cycle longer than the store because lm_wbuild registers
   // the merged read port
@@ -114,6 +133,9 @@ package lm_wbuild_pkg;
     logic [K_MAX-1:0]               live;
     logic [K_MAX-1:0][ZSHIFT_W-1:0] z;
     logic [K_MAX-1:0][EXP_W-1:0]    exp_max;
+    logic [K_MAX-1:0]               faint;
+    logic [K_MAX-1:0][FP_W-1:0]     spread;
+    logic [K_MAX-1:0][FP_W-1:0]     gdiag;
   } wb_blk_t;
 
   // What the factor stage needs of a measured block beyond the probe's sums
@@ -125,6 +147,9 @@ package lm_wbuild_pkg;
     logic [K_MAX-1:0]             live;
     logic [K_MAX-1:0][VEXP_W-1:0] value_exp;
     logic [K_MAX-1:0][POW_W-1:0]  power;
+    logic [K_MAX-1:0]             faint;
+    logic [K_MAX-1:0][FP_W-1:0]   spread;
+    logic [K_MAX-1:0][FP_W-1:0]   gdiag;
   } wb_feed_t;
 
 endpackage

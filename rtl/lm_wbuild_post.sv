@@ -5,7 +5,9 @@
 // the same operation each cycle, lane k working on output layer k. The uplink row is G^-1 as it
 // is, the downlink column is first scaled by rsqrt of its diagonal through the SFU. Two passes
 // follow over each row or column, the first for its largest exponent and the second for the hi
-// and lo operand words.
+// and lo operand words. A downlink block also runs the spread chain of its columns on a second
+// FMA per lane, which reads one column entry every CHAIN_STEP cycles and holds the passes up for
+// a cycle where a read meets them.
 module lm_wbuild_post
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -22,6 +24,11 @@ module lm_wbuild_post
     input  logic      i_inv_last,
     input  blk_info_t i_inv_info,
     input  cplx_fp_t  i_inv_data,
+
+    // Column weights w_j of a downlink block
+    input  logic                       i_w_valid,
+    output logic                       o_w_take,
+    input  logic [K_MAX-1:0][FP_W-1:0] i_w,
 
     // Operand store writes and bank release
     output logic                      o_operand_wen,
@@ -54,7 +61,9 @@ module lm_wbuild_post
   logic [OPERAND_BANKS-1:0] operand_busy_r;
   logic post_operand_next_r;
 
-  assign post_start = in_full && !post_busy_r && !operand_busy_r[post_operand_next_r];
+  assign post_start = in_full && !post_busy_r && !operand_busy_r[post_operand_next_r]
+      && (in_ctx.dir == DIR_UL || i_w_valid);
+  assign o_w_take = post_start && in_ctx.dir == DIR_DL;
 
   lm_wbuild_input u_input (
       .i_clk            (i_clk),
@@ -87,11 +96,13 @@ module lm_wbuild_post
   logic post_operand_r;
   logic post_done;
   logic uplink;
+  logic [KIDX_W:0] gaps_r;
 
   assign uplink = post_ctx_r.dir == DIR_UL;
   assign scan_t = POST_T_W'(uplink ? T_SCAN_UL : T_SCAN_DL);
-  assign end_t = POST_T_W'(uplink ? T_POST_END_UL : T_POST_END_DL);
-  assign post_done = post_busy_r && post_t_r >= end_t;
+  assign end_t = uplink ? POST_T_W'(T_POST_END_UL) : POST_T_W'(T_POST_END_DL) + POST_T_W'(gaps_r);
+  assign post_done = post_busy_r && post_t_r >= end_t
+      && (uplink || post_t_r >= POST_T_W'(T_BOUND_END));
   assign post_to_build = post_done && i_blk_ready;
   assign load_t = post_t_r + 1'b1;
 
@@ -121,30 +132,92 @@ module lm_wbuild_post
     end
   end
 
+  logic [K_MAX-1:0][FP_W-1:0] w_r;
+
   always_ff @(posedge i_clk) begin
     if (post_start) begin
       post_ctx_r <= in_ctx;
       post_bank_r <= in_bank;
       post_operand_r <= post_operand_next_r;
+      w_r <= i_w;
     end
   end
 
-  // Program decode, one cycle ahead of the load
+  // Spread chain of the downlink: column entry j is read at T_CHAIN + j CHAIN_STEP, its re step
+  // issues two cycles later and its im step FMA_LAT after that. S_k^2 follows the last step.
+  localparam int CHAIN_PHASE_W = $clog2(CHAIN_STEP);
+  localparam int CHAIN_IM = 2 + FMA_LAT;
+
+  logic chain_run;
+  logic [CHAIN_PHASE_W-1:0] chain_phase_r;
+  logic [KIDX_W:0] chain_index_r;
+  logic chain_read;
+  logic chain_load_r;
+  logic chain_steps;
+  logic chain_op;
+  logic chain_first;
+  logic chain_im;
+  logic spread_op;
+  logic spread_wen;
+  logic [FP_W-1:0] chain_w_r;
+
+  assign chain_run = post_busy_r && !uplink && post_t_r >= POST_T_W'(T_CHAIN);
+  assign chain_steps = chain_index_r < (KIDX_W + 1)'(K_MAX);
+  assign chain_read = chain_run && chain_steps && chain_phase_r == '0;
+  assign chain_op = chain_run && chain_steps
+      && (chain_phase_r == CHAIN_PHASE_W'(2) || chain_phase_r == CHAIN_PHASE_W'(CHAIN_IM));
+  assign chain_first = chain_index_r == '0 && chain_phase_r == CHAIN_PHASE_W'(2);
+  assign chain_im = chain_phase_r == CHAIN_PHASE_W'(CHAIN_IM);
+  assign spread_op = chain_run && !chain_steps && chain_phase_r == CHAIN_PHASE_W'(2);
+  assign spread_wen = chain_run && !chain_steps && chain_phase_r == CHAIN_PHASE_W'(CHAIN_IM);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_phase_r <= '0;
+      chain_index_r <= '0;
+      chain_load_r  <= 1'b0;
+    end else begin
+      chain_load_r <= chain_read;
+      if (post_start) begin
+        chain_phase_r <= '0;
+        chain_index_r <= '0;
+      end else if (chain_run && (chain_steps || chain_phase_r != CHAIN_PHASE_W'(CHAIN_STEP - 1))) begin
+        if (chain_phase_r == CHAIN_PHASE_W'(CHAIN_STEP - 1)) begin
+          chain_phase_r <= '0;
+          chain_index_r <= chain_index_r + 1'b1;
+        end else begin
+          chain_phase_r <= chain_phase_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (chain_read) chain_w_r <= w_r[chain_index_r[KIDX_W-1:0]];
+  end
+
+  // Program decode, one cycle ahead of the load. A chain read takes the column stores, so a pass
+  // op that meets it waits a cycle and the end of the program moves by one.
   logic diag_issue;
   logic r_issue;
+  logic r_want;
   logic r_scan;
 
   assign diag_issue = post_busy_r && !uplink && load_t == POST_T_W'(T_DIAG);
   assign r_scan = r_count_r < R_COUNT_W'(R_OPS);
-  assign r_issue = post_busy_r && load_t >= scan_t && r_count_r != R_COUNT_W'(2 * R_OPS);
+  assign r_want = post_busy_r && load_t >= scan_t && r_count_r != R_COUNT_W'(2 * R_OPS);
+  assign r_issue = r_want && !chain_read;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_count_r <= '0;
+      gaps_r <= '0;
     end else if (post_start) begin
       r_count_r <= '0;
-    end else if (r_issue) begin
-      r_count_r <= r_count_r + 1'b1;
+      gaps_r <= '0;
+    end else begin
+      if (r_issue) r_count_r <= r_count_r + 1'b1;
+      if (r_want && chain_read) gaps_r <= gaps_r + 1'b1;
     end
   end
 
@@ -153,8 +226,10 @@ module lm_wbuild_post
   logic part_r;
   logic [KIDX_W-1:0] index_r;
   logic [KIDX_W-1:0] r_index;
+  logic [KIDX_W-1:0] read_index;
 
   assign r_index = r_count_r[KIDX_W:1];
+  assign read_index = chain_read ? chain_index_r[KIDX_W-1:0] : r_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,6 +316,8 @@ module lm_wbuild_post
   logic [K_MAX-1:0] lane_nonzero;
   logic [K_MAX-1:0][EXP_W-1:0] lane_exp_max;
   logic [K_MAX-1:0][SAMPLE_W-1:0] lane_hi, lane_lo;
+  logic [K_MAX-1:0][FP_W-1:0] lane_gdiag;
+  logic [K_MAX-1:0][FP_W-1:0] lane_spread;
 
   assign zero_block = post_ctx_r.info.failed || post_ctx_r.info.poison;
 
@@ -255,9 +332,9 @@ module lm_wbuild_post
         .i_col_wen     (col_wen[n]),
         .i_col_waddr   (col_waddr[n]),
         .i_col_wdata   (col_wdata[n]),
-        .i_col_ren     (r_issue || diag_issue),
+        .i_col_ren     (r_issue || diag_issue || chain_read),
         .i_col_rbank   (post_bank_r),
-        .i_col_rindex  (r_index),
+        .i_col_rindex  (read_index),
         .i_col_rdiag   (diag_issue),
         .i_op          (op_r),
         .i_part        (part_r),
@@ -268,7 +345,16 @@ module lm_wbuild_post
         .i_post_start  (post_start),
         .i_sfu_wen     (sfu_out_valid && sfu_out_lane == KIDX_W'(n)),
         .i_sfu_y       (sfu_y),
+        .i_chain_load  (chain_load_r),
+        .i_chain_op    (chain_op),
+        .i_chain_first (chain_first),
+        .i_chain_im    (chain_im),
+        .i_chain_w     (chain_w_r),
+        .i_spread_op   (spread_op),
+        .i_spread_wen  (spread_wen),
         .o_diag        (lane_diag[n]),
+        .o_gdiag       (lane_gdiag[n]),
+        .o_spread      (lane_spread[n]),
         .o_nonzero     (lane_nonzero[n]),
         .o_exp_max     (lane_exp_max[n]),
         .o_hi          (lane_hi[n]),
@@ -360,6 +446,8 @@ module lm_wbuild_post
   assign o_blk_operand_bank = post_operand_r;
   assign o_blk_post.nonzero = lane_nonzero;
   assign o_blk_post.exp_max = lane_exp_max;
+  assign o_blk_post.spread = lane_spread;
+  assign o_blk_post.gdiag = lane_gdiag;
 
   // Assertions
   if (T_DIAG >= T_SCAN_DL || T_SFU + K_MAX - 1 + SFU_USE > T_SCAN_DL) begin : g_bad_schedule
@@ -367,6 +455,15 @@ module lm_wbuild_post
   end
 
 `ifndef SYNTHESIS
+  a_chain_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      post_done && !uplink |-> !chain_steps && chain_phase_r > CHAIN_PHASE_W'(CHAIN_IM))
+  else $error("lm_wbuild_post: downlink block left before its spread chain");
+
+  a_chain_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_read |-> !diag_issue && !r_issue)
+  else $error("lm_wbuild_post: chain read meets another column read");
+
   a_scan_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       post_done |-> r_count_r == R_COUNT_W'(2 * R_OPS))

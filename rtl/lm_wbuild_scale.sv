@@ -29,6 +29,7 @@ module lm_wbuild_scale
     input  logic        [      23:0] i_fac_mant,
     input  logic signed [FEXP_W-1:0] i_fac_exp,
     input  logic                     i_fac_weak,
+    input  logic                     i_fac_dead,
     input  logic        [  FP_W-1:0] i_fac_value,
 
     // Hold RAM
@@ -101,6 +102,7 @@ module lm_wbuild_scale
   logic [K_MAX-1:0][FMANT_W-1:0] mant_r;
   logic [K_MAX-1:0][FEXP_W-1:0] exp_r;
   logic [K_MAX-1:0] weak_r;
+  logic [K_MAX-1:0] dead_r;
   logic [K_MAX-1:0][FP_W-1:0] value_r;
   logic fac_take;
 
@@ -112,21 +114,23 @@ module lm_wbuild_scale
       mant_r  <= '0;
       exp_r   <= '0;
       weak_r  <= '0;
+      dead_r  <= '0;
       value_r <= '0;
     end else if (fac_take) begin
       mant_r[i_fac_layer]  <= i_fac_mant;
       exp_r[i_fac_layer]   <= i_fac_exp;
       weak_r[i_fac_layer]  <= i_fac_weak;
+      dead_r[i_fac_layer]  <= i_fac_dead;
       value_r[i_fac_layer] <= i_fac_value;
     end
   end
 
-  // A downlink layer without a factor had zero column power, which makes it dead rather than weak
+  // A downlink layer with zero column power is dead rather than weak
   logic [K_MAX-1:0] weak_mask;
   logic [K_MAX-1:0] unpowered_mask;
 
-  assign weak_mask = uplink ? weak_r : '0;
-  assign unpowered_mask = uplink ? '0 : weak_r;
+  assign weak_mask = weak_r;
+  assign unpowered_mask = dead_r;
 
   // Exponents: Xmax over the layers with a factor, each layer's realignment to it, base_exp.
   // A select of a packed array is unsigned even when the array is declared signed, so we read
@@ -434,7 +438,10 @@ module lm_wbuild_scale
   assign o_exit_data   = record;
 
   logic unused_blk;
-  assign unused_blk = ^{ctx.alg, ctx.noise_var, ctx.reg_term, ctx.k, blk_r.live, blk_r.exp_max};
+  assign unused_blk = ^{
+    ctx.alg, ctx.noise_var, ctx.reg_term, ctx.k, blk_r.live, blk_r.exp_max, blk_r.faint, blk_r.spread,
+    blk_r.gdiag
+  };
 
   // Assertions
 `ifndef SYNTHESIS
@@ -463,13 +470,18 @@ module lm_wbuild_scale
 
   a_factor_of_excluded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fac_take && (i_fac_weak || !blk_r.live[i_fac_layer]) |-> i_fac_mant == '0)
+      fac_take && (i_fac_weak || i_fac_dead || !blk_r.live[i_fac_layer]) |-> i_fac_mant == '0)
   else $error("lm_wbuild_scale: factor for an excluded layer");
 
   a_weak_only_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fac_take && i_fac_weak |-> blk_r.live[i_fac_layer])
-  else $error("lm_wbuild_scale: weak bit for a layer that is not live");
+      fac_take && (i_fac_weak || i_fac_dead) |-> blk_r.live[i_fac_layer])
+  else $error("lm_wbuild_scale: weak or dead bit for a layer that is not live");
+
+  a_dead_downlink :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fac_take && i_fac_dead |-> !uplink && !i_fac_weak)
+  else $error("lm_wbuild_scale: measured dead layer on the uplink or also weak");
 
   a_uplink_unit_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -41,6 +41,17 @@ module tb_lm_wbuild;
     output int unsigned gain[K_MAX]
   );
 
+  import "DPI-C" function void tb_wb_model_tests(
+    input shortint h[H_SIZE],
+    input int m,
+    input int k,
+    input int alg,
+    input int unsigned noise_var,
+    input int unsigned reg_term,
+    output int unsigned bits_mask,
+    output int unsigned spread_mask
+  );
+
   // Clock, reset, cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -206,6 +217,8 @@ module tb_lm_wbuild;
   int unsigned blk_value[MAX_BLOCKS][K_MAX];
   int unsigned blk_weak[MAX_BLOCKS];
   int unsigned blk_unpowered[MAX_BLOCKS];
+  int unsigned blk_bits_fail[MAX_BLOCKS];
+  int unsigned blk_spread_fail[MAX_BLOCKS];
   shortint blk_words[MAX_BLOCKS][WORD_SIZE];
   byte unsigned blk_shift[MAX_BLOCKS][M_MAX];
   byte blk_base[MAX_BLOCKS][K_MAX];
@@ -358,37 +371,39 @@ module tb_lm_wbuild;
     $fatal(1, "no faint copy found that leaves layer 1 excluded");
   endtask
 
-  // Layer 1 an exact copy of layer 2 over 256: search H for which the model gives the copy a
-  // factor of exactly 1.0 (Xmax = 0) beside live layers of negative exponent
-  task automatic find_unit_factor_h(inout shortint h[H_SIZE], input int m, input int k,
-                                    input dir_e dir, input alg_e alg, input int unsigned noise_var,
-                                    input int unsigned reg_term);
-    int unsigned ginv[TRI*2];
-    shortint hi[OPD_SIZE];
-    shortint lo[OPD_SIZE];
-    int e[K_MAX];
-    int unsigned value[K_MAX];
-    shortint words[WORD_SIZE];
-    byte unsigned shift[M_MAX];
-    byte base_exp[K_MAX];
-    int unsigned gain[K_MAX];
-    int s, retries, failed;
-    int unsigned dead, weak_mask, unpowered;
+  // Layer 1 an exact copy of layer 0 over a divisor, the other layers random: search amplitudes
+  // and copies for a downlink block that the model treats as wanted. Outcome 0 is a copy at its
+  // first attempt that only the built-column test excludes, 1 one that only the spread test
+  // excludes, and 2 a copy rescued by one retry and kept.
+  task automatic find_copy_h(inout shortint h[H_SIZE], input int m, input int k, input alg_e alg,
+                             input int unsigned noise_var, input int unsigned reg_term,
+                             input int outcome);
+    int unsigned excluded, bits_mask, spread_mask;
+    int retries, failed;
+    int divisor, amplitude;
     for (int trial = 0; trial < 400; trial++) begin
+      divisor   = outcome == 2 ? 16 : 1 << rnd_range(0, 10);
+      amplitude = 1 << rnd_range(4, 14);
+      if (amplitude < divisor) amplitude = divisor;
       for (int a = 0; a < m; a++) begin
         for (int c = 0; c < 2; c++) begin
           int base;
-          base = rnd_range(-127, 127);
+          base = rnd_range(-(amplitude / divisor), amplitude / divisor);
+          h[(a*K_MAX)*2+c] = shortint'(divisor * base);
           h[(a*K_MAX+1)*2+c] = shortint'(base);
-          h[(a*K_MAX+2)*2+c] = shortint'(256 * base);
+          for (int j = 2; j < k; j++) begin
+            h[(a*K_MAX+j)*2+c] = shortint'(rnd_range(-amplitude, amplitude));
+          end
         end
       end
-      tb_wb_model_block(h, m, k, int'(dir), int'(alg), noise_var, reg_term, 0, ginv, s, dead,
-                        retries, failed, hi, lo, e, value, weak_mask, unpowered, words, shift,
-                        base_exp, gain);
-      if (failed == 0 && base_exp[0] == 8'sd23 && $countones(dead | unpowered) <= k - 2) return;
+      model_probe(h, m, k, DIR_DL, alg, noise_var, reg_term, excluded, retries, failed);
+      if (failed != 0) continue;
+      tb_wb_model_tests(h, m, k, int'(alg), noise_var, reg_term, bits_mask, spread_mask);
+      if (outcome == 0 && retries == 0 && bits_mask[1] && !spread_mask[1]) return;
+      if (outcome == 1 && retries == 0 && spread_mask[1] && !bits_mask[1]) return;
+      if (outcome == 2 && retries == 1 && !excluded[1] && excluded == 0) return;
     end
-    $fatal(1, "no faint copy found with a unit factor");
+    $fatal(1, "no copy found for outcome %0d", outcome);
   endtask
 
   // One block: H, the model's view of it, its place in the job
@@ -461,10 +476,10 @@ module tb_lm_wbuild;
                         job_load[job].reg_term);
     end
 
-    // Kind 10: a faint copy whose factor is exactly 1.0
-    if (kind == 10) begin
-      find_unit_factor_h(h, m, k, job_cfg[job].dir, job_cfg[job].alg, job_load[job].noise_var,
-                         job_load[job].reg_term);
+    // Kinds 10 to 12: downlink copies for the column tests
+    if (kind >= 10 && kind <= 12) begin
+      find_copy_h(h, m, k, job_cfg[job].alg, job_load[job].noise_var, job_load[job].reg_term,
+                  kind - 10);
     end
 
     tb_wb_model_block(h, m, k, int'(job_cfg[job].dir), int'(job_cfg[job].alg),
@@ -507,10 +522,16 @@ module tb_lm_wbuild;
     blk_value[b] = value;
     blk_weak[b] = weak_mask;
     blk_unpowered[b] = unpowered;
+    blk_bits_fail[b] = 0;
+    blk_spread_fail[b] = 0;
+    if (job_cfg[job].dir == DIR_DL && !poison) begin
+      tb_wb_model_tests(h, m, k, int'(job_cfg[job].alg), job_load[job].noise_var,
+                        job_load[job].reg_term, blk_bits_fail[b], blk_spread_fail[b]);
+    end
     blk_words[b] = words;
     blk_shift[b] = shift;
-    blk_base[b] = base_exp;
-    blk_gain[b] = gain;
+    blk_base[b]  = base_exp;
+    blk_gain[b]  = gain;
     nblocks++;
   endtask
 
@@ -691,13 +712,13 @@ module tb_lm_wbuild;
               1, 3), $unsigned(rnd_range(1, 300000)), $unsigned(rnd_range(0, 300000)), 0, rnd_range(
               100, 20000), -1, -1, -1, 1'b1);
     end
-    // Downlink RZF with a faint copy that leaves column 1 with zero power, which now happens only
-    // in the known weakness of faint copies under light RZF (model_dl_faint_rzf_direction)
+    // Downlink RZF with a faint copy that leaves column 1 weak or with zero power
     add_job(DIR_DL, ALG_RZF, 8, 2, 1, 6, 32'd0, 32'd5000, 9, 20000, -1, -1, -1, 1'b1);
-    // Downlink RZF, M = 48 and K = 4, with a faint copy that passes at once and measures a column
-    // power of 1, so its factor exponent of 0 is the largest of the block. The other layers are
-    // kept small, near 1000, because the copy then rarely comes out with no power at all.
-    add_job(DIR_DL, ALG_RZF, 48, 4, 1, 2, 32'd0, 32'd8, 10, 1000, -1, -1, -1, 1'b1);
+    // Downlink copies under light RZF that only one of the column tests excludes, and copies over
+    // 16 under ZF that the first retry rescues and that stay live
+    add_job(DIR_DL, ALG_RZF, 16, 3, 1, 3, 32'd0, 32'd64, 10, 0, -1, -1, -1, 1'b1);
+    add_job(DIR_DL, ALG_RZF, 32, 4, 1, 3, 32'd0, 32'd64, 11, 0, -1, -1, -1, 1'b1);
+    add_job(DIR_DL, ALG_ZF, 64, 2, 1, 3, 32'd100, 32'd0, 12, 0, -1, -1, -1, 1'b1);
     for (int j = njobs; j < JOBS; j++) begin
       job_cfg[j]  = '0;
       job_load[j] = '0;
@@ -1320,7 +1341,7 @@ module tb_lm_wbuild;
   task automatic check_coverage();
     int retried1, retried2, failed, poisoned, cancelled, kept_before_cancel;
     int weak_ul, unpowered_dl, dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps;
-    int k1, k16, m8, m64, unit_factor_dl;
+    int k1, k16, m8, m64, weak_dl_bits, weak_dl_spread, rescued_dl;
     retried1 = 0;
     retried2 = 0;
     failed = 0;
@@ -1339,7 +1360,9 @@ module tb_lm_wbuild;
     k16 = 0;
     m8 = 0;
     m64 = 0;
-    unit_factor_dl = 0;
+    weak_dl_bits = 0;
+    weak_dl_spread = 0;
+    rescued_dl = 0;
     for (int b = 0; b < nblocks; b++) begin
       bit uplink;
       int live_layers;
@@ -1368,15 +1391,20 @@ module tb_lm_wbuild;
       if (job_cfg[blk_job[b]].k == 16) k16++;
       if (job_cfg[blk_job[b]].m == 8) m8++;
       if (job_cfg[blk_job[b]].m == 64) m64++;
-      live_layers = int'(job_cfg[blk_job[b]].k) - $countones(blk_dead[b] | blk_unpowered[b]);
-      if (!uplink && !blk_poison[b] && blk_failed[b] == 0 && blk_base[b][0] == 8'sd23
-          && live_layers >= 2)
-        unit_factor_dl++;
+      live_layers = int'(job_cfg[blk_job[b]].k) -
+          $countones(blk_dead[b] | blk_unpowered[b] | blk_weak[b]);
+      if (!uplink && (blk_weak[b] & blk_bits_fail[b]) != 0 && live_layers >= 1) weak_dl_bits++;
+      if (!uplink && (blk_weak[b] & blk_spread_fail[b] & ~blk_bits_fail[b]) != 0 && live_layers >= 1)
+        weak_dl_spread++;
+      if (!uplink && !blk_poison[b] && blk_failed[b] == 0 && blk_retries[b] == 1 && blk_weak[b] == 0
+          && blk_unpowered[b] == 0)
+        rescued_dl++;
     end
     $display(
-        "coverage: retried once %0d, twice %0d, failed %0d, poisoned %0d, cancelled %0d (%0d kept before), weak UL %0d, zero power DL %0d, dead UL %0d DL %0d, SINR inf %0d, s odd %0d even %0d (%0d binade steps), K=1 %0d, K=16 %0d, M=8 %0d, M=64 %0d, DL unit factor %0d",
+        "coverage: retried once %0d, twice %0d, failed %0d, poisoned %0d, cancelled %0d (%0d kept before), weak UL %0d, zero power DL %0d, dead UL %0d DL %0d, SINR inf %0d, s odd %0d even %0d (%0d binade steps), K=1 %0d, K=16 %0d, M=8 %0d, M=64 %0d, DL weak by bits %0d by spread %0d, DL rescued and kept %0d",
         retried1, retried2, failed, poisoned, cancelled, kept_before_cancel, weak_ul, unpowered_dl,
-        dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps, k1, k16, m8, m64, unit_factor_dl);
+        dead_ul, dead_dl, sinr_inf, odd_s, even_s, binade_steps, k1, k16, m8, m64, weak_dl_bits,
+        weak_dl_spread, rescued_dl);
     $display(
         "coverage: cancelled while waiting for the bank, built %0d, failed or poisoned %0d; after the first write, built %0d, failed or poisoned %0d; blocks in the unit at a cancel, kept %0d, dropped %0d",
         wait_cancel_built, wait_cancel_zero, write_cancel_built, write_cancel_zero, pending_kept,
@@ -1384,7 +1412,7 @@ module tb_lm_wbuild;
     if (retried1 == 0 || retried2 == 0 || failed == 0 || poisoned == 0 || cancelled == 0
         || kept_before_cancel == 0 || weak_ul == 0 || unpowered_dl == 0 || dead_ul == 0 || dead_dl == 0
         || sinr_inf == 0 || odd_s == 0 || even_s == 0 || binade_steps == 0 || k1 == 0 || k16 == 0
-        || m8 == 0 || m64 == 0 || unit_factor_dl == 0 || wait_cancel_built == 0 || wait_cancel_zero < 2
+        || m8 == 0 || m64 == 0 || weak_dl_bits == 0 || weak_dl_spread == 0 || rescued_dl == 0 || wait_cancel_built == 0 || wait_cancel_zero < 2
         || write_cancel_built == 0 || write_cancel_zero == 0 || pending_dropped == 0) begin
       $fatal(1, "a case of the plan did not occur");
     end

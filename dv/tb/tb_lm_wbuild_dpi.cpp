@@ -73,4 +73,63 @@ void tb_wb_model_rows(const short *h, int m, int k, int dir, int alg, unsigned n
   }
 }
 
+// Which live downlink layers of the block fail the built-column test and which the spread test
+void tb_wb_model_tests(const short *h, int m, int k, int alg, unsigned noise_var, unsigned reg_term,
+                       unsigned *bits_mask, unsigned *spread_mask) {
+  const auto *h3 = reinterpret_cast<const int16_t(*)[16][2]>(h);
+  uint32_t a[136][2];
+  uint32_t ginv[136][2];
+  uint32_t dead = 0;
+  int s = 0, retries = 0, failed = 0;
+  lm_model_gram(h3, m, k, alg, noise_var, reg_term, 0, a, &s, &dead);
+  lm_model_chol(a, k, dead, 0, ginv, &retries, &failed);
+
+  int16_t hi[16][16][2];
+  int16_t lo[16][16][2];
+  int e[16];
+  lm_model_post(ginv, k, LM_DIR_DL, s, failed, 0, dead, hi, lo, e);
+  uint32_t live = lm_model_live_mask(k, dead, failed, 0);
+
+  int64_t acc[2][16][32][2];
+  int16_t t[16][64][2];
+  int z[16];
+  lm_model_block_acc(hi, lo, h3, m, k, LM_DIR_DL, acc);
+  lm_model_rows(acc, m, k, live, t, z);
+
+  int64_t diag[16];
+  uint64_t signal[16][2];
+  uint64_t interference[16][2];
+  uint64_t power[16];
+  uint32_t factor[16];
+  uint32_t value[16];
+  uint32_t weak = 0;
+  uint32_t unpowered = 0;
+  lm_model_sums(t, h3, m, k, LM_DIR_DL, live, diag, signal, interference, power);
+  lm_model_factors(diag, signal, interference, power, k, LM_DIR_DL, noise_var, live, z, e, s, factor, value,
+                   &weak, &unpowered);
+
+  int bits[16];
+  uint32_t spread[16];
+  lm_model_column_bits(acc, m, k, live, bits);
+  lm_model_spread(ginv, h3, m, k, s, live, spread);
+  int no_bits[16];
+  uint32_t no_spread[16];
+  for (int layer = 0; layer < 16; ++layer) {
+    no_bits[layer] = 64;
+    no_spread[layer] = 0;
+  }
+  uint32_t factor_copy[16];
+  uint32_t value_copy[16];
+  uint32_t only_bits = 0;
+  uint32_t only_spread = 0;
+  for (int layer = 0; layer < 16; ++layer) {
+    factor_copy[layer] = factor[layer];
+    value_copy[layer] = value[layer];
+  }
+  lm_model_column_tests(bits, no_spread, ginv, k, live, unpowered, factor_copy, value_copy, &only_bits);
+  lm_model_column_tests(no_bits, spread, ginv, k, live, unpowered, factor, value, &only_spread);
+  *bits_mask = only_bits;
+  *spread_mask = only_spread;
+}
+
 }

@@ -22,10 +22,20 @@ module tb_lm_wbuild_factor;
     input longint unsigned intf_lo,
     input longint unsigned intf_hi,
     input longint unsigned pow,
+    input int faint,
+    input int unsigned spread,
+    input int unsigned gdiag,
     output int mant,
     output int exp,
     output int weak_layer,
+    output int dead_layer,
     output int unsigned value
+  );
+
+  import "DPI-C" function int unsigned tb_wbf_spread_limit(
+    input longint unsigned pow,
+    input int value_exp,
+    input int unsigned gdiag
   );
 
   // Clock, reset, cycle count
@@ -50,6 +60,9 @@ module tb_lm_wbuild_factor;
   logic signed [DIAG_W-1:0] meas_diag_im;
   logic        [INTF_W-1:0] meas_intf;
   logic        [ POW_W-1:0] meas_pow;
+  logic                     meas_faint;
+  logic        [  FP_W-1:0] meas_spread;
+  logic        [  FP_W-1:0] meas_gdiag;
   logic                     fac_valid;
   logic                     fac_ready;
   logic                     fac_last;
@@ -57,6 +70,7 @@ module tb_lm_wbuild_factor;
   logic        [      23:0] fac_mant;
   logic signed [       9:0] fac_exp;
   logic                     fac_weak;
+  logic                     fac_dead;
   logic        [  FP_W-1:0] fac_value;
 
   lm_wbuild_factor #(
@@ -78,6 +92,9 @@ module tb_lm_wbuild_factor;
       .i_meas_diag_im  (meas_diag_im),
       .i_meas_intf     (meas_intf),
       .i_meas_pow      (meas_pow),
+      .i_meas_faint    (meas_faint),
+      .i_meas_spread   (meas_spread),
+      .i_meas_gdiag    (meas_gdiag),
       .o_fac_valid     (fac_valid),
       .i_fac_ready     (fac_ready),
       .o_fac_last      (fac_last),
@@ -85,6 +102,7 @@ module tb_lm_wbuild_factor;
       .o_fac_mant      (fac_mant),
       .o_fac_exp       (fac_exp),
       .o_fac_weak      (fac_weak),
+      .o_fac_dead      (fac_dead),
       .o_fac_value     (fac_value)
   );
 
@@ -121,6 +139,7 @@ module tb_lm_wbuild_factor;
     int mant;
     int exp;
     int weak_layer;
+    int dead_layer;
     int unsigned value;
     int taken;
   } expect_t;
@@ -131,6 +150,10 @@ module tb_lm_wbuild_factor;
   int seen_weak = 0;
   int seen_inf = 0;
   int seen_flush = 0;
+  int seen_faint = 0;
+  int seen_spread = 0;
+  int seen_spread_kept = 0;
+  int seen_dead = 0;
   int first_take = -1;
   int first_out = -1;
   int block_done[$];
@@ -143,7 +166,15 @@ module tb_lm_wbuild_factor;
       intf_hi = 64'(meas_intf[INTF_W-1:64]);
       tb_wbf_reference(int'(meas_dir), int'(meas_live), meas_noise_var, int'(meas_value_exp),
                        longint'(meas_diag_re), longint'(meas_diag_im), intf_lo, intf_hi,
-                       longint'(meas_pow), e.mant, e.exp, e.weak_layer, e.value);
+                       longint'(meas_pow), int'(meas_faint), meas_spread, meas_gdiag, e.mant, e.exp,
+                       e.weak_layer, e.dead_layer, e.value);
+      if (meas_live && meas_dir == DIR_DL && meas_pow != 0) begin
+        int unsigned limit;
+        limit = tb_wbf_spread_limit(longint'(meas_pow), int'(meas_value_exp), meas_gdiag);
+        if (meas_faint) seen_faint++;
+        else if (meas_spread > limit) seen_spread++;
+        else if (meas_spread == limit) seen_spread_kept++;
+      end
       e.last  = meas_last;
       e.layer = meas_layer;
       e.taken = cycle;
@@ -156,17 +187,19 @@ module tb_lm_wbuild_factor;
       e = expected.pop_front();
       if (first_out < 0) first_out = cycle;
       if (fac_last !== e.last || fac_layer !== e.layer || fac_mant !== 24'(e.mant)
-          || fac_exp !== 10'(e.exp) || fac_weak !== 1'(e.weak_layer) || fac_value !== e.value) begin
+          || fac_exp !== 10'(e.exp) || fac_weak !== 1'(e.weak_layer)
+          || fac_dead !== 1'(e.dead_layer) || fac_value !== e.value) begin
         if (errors < MAX_REPORTS) begin
           $error(
-              "cycle %0d: layer %0d last %0d mant %06h exp %0d weak %0d value %08h, expected %0d %0d %06h %0d %0d %08h",
-              cycle, fac_layer, fac_last, fac_mant, fac_exp, fac_weak, fac_value, e.layer, e.last,
-              24'(e.mant), e.exp, e.weak_layer, e.value);
+              "cycle %0d: layer %0d last %0d mant %06h exp %0d weak %0d dead %0d value %08h, expected %0d %0d %06h %0d %0d %0d %08h",
+              cycle, fac_layer, fac_last, fac_mant, fac_exp, fac_weak, fac_dead, fac_value,
+              e.layer, e.last, 24'(e.mant), e.exp, e.weak_layer, e.dead_layer, e.value);
         end
         errors++;
       end
       if (fac_last) block_done.push_back(cycle);
       if (e.weak_layer != 0) seen_weak++;
+      if (e.dead_layer != 0) seen_dead++;
       if (e.value == 32'h7f80_0000) seen_inf++;
       if (e.mant != 0 && e.value == 0) seen_flush++;
       checked++;
@@ -185,6 +218,9 @@ module tb_lm_wbuild_factor;
     logic signed [DIAG_W-1:0] diag_im;
     logic [INTF_W-1:0] intf;
     logic [POW_W-1:0] pow;
+    logic faint;
+    logic [FP_W-1:0] spread;
+    logic [FP_W-1:0] gdiag;
   } beat_t;
 
   beat_t beat_queue[$];
@@ -206,6 +242,9 @@ module tb_lm_wbuild_factor;
         meas_diag_im <= beat_queue[0].diag_im;
         meas_intf <= beat_queue[0].intf;
         meas_pow <= beat_queue[0].pow;
+        meas_faint <= beat_queue[0].faint;
+        meas_spread <= beat_queue[0].spread;
+        meas_gdiag <= beat_queue[0].gdiag;
       end else begin
         meas_valid <= 1'b0;
       end
@@ -241,6 +280,25 @@ module tb_lm_wbuild_factor;
     if ($urandom_range(15) == 0) begin
       beat.value_exp = 8'(-128 + $urandom_range(2));
       beat.pow = POW_W'($urandom_range(1, 3));
+    end
+    if ($urandom_range(15) == 0) beat.pow = '0;
+
+    // Downlink column tests: a faint column now and then, and S_k^2 near its limit, one ulp
+    // either side or on it, or anywhere
+    beat.faint = $urandom_range(7) == 0;
+    beat.gdiag = {1'b0, 8'($urandom_range(90, 160)), 23'($urandom())};
+    pick = $urandom_range(4);
+    if (pick < 3) begin
+      beat.spread = tb_wbf_spread_limit(longint'(beat.pow), int'(beat.value_exp), beat.gdiag);
+      if (beat.spread == '0 && pick == 1) begin
+        beat.spread = '0;
+      end else if (beat.spread[FP_W-2-:8] == '0 || beat.spread[FP_W-2-:8] == '1) begin
+        beat.spread = {1'b0, 8'($urandom_range(1, 254)), 23'($urandom())};
+      end else begin
+        beat.spread = beat.spread + FP_W'(pick) - FP_W'(1);
+      end
+    end else begin
+      beat.spread = {1'b0, 8'($urandom_range(1, 254)), 23'($urandom())};
     end
     beat_queue.push_back(beat);
     wait (beat_queue.size() < 2);
@@ -297,15 +355,19 @@ module tb_lm_wbuild_factor;
       $error("a block took %0d cycles in steady state, limit %0d", worst_gap, THROUGHPUT_LIMIT);
       errors++;
     end
-    if (seen_weak == 0 || seen_inf == 0 || seen_flush == 0) begin
-      $error("special cases not reached: %0d weak, %0d infinite, %0d flushed", seen_weak, seen_inf,
-             seen_flush);
+    if (seen_weak == 0 || seen_inf == 0 || seen_flush == 0 || seen_dead == 0 || seen_faint == 0
+        || seen_spread == 0 || seen_spread_kept == 0) begin
+      $error(
+          "special cases not reached: %0d weak, %0d infinite, %0d flushed, %0d dead, %0d faint, %0d over the spread limit, %0d on it",
+          seen_weak, seen_inf, seen_flush, seen_dead, seen_faint, seen_spread, seen_spread_kept);
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors in %0d layers", errors, checked);
     $display("wbfactor: %0d layers checked, latency %0d cycles, %0d cycles per block streaming",
              checked, latency, worst_gap);
-    $display("wbfactor: %0d weak, %0d infinite, %0d flushed", seen_weak, seen_inf, seen_flush);
+    $display(
+        "wbfactor: %0d weak, %0d infinite, %0d flushed, %0d dead, %0d faint, %0d over the spread limit, %0d on it",
+        seen_weak, seen_inf, seen_flush, seen_dead, seen_faint, seen_spread, seen_spread_kept);
     $display("TEST PASSED %s", name);
     $finish;
   end

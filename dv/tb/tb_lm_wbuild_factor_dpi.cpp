@@ -8,6 +8,7 @@ namespace {
 
 const uint32_t kFpNegZero = 0x80000000u;
 const uint32_t kFpInf = 0x7f800000u;
+const uint32_t kSpreadMax = 0x51800000u;
 
 typedef unsigned __int128 u128;
 
@@ -15,13 +16,21 @@ typedef unsigned __int128 u128;
 
 extern "C" {
 
+// Right-hand side of the spread test, mul(mul(g_k, value_k), 2^36)
+unsigned tb_wbf_spread_limit(unsigned long long pow, int value_exp, unsigned gdiag) {
+  uint32_t power = lm::fp_from_wide(pow);
+  uint32_t value = lm::fp_scale_exact(power, value_exp);
+  return lm_fma(lm_fma(gdiag, value, kFpNegZero), kSpreadMax, kFpNegZero);
+}
+
 void tb_wbf_reference(int dir, int live, unsigned noise_var, int value_exp, long long diag_re,
                       long long diag_im, unsigned long long intf_lo,
-                      unsigned long long intf_hi, unsigned long long pow, int *mant, int *exp,
-                      int *weak, unsigned *value) {
+                      unsigned long long intf_hi, unsigned long long pow, int faint, unsigned spread,
+                      unsigned gdiag, int *mant, int *exp, int *weak, int *dead, unsigned *value) {
   *mant = 0;
   *exp = 0;
   *weak = 0;
+  *dead = 0;
   *value = 0;
   if (!live) return;
 
@@ -41,12 +50,17 @@ void tb_wbf_reference(int dir, int live, unsigned noise_var, int value_exp, long
     *value = lm::fp_value(den) > 0.0 ? lm_fma(lm::fp_from_wide(signal), lm_recip(den), kFpNegZero) : kFpInf;
   } else {
     if (pow == 0) {
-      *weak = 1;
+      *dead = 1;
       return;
     }
     uint32_t power = lm::fp_from_wide(pow);
     factor = lm_rsqrt(power);
     *value = lm::fp_scale_exact(power, value_exp);
+    if (faint || lm::fp_value(spread) > lm::fp_value(tb_wbf_spread_limit(pow, value_exp, gdiag))) {
+      *weak = 1;
+      *value = 0;
+      return;
+    }
   }
 
   int factor_exp = static_cast<int>((factor >> 23) & 0xff);

@@ -31,6 +31,17 @@ module tb_lm_wbuild_post;
     output int e[K_MAX]
   );
 
+  import "DPI-C" function void tb_wbp_spread(
+    input shortint h[H_SIZE],
+    input int m,
+    input int k,
+    input int s,
+    input int unsigned live,
+    input int unsigned ginv[TRI*2],
+    output int unsigned w[K_MAX],
+    output int unsigned spread_sq[K_MAX]
+  );
+
   // Clock, reset, cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -58,6 +69,9 @@ module tb_lm_wbuild_post;
   wb_ctx_t blk_ctx;
   wb_post_t blk_post;
   logic blk_operand_bank;
+  logic w_valid = 1'b0;
+  logic w_take;
+  logic [K_MAX-1:0][FP_W-1:0] w_data = '0;
 
   lm_wbuild_post u_dut (
       .i_clk               (clk),
@@ -69,6 +83,9 @@ module tb_lm_wbuild_post;
       .i_inv_last          (inv_last),
       .i_inv_info          (inv_info),
       .i_inv_data          (inv_data),
+      .i_w_valid           (w_valid),
+      .o_w_take            (w_take),
+      .i_w                 (w_data),
       .o_operand_wen       (operand_wen),
       .o_operand_waddr     (operand_waddr),
       .o_operand_wdata     (operand_wdata),
@@ -89,6 +106,14 @@ module tb_lm_wbuild_post;
   blk_info_t blk_info[RANDOM_BLOCKS+STREAM_BLOCKS];
   dir_e blk_dir[RANDOM_BLOCKS+STREAM_BLOCKS];
   int blk_k[RANDOM_BLOCKS+STREAM_BLOCKS];
+  int unsigned blk_w[RANDOM_BLOCKS+STREAM_BLOCKS][K_MAX];
+  int unsigned blk_spread[RANDOM_BLOCKS+STREAM_BLOCKS][K_MAX];
+  int unsigned blk_live[RANDOM_BLOCKS+STREAM_BLOCKS];
+  int spread_checked = 0;
+
+  function automatic int tri_index(input int row, input int col);
+    return row * K_MAX - (row * (row - 1)) / 2 + (col - row);
+  endfunction
 
   task automatic make_block(input int b, input bit full);
     shortint h[H_SIZE];
@@ -142,6 +167,11 @@ module tb_lm_wbuild_post;
     blk_info[b].failed = failed != 0;
     blk_dir[b] = dir;
     blk_k[b] = k;
+    blk_live[b] = 0;
+    for (int j = 0; j < k; j++) begin
+      if (!dead_mask[j] && failed == 0 && poison == 0) blk_live[b][j] = 1'b1;
+    end
+    tb_wbp_spread(h, m, k, s, blk_live[b], blk_ginv[b], blk_w[b], blk_spread[b]);
   endtask
 
   // Operand words, 32 per block in order
@@ -209,6 +239,19 @@ module tb_lm_wbuild_post;
           errors++;
         end
       end
+      if (blk_dir[b] == DIR_DL) begin
+        for (int n = 0; n < K_MAX; n++) begin
+          int unsigned want_gdiag;
+          if (!blk_live[b][n]) continue;
+          want_gdiag = blk_ginv[b][2*tri_index(n, n)];
+          if (blk_post.spread[n] !== blk_spread[b][n] || blk_post.gdiag[n] !== want_gdiag) begin
+            $error("block %0d layer %0d: spread %h gdiag %h, expected %h %h", b, n,
+                   blk_post.spread[n], blk_post.gdiag[n], blk_spread[b][n], want_gdiag);
+            errors++;
+          end
+          spread_checked++;
+        end
+      end
       take_cycle.push_back(cycle);
       release_at.push_back(cycle + (stall ? $urandom_range(1, 120) : 20));
       release_bank.push_back(blk_operand_bank);
@@ -221,6 +264,21 @@ module tb_lm_wbuild_post;
       void'(release_at.pop_front());
       operand_free_valid <= 1'b1;
       operand_free_bank  <= release_bank.pop_front();
+    end
+  end
+
+  // Column weights of the queued downlink blocks, late now and then while stalling
+  int w_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (w_valid && w_take) void'(w_queue.pop_front());
+      if (w_queue.size() != 0 && !(stall && $urandom_range(3) == 0)) begin
+        w_valid <= 1'b1;
+        for (int j = 0; j < K_MAX; j++) w_data[j] <= blk_w[w_queue[0]][j];
+      end else begin
+        w_valid <= 1'b0;
+      end
     end
   end
 
@@ -265,6 +323,7 @@ module tb_lm_wbuild_post;
     for (int b = 0; b < RANDOM_BLOCKS; b++) begin
       wait (feed_queue.size() < 2);
       make_block(b, 1'b0);
+      if (blk_dir[b] == DIR_DL) w_queue.push_back(b);
       feed_queue.push_back(b);
     end
     wait (blocks_seen == RANDOM_BLOCKS);
@@ -273,6 +332,7 @@ module tb_lm_wbuild_post;
     for (int b = RANDOM_BLOCKS; b < RANDOM_BLOCKS + STREAM_BLOCKS; b++) begin
       wait (feed_queue.size() < 2);
       make_block(b, 1'b1);
+      if (blk_dir[b] == DIR_DL) w_queue.push_back(b);
       feed_queue.push_back(b);
     end
     wait (blocks_seen == RANDOM_BLOCKS + STREAM_BLOCKS);
@@ -288,7 +348,9 @@ module tb_lm_wbuild_post;
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("wbpost: %0d blocks, %0d operand words checked", blocks_seen, checked_words);
+    if (spread_checked == 0) $fatal(1, "no downlink spread was checked");
+    $display("wbpost: %0d blocks, %0d operand words and %0d spreads checked", blocks_seen,
+             checked_words, spread_checked);
     $display(
         "wbpost: 64x16 blocks every %0d cycles on average, %0d at most",
         (take_cycle[RANDOM_BLOCKS+STREAM_BLOCKS-1] - take_cycle[RANDOM_BLOCKS+2]) / (STREAM_BLOCKS - 3),
