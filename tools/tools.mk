@@ -17,9 +17,11 @@ LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 
 # Router: the stock layout flow runs with laypnr in place of openroad. A floorplan hook has the
-# virtual port clock of the SDC follow the clock tree.
+# virtual port clock of the SDC follow the clock tree, and every step times each corner in a mode
+# of its own, so that the port clock follows the tree of its own corner.
 LAYPNR_EXE := $(shell command -v $(LAYPNR))
-PNR_FLOW_ARGS := OPENROAD_EXE=$(LAYPNR_EXE) PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl
+PNR_FLOW_ARGS := OPENROAD_EXE=$(LAYPNR_EXE) PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
+  PLATFORM_TCL=$(CURDIR)/tools/pnr_modes.tcl
 
 # Equivalence: tools/equiv.sh rtl TOP SYNTH_DIR WORK_DIR SOURCES.. or net TOP GOLDEN.v CANDIDATE.v WORK_DIR
 EQ_RUN := bash tools/equiv.sh
