@@ -6,7 +6,7 @@ create_clock -name core_clock -period $clock_period $clock_port
 
 # Port delays are given against a virtual copy of the clock, which stands for the registers of
 # the neighbouring blocks. After the clock tree is built, the layout gives it the latency of the
-# tree, so a port path is not charged the whole insertion delay for hold.
+# tree at each corner, so a port path is not charged the whole insertion delay for hold.
 create_clock -name port_clock -period $clock_period
 set_clock_uncertainty -setup 60 [get_clocks {core_clock port_clock}]
 set_clock_uncertainty -hold 20 [get_clocks {core_clock port_clock}]

@@ -1,9 +1,9 @@
 # Second hold repair after the clock tree, with the buffer allowance of LM_HOLD_BUFFER_PERCENT
 
 # The flow's own repair stops at 20 % of the instance count in new buffers. In units with
-# thousands of port bits that is reached before every port path is padded, because each
-# output bit needs a few buffers of its own against the latency of the port clock. Reaching
-# the larger limit is an error, so a unit that needs even more stops in the clock tree stage.
+# thousands of port bits that can be reached before every port path is padded, because each
+# bit that misses needs buffers of its own. Reaching the larger limit is an error, so a unit
+# that needs even more stops in the clock tree stage.
 if { ![info exists ::env(LM_HOLD_BUFFER_PERCENT)] || $::env(LM_HOLD_BUFFER_PERCENT) eq "" } {
   error "lm: LM_HOLD_BUFFER_PERCENT must be set where syn/pnr_hold.tcl is the post-CTS hook"
 }
