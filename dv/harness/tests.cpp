@@ -3,6 +3,7 @@
 
 #include "cover.h"
 #include "lm_regs.h"
+#include "tests_iface.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
 
@@ -1006,9 +1007,11 @@ void test_watchdog(Env &env) {
   std::printf("timeout completion written %llu cycles after the last input beat and %llu after the last output beat "
               "(limit %u)\n", static_cast<unsigned long long>(written - last_input),
               static_cast<unsigned long long>(written - last_output), limit);
-  if (written < last_input + limit || written > last_output + limit + 1000)
+  // The count restarts a fixed delay after each RE taken in or sent out, and the completion follows the timeout
+  uint64_t timeout = std::max(last_input - 1, last_output) + limit + kWatchdogRestartDelay;
+  if (written <= timeout || written > last_output + limit + 1000)
     env.bench.fail("timeout completion " + std::to_string(written - last_input) + " cycles after the last input beat, limit " +
-                   std::to_string(limit));
+                   std::to_string(limit) + ", timeout " + std::to_string(timeout - last_input) + " cycles after it");
   env.outcomes[static_cast<uint32_t>(cut.ring_index)] = lm::kStatusTimeout;
   env.source.pause_after(UINT64_MAX);
   finish_or_report(env, kHangLimit);
@@ -1733,5 +1736,15 @@ const TestCase kTests[] = {
     {"top_idle_drop", test_idle_drop, 1000000},
     {"top_ring_control", test_ring_control, 2000000},
     {"top_desc_garbage", test_descriptor_garbage, 2000000},
+    {"top_watchdog_cycle", test_watchdog_cycle, 1000000},
+    {"top_watchdog_late", test_watchdog_late, 1000000},
+    {"top_apb_error_phase", test_apb_error_phase, 200000},
+    {"top_irq_enable", test_irq_enable, 1000000},
+    {"top_same_cycle", test_same_cycle, 6000000},
+    {"top_cancel_h_read", test_cancel_h_read, 3000000},
+    {"top_other_direction", test_other_direction, 3000000},
+    {"top_other_input_drop", test_other_input_drop, 3000000},
+    {"top_dlcol_faint_jobs", test_jobs_from_file, 2000000},
+    {"top_dlcol_ordinary_jobs", test_jobs_from_file, 2000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);

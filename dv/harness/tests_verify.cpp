@@ -2,6 +2,7 @@
 #include "tests_verify.h"
 
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -13,35 +14,28 @@ namespace {
 
 constexpr uint64_t kHangCycles = 150000;
 
-void wait_first_time_block(Env &env, const Job &job) {
+void wait_time_blocks(Env &env, const Job &job, uint32_t count) {
   uint64_t deadline = env.bench.cycle() + kHangCycles;
   for (;;) {
     uint32_t progress = env.driver.read(LM_REG_PROGRESS);
-    if ((progress & LM_PROGRESS_FIRST_TB) && (progress & LM_PROGRESS_VALID) &&
-        LM_PROGRESS_JOB(progress) == static_cast<uint32_t>(job.job_number()))
+    if ((progress & LM_PROGRESS_VALID) && LM_PROGRESS_JOB(progress) == static_cast<uint32_t>(job.job_number()) &&
+        LM_PROGRESS_TBS(progress) >= count)
       return;
     if (env.bench.cycle() > deadline)
-      env.bench.fail("first time block of job " + std::to_string(job.ring_index) + " not ready, PROGRESS " +
-                     hex(progress, 8));
+      env.bench.fail(std::to_string(count) + " time blocks of job " + std::to_string(job.ring_index) +
+                     " not ready, PROGRESS " + hex(progress, 8));
   }
 }
 
-// Narrow frequency blocks at the line rate
+// Narrow frequency blocks with the input backed up
 
-constexpr double kLinePeriod = 3.8;
 constexpr int kNarrowSubcarriers = 48;
-constexpr int kNarrowSymbols = 3;
+constexpr int kNarrowSymbols = 4;
+constexpr int kNarrowTimeBlock = 2;
 
-// A load takes 36 + S cycles from its request to its last word, S being the
-// delay of the swap-done pulse, and a visit that filters for fewer cycles
-// lasts as long as its load
-constexpr int kSwapDoneDelay = 4;
-constexpr int kLoadCycles = 36 + kSwapDoneDelay;
-constexpr int kLoadWords = 32;
-
-// An RE counts as waiting for the filter when it arrived this much earlier
-// than it could have left without queueing
-constexpr uint64_t kWaitMargin = 4;
+// A visit bound by its load runs from its swap decision to the next one, 41
+// cycles (microarchitecture chapter, Loads and swaps and Array budget)
+constexpr int kLoadBoundVisit = 41;
 
 struct NarrowShape {
   int m;
@@ -53,28 +47,31 @@ struct NarrowResult {
   NarrowShape shape;
   int per_re = 1;
   int visits = 0;
-  int measured = 0;
-  int stall_min = 0;
-  int stall_median = 0;
-  int stall_max = 0;
-  int stall_bound = 0;
-  int longest_visit = 0;
-  int visit_bound = 0;
+  int shortest = 0;
+  int longest = 0;
+  int crossings = 0;
+  int wrong_visits = 0;
+  int wrong_gaps = 0;
+  int not_waiting = 0;
+  std::string first_wrong;
+  uint64_t latency = 0;
+  uint64_t first_latency = 0;
   uint64_t input_stalls = 0;
 };
 
 NarrowResult run_narrow(Env &env, const NarrowShape &narrow, std::vector<uint64_t> &accepted) {
   JobConfig config = shape(DIR_UPLINK, ALG_MMSE, narrow.m, narrow.k, narrow.nb, kNarrowSubcarriers, kNarrowSymbols,
-                           kNarrowSymbols);
+                           kNarrowTimeBlock);
   Job &job = env.make_job(config, {}, stream_options(config));
   env.submit(job);
   env.driver.doorbell();
   env.driver.wait_fetched();
 
+  // The stream waits at full rate until both time blocks are in the store
   size_t first_beat = accepted.size();
   size_t first_output = env.layer_sink.beats.size();
-  env.stream(job, kLinePeriod, 0.0, true);
-  wait_first_time_block(env, job);
+  env.stream(job, 0.0, 0.0, true);
+  wait_time_blocks(env, job, static_cast<uint32_t>(config.ntb()));
   uint64_t stalls_before = env.source.stalls(PORT_ANTENNA);
   env.source.release();
   env.source.count_stalls(true);
@@ -87,64 +84,76 @@ NarrowResult run_narrow(Env &env, const NarrowShape &narrow, std::vector<uint64_
   result.shape = narrow;
   result.per_re = config.beats_per_re();
   result.input_stalls = env.source.stalls(PORT_ANTENNA) - stalls_before;
+  std::string name = "M " + std::to_string(narrow.m) + " nb " + std::to_string(narrow.nb);
   size_t res = static_cast<size_t>(config.nsc * config.nsym);
   if (accepted.size() - first_beat != res * static_cast<size_t>(result.per_re))
-    env.bench.fail("narrow nb " + std::to_string(narrow.nb) + ": " + std::to_string(accepted.size() - first_beat) +
-                   " input beats taken for " + std::to_string(res) + " REs");
+    env.bench.fail(name + ": " + std::to_string(accepted.size() - first_beat) + " input beats taken for " +
+                   std::to_string(res) + " REs");
   std::vector<uint64_t> arrive(res), leave;
   for (size_t r = 0; r < res; ++r) arrive[r] = accepted[first_beat + (r + 1) * static_cast<size_t>(result.per_re) - 1];
   for (size_t i = first_output; i < env.layer_sink.beats.size(); ++i)
     if ((env.layer_sink.beats[i].user >> 8) == job.job_number()) leave.push_back(env.layer_sink.cycles[i]);
   if (leave.size() != res)
-    env.bench.fail("narrow nb " + std::to_string(narrow.nb) + ": " + std::to_string(leave.size()) +
-                   " layer beats for " + std::to_string(res) + " REs");
+    env.bench.fail(name + ": " + std::to_string(leave.size()) + " layer beats for " + std::to_string(res) + " REs");
 
-  // An RE that could have left before its predecessor did waited for the filter
-  uint64_t latency = UINT64_MAX;
-  for (size_t r = 0; r < res; ++r) latency = std::min(latency, leave[r] - arrive[r]);
-  std::vector<bool> waited(res, false);
-  for (size_t r = 1; r < res; ++r) waited[r] = arrive[r] + latency + kWaitMargin <= leave[r - 1];
+  // The shortest passage of an RE is its latency with its weights in place
+  result.latency = UINT64_MAX;
+  for (size_t r = 0; r < res; ++r) result.latency = std::min(result.latency, leave[r] - arrive[r]);
+  result.first_latency = leave[0] - arrive[0];
 
-  // A visit runs from its first RE's layer beat to the next visit's, and
-  // counts when every RE after its first, and the next visit's first, waited
-  int n = narrow.nb;
-  int filter_cycles = n * result.per_re;
-  result.visit_bound = std::max(filter_cycles, kLoadCycles);
-  result.stall_bound = result.visit_bound - filter_cycles;
-  std::vector<int> stalls;
-  size_t visits = res / static_cast<size_t>(n);
-  result.visits = static_cast<int>(visits);
-  for (size_t v = 0; v + 1 < visits; ++v) {
-    size_t first = v * static_cast<size_t>(n);
-    size_t next = first + static_cast<size_t>(n);
-    bool measured = true;
-    for (size_t r = first + 1; r <= next; ++r) measured = measured && waited[r];
-    if (!measured) continue;
+  // Visits in stream order: block f of a symbol holds subcarriers f nb up to the band edge
+  std::vector<size_t> starts;
+  for (int symbol = 0; symbol < config.nsym; ++symbol)
+    for (int sc = 0; sc < config.nsc; sc += config.nb) starts.push_back(static_cast<size_t>(symbol * config.nsc + sc));
+  starts.push_back(res);
+  result.visits = static_cast<int>(starts.size()) - 1;
+  result.shortest = INT32_MAX;
+  for (size_t v = 0; v + 1 < starts.size(); ++v) {
+    size_t first = starts[v];
+    size_t next = starts[v + 1];
+
+    // Inside a visit the filter takes one beat per cycle
+    for (size_t r = first + 1; r < next; ++r) {
+      if (leave[r] - leave[r - 1] == static_cast<uint64_t>(result.per_re)) continue;
+      ++result.wrong_gaps;
+      if (result.first_wrong.empty())
+        result.first_wrong = "RE " + std::to_string(r) + " left " + std::to_string(leave[r] - leave[r - 1]) +
+                             " cycles after RE " + std::to_string(r - 1) + " of its visit, expected " +
+                             std::to_string(result.per_re);
+    }
+    if (next == res) continue;
+
+    // The visit is timed by the next one's first RE, which must have waited for its weights
+    if (leave[next] - arrive[next] <= result.latency) ++result.not_waiting;
+    if (first / static_cast<size_t>(config.nsc * config.nt) != next / static_cast<size_t>(config.nsc * config.nt))
+      ++result.crossings;
     int length = static_cast<int>(leave[next] - leave[first]);
-    result.longest_visit = std::max(result.longest_visit, length);
-    stalls.push_back(length - filter_cycles);
+    result.shortest = std::min(result.shortest, length);
+    result.longest = std::max(result.longest, length);
+    if (length != kLoadBoundVisit) {
+      ++result.wrong_visits;
+      if (result.first_wrong.empty())
+        result.first_wrong = "visit " + std::to_string(v) + " (REs " + std::to_string(first) + " to " +
+                             std::to_string(next - 1) + ") took " + std::to_string(length) + " cycles, expected " +
+                             std::to_string(kLoadBoundVisit);
+    }
   }
-  result.measured = static_cast<int>(stalls.size());
-  if (!stalls.empty()) {
-    std::sort(stalls.begin(), stalls.end());
-    result.stall_min = stalls.front();
-    result.stall_median = stalls[stalls.size() / 2];
-    result.stall_max = stalls.back();
-  }
-  std::printf("narrow M %d K %d nb %d: %d visits, %d measured, stall per boundary min %d median %d max %d "
-              "(bound %d), longest visit %d cycles (bound %d), %llu input stall cycles, latency %llu\n",
-              narrow.m, narrow.k, narrow.nb, result.visits, result.measured, result.stall_min, result.stall_median,
-              result.stall_max, result.stall_bound, result.longest_visit, result.visit_bound,
-              static_cast<unsigned long long>(result.input_stalls), static_cast<unsigned long long>(latency));
+  std::printf("narrow M %d K %d nb %d: %d visits of %d to %d cycles (expected %d), %d to the next bank, %d wrong, "
+              "%d wrong gaps inside a visit, %llu input stall cycles, latency %llu, first RE %llu\n",
+              narrow.m, narrow.k, narrow.nb, result.visits, result.shortest, result.longest, kLoadBoundVisit,
+              result.crossings, result.wrong_visits, result.wrong_gaps,
+              static_cast<unsigned long long>(result.input_stalls),
+              static_cast<unsigned long long>(result.latency), static_cast<unsigned long long>(result.first_latency));
   return result;
 }
 
 }  // namespace
 
-// Uplink jobs of one time block whose frequency blocks hold 1 to 16
-// subcarriers, offered at the line rate once their weights are ready. With
-// fewer filter cycles per visit than a load takes, the REs back up and the
-// layer beats show the length of every visit.
+// Uplink jobs of two time blocks with 1 to 16 subcarriers per frequency
+// block, offered back to back once both banks are full. Every visit filters
+// fewer beats than a load takes, so the REs back up and the layer beats show
+// the length of every visit, the one that crosses to the second bank
+// included.
 void test_narrow_blocks(Env &env) {
   env.memory.timing.read_latency_min = 20;
   env.memory.timing.read_latency_max = 20;
@@ -160,26 +169,37 @@ void test_narrow_blocks(Env &env) {
     accepted.push_back(env.bench.cycle());
   };
 
-  const NarrowShape shapes[] = {{64, 16, 1}, {64, 16, 2}, {64, 16, 3}, {64, 16, 4},  {64, 16, 6}, {64, 16, 8},
-                                {64, 16, 12}, {64, 16, 16}, {32, 4, 1}, {32, 4, 2}, {32, 4, 4},  {32, 4, 8}};
+  std::vector<NarrowShape> shapes;
+  for (int nb = 1; nb <= 16; ++nb) shapes.push_back({64, 16, nb});
+  for (int nb = 1; nb <= 16; ++nb) shapes.push_back({32, 4, nb});
   std::vector<NarrowResult> results;
-  for (const NarrowShape &narrow : shapes) results.push_back(run_narrow(env, narrow, accepted));
+  for (const NarrowShape &narrow : shapes) {
+    if (narrow.nb * ((narrow.m + 31) / 32) >= kLoadBoundVisit)
+      env.bench.fail("cover: a visit of nb " + std::to_string(narrow.nb) + " is not bound by its load");
+    results.push_back(run_narrow(env, narrow, accepted));
+  }
 
   env.check_all();
   print_cycles(env);
 
   std::string failures;
+  int visits = 0;
   for (const NarrowResult &result : results) {
     const NarrowShape &narrow = result.shape;
     std::string name = "M " + std::to_string(narrow.m) + " nb " + std::to_string(narrow.nb);
-    // The REs must back up whenever the line brings them faster than the load words alone can pass
-    if (!result.measured && kLinePeriod * narrow.nb < kLoadWords)
-      failures += "; " + name + ": no visit waited for the filter, so none was measured";
-    if (result.measured && result.longest_visit > result.visit_bound)
-      failures += "; " + name + ": a visit took " + std::to_string(result.longest_visit) + " cycles, over " +
-                  std::to_string(result.visit_bound) + " (stall up to " + std::to_string(result.stall_max) +
-                  " per boundary, bound " + std::to_string(result.stall_bound) + ")";
+    visits += result.visits;
+    if (result.crossings != 1)
+      failures += "; " + name + ": cover: " + std::to_string(result.crossings) + " visits to the next bank timed";
+    if (result.not_waiting)
+      failures += "; " + name + ": " + std::to_string(result.not_waiting) +
+                  " visits were followed by an RE that did not wait for its weights, so they were not timed";
+    if (result.wrong_visits || result.wrong_gaps)
+      failures += "; " + name + ": " + std::to_string(result.wrong_visits) + " of " +
+                  std::to_string(result.visits - 1) + " visits not " + std::to_string(kLoadBoundVisit) +
+                  " cycles and " + std::to_string(result.wrong_gaps) + " gaps inside a visit wrong, first " +
+                  result.first_wrong;
   }
+  std::printf("narrow blocks: %zu jobs, %d visits\n", results.size(), visits);
   if (!failures.empty()) env.bench.fail("narrow blocks" + failures);
 }
 
@@ -519,4 +539,267 @@ void test_descriptor_garbage(Env &env) {
     if ((completion.bytes[1] & 0xf) != lm::kStatusOk)
       env.bench.fail("cover: job " + std::to_string(completion.job_index) + " is not OK in the reference");
   std::printf("%zu jobs with random ignored descriptor bits match the reference\n", jobs.size());
+}
+
+// Watchdog timeout cycle
+
+namespace {
+
+// One uplink job of one time block with REs of one beat. Its stream stops
+// mid-symbol, and the test either resumes it or writes ABORT at a set cycle
+// after the job's last progress at the ports.
+struct CutCase {
+  int resume = -1;
+  int abort = -1;
+};
+
+struct CutOutcome {
+  uint64_t last_progress = 0;
+  uint64_t resumed = 0;
+  uint64_t aborted = 0;
+  uint32_t code = 0;
+  size_t outputs = 0;
+  uint32_t drops = 0;
+};
+
+constexpr size_t kCutTaken = 21;
+
+JobConfig cut_shape() { return shape(DIR_UPLINK, ALG_MMSE, 16, 4, 4, 16, 2, 2); }
+
+void tick_to(Env &env, uint64_t cycle) {
+  if (env.bench.cycle() > cycle)
+    env.bench.fail("cycle " + std::to_string(cycle) + " is already past, now " + std::to_string(env.bench.cycle()));
+  while (env.bench.cycle() < cycle) env.bench.tick();
+}
+
+uint32_t completion_code(Env &env, const Job &job) {
+  for (const Completion &completion : env.driver.completions)
+    if ((completion.words[1] & 0xffff) == static_cast<uint32_t>(job.ring_index))
+      return LM_CPL_CODE(completion.words[0]);
+  env.bench.fail("no completion for job " + std::to_string(job.ring_index));
+}
+
+std::string code_name(uint32_t code) {
+  const char *names[] = {"OK", "MALFORMED", "DESC_ERR", "ABORTED", "TIMEOUT"};
+  return code < 5 ? names[code] : "code " + std::to_string(code);
+}
+
+CutOutcome run_cut(Env &env, const CutCase &plan, std::vector<uint64_t> &accepted) {
+  JobConfig config = cut_shape();
+  Job &job = env.make_job(config, {}, stream_options(config));
+  env.submit(job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+
+  uint64_t base = env.source.accepted();
+  size_t first_accept = accepted.size();
+  env.source.pause_after(base + kCutTaken);
+  env.stream(job);
+  uint64_t deadline = env.bench.cycle() + kHangCycles;
+  while (env.source.accepted() < base + kCutTaken || beats_of(env, job).size() < kCutTaken) {
+    if (env.bench.cycle() > deadline) env.bench.fail("the first " + std::to_string(kCutTaken) + " REs did not pass");
+    env.bench.tick();
+  }
+
+  // Last progress: the later of the last beat in and the last beat out
+  CutOutcome outcome;
+  outcome.last_progress = std::max(env.layer_sink.cycles.back(), accepted.back() - 1);
+  if (accepted.size() - first_accept != kCutTaken) env.bench.fail("cover: the cut stream took more beats than planned");
+  uint32_t drops_before = env.driver.read(LM_REG_DROP_COUNT);
+
+  // An APB access posted in cycle c has its access phase in c + 2
+  if (plan.abort >= 0) {
+    tick_to(env, outcome.last_progress + static_cast<uint64_t>(plan.abort) - 2);
+    auto abort = env.apb.post(true, LM_REG_ABORT, LM_ABORT(job.job_number()));
+    while (!abort->done) env.bench.tick();
+    outcome.aborted = abort->done_cycle - 1;
+  }
+  if (plan.resume >= 0) {
+    tick_to(env, outcome.last_progress + static_cast<uint64_t>(plan.resume) - 1);
+    env.source.pause_after(UINT64_MAX);
+    size_t before = accepted.size();
+    while (accepted.size() == before) env.bench.tick();
+    outcome.resumed = accepted[before] - 1;
+  }
+
+  env.finish(kHangCycles);
+  outcome.code = completion_code(env, job);
+  outcome.outputs = beats_of(env, job).size();
+
+  // Late data once the job has completed
+  if (plan.resume < 0) {
+    env.source.pause_after(UINT64_MAX);
+    while (!env.source.idle()) env.bench.tick();
+    env.bench.ticks(64);
+  }
+  outcome.drops = env.driver.read(LM_REG_DROP_COUNT) - drops_before;
+  if (beats_of(env, job).size() != outcome.outputs)
+    env.bench.fail("job " + std::to_string(job.ring_index) + " gave output beats after its completion");
+  if (outcome.code != LM_ST_OK) {
+    env.outcomes[static_cast<uint32_t>(job.ring_index)] =
+        outcome.code == LM_ST_ABORTED ? lm::kStatusAborted : lm::kStatusTimeout;
+    CancelledOutputs outputs = check_cancelled(env, job, true);
+    if (outputs.normal < kCutTaken)
+      env.bench.fail("job " + std::to_string(job.ring_index) + " gave " + std::to_string(outputs.normal) +
+                     " computed REs of the " + std::to_string(kCutTaken) + " it took before its stream stopped");
+  }
+  return outcome;
+}
+
+// Sinks always ready and fixed read latency, a completion ring of two
+// entries, and the cycle of every input beat taken
+void watchdog_setup(Env &env, std::vector<uint64_t> &accepted) {
+  env.memory.timing.read_latency_min = 20;
+  env.memory.timing.read_latency_max = 20;
+  env.layer_sink.ready = 1.0;
+  env.antenna_sink.ready = 1.0;
+  env.reset(10);
+  env.start(6, 1);
+  auto model_accept = env.source.on_accept;
+  env.source.on_accept = [&env, &accepted, model_accept](const Beat &beat) {
+    model_accept(beat);
+    accepted.push_back(env.bench.cycle());
+  };
+}
+
+// Failures are printed before the reference check, which stops at its first mismatch
+void watchdog_finish(Env &env, const std::string &failures) {
+  if (!failures.empty()) std::printf("watchdog failures%s\n", failures.c_str());
+  env.check_all();
+  if (!failures.empty()) env.bench.fail("watchdog" + failures);
+}
+
+}  // namespace
+
+// The cycle of a watchdog timeout, found by an ABORT written around it, then
+// a job that waits for completion-ring room far longer than the limit
+void test_watchdog_cycle(Env &env) {
+  std::vector<uint64_t> accepted;
+  watchdog_setup(env, accepted);
+  const size_t rest = static_cast<size_t>(cut_shape().nsc * cut_shape().nsym) - kCutTaken;
+  std::string failures;
+
+  // With its last progress an RE in cycle p, the job times out in cycle
+  // p + WDOG_LIMIT + the restart delay. An ABORT in that cycle or before it
+  // wins, a later one does not.
+  const uint32_t abort_limit = 1000;
+  env.driver.write(LM_REG_WDOG_LIMIT, abort_limit);
+  const uint64_t timeout = abort_limit + kWatchdogRestartDelay;
+  std::string abort_text;
+  for (int offset = -3; offset <= 3; ++offset) {
+    CutCase plan;
+    plan.abort = static_cast<int>(timeout) + offset;
+    CutOutcome outcome = run_cut(env, plan, accepted);
+    uint32_t want = offset <= 0 ? LM_ST_ABORTED : LM_ST_TIMEOUT;
+    abort_text += " " + std::to_string(plan.abort) + ":" + code_name(outcome.code);
+    if (outcome.aborted != outcome.last_progress + static_cast<uint64_t>(plan.abort))
+      env.bench.fail("cover: ABORT landed " + std::to_string(outcome.aborted - outcome.last_progress) +
+                     " cycles after the last progress, planned " + std::to_string(plan.abort));
+    if (outcome.code != want)
+      failures += "; ABORT " + std::to_string(plan.abort) + " cycles after the last RE with WDOG_LIMIT " +
+                  std::to_string(abort_limit) + ": " + code_name(outcome.code) + ", expected " + code_name(want) +
+                  " for a timeout " + std::to_string(timeout) + " cycles after it";
+    if (outcome.drops != rest || outcome.outputs != kCutTaken)
+      failures += "; ABORT " + std::to_string(plan.abort) + ": the late beats gave " +
+                  std::to_string(outcome.outputs - kCutTaken) + " outputs and " + std::to_string(outcome.drops) +
+                  " drops, expected 0 and " + std::to_string(rest);
+  }
+  std::printf("watchdog limit %u: outcome by ABORT cycle after the last RE:%s\n", abort_limit, abort_text.c_str());
+
+  // The oldest job waits for completion-ring room for ten limits
+  const uint32_t ring_limit = 1000;
+  env.driver.write(LM_REG_WDOG_LIMIT, ring_limit);
+  std::vector<Job *> held;
+  for (int i = 0; i < 4; ++i) {
+    JobConfig config = shape(i % 2 ? DIR_DOWNLINK : DIR_UPLINK, ALG_MMSE, 16, 4, 8, 8, 2, 2);
+    held.push_back(&env.make_job(config, {}, stream_options(config)));
+  }
+  for (Job *job : held) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  for (Job *job : held) env.stream(*job);
+  uint32_t consumed = static_cast<uint32_t>(env.driver.completions.size());
+  const Job &waiting = *held[2];
+  size_t waiting_beats =
+      static_cast<size_t>(waiting.config.nsc * waiting.config.nsym * waiting.config.out_beats_per_re());
+  uint64_t deadline = env.bench.cycle() + kHangCycles;
+  while (!(beats_of(env, waiting).size() >= waiting_beats && env.source.idle() &&
+           (env.driver.read(LM_REG_CPL_HEAD) & 0xffff) == ((consumed + 2) & 0xffff))) {
+    if (env.bench.cycle() > deadline) env.bench.fail("the completion ring did not fill");
+    env.bench.tick();
+  }
+  env.bench.ticks(10 * ring_limit);
+  uint32_t head = env.driver.read(LM_REG_CPL_HEAD) & 0xffff;
+  uint32_t progress = env.driver.read(LM_REG_PROGRESS);
+  std::printf("ring full for %u cycles with WDOG_LIMIT %u: CPL_HEAD %u, PROGRESS 0x%08x\n", 10 * ring_limit,
+              ring_limit, head, progress);
+  if (head != ((consumed + 2) & 0xffff)) env.bench.fail("CPL_HEAD " + std::to_string(head) + " moved past a full ring");
+  if (LM_PROGRESS_JOB(progress) != static_cast<uint32_t>(waiting.job_number()) || !(progress & LM_PROGRESS_VALID))
+    env.bench.fail("cover: PROGRESS " + hex(progress, 8) + " does not name the job waiting for room");
+  env.finish(kHangCycles);
+  for (const Job *job : held)
+    if (completion_code(env, *job) != LM_ST_OK)
+      failures += "; job " + std::to_string(job->ring_index) + " behind a full completion ring completed " +
+                  code_name(completion_code(env, *job));
+
+  watchdog_finish(env, failures);
+}
+
+// An RE taken in around the timeout: before it, the job goes on; after it,
+// the job times out and its later beats are dropped
+void test_watchdog_late(Env &env) {
+  std::vector<uint64_t> accepted;
+  watchdog_setup(env, accepted);
+  const size_t rest = static_cast<size_t>(cut_shape().nsc * cut_shape().nsym) - kCutTaken;
+  std::string failures;
+
+  // An RE taken in q cycles after the last one restarts the count in time
+  // when q + delay comes before the timeout, so q < WDOG_LIMIT. With q equal
+  // to the limit the restart and the timeout meet in one cycle, which the
+  // interface chapter leaves open. Beats taken in before the timeout come out
+  // as REs of the timed-out job, and beats after it are dropped.
+  const uint32_t resume_limit = 1003;
+  env.driver.write(LM_REG_WDOG_LIMIT, resume_limit);
+  const int resume_timeout = static_cast<int>(resume_limit + kWatchdogRestartDelay);
+  std::string resume_text;
+  for (int offset = -2; offset <= static_cast<int>(kWatchdogRestartDelay) + 1; ++offset) {
+    CutCase plan;
+    plan.resume = static_cast<int>(resume_limit) + offset;
+    CutOutcome outcome = run_cut(env, plan, accepted);
+    std::string name = "stream resumed " + std::to_string(plan.resume) + " cycles after the last RE with WDOG_LIMIT " +
+                       std::to_string(resume_limit);
+    resume_text += " " + std::to_string(plan.resume) + ":" + code_name(outcome.code);
+    if (outcome.resumed != outcome.last_progress + static_cast<uint64_t>(plan.resume))
+      env.bench.fail("cover: the stream resumed " + std::to_string(outcome.resumed - outcome.last_progress) +
+                     " cycles after the last progress, planned " + std::to_string(plan.resume));
+    if (offset < 0 && outcome.code != LM_ST_OK) {
+      failures += "; " + name + ": " + code_name(outcome.code) + ", expected OK";
+      continue;
+    }
+    if (offset > 0 && outcome.code != LM_ST_TIMEOUT) {
+      failures += "; " + name + ": " + code_name(outcome.code) + ", expected TIMEOUT";
+      continue;
+    }
+    if (outcome.code == LM_ST_OK) {
+      if (outcome.outputs != kCutTaken + rest || outcome.drops)
+        failures += "; " + name + ": OK with " + std::to_string(outcome.outputs) + " outputs and " +
+                    std::to_string(outcome.drops) + " drops, expected " + std::to_string(kCutTaken + rest) + " and 0";
+      continue;
+    }
+    if (outcome.code != LM_ST_TIMEOUT) {
+      failures += "; " + name + ": " + code_name(outcome.code);
+      continue;
+    }
+
+    // One late beat a cycle from p + resume on; the beat in the timeout's cycle may go either way
+    size_t before = static_cast<size_t>(std::max(0, resume_timeout - plan.resume));
+    size_t late = outcome.outputs - kCutTaken;
+    if (late < before || late > before + 1 || outcome.drops != rest - late)
+      failures += "; " + name + ": TIMEOUT, " + std::to_string(late) + " late beats came out and " +
+                  std::to_string(outcome.drops) + " were dropped, expected the " + std::to_string(before) +
+                  " taken before the timeout out, or one more, and the rest dropped";
+  }
+  std::printf("watchdog limit %u: outcome by the cycle the stream resumed after the last RE:%s\n", resume_limit,
+              resume_text.c_str());
+  watchdog_finish(env, failures);
 }

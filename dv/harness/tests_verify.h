@@ -4,10 +4,15 @@
 
 #include "env.h"
 
+// The watchdog count restarts this many cycles after an RE is taken in or sent out
+constexpr uint64_t kWatchdogRestartDelay = 3;
+
 void test_narrow_blocks(Env &env);
 void test_apb_strobes(Env &env);
 void test_idle_drop(Env &env);
 void test_ring_control(Env &env);
 void test_descriptor_garbage(Env &env);
+void test_watchdog_cycle(Env &env);
+void test_watchdog_late(Env &env);
 
 #endif

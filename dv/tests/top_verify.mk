@@ -1,6 +1,7 @@
 # Checks of what a user of the block relies on: the register header against the interface chapter,
-# narrow frequency blocks at the line rate, APB write strobes, beats with no job waiting, a full
-# descriptor ring with fetch held by CTRL.ENABLE, and ignored descriptor bits.
+# narrow frequency blocks with the input backed up, APB write strobes, beats with no job waiting, a
+# full descriptor ring with fetch held by CTRL.ENABLE, ignored descriptor bits, and the watchdog's
+# timeout cycle and restart.
 # This file must sort after top.mk, which defines the harness.
 
 TESTS += regs_header
@@ -10,7 +11,7 @@ regs_header_ARGS := --name regs_header --doc doc/interface.rst --header sw/inclu
   --work $(TEST_DIR)/regs_header
 
 VERIFY_TESTS := top_narrow_blocks top_apb_strobes top_idle_drop top_ring_control \
-  top_desc_garbage
+  top_desc_garbage top_watchdog_cycle top_watchdog_late
 TESTS += $(VERIFY_TESTS)
 top_narrow_blocks_SEED := 51
 top_narrow_blocks_TIMEOUT := 900
@@ -22,6 +23,10 @@ top_ring_control_SEED := 54
 top_ring_control_TIMEOUT := 300
 top_desc_garbage_SEED := 55
 top_desc_garbage_TIMEOUT := 300
+top_watchdog_cycle_SEED := 56
+top_watchdog_cycle_TIMEOUT := 600
+top_watchdog_late_SEED := 57
+top_watchdog_late_TIMEOUT := 600
 
 $(foreach t,$(VERIFY_TESTS),$(eval $(t)_KIND := cxxrun)$(eval $(t)_HARNESS := $(HARNESS_BIN))\
   $(eval $(t)_ARGS := --test $(t) --seed $($(t)_SEED)))
