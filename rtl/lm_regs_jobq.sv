@@ -70,7 +70,18 @@ module lm_regs_jobq
     input logic                               i_tb_full_valid,
     input logic        [JOB_W-1:0]            i_tb_full_job,
     input logic        [ TB_W-1:0]            i_tb_full_t,
-    input logic        [ JOBS-1:0]            i_job_activity,
+
+    // Watchdog activity
+    input logic             i_ingress_activity_valid,
+    input logic [JOB_W-1:0] i_ingress_activity_job,
+    input logic             i_egress_activity_valid,
+    input logic [JOB_W-1:0] i_egress_activity_job,
+    input logic             i_blk_done_valid,
+    input logic [JOB_W-1:0] i_blk_done_job,
+    input logic             i_mat_valid,
+    input logic             i_mat_ready,
+    input logic             i_mat_first,
+    input logic [JOB_W-1:0] i_mat_job,
 
     // Counter increments
     input logic             i_cnt_clip,
@@ -319,6 +330,54 @@ module lm_regs_jobq
       (abort_state == JOB_FETCH || abort_state == JOB_READY) &&
       !(wpath_done_r[abort_index] && stream_done_r[abort_index]);
 
+  // Watchdog activity
+  // The events come from far units, so they are registered here before the decode. A matrix counts
+  // once its first beat is taken.
+  logic ingress_activity_r;
+  logic [JOB_W-1:0] ingress_activity_job_r;
+  logic egress_activity_r;
+  logic [JOB_W-1:0] egress_activity_job_r;
+  logic blk_done_r;
+  logic [JOB_W-1:0] blk_done_job_r;
+  logic mat_valid_r;
+  logic mat_ready_r;
+  logic mat_first_r;
+  logic [JOB_W-1:0] mat_job_r;
+  logic [JOBS-1:0] job_activity;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ingress_activity_r <= 1'b0;
+      egress_activity_r <= 1'b0;
+      blk_done_r <= 1'b0;
+      mat_valid_r <= 1'b0;
+      mat_ready_r <= 1'b0;
+      mat_first_r <= 1'b0;
+    end else begin
+      ingress_activity_r <= i_ingress_activity_valid;
+      egress_activity_r <= i_egress_activity_valid;
+      blk_done_r <= i_blk_done_valid;
+      mat_valid_r <= i_mat_valid;
+      mat_ready_r <= i_mat_ready;
+      mat_first_r <= i_mat_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ingress_activity_job_r <= i_ingress_activity_job;
+    egress_activity_job_r <= i_egress_activity_job;
+    blk_done_job_r <= i_blk_done_job;
+    mat_job_r <= i_mat_job;
+  end
+
+  always_comb begin
+    job_activity = '0;
+    if (ingress_activity_r) job_activity[ingress_activity_job_r] = 1'b1;
+    if (egress_activity_r) job_activity[egress_activity_job_r] = 1'b1;
+    if (blk_done_r) job_activity[blk_done_job_r] = 1'b1;
+    if (mat_valid_r && mat_ready_r && mat_first_r) job_activity[mat_job_r] = 1'b1;
+  end
+
   // Watchdog on the oldest entry that has not started to complete
   logic [WDOG_W-1:0] wdog_count_r;
   logic wdog_armed;
@@ -329,7 +388,7 @@ module lm_regs_jobq
   assign wdog_armed = wdog_limit != '0 && issue_pending && issue_state == JOB_READY &&
       !drop_r[issue_index];
   assign wdog_active = wdog_armed && !issue_work_done;
-  assign wdog_progress = i_job_activity[issue_index] ||
+  assign wdog_progress = job_activity[issue_index] ||
       (i_wpath_done_valid && i_wpath_done_job == issue_index) ||
       (i_stream_done_valid && i_stream_done_job == issue_index);
   assign timeout = wdog_active && !wdog_progress && wdog_count_r >= wdog_limit - 1'b1;

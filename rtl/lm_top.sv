@@ -95,27 +95,26 @@ module lm_top
   localparam int STAT_EGRESS = 4;
 
   // Job table read ports, cancel and drop
-  logic       [     JOB_W-1:0]            fetch_job;
-  job_entry_t                             fetch_entry;
-  logic       [VIEW_PORTS-1:0][JOB_W-1:0] view_job;
-  job_view_t  [VIEW_PORTS-1:0]            view;
-  logic                                   retire_valid;
-  logic       [     JOB_W-1:0]            retire_job;
-  logic       [      JOBS-1:0]            job_cancel;
-  logic       [      JOBS-1:0]            job_drop;
-  logic       [      JOBS-1:0]            job_activity;
+  logic        [     JOB_W-1:0]            fetch_job;
+  job_entry_t                              fetch_entry;
+  logic        [VIEW_PORTS-1:0][JOB_W-1:0] view_job;
+  job_view_t   [VIEW_PORTS-1:0]            view;
+  logic                                    retire_valid;
+  logic        [     JOB_W-1:0]            retire_job;
+  logic        [      JOBS-1:0]            job_cancel;
+  logic        [      JOBS-1:0]            job_drop;
 
   // Handshakes of the top's ports before the reset gate
-  logic                                   pready;
-  logic                                   axi_awvalid;
-  logic                                   axi_wvalid;
-  logic                                   axi_bready;
-  logic                                   axi_arvalid;
-  logic                                   axi_rready;
-  logic                                   sant_tready;
-  logic                                   slyr_tready;
-  logic                                   mant_tvalid;
-  logic                                   mlyr_tvalid;
+  logic                                    pready;
+  logic                                    axi_awvalid;
+  logic                                    axi_wvalid;
+  logic                                    axi_bready;
+  logic                                    axi_arvalid;
+  logic                                    axi_rready;
+  logic                                    sant_tready;
+  logic                                    slyr_tready;
+  logic                                    mant_tvalid;
+  logic                                    mlyr_tvalid;
 
   // Status events
   logic        [     NSTAT-1:0]            stat_valid;
@@ -286,73 +285,220 @@ module lm_top
   logic                                    egress_activity_valid;
   logic        [     JOB_W-1:0]            egress_activity_job;
 
-  // Watchdog progress per job
-  always_comb begin
-    job_activity = '0;
-    if (ingress_activity_valid) job_activity[ingress_activity_job] = 1'b1;
-    if (egress_activity_valid) job_activity[egress_activity_job] = 1'b1;
-    if (blk_done_valid) job_activity[blk_done_info.job] = 1'b1;
-    if (mat_valid && mat_ready && mat_first) job_activity[mat_info.job] = 1'b1;
+  // Job events across the top band
+  // The events of lm_ingress, lm_egress and lm_wbuild run 1 to 1.9 mm to lm_regs_jobq, so they pass
+  // register stages here. All events of one unit take the same stages and reach lm_regs_jobq in the
+  // order they left. Status events of lm_gram and lm_chol and the matrix handshake are closer.
+  localparam int FLAGS_W = $bits(stat_flags_t);
+  localparam int INGRESS_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 2;
+  localparam int EGRESS_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 1 + JOB_W + K_MAX + 6;
+  localparam int WBUILD_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 1 + JOB_W;
+
+  logic        [INGRESS_EVENT_W-1:0]            ingress_event_r             [INGRESS_EVENT_STAGES];
+  logic        [ EGRESS_EVENT_W-1:0]            egress_event_r              [ EGRESS_EVENT_STAGES];
+  logic        [ WBUILD_EVENT_W-1:0]            wbuild_event_r              [ WBUILD_EVENT_STAGES];
+  logic        [          NSTAT-1:0]            jobq_stat_valid;
+  logic        [          NSTAT-1:0][JOB_W-1:0] jobq_stat_job;
+  stat_flags_t [          NSTAT-1:0]            jobq_stat_flags;
+  logic                                         jobq_ingress_activity_valid;
+  logic        [          JOB_W-1:0]            jobq_ingress_activity_job;
+  logic                                         jobq_cnt_clip;
+  logic                                         jobq_cnt_drop;
+  logic                                         jobq_egress_activity_valid;
+  logic        [          JOB_W-1:0]            jobq_egress_activity_job;
+  logic                                         jobq_stream_done_valid;
+  logic        [          JOB_W-1:0]            jobq_stream_done_job;
+  logic        [          K_MAX-1:0]            jobq_cnt_sat;
+  logic        [                5:0]            jobq_cnt_dl_sat;
+  logic                                         jobq_blk_done_valid;
+  logic        [          JOB_W-1:0]            jobq_blk_done_job;
+  logic                                         jobq_wpath_done_valid;
+  logic        [          JOB_W-1:0]            jobq_wpath_done_job;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < INGRESS_EVENT_STAGES; s++) ingress_event_r[s] <= '0;
+      for (int s = 0; s < EGRESS_EVENT_STAGES; s++) egress_event_r[s] <= '0;
+      for (int s = 0; s < WBUILD_EVENT_STAGES; s++) wbuild_event_r[s] <= '0;
+    end else begin
+      ingress_event_r[0] <= {
+        ingress_activity_valid,
+        ingress_activity_job,
+        stat_valid[STAT_INGRESS],
+        stat_job[STAT_INGRESS],
+        stat_flags[STAT_INGRESS],
+        ingress_clip_inc,
+        ingress_drop_inc
+      };
+      egress_event_r[0] <= {
+        egress_activity_valid,
+        egress_activity_job,
+        stat_valid[STAT_EGRESS],
+        stat_job[STAT_EGRESS],
+        stat_flags[STAT_EGRESS],
+        stream_done_valid,
+        stream_done_job,
+        egress_sat_inc,
+        egress_dl_sat_inc
+      };
+      wbuild_event_r[0] <= {
+        blk_done_valid,
+        blk_done_info.job,
+        stat_valid[STAT_WBUILD],
+        stat_job[STAT_WBUILD],
+        stat_flags[STAT_WBUILD],
+        wpath_done_valid,
+        wpath_done_job
+      };
+      for (int s = 1; s < INGRESS_EVENT_STAGES; s++) ingress_event_r[s] <= ingress_event_r[s-1];
+      for (int s = 1; s < EGRESS_EVENT_STAGES; s++) egress_event_r[s] <= egress_event_r[s-1];
+      for (int s = 1; s < WBUILD_EVENT_STAGES; s++) wbuild_event_r[s] <= wbuild_event_r[s-1];
+    end
   end
+
+  assign {
+    jobq_ingress_activity_valid,
+    jobq_ingress_activity_job,
+    jobq_stat_valid[STAT_INGRESS],
+    jobq_stat_job[STAT_INGRESS],
+    jobq_stat_flags[STAT_INGRESS],
+    jobq_cnt_clip,
+    jobq_cnt_drop
+  } = ingress_event_r[INGRESS_EVENT_STAGES-1];
+
+  assign {
+    jobq_egress_activity_valid,
+    jobq_egress_activity_job,
+    jobq_stat_valid[STAT_EGRESS],
+    jobq_stat_job[STAT_EGRESS],
+    jobq_stat_flags[STAT_EGRESS],
+    jobq_stream_done_valid,
+    jobq_stream_done_job,
+    jobq_cnt_sat,
+    jobq_cnt_dl_sat
+  } = egress_event_r[EGRESS_EVENT_STAGES-1];
+
+  assign {
+    jobq_blk_done_valid,
+    jobq_blk_done_job,
+    jobq_stat_valid[STAT_WBUILD],
+    jobq_stat_job[STAT_WBUILD],
+    jobq_stat_flags[STAT_WBUILD],
+    jobq_wpath_done_valid,
+    jobq_wpath_done_job
+  } = wbuild_event_r[WBUILD_EVENT_STAGES-1];
+
+  assign jobq_stat_valid[STAT_GRAM] = stat_valid[STAT_GRAM];
+  assign jobq_stat_job[STAT_GRAM] = stat_job[STAT_GRAM];
+  assign jobq_stat_flags[STAT_GRAM] = stat_flags[STAT_GRAM];
+  assign jobq_stat_valid[STAT_CHOL] = stat_valid[STAT_CHOL];
+  assign jobq_stat_job[STAT_CHOL] = stat_job[STAT_CHOL];
+  assign jobq_stat_flags[STAT_CHOL] = stat_flags[STAT_CHOL];
+
+  // Time block full, egress credits and record write responses
+  // A credit in a stage is one that lm_seq has not got back yet, so the stages only lengthen the
+  // credit round trip, which EGRESS_CREDITS covers with room to spare.
+  localparam int TB_FULL_W = 1 + JOB_W + TB_W;
+  localparam int RECORD_DONE_W = 1 + JOB_W + 1;
+
+  logic [    TB_FULL_W-1:0] tb_full_r             [    TB_FULL_STAGES];
+  logic                     credit_r              [     CREDIT_STAGES];
+  logic [RECORD_DONE_W-1:0] record_done_r         [RECORD_DONE_STAGES];
+  logic                     jobq_tb_full_valid;
+  logic [        JOB_W-1:0] jobq_tb_full_job;
+  logic [         TB_W-1:0] jobq_tb_full_t;
+  logic                     seq_egress_credit;
+  logic                     wbuild_rwr_done_valid;
+  logic [        JOB_W-1:0] wbuild_rwr_done_job;
+  logic                     wbuild_rwr_done_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < TB_FULL_STAGES; s++) tb_full_r[s] <= '0;
+      for (int s = 0; s < CREDIT_STAGES; s++) credit_r[s] <= 1'b0;
+      for (int s = 0; s < RECORD_DONE_STAGES; s++) record_done_r[s] <= '0;
+    end else begin
+      tb_full_r[0] <= {tb_full_valid, tb_full_job, tb_full_t};
+      credit_r[0] <= egress_credit;
+      record_done_r[0] <= {rwr_done_valid, rwr_done_job, rwr_done_err};
+      for (int s = 1; s < TB_FULL_STAGES; s++) tb_full_r[s] <= tb_full_r[s-1];
+      for (int s = 1; s < CREDIT_STAGES; s++) credit_r[s] <= credit_r[s-1];
+      for (int s = 1; s < RECORD_DONE_STAGES; s++) record_done_r[s] <= record_done_r[s-1];
+    end
+  end
+
+  assign {jobq_tb_full_valid, jobq_tb_full_job, jobq_tb_full_t} = tb_full_r[TB_FULL_STAGES-1];
+  assign seq_egress_credit = credit_r[CREDIT_STAGES-1];
+  assign {wbuild_rwr_done_valid, wbuild_rwr_done_job, wbuild_rwr_done_err} =
+      record_done_r[RECORD_DONE_STAGES-1];
 
   lm_regs_jobq #(
       .NSTAT(NSTAT)
   ) u_regs_jobq (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_psel              (i_psel),
-      .i_penable           (i_penable),
-      .i_pwrite            (i_pwrite),
-      .i_paddr             (i_paddr),
-      .i_pwdata            (i_pwdata),
-      .i_pstrb             (i_pstrb),
-      .i_pprot             (i_pprot),
-      .o_prdata            (o_prdata),
-      .o_pready            (pready),
-      .o_pslverr           (o_pslverr),
-      .o_dreq_valid        (dreq_valid),
-      .i_dreq_ready        (dreq_ready),
-      .o_dreq_addr         (dreq_addr),
-      .o_dreq_job          (dreq_job),
-      .i_dbeat_valid       (dbeat_valid),
-      .i_dbeat_job         (dbeat_job),
-      .i_dbeat_index       (dbeat_index),
-      .i_dbeat_data        (dbeat_data),
-      .i_dbeat_err         (dbeat_err),
-      .o_cwr_valid         (cwr_valid),
-      .i_cwr_ready         (cwr_ready),
-      .o_cwr_addr          (cwr_addr),
-      .o_cwr_data          (cwr_data),
-      .i_cwr_done_valid    (cwr_done_valid),
-      .i_cwr_done_err      (cwr_done_err),
-      .i_fetch_job         (fetch_job),
-      .o_fetch             (fetch_entry),
-      .i_view_job          (view_job),
-      .o_view              (view),
-      .o_retire_valid      (retire_valid),
-      .o_retire_job        (retire_job),
-      .o_job_cancel        (job_cancel),
-      .o_job_drop          (job_drop),
-      .i_stat_valid        (stat_valid),
-      .i_stat_job          (stat_job),
-      .i_stat_flags        (stat_flags),
-      .i_wpath_done_valid  (wpath_done_valid),
-      .i_wpath_done_job    (wpath_done_job),
-      .i_stream_done_valid (stream_done_valid),
-      .i_stream_done_job   (stream_done_job),
-      .i_stream_short_valid(stream_short_valid),
-      .i_stream_short_job  (stream_short_job),
-      .i_tb_full_valid     (tb_full_valid),
-      .i_tb_full_job       (tb_full_job),
-      .i_tb_full_t         (tb_full_t),
-      .i_job_activity      (job_activity),
-      .i_cnt_clip          (ingress_clip_inc),
-      .i_cnt_drop          (ingress_drop_inc),
-      .i_cnt_retry         (chol_retry_inc),
-      .i_cnt_fail          (chol_fail_inc),
-      .i_cnt_sat           (egress_sat_inc),
-      .i_cnt_dl_sat        (egress_dl_sat_inc),
-      .o_irq               (o_irq)
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_psel                  (i_psel),
+      .i_penable               (i_penable),
+      .i_pwrite                (i_pwrite),
+      .i_paddr                 (i_paddr),
+      .i_pwdata                (i_pwdata),
+      .i_pstrb                 (i_pstrb),
+      .i_pprot                 (i_pprot),
+      .o_prdata                (o_prdata),
+      .o_pready                (pready),
+      .o_pslverr               (o_pslverr),
+      .o_dreq_valid            (dreq_valid),
+      .i_dreq_ready            (dreq_ready),
+      .o_dreq_addr             (dreq_addr),
+      .o_dreq_job              (dreq_job),
+      .i_dbeat_valid           (dbeat_valid),
+      .i_dbeat_job             (dbeat_job),
+      .i_dbeat_index           (dbeat_index),
+      .i_dbeat_data            (dbeat_data),
+      .i_dbeat_err             (dbeat_err),
+      .o_cwr_valid             (cwr_valid),
+      .i_cwr_ready             (cwr_ready),
+      .o_cwr_addr              (cwr_addr),
+      .o_cwr_data              (cwr_data),
+      .i_cwr_done_valid        (cwr_done_valid),
+      .i_cwr_done_err          (cwr_done_err),
+      .i_fetch_job             (fetch_job),
+      .o_fetch                 (fetch_entry),
+      .i_view_job              (view_job),
+      .o_view                  (view),
+      .o_retire_valid          (retire_valid),
+      .o_retire_job            (retire_job),
+      .o_job_cancel            (job_cancel),
+      .o_job_drop              (job_drop),
+      .i_stat_valid            (jobq_stat_valid),
+      .i_stat_job              (jobq_stat_job),
+      .i_stat_flags            (jobq_stat_flags),
+      .i_wpath_done_valid      (jobq_wpath_done_valid),
+      .i_wpath_done_job        (jobq_wpath_done_job),
+      .i_stream_done_valid     (jobq_stream_done_valid),
+      .i_stream_done_job       (jobq_stream_done_job),
+      .i_stream_short_valid    (stream_short_valid),
+      .i_stream_short_job      (stream_short_job),
+      .i_tb_full_valid         (jobq_tb_full_valid),
+      .i_tb_full_job           (jobq_tb_full_job),
+      .i_tb_full_t             (jobq_tb_full_t),
+      .i_ingress_activity_valid(jobq_ingress_activity_valid),
+      .i_ingress_activity_job  (jobq_ingress_activity_job),
+      .i_egress_activity_valid (jobq_egress_activity_valid),
+      .i_egress_activity_job   (jobq_egress_activity_job),
+      .i_blk_done_valid        (jobq_blk_done_valid),
+      .i_blk_done_job          (jobq_blk_done_job),
+      .i_mat_valid             (mat_valid),
+      .i_mat_ready             (mat_ready),
+      .i_mat_first             (mat_first),
+      .i_mat_job               (mat_info.job),
+      .i_cnt_clip              (jobq_cnt_clip),
+      .i_cnt_drop              (jobq_cnt_drop),
+      .i_cnt_retry             (chol_retry_inc),
+      .i_cnt_fail              (chol_fail_inc),
+      .i_cnt_sat               (jobq_cnt_sat),
+      .i_cnt_dl_sat            (jobq_cnt_dl_sat),
+      .o_irq                   (o_irq)
   );
 
   lm_dma u_dma (
@@ -466,7 +612,7 @@ module lm_top
       .i_fifo_level        (fifo_level),
       .o_issue_valid       (issue_valid),
       .o_issue             (issue),
-      .i_egress_credit     (egress_credit),
+      .i_egress_credit     (seq_egress_credit),
       .i_bank_state        (bank_state),
       .i_bank_job          (bank_job),
       .i_bank_t            (bank_t),
@@ -584,9 +730,9 @@ module lm_top
       .o_rwr_addr        (rwr_addr),
       .o_rwr_job         (rwr_job),
       .o_rwr_data        (rwr_data),
-      .i_rwr_done_valid  (rwr_done_valid),
-      .i_rwr_done_job    (rwr_done_job),
-      .i_rwr_done_err    (rwr_done_err),
+      .i_rwr_done_valid  (wbuild_rwr_done_valid),
+      .i_rwr_done_job    (wbuild_rwr_done_job),
+      .i_rwr_done_err    (wbuild_rwr_done_err),
       .o_slot_free_valid (slot_free_valid),
       .o_slot_free       (slot_free),
       .o_blk_done_valid  (blk_done_valid),
@@ -803,13 +949,13 @@ module lm_top
   assign load_accept = load_valid && load_ready;
   assign load_block  = {bank_job[load_bank], bank_t[load_bank], load_f};
 
-  // Word 0 reaches the array in the cycle its load is accepted at the earliest
+  // Word 0 reaches the array two cycles after its load is accepted at the earliest
   always_ff @(posedge i_clk) begin
     if (load_accept) begin
       load_block_r <= load_block;
     end
     if (wload_valid && wload_index == '0) begin
-      array_block_r <= load_accept ? load_block : load_block_r;
+      array_block_r <= load_block_r;
     end
   end
 

@@ -2,9 +2,10 @@
 //
 // Each bank is a single-port RAM that holds one time block, as a sideband word and 32 weight words
 // per block slot. Banks go from free through filling and full to reading, with lm_wbuild writing
-// the filling bank and lm_seq opening, loading from and closing the reading one. A load reads the
-// slot's sideband word and words 0 and 1, holds word 0 until the array has reported the swap that
-// frees the shadow set, and then streams the 32 words into the set with their exponents.
+// the filling bank and lm_seq opening, loading from and closing the reading one. A load request is
+// registered before it forms a bank address. The load then reads the slot's sideband word and words
+// 0 and 1, holds word 0 until the array has reported the swap that frees the shadow set, and then
+// streams the 32 words into the set with their exponents.
 module lm_wstore
   import lm_pkg::*;
 (
@@ -125,8 +126,16 @@ module lm_wstore
   logic load_accept;
   logic load_hit;
   logic [SWAP_SEQ_W-1:0] swap_count_r;
-  logic [SWAP_SEQ_W-1:0] swaps_due;
   logic release_word0;
+
+  // Load request register
+  logic req_valid_r;
+  logic req_hit_r;
+  logic req_bank_r;
+  logic [FB_W-1:0] req_f_r;
+  dir_e req_dir_r;
+  logic [ADDR_W-1:0] req_base_r;
+  logic req_hit;
 
   logic read_en;
   logic read_sideband;
@@ -331,18 +340,44 @@ module lm_wstore
     end
   end
 
+  // Load request
+  // The request waits a cycle in registers, with its slot's base address and its read-ahead
+  // compare, so no input reaches the macros in one cycle. The fetch state cannot move in that
+  // cycle, because ready is low while a read-ahead is under way and lm_seq closes no bank with a
+  // load outstanding. The register sits inside the wait for the swap-done pulse, so it delays only
+  // a load that does not wait for its swap.
+  assign fetch_reading = state_r[fetch_bank_r] == BANK_READING;
+  assign load_accept = i_load_valid && load_ready_r;
+  assign req_hit = fetch_r == FETCH_HELD && fetch_reading && i_load_bank == fetch_bank_r
+      && i_load_f == fetch_f_r && i_load_dir == fetch_dir_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else begin
+      req_valid_r <= load_accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_accept) begin
+      req_hit_r <= req_hit;
+      req_bank_r <= i_load_bank;
+      req_f_r <= i_load_f;
+      req_dir_r <= i_load_dir;
+      req_base_r <= ADDR_W'(i_load_f) * ADDR_W'(SLOT_WORDS);
+      swaps_r <= i_load_swaps;
+    end
+  end
+
   // Load fetch
-  // A load reads its sideband word in the cycle it is accepted, then words 0 and 1, and holds
-  // there until the swap count reaches the load's i_load_swaps: word 0 waits in the output
+  // A load reads its sideband word in the cycle after it is accepted, then words 0 and 1, and
+  // holds there until the swap count reaches the load's i_load_swaps: word 0 waits in the output
   // register and word 1 in the RAM's read data. After the last word we read ahead in the same
   // bank the same way, into the slot that follows (block 0 after the last block of the time
   // block). A load of that slot is a hit and skips the three reads.
-  assign fetch_reading = state_r[fetch_bank_r] == BANK_READING;
-  assign load_accept = i_load_valid && load_ready_r;
-  assign load_hit = load_accept && fetch_r == FETCH_HELD && !owned_r && fetch_reading
-      && i_load_bank == fetch_bank_r && i_load_f == fetch_f_r && i_load_dir == fetch_dir_r;
-  assign swaps_due = load_accept ? i_load_swaps : swaps_r;
-  assign release_word0 = (owned_r || load_hit) && swap_count_r == swaps_due
+  assign load_hit = req_valid_r && req_hit_r;
+  assign release_word0 = (owned_r || load_hit) && swap_count_r == swaps_r
       && (fetch_r == FETCH_WORD1 || fetch_r == FETCH_HELD);
 
   assign ahead_f = fetch_f_r == last_slot_r[fetch_bank_r] ? '0 : fetch_f_r + 1'b1;
@@ -352,7 +387,7 @@ module lm_wstore
   always_comb begin
     fetch_nxt = fetch_r;
     owned_nxt = owned_r;
-    if (load_accept) begin
+    if (req_valid_r) begin
       owned_nxt = 1'b1;
       if (!load_hit) begin
         fetch_nxt = FETCH_WORD0;
@@ -385,25 +420,22 @@ module lm_wstore
     end else begin
       fetch_r <= fetch_nxt;
       owned_r <= owned_nxt;
-      // A write takes the port only in a bank that has just turned full, which may be opened with
-      // its first load in the next cycle, so loads wait for that cycle.
-      load_ready_r <= !owned_nxt && (fetch_nxt == FETCH_IDLE || fetch_nxt == FETCH_HELD)
-          && !(|turns_full);
+      // A bank that has just turned full takes its last write in the next cycle, where lm_seq
+      // may open it with a load. That load reads only a cycle later, so it need not wait.
+      load_ready_r <= !owned_nxt && !load_accept
+          && (fetch_nxt == FETCH_IDLE || fetch_nxt == FETCH_HELD);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load_accept && !load_hit) begin
-      fetch_bank_r <= i_load_bank;
-      fetch_base_r <= ADDR_W'(i_load_f) * ADDR_W'(SLOT_WORDS);
-      fetch_f_r <= i_load_f;
-      fetch_dir_r <= i_load_dir;
+    if (req_valid_r && !load_hit) begin
+      fetch_bank_r <= req_bank_r;
+      fetch_base_r <= req_base_r;
+      fetch_f_r <= req_f_r;
+      fetch_dir_r <= req_dir_r;
     end else if (ahead_start) begin
       fetch_base_r <= ADDR_W'(ahead_f) * ADDR_W'(SLOT_WORDS);
       fetch_f_r <= ahead_f;
-    end
-    if (load_accept) begin
-      swaps_r <= i_load_swaps;
     end
     if (fetch_r != FETCH_STREAM) begin
       fetch_word_r <= FIRST_STREAM_WORD;
@@ -437,11 +469,11 @@ module lm_wstore
       FETCH_STREAM: read_word = fetch_word_r;
       default: read_word = '0;
     endcase
-    if (load_accept && !load_hit) begin
+    if (req_valid_r && !load_hit) begin
       read_en = 1'b1;
-      read_bank = i_load_bank;
-      read_dir = i_load_dir;
-      read_base = ADDR_W'(i_load_f) * ADDR_W'(SLOT_WORDS);
+      read_bank = req_bank_r;
+      read_dir = req_dir_r;
+      read_base = req_base_r;
       read_sideband = 1'b1;
     end
   end
@@ -623,8 +655,14 @@ module lm_wstore
   // Loads and swaps
 `ifndef SYNTHESIS
   a_load_while_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_accept |-> !owned_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_accept || req_valid_r |-> !owned_r)
   else $error("lm_wstore: load accepted while another is in flight");
+
+  a_hit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_hit |-> fetch_r == FETCH_HELD && fetch_reading && req_bank_r == fetch_bank_r
+      && req_f_r == fetch_f_r && req_dir_r == fetch_dir_r)
+  else $error("lm_wstore: read-ahead of block %0d gone before its load started", req_f_r);
 
   a_word0_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -33,6 +33,12 @@ module lm_wstore_props
     input logic                         read_bank,
     input logic                         load_accept,
     input logic                         load_hit,
+    input logic                         req_valid_r,
+    input logic                         req_bank_r,
+    input logic        [      FB_W-1:0] req_f_r,
+    input dir_e                         req_dir_r,
+    input logic        [      FB_W-1:0] fetch_f_r,
+    input dir_e                         fetch_dir_r,
     input logic        [SWAP_SEQ_W-1:0] swap_count_r,
     input logic                         wload_valid_r,
     input logic        [    WORD_W-1:0] wload_index_r,
@@ -187,19 +193,29 @@ module lm_wstore_props
   always_comb a_one_filling : assert (!i_rst_n || (filling & (filling - 1'b1)) == '0);
 
   // Loads
-  always_comb
-    a_read_reading :
-    assert (!i_rst_n || !read_en || state_r[read_bank] == BANK_READING ||
-        (load_accept && i_rd_open_valid && i_rd_open_bank == read_bank));
+  always_comb a_read_reading : assert (!i_rst_n || !read_en || state_r[read_bank] == BANK_READING);
 
   always_comb
-    a_load_tracked : assert (!i_rst_n || loading_r == (owned_r || flow_r || wload_valid_r));
+    a_load_tracked :
+    assert (!i_rst_n || loading_r == (req_valid_r || owned_r || flow_r || wload_valid_r));
+
+  always_comb
+    a_hit_held :
+    assert (!i_rst_n || !load_hit ||
+        (fetch_r == FETCH_HELD && state_r[fetch_bank_r] == BANK_READING &&
+         req_bank_r == fetch_bank_r && req_f_r == fetch_f_r && req_dir_r == fetch_dir_r));
 
   // Helpers for induction, because a load may wait for its swap without bound
   always_comb
     a_ready_idle :
     assert (!i_rst_n || !load_ready_r ||
-        (!owned_r && (fetch_r == FETCH_IDLE || fetch_r == FETCH_HELD)));
+        (!req_valid_r && !owned_r && (fetch_r == FETCH_IDLE || fetch_r == FETCH_HELD)));
+
+  always_comb
+    a_request_idle :
+    assert (!i_rst_n || !req_valid_r ||
+        (!owned_r && (fetch_r == FETCH_IDLE || fetch_r == FETCH_HELD) &&
+         state_r[req_bank_r] == BANK_READING));
 
   always_comb
     a_owned_fetch :

@@ -25,6 +25,12 @@ module lm_wstore_sva
     input logic                         read_bank,
     input logic                         load_accept,
     input logic                         load_hit,
+    input logic                         req_valid_r,
+    input logic                         req_bank_r,
+    input logic        [      FB_W-1:0] req_f_r,
+    input dir_e                         req_dir_r,
+    input logic        [      FB_W-1:0] fetch_f_r,
+    input dir_e                         fetch_dir_r,
     input logic        [SWAP_SEQ_W-1:0] swap_count_r,
     input logic                         flow_r,
     input logic                         wload_valid_r,
@@ -44,6 +50,7 @@ module lm_wstore_sva
     input logic                  i_swap_done
 );
 
+  localparam logic [2:0] FETCH_IDLE = 3'd0;
   localparam logic [2:0] FETCH_HELD = 3'd4;
 
   // Load in flight, from its acceptance to o_load_done, with the swaps it waits for
@@ -138,8 +145,7 @@ module lm_wstore_sva
   // Loads
   a_read_reading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_en |-> state_r[read_bank] == BANK_READING ||
-      (load_accept && i_rd_open_valid && i_rd_open_bank == read_bank));
+      read_en |-> state_r[read_bank] == BANK_READING);
 
   a_owned_reading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -147,7 +153,17 @@ module lm_wstore_sva
 
   a_load_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      loading_r == (owned_r || flow_r || wload_valid_r));
+      loading_r == (req_valid_r || owned_r || flow_r || wload_valid_r));
+
+  a_request_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_valid_r |-> !owned_r && fetch_r inside {FETCH_IDLE, FETCH_HELD} &&
+      state_r[req_bank_r] == BANK_READING);
+
+  a_hit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_hit |-> fetch_r == FETCH_HELD && state_r[fetch_bank_r] == BANK_READING &&
+      req_bank_r == fetch_bank_r && req_f_r == fetch_f_r && req_dir_r == fetch_dir_r);
 
   // Swap hold
   a_swap_count :

@@ -56,7 +56,16 @@ module tb_lm_regs_jobq;
   logic tb_full_valid = 1'b0;
   logic [JOB_W-1:0] tb_full_job = '0;
   logic [TB_W-1:0] tb_full_t = '0;
-  logic [JOBS-1:0] job_activity = '0;
+  logic ingress_activity_valid = 1'b0;
+  logic [JOB_W-1:0] ingress_activity_job = '0;
+  logic egress_activity_valid = 1'b0;
+  logic [JOB_W-1:0] egress_activity_job = '0;
+  logic blk_done_valid = 1'b0;
+  logic [JOB_W-1:0] blk_done_job = '0;
+  logic mat_valid = 1'b0;
+  logic mat_ready = 1'b0;
+  logic mat_first = 1'b0;
+  logic [JOB_W-1:0] mat_job = '0;
   logic cnt_clip = 1'b0;
   logic cnt_drop = 1'b0;
   logic cnt_retry = 1'b0;
@@ -68,61 +77,70 @@ module tb_lm_regs_jobq;
   lm_regs_jobq #(
       .NSTAT(NSTAT)
   ) u_dut (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
-      .i_psel              (psel),
-      .i_penable           (penable),
-      .i_pwrite            (pwrite),
-      .i_paddr             (paddr),
-      .i_pwdata            (pwdata),
-      .i_pstrb             (pstrb),
-      .i_pprot             (3'b000),
-      .o_prdata            (prdata),
-      .o_pready            (pready),
-      .o_pslverr           (pslverr),
-      .o_dreq_valid        (dreq_valid),
-      .i_dreq_ready        (dreq_ready),
-      .o_dreq_addr         (dreq_addr),
-      .o_dreq_job          (dreq_job),
-      .i_dbeat_valid       (dbeat_valid),
-      .i_dbeat_job         (dbeat_job),
-      .i_dbeat_index       (dbeat_index),
-      .i_dbeat_data        (dbeat_data),
-      .i_dbeat_err         (dbeat_err),
-      .o_cwr_valid         (cwr_valid),
-      .i_cwr_ready         (cwr_ready),
-      .o_cwr_addr          (cwr_addr),
-      .o_cwr_data          (cwr_data),
-      .i_cwr_done_valid    (cwr_done_valid),
-      .i_cwr_done_err      (cwr_done_err),
-      .i_fetch_job         (fetch_job),
-      .o_fetch             (fetch_entry),
-      .i_view_job          (view_job),
-      .o_view              (view),
-      .o_retire_valid      (retire_valid),
-      .o_retire_job        (retire_job),
-      .o_job_cancel        (job_cancel),
-      .o_job_drop          (job_drop),
-      .i_stat_valid        (stat_valid),
-      .i_stat_job          (stat_job),
-      .i_stat_flags        (stat_flags),
-      .i_wpath_done_valid  (wpath_done_valid),
-      .i_wpath_done_job    (wpath_done_job),
-      .i_stream_done_valid (stream_done_valid),
-      .i_stream_done_job   (stream_done_job),
-      .i_stream_short_valid(stream_short_valid),
-      .i_stream_short_job  (stream_short_job),
-      .i_tb_full_valid     (tb_full_valid),
-      .i_tb_full_job       (tb_full_job),
-      .i_tb_full_t         (tb_full_t),
-      .i_job_activity      (job_activity),
-      .i_cnt_clip          (cnt_clip),
-      .i_cnt_drop          (cnt_drop),
-      .i_cnt_retry         (cnt_retry),
-      .i_cnt_fail          (cnt_fail),
-      .i_cnt_sat           (cnt_sat),
-      .i_cnt_dl_sat        (cnt_dl_sat),
-      .o_irq               (irq)
+      .i_clk                   (clk),
+      .i_rst_n                 (rst_n),
+      .i_psel                  (psel),
+      .i_penable               (penable),
+      .i_pwrite                (pwrite),
+      .i_paddr                 (paddr),
+      .i_pwdata                (pwdata),
+      .i_pstrb                 (pstrb),
+      .i_pprot                 (3'b000),
+      .o_prdata                (prdata),
+      .o_pready                (pready),
+      .o_pslverr               (pslverr),
+      .o_dreq_valid            (dreq_valid),
+      .i_dreq_ready            (dreq_ready),
+      .o_dreq_addr             (dreq_addr),
+      .o_dreq_job              (dreq_job),
+      .i_dbeat_valid           (dbeat_valid),
+      .i_dbeat_job             (dbeat_job),
+      .i_dbeat_index           (dbeat_index),
+      .i_dbeat_data            (dbeat_data),
+      .i_dbeat_err             (dbeat_err),
+      .o_cwr_valid             (cwr_valid),
+      .i_cwr_ready             (cwr_ready),
+      .o_cwr_addr              (cwr_addr),
+      .o_cwr_data              (cwr_data),
+      .i_cwr_done_valid        (cwr_done_valid),
+      .i_cwr_done_err          (cwr_done_err),
+      .i_fetch_job             (fetch_job),
+      .o_fetch                 (fetch_entry),
+      .i_view_job              (view_job),
+      .o_view                  (view),
+      .o_retire_valid          (retire_valid),
+      .o_retire_job            (retire_job),
+      .o_job_cancel            (job_cancel),
+      .o_job_drop              (job_drop),
+      .i_stat_valid            (stat_valid),
+      .i_stat_job              (stat_job),
+      .i_stat_flags            (stat_flags),
+      .i_wpath_done_valid      (wpath_done_valid),
+      .i_wpath_done_job        (wpath_done_job),
+      .i_stream_done_valid     (stream_done_valid),
+      .i_stream_done_job       (stream_done_job),
+      .i_stream_short_valid    (stream_short_valid),
+      .i_stream_short_job      (stream_short_job),
+      .i_tb_full_valid         (tb_full_valid),
+      .i_tb_full_job           (tb_full_job),
+      .i_tb_full_t             (tb_full_t),
+      .i_ingress_activity_valid(ingress_activity_valid),
+      .i_ingress_activity_job  (ingress_activity_job),
+      .i_egress_activity_valid (egress_activity_valid),
+      .i_egress_activity_job   (egress_activity_job),
+      .i_blk_done_valid        (blk_done_valid),
+      .i_blk_done_job          (blk_done_job),
+      .i_mat_valid             (mat_valid),
+      .i_mat_ready             (mat_ready),
+      .i_mat_first             (mat_first),
+      .i_mat_job               (mat_job),
+      .i_cnt_clip              (cnt_clip),
+      .i_cnt_drop              (cnt_drop),
+      .i_cnt_retry             (cnt_retry),
+      .i_cnt_fail              (cnt_fail),
+      .i_cnt_sat               (cnt_sat),
+      .i_cnt_dl_sat            (cnt_dl_sat),
+      .o_irq                   (irq)
   );
 
   int cycle = 0;
@@ -560,6 +578,38 @@ module tb_lm_regs_jobq;
     @(posedge clk);
     wpath_done_valid <= 1'b0;
     @(posedge clk);
+  endtask
+
+  // One activity event: RE in, RE out, block done, first matrix beat taken, then two matrix beats
+  // that are no progress, one not taken and one not the first
+  task automatic activity(input int kind, input int tag);
+    unique case (kind)
+      0: begin
+        ingress_activity_valid <= 1'b1;
+        ingress_activity_job   <= JOB_W'(tag);
+      end
+      1: begin
+        egress_activity_valid <= 1'b1;
+        egress_activity_job   <= JOB_W'(tag);
+      end
+      2: begin
+        blk_done_valid <= 1'b1;
+        blk_done_job   <= JOB_W'(tag);
+      end
+      default: begin
+        mat_valid <= 1'b1;
+        mat_ready <= kind != 4;
+        mat_first <= kind != 5;
+        mat_job   <= JOB_W'(tag);
+      end
+    endcase
+    @(posedge clk);
+    ingress_activity_valid <= 1'b0;
+    egress_activity_valid <= 1'b0;
+    blk_done_valid <= 1'b0;
+    mat_valid <= 1'b0;
+    mat_ready <= 1'b0;
+    mat_first <= 1'b0;
   endtask
 
   task automatic stream_done(input int tag);
@@ -1054,7 +1104,15 @@ module tb_lm_regs_jobq;
     doorbell();
     wait_decoded(0, 1000);
     start = cycle;
-    while (!job_cancel[0] && cycle - start < 1000) @(posedge clk);
+    // Events of the queued job and matrix beats that are not progress do not hold the count
+    while (!job_cancel[0] && cycle - start < 1000) begin
+      unique case ((cycle - start) % 8)
+        1: activity(4, 0);
+        3: activity(5, 0);
+        5: activity((cycle - start) / 8 % 4, 1);
+        default: @(posedge clk);
+      endcase
+    end
     if (!job_cancel[0] || !job_drop[0]) fail("oldest job did not time out");
     if (cycle - start < 95 || cycle - start > 105) begin
       fail($sformatf("timeout after %0d cycles", cycle - start));
@@ -1066,12 +1124,10 @@ module tb_lm_regs_jobq;
     stream_done(0);
     expect_completion(0, ST_TIMEOUT, 16'h0, d[0].cookie);
 
-    // Job 1 is now the oldest and keeps moving
-    for (int i = 0; i < 10; i++) begin
-      repeat (60) @(posedge clk);
-      job_activity[1] <= 1'b1;
-      @(posedge clk);
-      job_activity[1] <= 1'b0;
+    // Job 1 is now the oldest and keeps moving, by each kind of activity in turn
+    for (int i = 0; i < 12; i++) begin
+      repeat (90) @(posedge clk);
+      activity(i % 4, 1);
     end
     if (job_cancel[1]) fail("job with progress timed out");
     wpath_done(1);

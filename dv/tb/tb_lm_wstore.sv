@@ -9,10 +9,10 @@ module tb_lm_wstore;
   // a hit. The release waits until the cycle after the swap-done pulse that completes the load's
   // swaps. The last word, with o_load_done, leaves WORDS_PER_BLOCK cycles after the release, and
   // back-to-back loads are accepted SLOT_WORDS + 1 cycles after it.
-  localparam int LOAD_ZERO_AT = 2;
-  localparam int HIT_ZERO_AT = 1;
-  localparam int LOAD_RELEASE_AT = 2;
-  localparam int HIT_RELEASE_AT = 0;
+  localparam int LOAD_ZERO_AT = 3;
+  localparam int HIT_ZERO_AT = 2;
+  localparam int LOAD_RELEASE_AT = 3;
+  localparam int HIT_RELEASE_AT = 1;
   localparam int LOAD_DONE_AT = LOAD_RELEASE_AT + WORDS_PER_BLOCK;
   localparam int NEXT_ACCEPT_AT = SLOT_WORDS + 1;
   localparam int MAX_CYCLES = 40000;
