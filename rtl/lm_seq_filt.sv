@@ -164,6 +164,7 @@ module lm_seq_filt
   logic pre_open;
   logic preload_next;
   logic keep_shadow;
+  logic next_load;
   logic load_start;
   logic load_req_r;
   logic [BANK_W-1:0] load_bank_r;
@@ -303,9 +304,9 @@ module lm_seq_filt
 
   // Read banks
   // The reading bank is closed after the last RE of its time block or the job's end marker has
-  // issued, and only once no load is in flight. Once the last load from it has been issued, the
-  // full bank of the next time block may open and preload its first block. Its REs wait until the
-  // current bank has closed and the next one has taken its place.
+  // issued, and only once no load from it is in flight. Once the last load from it has been
+  // issued, the full bank of the next time block may open and preload its first block. Its REs
+  // wait until the current bank has closed and the next one has taken its place.
   assign head_in_read = read_valid_r && read_tb_r == {head_tag.job, head_tag.t};
   assign head_in_next = next_valid_r && next_tb_r == {head_tag.job, head_tag.t};
   assign next_stall = head_in_next && !head_in_read && !head_tag.marker;
@@ -347,9 +348,12 @@ module lm_seq_filt
 
   assign next_cfg = i_next_view.cfg;
   assign next_known = i_next_view.job == i_bank_job[next_bank] && i_next_view.state == JOB_READY;
-  assign close = close_pending_r && shadow_r != SHADOW_LOADING;
+  assign close = close_pending_r && (shadow_r != SHADOW_LOADING || next_load);
   assign keep_shadow = next_valid_r && !next_close_r && !marker_next
       && shadow_block_r[BLOCK_W-1:FB_W] == next_tb_r;
+  // A load from the next bank does not read the closing one, so the close need not wait for it.
+  // Waiting would hold the first swap into the next bank a cycle past the load's end.
+  assign next_load = keep_shadow && load_bank_r == next_bank_r;
 
   // Loads
   // The head's own block wins over the preload of the block after the active one. In the last
@@ -573,6 +577,11 @@ module lm_seq_filt
   a_done_while_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_load_done |-> shadow_r == SHADOW_LOADING && !load_req_r);
+
+  a_close_without_its_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close && shadow_r == SHADOW_LOADING |-> load_bank_r != read_bank_r)
+  else $error("lm_seq_filt: bank %0d closed with a load from it in flight", read_bank_r);
 
   a_next_behind_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -344,8 +344,8 @@ module lm_wstore
   // The request waits a cycle in registers, with its slot's base address and its read-ahead
   // compare, so no input reaches the macros in one cycle. The fetch state cannot move in that
   // cycle, because ready is low while a read-ahead is under way and lm_seq closes no bank with a
-  // load outstanding. The register sits inside the wait for the swap-done pulse, so it delays only
-  // a load that does not wait for its swap.
+  // load from it outstanding. The register sits inside the wait for the swap-done pulse, so it
+  // delays only a load that does not wait for its swap.
   assign fetch_reading = state_r[fetch_bank_r] == BANK_READING;
   assign load_accept = i_load_valid && load_ready_r;
   assign req_hit = fetch_r == FETCH_HELD && fetch_reading && i_load_bank == fetch_bank_r

@@ -753,18 +753,20 @@ void test_watchdog_late(Env &env) {
   const size_t rest = static_cast<size_t>(cut_shape().nsc * cut_shape().nsym) - kCutTaken;
   std::string failures;
 
-  // An RE taken in q cycles after the last one restarts the count in time
-  // when q + delay comes before the timeout, so q < WDOG_LIMIT. With q equal
-  // to the limit the restart and the timeout meet in one cycle, which the
-  // interface chapter leaves open. Beats taken in before the timeout come out
-  // as REs of the timed-out job, and beats after it are dropped.
+  // The last progress is an output RE, so the job times out WDOG_LIMIT plus
+  // the output delay after it. An RE taken in q cycles after it is reported
+  // q plus the input delay after it, and a report in the timeout's own cycle
+  // still restarts the count, so the last q that saves the job is
+  // WDOG_LIMIT - 2. Beats taken in before the timeout come out as REs of the
+  // timed-out job, and beats after it are dropped.
   const uint32_t resume_limit = 1003;
   env.driver.write(LM_REG_WDOG_LIMIT, resume_limit);
   const int resume_timeout = static_cast<int>(resume_limit + kWatchdogRestartDelay);
+  const int last_saving = resume_timeout - static_cast<int>(kWatchdogInputDelay);
   std::string resume_text;
-  for (int offset = -2; offset <= static_cast<int>(kWatchdogRestartDelay) + 1; ++offset) {
+  for (int offset = -2; offset <= static_cast<int>(kWatchdogInputDelay) + 1; ++offset) {
     CutCase plan;
-    plan.resume = static_cast<int>(resume_limit) + offset;
+    plan.resume = last_saving + offset;
     CutOutcome outcome = run_cut(env, plan, accepted);
     std::string name = "stream resumed " + std::to_string(plan.resume) + " cycles after the last RE with WDOG_LIMIT " +
                        std::to_string(resume_limit);
@@ -772,7 +774,7 @@ void test_watchdog_late(Env &env) {
     if (outcome.resumed != outcome.last_progress + static_cast<uint64_t>(plan.resume))
       env.bench.fail("cover: the stream resumed " + std::to_string(outcome.resumed - outcome.last_progress) +
                      " cycles after the last progress, planned " + std::to_string(plan.resume));
-    if (offset < 0 && outcome.code != LM_ST_OK) {
+    if (offset <= 0 && outcome.code != LM_ST_OK) {
       failures += "; " + name + ": " + code_name(outcome.code) + ", expected OK";
       continue;
     }

@@ -4,8 +4,10 @@
 
 #include "env.h"
 
-// The watchdog count restarts this many cycles after an RE is taken in or sent out
+// Cycles from an RE at the port to its report at the watchdog: from the first cycle an RE is
+// on the output port, and from the transfer of an RE at the input port
 constexpr uint64_t kWatchdogRestartDelay = 3;
+constexpr uint64_t kWatchdogInputDelay = 5;
 
 void test_narrow_blocks(Env &env);
 void test_apb_strobes(Env &env);

@@ -1,7 +1,8 @@
 // Random job test of lm_seq with behavioural models of the job table, weight path, weight store,
 // array, ingress and egress. +rate runs one 64x16 uplink time block at full input, +issue the same
-// block with a check of the issue loop at one beat per cycle, +credit_hold holds egress credits off,
-// +wide gives every job M = 64 and mostly the downlink.
+// block with a check of the issue loop at one beat per cycle, +cross two narrow-block time blocks
+// at full input, +credit_hold holds egress credits off, +wide gives every job M = 64 and mostly the
+// downlink.
 module tb_lm_seq;
   import lm_pkg::*;
 
@@ -19,6 +20,11 @@ module tb_lm_seq;
   localparam int RATE_M = 64;
   localparam int RATE_NSC = 3300;
   localparam int RATE_NSYM = 5;
+  // Cross run: 64x16 uplink, nb = 4, two time blocks of two symbols at 48 subcarriers
+  localparam int CROSS_NB = 4;
+  localparam int CROSS_NSC = 48;
+  localparam int CROSS_NSYM = 4;
+  localparam int CROSS_NT = 2;
   // A load holds the bank for 33 reads from the swap of the block before, and its first word waits
   // for that swap to pass the array, SWAP_DONE_AT cycles after the issue: ISSUE_LAT to the array
   // input, then the input stages and the registered pulse. A block of fewer beats than the two
@@ -189,6 +195,8 @@ module tb_lm_seq;
 
   // Jobs, by job number; the tag is the number mod JOBS
   bit rate_run;
+  bit cross_run;
+  bit cross_go;
   bit wide_run;
   int njobs;
   kind_e kind[MAX_JOBS];
@@ -207,6 +215,19 @@ module tb_lm_seq;
     job_cfg_t c;
     int m;
     c = '0;
+    if (cross_run) begin
+      c.dir = DIR_UL;
+      c.m = M_W'(RATE_M);
+      c.k = K_W'(K_MAX);
+      c.nb = NB_W'(CROSS_NB);
+      c.nsc = NSC_W'(CROSS_NSC);
+      c.nsym = NSYM_W'(CROSS_NSYM);
+      c.nt = NT_W'(CROSS_NT);
+      c.nfb = FB_W'((CROSS_NSC + CROSS_NB - 1) / CROSS_NB);
+      c.ntb = TB_W'((CROSS_NSYM + CROSS_NT - 1) / CROSS_NT);
+      c.jobnum = JOBNUM_W'(j % 256);
+      return c;
+    end
     if (rate_run) begin
       c.dir = DIR_UL;
       c.m = M_W'(RATE_M);
@@ -511,6 +532,8 @@ module tb_lm_seq;
   int block_beats;
   int rate_blocks;
   int rate_boundaries;
+  int cross_boundaries;
+  int rate_block_t;
   int rate_stalls;
   int full_boundaries;
   int full_stalls;
@@ -548,7 +571,9 @@ module tb_lm_seq;
       njobs = 44;
     end
     issue_run = $test$plusargs("issue");
-    rate_run = $test$plusargs("rate") || issue_run;
+    cross_run = $test$plusargs("cross");
+    cross_go = 1'b0;
+    rate_run = $test$plusargs("rate") || issue_run || cross_run;
     credit_hold = $test$plusargs("credit_hold");
     wide_run = $test$plusargs("wide");
     if (rate_run) begin
@@ -650,6 +675,8 @@ module tb_lm_seq;
     block_beats = 0;
     rate_blocks = 0;
     rate_boundaries = 0;
+    cross_boundaries = 0;
+    rate_block_t = 0;
     rate_stalls = 0;
     full_boundaries = 0;
     full_stalls = 0;
@@ -696,6 +723,12 @@ module tb_lm_seq;
 
     for (cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
       head_percent = rate_run || (cycle / 2000) % 2 == 0 ? 100 : 40;
+      // The cross run holds its stream until both banks are full, so no build takes the array
+      if (cross_run && !cross_go) begin
+        cross_go = 1'b1;
+        for (int b = 0; b < BANKS; b++) cross_go &= bank_st[b] == BANK_FULL;
+        if (!cross_go) head_percent = 0;
+      end
       @(posedge clk);
 
       // Job table read ports, answered from the table as it stood in the cycle of the request
@@ -795,6 +828,7 @@ module tb_lm_seq;
                        ft.t, ft.f, stall, block_beats);
               end
               rate_boundaries++;
+              cross_boundaries += int'(int'(ft.t) != rate_block_t);
               rate_stalls += stall;
               if (block_beats == 2 * NB_MAX) begin
                 full_boundaries++;
@@ -803,7 +837,8 @@ module tb_lm_seq;
               end
             end
             rate_blocks++;
-            block_beats = 0;
+            rate_block_t = int'(ft.t);
+            block_beats  = 0;
           end else if (issue_run) begin
             // Inside a block nothing but the issue loop paces the beats
             if (cycle != last_beat_cycle + 1) begin
@@ -956,6 +991,8 @@ module tb_lm_seq;
       if (rd_close_valid) begin
         if (bank_st[rd_close_bank] != BANK_READING)
           $fatal(1, "tb_lm_seq: close of a bank not reading");
+        if ((load_timer >= 0 || load_held) && load_b == int'(rd_close_bank))
+          $fatal(1, "tb_lm_seq: close of bank %0d with a load from it in flight", rd_close_bank);
         bank_st[rd_close_bank] = BANK_FREE;
         if (ahead_bank == int'(rd_close_bank)) ahead_bank = -1;
       end
@@ -988,8 +1025,12 @@ module tb_lm_seq;
       load_seen = load_valid && !load_ready;
       if (load_held && SWAP_SEQ_W'(swaps_done) == held_swaps) begin
         load_held  = 1'b0;
-        zero_timer = held_zero_at;
-        load_timer = held_done_at;
+        // The reads of a miss go on during the wait, so after the pulse a miss is as quick as a
+        // hit unless its reads have not ended yet.
+        zero_timer = held_zero_at - cycle;
+        load_timer = held_done_at - cycle;
+        if (zero_timer < HIT_ZERO_AT - 1) zero_timer = HIT_ZERO_AT - 1;
+        if (load_timer < HIT_DONE_AT - 1) load_timer = HIT_DONE_AT - 1;
       end
 
       // Loads, with the read-ahead of the slot after the last one loaded, until its bank closes.
@@ -1022,8 +1063,8 @@ module tb_lm_seq;
         if (SWAP_SEQ_W'(swaps_done) != load_swaps) begin
           load_held = 1'b1;
           held_swaps = load_swaps;
-          held_zero_at = zero_timer;
-          held_done_at = load_timer;
+          held_zero_at = cycle + zero_timer;
+          held_done_at = cycle + load_timer;
           zero_timer = -1;
           load_timer = -1;
         end
@@ -1392,10 +1433,14 @@ module tb_lm_seq;
     end
     if (rate_run) begin
       int res;
-      res = RATE_NSC * RATE_NSYM;
-      if (res_issued[0] != res || rate_blocks != RATE_NSYM * int'(cfg[0].nfb)
-          || full_boundaries == 0) begin
+      res = int'(cfg[0].nsc) * int'(cfg[0].nsym);
+      if (res_issued[0] != res || rate_blocks != int'(cfg[0].nsym) * int'(cfg[0].nfb)
+          || (!cross_run && full_boundaries == 0)) begin
         $fatal(1, "tb_lm_seq: rate run issued %0d REs in %0d blocks", res_issued[0], rate_blocks);
+      end
+      if (cross_run && cross_boundaries != int'(cfg[0].ntb) - 1) begin
+        $fatal(1, "tb_lm_seq: %0d boundaries into the next bank timed, %0d expected",
+               cross_boundaries, int'(cfg[0].ntb) - 1);
       end
       $display("tb_lm_seq: rate %0d REs in %0d filter cycles, %0d.%03d cycles per RE", res,
                last_beat_cycle - first_beat_cycle + 1,
@@ -1405,6 +1450,7 @@ module tb_lm_seq;
                rate_boundaries, rate_stalls, ahead_hits, loads);
       $display("tb_lm_seq: %0d boundaries after a full block, %0d stall cycles, at most %0d each",
                full_boundaries, full_stalls, full_stall_max);
+      $display("tb_lm_seq: %0d boundaries into the next bank", cross_boundaries);
     end
     $display("tb_lm_seq: %0d jobs, %0d cycles, %0d beats, %0d blocks built, %0d flush tokens",
              njobs, cycle, issued_beats, blocks_built, flush_tokens);
