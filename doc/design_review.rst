@@ -233,7 +233,10 @@ no input reaches an output in the same cycle, and the array distributes
 and gathers through registered stages. These registers use up margins of
 0 to 6 cycles that the RTL relied on. PS-1 to PS-5 were found by
 reading the planned structure against the RTL and the budgets, and PS-6
-to PS-8 by the layout of the top with its units as blocks.
+to PS-8 by the layout of the top with its units as blocks. PS-9 to PS-11
+were found by reading the planned fixes against the budgets: the downlink
+column test against the faint copies of the direction tests, and the
+fixes for PS-7 and PS-8 against the floorplan and the load loop.
 
 .. list-table::
    :header-rows: 1
@@ -338,19 +341,88 @@ to PS-8 by the layout of the top with its units as blocks.
        ``lm_ingress`` to ``lm_regs_jobq``. After the clock tree it was the
        worst path between registers of the top (a chain of 32 buffers,
        2.7 ns).
-     - None in this release. Register the decode, or move it into
-       ``lm_regs_jobq``. Listed as a known issue.
-     - ``make pnr PNR_UNIT=lm_top``
+     - ``lm_regs_jobq`` registers the activity at its input and decodes
+       it there, and ``lm_top`` passes the activity of ``lm_ingress``,
+       ``lm_egress`` and ``lm_wbuild`` through 2, 2 and 1 register stages
+       (PS-10). A timeout comes up to 3 cycles later, as the interface
+       chapter states.
+     - top_watchdog, regs_jobq_basic, regs_jobq_sva, top_faults,
+       top_abort_switch, top_robust_shard0. ``make pnr
+       PNR_UNIT=lm_top`` was not run on this change.
    * - PS-8
      - medium
      - ``lm_wstore`` uses the load request of ``lm_seq`` in the cycle it
        arrives. The bank address add then drives 108 macros over its
        1.2 mm die, and the unit layout misses setup by 441.5 ps on that
        path.
-     - None in this release. A register stage for the load request at the
-       store's input, which makes a load-bound block visit 42 cycles.
-       Listed as a known issue.
-     - ``make pnr PNR_UNIT=lm_wstore``
+     - ``lm_wstore`` registers the load request at its input, with the
+       slot's base address and its read-ahead compare, before it forms a
+       bank address. The register sits inside the wait for the swap-done
+       pulse, so a load-bound block visit stays at 41 cycles (PS-11).
+     - wstore_normal, wstore_rules, wstore_sva, the formal proof of
+       ``lm_wstore`` (``a_hit_held``, ``a_request_idle``),
+       top_narrow_blocks, top_ul_64x16, top_linerate_slot. ``make pnr
+       PNR_UNIT=lm_wstore`` meets setup at both corners (+115.4 ps at
+       the slow one) with no routing violation, and misses hold by
+       11.3 ps and 2.4 ps on port paths (synthesis chapter, section
+       Layout).
+   * - PS-9
+     - high
+     - One FP32 cancellation ratio per downlink column cannot tell a held
+       column from a lost one. An exact copy ``b = a/16`` under ZF,
+       rescued by the first retry, reaches a ratio near 2^34 and holds
+       its direction, while the same channel under RZF at 2^-15.5 with
+       ``b = a/1024`` passes the first attempt with a similar ratio and
+       misses the direction bound, because its built column is only a
+       few accumulator LSBs per antenna.
+     - Two tests, each judged where its precision acts (numerics chapter,
+       section Downlink column tests). The built column is excluded when
+       its largest accumulator component has fewer than 7 bits, and the
+       FP32 inverse when the squared spread of its positive terms
+       exceeds 2^36 times the column power. An excluded column is weak,
+       with zero weights and its mask bit.
+     - model_dl_faint_rzf_direction, model_dl_copy_rzf_direction,
+       model_dl_ordinary_columns, top_dlcol_faint (the rescued ZF copy
+       stays live, the RZF copy at 2^-15.5 is excluded),
+       top_dlcol_ordinary (576 blocks, none excluded), wbuild_random,
+       wbfactor_random
+   * - PS-10
+     - high
+     - Moving the watchdog decode into ``lm_regs_jobq`` alone leaves the
+       worst path of the top as it was: a flop in ``lm_ingress``, 1.9 mm
+       of wire (2.7 ns through 32 buffers) and a flop in
+       ``lm_regs_jobq``. The activity of ``lm_egress`` (1.6 mm) and the
+       block done of ``lm_wbuild`` (1 mm) are alike, and the
+       Microarchitecture chapter allowed no register in ``lm_top``.
+     - ``lm_top`` holds register stages with no logic on the narrow
+       bundles of about 1 mm or more whose loops allow a delay, named in
+       the package and counted in the Top column of the bundle tables:
+       the job events of ``lm_ingress`` and ``lm_egress`` (2 stages),
+       those of ``lm_wbuild`` (1), the time block full (1), the egress
+       credit (2) and the record write response (1). ``lm_regs_jobq``
+       registers the activity again at its input. The bundles left
+       without a stage are listed with their reason in the
+       Microarchitecture chapter.
+     - top_watchdog, top_faults, top_abort_switch, top_robust_shard0,
+       top_linerate_slot, regs_jobq_basic, ``make portpaths``, ``make pnr
+       PNR_UNIT=lm_regs_jobq``. ``make pnr PNR_UNIT=lm_top`` was not run
+       on this change.
+   * - PS-11
+     - medium
+     - The Microarchitecture chapter counted 36 + S = 40 cycles for a
+       block visit bound by its load, and the fix of PS-8 was expected to
+       make it 42. Worked through the loop (swap decided at d, beat at
+       the array d + 3, pulse at the store d + 7, word 0 out d + 9, word
+       31 d + 40, next swap d + 41), the visit is 41 cycles, and the
+       request register sits inside the wait for the pulse.
+     - The Microarchitecture chapter derives 37 + S = 41 cycles from the
+       loop, gives separately a load that misses the read-ahead with no
+       swap outstanding (37 cycles from its decision to the swap, one for
+       the register), and counts the array budget again: 1,035 x 41 +
+       414 x 33 = 56,097 of 62,700 cycles.
+     - top_narrow_blocks (41 cycles per visit, but 42 at the first
+       symbol wrap in 29 of 32 jobs, with or without the register),
+       top_linerate_slot with 0 stall cycles, wstore_normal
 
 The job table read ports showed no fault of this kind. An entry is freed
 only after both the stream and the weight path of its job are done, so

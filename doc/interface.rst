@@ -123,8 +123,12 @@ Case                                     Outcome
 in the middle of an uplink RE (after     and comes out as one RE
 half 0)
 an excess RE with a clipped sample       it is flagged and counted as clipped
-beats dropped before a job's start       DROPPED is set for the next job whose
-                                         stream starts
+beats dropped before a job's start       DROPPED is set for the next job of
+                                         that input whose stream starts, or
+                                         that a newer start of job ends as
+                                         missing, so beats dropped on the
+                                         other input while a job waits flag
+                                         the next job of the other direction
 a job skipped by a newer job number      MISSING is set for it, not SHORT
 an RE of an aborted job                  lanes 0, tuser bit 3 with its own
                                          start-of-job, excess and clip bits,
@@ -225,6 +229,35 @@ completes with status TIMEOUT (or ABORTED, if it was aborted first). A job
 that is merely queued behind the oldest one, or that has finished and
 waits for room in the completion ring, is never counted, so it never
 times out. The count restarts when the oldest job changes.
+
+Each unit reports progress from a register, and the report passes
+further registers on its way to the watchdog, whose count restarts in the
+cycle the report arrives. The registers from an RE at the port to the
+watchdog are not the same on the two sides:
+
+==============  ======================================================  ======
+Progress        Registers on the way                                    Cycles
+==============  ======================================================  ======
+RE sent out     report (loaded with the output register), 2 stages      3
+                between the units, watchdog input
+RE taken in     input slice, report (loaded when framing takes the      5
+                beat), 2 stages between the units, watchdog input
+==============  ======================================================  ======
+
+The cycles are counted from the first cycle in which the RE is on the
+output port, or from the transfer at the input port. An RE taken in waits
+longer while the FIFO is full. A block leaving the weight build passes 2
+registers after its report and a matrix entering the decomposition 1.
+
+A job whose last progress is an RE sent out therefore times out
+WDOG_LIMIT + 3 cycles after that RE, and one whose last progress is an
+RE taken in, WDOG_LIMIT + 5 cycles after it. A report that arrives in the
+cycle of the timeout still restarts the count. For example, with
+WDOG_LIMIT = 1003 and the last output RE in cycle 0, the timeout falls in
+cycle 1006, so an RE taken in by cycle 1001 keeps the job running and
+one taken in at cycle 1002 comes too late. Between two REs on the same
+side the delays cancel, so the stages do not change how long the input
+may pause without a timeout.
 
 A completion is counted for the interrupt when its write response returns.
 IRQ_STATUS.COMPLETE is set when IRQ_COAL_COUNT completions are pending (a
