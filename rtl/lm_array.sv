@@ -61,6 +61,7 @@ module lm_array
   localparam int HALF_GROUPS = GROUPS / HALVES;
   localparam int HALF_ROWS = ROWS / HALVES;
   localparam int HALF_LANES = LANES / HALVES;
+  localparam int GROUP_W = $clog2(GROUPS);
 
   typedef struct packed {
     dir_e    dir;
@@ -290,11 +291,10 @@ module lm_array
     localparam int H = g / HALF_GROUPS;
     localparam int FIRST = GROUP_ROWS * (g % HALF_GROUPS);
 
-    lm_array_group #(
-        .GROUP(g)
-    ) u_group (
+    lm_array_group u_group (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
+        .i_group      (GROUP_W'(g)),
         .i_filt_valid (filt_half_r[H]),
         .i_filt_dir   (beat_half_r[H].dir),
         .i_filt_half  (beat_half_r[H].half),
@@ -486,12 +486,43 @@ module lm_array
     end
   end
 
+  // Drain requests as they reach the group stage and the groups' drain registers
+  logic [2:1] drain_group_valid_r;
+  drain_t drain_group_r[2:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_group_valid_r <= '0;
+    end else begin
+      drain_group_valid_r <= {drain_group_valid_r[1], drain_half_valid_r[0]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drain_group_r[1] <= drain_half_r[0];
+    drain_group_r[2] <= drain_group_r[1];
+  end
+
   // The array's latencies are the depths of its stages
   initial begin
     if (ARRAY_FILT_LAT != ARRAY_FAN_LAT + ARRAY_ROW_LAT - 1 + ARRAY_GATHER_LAT
         || ARRAY_DRAIN_LAT != ARRAY_FAN_LAT + ARRAY_GATHER_LAT || ARRAY_FAN_LAT != 3
         || ARRAY_GATHER_LAT != 3 || GROUPS != HALVES * HALF_GROUPS || HALF_GROUPS != 2) begin
       $fatal(1, "lm_array: package latencies do not match the array's stages");
+    end
+  end
+
+  // A group puts in only the lanes of its own rows, so the gather can merge the groups with an OR.
+  // Mode 0 takes all lanes from the group of the row, mode 1 lane n from row n mod 16.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_drain_owner
+    for (genvar n = 0; n < LANES; n++) begin : g_lane
+      localparam int MODE1_GROUP = (n % HALF_LANES) / GROUP_ROWS;
+
+      a_drain_lane_owner :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(drain_group_valid_r[2] && (drain_group_r[2].mode ? MODE1_GROUP == g
+          : int'(drain_group_r[2].index) / GROUP_ROWS == g)) |-> group_drain[g][n] == '0)
+      else $error("lm_array: drain lane %0d from group %0d, which does not own it", n, g);
     end
   end
 

@@ -1,18 +1,20 @@
-// Group stage of the MAC array and the four rows behind it
+// Group stage of the MAC array and the four rows behind it, laid out as one hard block
 //
 // The group registers everything its rows take from the half stage and works out the row controls
 // from its own copy of the beat and step pipelines, so filter beats, build steps, loads, swaps and
 // drain requests reach the rows in the order they entered the array. Row results go out through a
 // register, and a drain reads the accumulators here and leaves its lanes through a register, zero
-// where another group supplies them, so the stages behind can merge groups with an OR.
+// where another group supplies them, so the stages behind can merge groups with an OR. The group's
+// place in the column comes in on i_group, tied by the parent, so one layout serves all four.
 module lm_array_group
   import lm_pkg::*;
 #(
-    parameter  int GROUP = 0,
-    localparam int ROWS  = ARRAY_GROUP_ROWS
+    localparam int ROWS = ARRAY_GROUP_ROWS,
+    localparam int GROUP_W = KIDX_W - $clog2(ARRAY_GROUP_ROWS)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic [GROUP_W-1:0] i_group,
 
     // Filter beats
     input logic i_filt_valid,
@@ -53,8 +55,6 @@ module lm_array_group
   localparam int STAGES = ARRAY_ROW_LAT;
   localparam int BUILD_STAGES = ARRAY_BLD_LAT - 1;
   localparam int HALF_LANES = LANES / HALVES;
-  localparam int FIRST_ROW = GROUP * ROWS;
-  localparam int GROUP_W = KIDX_W - $clog2(ROWS);
   localparam int ROW_W = $clog2(ROWS);
 
   typedef struct packed {
@@ -91,6 +91,8 @@ module lm_array_group
   (* keep *) logic drain_mode_r;
   (* keep *) logic [KIDX_W-1:0] drain_index_r;
 
+  logic [GROUP_W-1:0] group_r;
+
   logic bias_next;
   logic round_next;
   logic load_next;
@@ -103,6 +105,12 @@ module lm_array_group
   cplx_acc_t [ROWS-1:0][HALVES-1:0] res_r;
   logic [ROWS-1:0][HALVES-1:0][EXP_W-1:0] exp_r;
   cplx_acc_t [LANES-1:0] drain_r;
+
+  // The tie of i_group is static, so its register runs without reset and holds the group from the
+  // first clock of the reset.
+  always_ff @(posedge i_clk) begin
+    group_r <= i_group;
+  end
 
   // Group stage
   always_ff @(posedge i_clk) begin
@@ -181,15 +189,11 @@ module lm_array_group
       && !beat_r[7].last && !beat_r[7].marker;
 
   // Rows
-  // The generate index is the row's place in the whole array, which the placement scripts read from
-  // the instance name.
-  for (genvar r = FIRST_ROW; r < FIRST_ROW + ROWS; r++) begin : g_row
-    localparam int LOCAL = r - FIRST_ROW;
-
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
     lm_array_row u_row (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_load_en   (load_valid_r && load_row_r == KIDX_W'(r)),
+        .i_load_en   (load_valid_r && load_row_r == {group_r, ROW_W'(r)}),
         .i_load_set  (!active_r),
         .i_load_reg  (load_reg_r),
         .i_load_data (load_data_r),
@@ -199,7 +203,7 @@ module lm_array_group
         .i_active    (active_r),
         .i_half      (beat_r[1].half),
         .i_op_data   (op_r),
-        .i_row       (row_op_r[LOCAL]),
+        .i_row       (row_op_r[r]),
         .i_conj      (step_r[1].conj),
         .i_bias_next (bias_next),
         .i_round_next(round_next),
@@ -207,9 +211,9 @@ module lm_array_group
         .i_ul5       (beat_r[5].dir == DIR_UL),
         .i_align_last(align_last),
         .i_hold_first(hold_first),
-        .o_res       (row_res[LOCAL]),
-        .o_exp       (row_exp[LOCAL]),
-        .o_acc       (row_acc[LOCAL])
+        .o_res       (row_res[r]),
+        .o_exp       (row_exp[r]),
+        .o_acc       (row_acc[r])
     );
   end
 
@@ -232,10 +236,10 @@ module lm_array_group
       drain_word[n] = '0;
       if (drain_valid_r) begin
         if (drain_mode_r) begin
-          if ((n % HALF_LANES) / ROWS == GROUP) begin
+          if (GROUP_W'((n % HALF_LANES) / ROWS) == group_r) begin
             drain_word[n] = row_acc[(n%HALF_LANES)%ROWS][HALVES*drain_index_r+n/HALF_LANES];
           end
-        end else if (drain_index_r[KIDX_W-1-:GROUP_W] == GROUP_W'(GROUP)) begin
+        end else if (drain_index_r[KIDX_W-1-:GROUP_W] == group_r) begin
           drain_word[n] = row_acc[drain_index_r[ROW_W-1:0]][n];
         end
       end
@@ -266,7 +270,7 @@ module lm_array_group
   a_drain_after_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drain_valid_r |-> !(|bld_stage_r || settle_r))
-  else $error("lm_array_group %0d: drain during a build", GROUP);
+  else $error("lm_array_group %0d: drain during a build", group_r);
 `endif
 
 endmodule

@@ -4,9 +4,8 @@ set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 
 # Margins
-# The channels beside the rows hold the array's fan-out and gather stages. The middle one takes
-# the outputs of both columns, and at 150 um the vertical wires along the row edges asked for
-# about four times the tracks there, so it is wider.
+# The channels beside the array groups hold the array's fan-out and gather stages. The middle one
+# takes the results and drain words of both columns, so it is the widest.
 # Blocks are snapped to 1.728 um across and 8.64 um up, the least steps that keep their pins on
 # the tracks of M2 to M7 and their edges on the sites and rows of the top.
 set edge_margin 20.0
@@ -58,20 +57,20 @@ proc lm_place_unit { master_name x y } {
   lm_place [lindex $insts 0] $x $y R0
 }
 
-# Units and rows only
+# Units and array groups only
 # A unit synthesized into the top would bring its cells and RAMs, which the floorplan has no room
-# for, so any macro other than a unit or a row stops the layout.
+# for, so any macro other than a unit or a group stops the layout.
 set units {lm_wstore lm_dma lm_seq lm_regs_jobq lm_gram lm_chol lm_wbuild lm_egress lm_ingress}
 foreach inst [$block getInsts] {
   set master_name [[$inst getMaster] getName]
-  if { [[$inst getMaster] isBlock] && $master_name ni $units && $master_name ne "lm_array_row" } {
-    error "top_place: [$inst getName] ($master_name) is neither a unit nor an array row"
+  if { [[$inst getMaster] isBlock] && $master_name ni $units && $master_name ne "lm_array_group" } {
+    error "top_place: [$inst getName] ($master_name) is neither a unit nor an array group"
   }
 }
 
 # Sizes
 foreach {key master_name} {
-  store lm_wstore row lm_array_row dma lm_dma seq lm_seq regs lm_regs_jobq gram lm_gram
+  store lm_wstore group lm_array_group dma lm_dma seq lm_seq regs lm_regs_jobq gram lm_gram
   chol lm_chol build lm_wbuild egress lm_egress ingress lm_ingress
 } {
   lassign [lm_master_size $master_name] width($key) height($key)
@@ -82,30 +81,30 @@ set x0 [lm_snap $edge_margin $step_x]
 set y0 [lm_snap $edge_margin $step_y]
 lm_place_unit lm_wstore $x0 $y0
 
-# Array rows
-# Row r stands at level r mod 8 of column r / 8. The right column is mirrored, so both turn
-# their outputs to the middle channel and their shared operands to the outer channels.
-set rows [lm_inst_of lm_array_row]
-if { [llength $rows] != 16 } {
-  error "top_place: expected 16 array rows, found [llength $rows]"
+# Array groups
+# Group g stands at level g mod 2 of column g / 2, so each column holds one half of the array.
+# The right column is mirrored, so both turn their results and drain words to the middle channel
+# and their operands to the outer channels.
+set groups [lm_inst_of lm_array_group]
+if { [llength $groups] != 4 } {
+  error "top_place: expected 4 array groups, found [llength $groups]"
 }
-set row_pitch [lm_snap $height(row) $step_y]
+set group_pitch [lm_snap $height(group) $step_y]
 set left_x [lm_snap [expr { $x0 + $width(store) + $outer_channel }] $step_x]
-set right_x [lm_snap [expr { $left_x + $width(row) + $middle_channel }] $step_x]
-foreach inst $rows {
-  if { ![regexp {g_row\\?\[(\d+)\\?\]} [$inst getName] -> index] } {
-    error "top_place: no row index in [$inst getName]"
+set right_x [lm_snap [expr { $left_x + $width(group) + $middle_channel }] $step_x]
+foreach inst $groups {
+  if { ![regexp {g_group\\?\[(\d+)\\?\]} [$inst getName] -> index] } {
+    error "top_place: no group index in [$inst getName]"
   }
-  set level [expr { $index % 8 }]
-  set y [expr { $y0 + $level * $row_pitch }]
-  if { $index < 8 } {
+  set y [expr { $y0 + ($index % 2) * $group_pitch }]
+  if { $index < 2 } {
     lm_place $inst $left_x $y R0
   } else {
     lm_place $inst $right_x $y MY
   }
 }
-set array_right [expr { $right_x + $width(row) + $outer_channel }]
-set array_top [expr { $y0 + 7 * $row_pitch + $height(row) }]
+set array_right [expr { $right_x + $width(group) + $outer_channel }]
+set array_top [expr { $y0 + $group_pitch + $height(group) }]
 set bottom_top [expr { max($y0 + $height(store), $array_top) }]
 
 # Job control and the weight path along the top
@@ -125,7 +124,7 @@ set x [expr { $x + $width(chol) + $channel }]
 # The weight build, the egress and the ingress meet the array with their lower edges. The build
 # and the egress share the middle channel, where the drain and result selects sit, unless chol
 # pushes the build further right.
-set middle [expr { $left_x + $width(row) + $middle_channel / 2 }]
+set middle [expr { $left_x + $width(group) + $middle_channel / 2 }]
 set x [expr { max($x, $middle - $channel / 2 - $width(build)) }]
 lm_place_unit lm_wbuild $x $y1
 set x [expr { $x + $width(build) + $channel }]

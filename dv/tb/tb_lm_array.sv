@@ -213,6 +213,8 @@ module tb_lm_array;
   int mode_drains[2];
   int overlapped_drains;
   int earliest_drains[2];
+  int earliest_beside_beat[2];
+  int drain_orders[2];
   int reloads;
   int held_loads;
   int first_word_gap;
@@ -667,6 +669,8 @@ module tb_lm_array;
     bld_step++;
   endtask
 
+  // The first drain after a build at the earliest cycle, beside a filter beat, is the one that
+  // shows a drain word read a stage early
   task automatic drain_request(input logic mode, input int index, input bit overlapped);
     drain_t e;
     drain_valid <= 1'b1;
@@ -683,7 +687,10 @@ module tb_lm_array;
     end
     drain_queue.push_back(e);
     mode_drains[mode]++;
-    if (drain_first && cycle - last_step_cycle == ARRAY_BLD_LAT) earliest_drains[mode]++;
+    if (drain_first && cycle - last_step_cycle == ARRAY_BLD_LAT) begin
+      earliest_drains[mode]++;
+      if (overlapped) earliest_beside_beat[mode]++;
+    end
     drain_first = 1'b0;
     if (overlapped) overlapped_drains++;
   endtask
@@ -885,6 +892,7 @@ module tb_lm_array;
           drain_count = 0;
           drain_mode_now = chance(50);
           drain_total = chance(30) ? 2 * ROWS : ROWS;
+          if (drain_total == 2 * ROWS) drain_orders[drain_mode_now]++;
         end else begin
           bld_wait--;
         end
@@ -940,6 +948,8 @@ module tb_lm_array;
     $display("drains %0d (mode 0 %0d, mode 1 %0d, beside a beat %0d, earliest %0d and %0d)",
              drain_checked, mode_drains[0], mode_drains[1], overlapped_drains, earliest_drains[0],
              earliest_drains[1]);
+    $display("earliest drains beside a beat %0d and %0d, two-mode drains from mode 0 %0d and 1 %0d",
+             earliest_beside_beat[0], earliest_beside_beat[1], drain_orders[0], drain_orders[1]);
     $display("model comparisons %0d", model_checks);
     if (one_beat_ul == 0 || two_beat_ul == 0 || dl_passes == 0 || markers == 0 || swaps < 5
         || mode_drains[0] == 0 || mode_drains[1] == 0 || overlapped_drains == 0 || big_shifts == 0
@@ -954,7 +964,9 @@ module tb_lm_array;
       $fatal(1, "traffic missed a case");
     end
     if (tight && (back_to_back_builds == 0 || beat_before_build == 0 || beat_after_build == 0
-                  || earliest_drains[0] == 0 || earliest_drains[1] == 0)) begin
+                  || earliest_drains[0] == 0 || earliest_drains[1] == 0
+                  || earliest_beside_beat[0] == 0 || earliest_beside_beat[1] == 0
+                  || drain_orders[0] == 0 || drain_orders[1] == 0)) begin
       $fatal(1, "traffic missed a case");
     end
     if (narrow && swaps < re_count - markers) begin
