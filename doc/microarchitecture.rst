@@ -157,30 +157,77 @@ Weight build
 ``lm_wbuild`` turns each block's G^-1 into its 32 weight words, the
 sideband word and the record. The rounding, measurement and factors are
 defined in the numerics chapter (Filter rows, Measurement and factors,
-Store words). The work is split into stages that each hold a different
-block, with small queues between them:
+Downlink column tests, Store words). The work is split into stages that
+each hold a different block, with small queues between them:
 
 =============  ============================  ===============================
 Stage          Modules                       Work per block
 =============  ============================  ===============================
-post           ``lm_wbuild_post``            G^-1 into the column stores,
-                                             then the hi and lo operands
-                                             into the operand store
+post           ``lm_wbuild_post``,           G^-1 into the column stores,
+               ``lm_wbuild_energy``          then the hi and lo operands
+                                             into the operand store, and
+                                             on the downlink the column
+                                             weights ``w_j`` and spreads
+                                             ``S_k^2``
 build          ``lm_wbuild_build``           array passes of each antenna
                                              half, raw accumulators into
                                              the hold RAM, row shifts
-                                             ``Z_k``
+                                             ``Z_k``, faint downlink
+                                             columns
 measurement    ``lm_wbuild_measure``,        rows ``t`` from the hold RAM,
                ``lm_wbuild_probe``,          uplink sums in the probe,
                ``lm_wbuild_probe_sums``      downlink powers ``Pw_k``
 factors        ``lm_wbuild_factor``          ``m_k``, ``x_k``, record value
-                                             and weak bit per layer
+                                             and weak or dead bit per
+                                             layer
 scaling        ``lm_wbuild_scale``,          store words (``t`` on the
                ``lm_wbuild_drain``           uplink, ``t m_k`` rounded on
                                              the downlink), sideband,
                                              record
 exit           ``lm_wbuild_exit``            record write and completion
 =============  ============================  ===============================
+
+Downlink spreads
+~~~~~~~~~~~~~~~~
+
+The spread test needs the unloaded Gram diagonal, which no other unit
+passes on, so ``lm_wbuild_energy`` forms it again from H. When the first
+G^-1 beat of a downlink block arrives, it reads the block's H words, layer
+by layer with both halves, sums the squared magnitudes of the antennas
+below M exactly, and turns each sum into ``N_j`` and ``w_j`` with its own
+converter, SFU and FMA. Its H reads take the port only in cycles that the
+build and the probe leave free. With a free port the weights of a 64 x 16
+block are ready about 90 cycles after its first beat, before its 136 beats
+are in, and post-processing waits for them before it starts the block.
+
+Each lane of ``lm_wbuild_post`` has a second FMA for the chain ``S_k =
+fma(w_j, |Ginv[j][k]|, S_k)``. The chain feeds its result straight back to
+the addend, so a step takes ``FMA_LAT`` (5) cycles and the 32 steps over
+``j``, in the order that the numerics chapter binds, take 160 cycles.
+Entry ``j`` of every column is read once, at cycle ``1 + 10 j`` of the
+block, and both components are held for the two steps. Where such a read meets the scan
+or scale pass, the pass waits a cycle, seven times per block, and still
+ends before the chain. ``S_k^2`` follows the last step, and the lane also
+keeps ``g_k`` from its diagonal read. A downlink block therefore stays 169
+cycles in post-processing instead of 131. The chain always runs over all
+16 entries, whatever K is, with ``w_j = 0`` for a layer ``j`` that is not
+live, because ``fma(0, x, S)`` is ``S`` exactly for a finite ``x``.
+
+The built-column test needs nothing new. The build already ORs the
+magnitudes of every layer's components for ``Z_k``, and the bit length of
+that OR is ``b_k``, so the build marks a live downlink column with ``b_k <
+DL_COL_BITS`` as faint. The faint mark, ``S_k^2`` and ``g_k`` travel with
+the block and the factor feed to ``lm_wbuild_factor``.
+
+Synthesized on its own at the slow corner with ``make synth``,
+``lm_wbuild_post`` has 159,353 cells in 25,563 µm² against 80,431 cells
+in 14,931 µm² without the chain, and meets the 2,778 ps clock with 40 ps
+to spare, its latest path inside a chain FMA. ``lm_wbuild_energy`` has
+54,549 cells in 8,120 µm², of which its SFU is about 22,000, and meets the
+clock with 115 ps to spare. The whole of ``lm_wbuild`` synthesizes to
+906,308 cells in 163,226 µm², up from the 758,265 cells of the netlist
+that the equivalence check last proved, and meets the clock with 31 ps to
+spare. Its layout has not been run again since.
 
 Build
 ~~~~~
@@ -302,6 +349,17 @@ layers takes 32 cycles, and its result leaves 49 cycles after the input
 when its output FIFO is empty. A layer that is not live gives a zero
 factor, value and weak bit.
 
+A live downlink layer with ``Pw_k = 0`` leaves with its dead bit. One with
+power leaves weak when it was marked faint or when ``S_k^2`` exceeds
+``mul(mul(g_k, value_k), 2^36)``. The FMA, which the downlink used for
+nothing before, forms ``g_k value_k`` in the layer's own denominator slot,
+and the exact scaling by ``2^36`` and the comparison of the two
+non-negative bit patterns come five cycles later. A weak or dead layer
+gets a zero factor and value, so the scaling stage writes zero words for
+it, leaves it out of ``Xmax`` and sets its bit in the weak or dead mask.
+The exit stage sends one status event per block that carries both flags,
+because a downlink block can have both kinds.
+
 Scaling and store words
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -342,7 +400,9 @@ passes and have priority, and the probe's reads wait for a cycle without
 one. ``lm_gram`` serves every read ``HRD_LAT`` cycles later and holds its
 own writes back while reads come. Per 64 x 16 uplink block the port sees
 64 reads of the build, 32 of the probe and the 32 writes of the next
-blocks' H.
+blocks' H. A 64 x 16 downlink block has no probe reads, and
+``lm_wbuild_energy`` reads its 32 H words once more, in cycles that the
+build and the probe leave free.
 
 A block whose job is cancelled when it enters the build skips the array
 and the measurement, and releases its slot and operand bank at once. A
@@ -360,7 +420,10 @@ steady state, against the requirement of one block per 240 cycles. The
 pace is set by the hold slots. A 64 x 16 uplink block holds its slot from
 its first drain through its second half, the probe, the factors and the
 scaling reads, about 320 cycles, so two slots give one block in about 160
-cycles.
+cycles. A 64 x 16 downlink block spends 169 cycles in post-processing,
+which sets its pace, and ``make test-wbpost_random`` takes a streamed
+block every 148 cycles on average and every 231 at most, with uplink and
+downlink blocks mixed.
 
 =================  ======================  ================  ===============
 Memory             Module                  Words x bits      Kind
@@ -370,9 +433,11 @@ operand store      ``lm_wbuild``           64 x 512          ``lm_ram_1r1w``
 hold RAM           ``lm_wbuild_hold``      64 x 2,560        ``lm_ram_1r1w``
 probe H copy       ``lm_wbuild_probe``     4 of 16 x 1,024   ``lm_ram_1r1w``
 row queue          ``lm_wbuild_measure``   4 x 1,024         flops
-factor feed queue  ``lm_wbuild_measure``   2 x 794           flops
-block queues       ``lm_wbuild``           2 of 2 x 412      flops
+factor feed queue  ``lm_wbuild_measure``   2 x 1,834         flops
+block queues       ``lm_wbuild``           2 of 2 x 1,452    flops
 probe starts       ``lm_wbuild``           2 x 16            flops
+column weights     ``lm_wbuild_energy``,   2 of 16 x 32      flops
+                   ``lm_wbuild_post``
 =================  ======================  ================  ===============
 
 In the macro build the four RAMs take 16, 8, 40 and 64
@@ -474,9 +539,56 @@ passed its input stages and the staged gains have been copied into the
 new active set. This happens 4 cycles after the swap beat reaches the
 array input, a delay we call S below. ``lm_wstore`` counts the pulses
 modulo 8 and holds word 0 of a load until its count equals the load's
-``i_load_swaps``. While it waits it reads the sideband word and words 0
-and 1, so word 0 leaves 2 cycles after the pulse and the last word 33
-cycles after it.
+``i_load_swaps``. Word 0 leaves 2 cycles after the pulse and the last
+word 33 cycles after it.
+
+The store registers each load request at its input before it forms a bank
+address, so the request of ``lm_seq`` never reaches the address pins of
+the 108 macros of a bank in the cycle it arrives. In the cycle after the
+request the store either
+finds the block in its read-ahead (a hit), or reads the sideband word and
+then words 0 and 1 (a miss). After the last word of a load it reads ahead
+the slot that follows in the same bank, block 0 after the last block of
+the time block.
+
+A visit bound by its load is then one turn of this loop, where ``lm_seq``
+decides the swap into a block in cycle d and starts the next block's load
+in the same cycle:
+
+======  ============================================================
+Cycle   Event
+======  ============================================================
+d       ``lm_seq`` decides the swap and starts the next load
+d + 1   the load request reaches ``lm_wstore`` and is accepted
+d + 2   the request leaves its register: a hit, or the sideband read
+d + 3   the beat with the swap reaches the array input
+d + 7   the swap-done pulse reaches ``lm_wstore`` (d + 3 + S)
+d + 8   the pulse count reaches ``i_load_swaps`` and word 0 is released
+d + 9   word 0 leaves for the array
+d + 40  word 31 leaves, with ``o_load_done``
+d + 41  ``lm_seq`` decides the next swap
+======  ============================================================
+
+The visit takes 3 + S + 2 + 31 + 1 = 37 + S cycles, which is 41 with
+S = 4. The request register and the three reads of a miss are done by
+d + 4, inside the wait for the pulse, so they do not lengthen the visit.
+The first load from the next bank at the end of a time block misses the
+read-ahead. ``lm_seq`` opens that bank at d + 1, in the cycle after it
+decides the swap into the last block of the bank before, and starts the
+load at d + 2. The request reaches the store at d + 3 and its reads end
+at d + 6, so it waits for the pulse as well. The bank before is closed
+once its last RE has issued, and the close does not wait for this load,
+because the load does not read that bank. The first RE of the next bank
+waits for the close, so a close held until the load is done would put
+the swap into the next bank at d + 42.
+
+A load that misses the read-ahead when no swap is outstanding pays for
+the register, for example the first block of a job. If ``lm_seq``
+decides such a load in cycle r, the request reaches the store at r + 1,
+the sideband is read at r + 2 and words 0 and 1 at r + 3 and r + 4, word
+0 leaves at r + 5 and word 31 at r + 36, and the swap is decided at
+r + 37. That is 37 cycles from the decision to the swap, one more than
+without the register.
 
 The rows hold two weight sets with their exponents and read the active
 set with the operands, so the exponents travel down the pipeline with the
@@ -521,6 +633,19 @@ groups with an OR. No select gathers all 16 rows in one place, and every
 group's return path has the same depth. Each group also checks that no
 drain reads its accumulators while a build step is still in them
 (``a_drain_after_build``).
+
+Each group is a hard block of the floorplan, and one layout of
+``lm_array_group`` serves all four. The group's place in the column
+comes in on ``i_group``, which ``lm_array`` ties to the generate index,
+and the group registers it before it decodes its load rows and drain
+lanes. Everything a group takes or returns is a port: operands, controls,
+load words and drain requests from its half stage, and its registered
+results and drain word back. A row's 2,560 accumulator bits therefore
+stay inside the block, and a group sends out only the lanes that the
+drain word takes from its rows. Because the OR merge would mix a stray
+lane into the owner's, ``lm_array`` checks at the group outputs that a
+group leaves every lane it does not own at zero
+(``a_drain_lane_owner``).
 
 =================== ======  ======  ==========================================
 Constant            Before  Now     Depth
@@ -606,15 +731,29 @@ block's weights into the shadow set. Meanwhile the array builds the next
 time block, 207 blocks of two antenna halves, which is 414 build pass
 pairs.
 
-A load takes 36 + S cycles from its request to its last word, which is 40
-cycles with S = 4. A visit filters 16 REs of two beats, 32 cycles (8 at
-the 4-subcarrier band edge), so the load and not the filter sets the
-length of a visit. A build pass pair holds the filter off for at most
-2K + ``BUILD_SKEW`` = 33 cycles, and the load goes on during it. We
-therefore count 1,035 visits of 40 cycles (41,400 cycles) and 414 pass
-pairs of 33 cycles (13,662 cycles), 55,062 of the 62,700 cycles in all.
-The count is an upper bound, because a build granted while the filter
-waits for a load overlaps that wait.
+A visit bound by its load takes 37 + S cycles from one swap to the next,
+41 with S = 4 (see Loads and swaps). A visit filters 16 REs of two beats,
+32 cycles (8 at the 4-subcarrier band edge), so the load and not the
+filter sets the length of a visit. A build pass pair holds the filter off
+for at most 2K + ``BUILD_SKEW`` = 33 cycles, and the load goes on during
+it. We therefore count 1,035 visits of 41 cycles (42,435 cycles) and 414
+pass pairs of 33 cycles (13,662 cycles), 56,097 of the 62,700 cycles in
+all. The count is an upper bound, because a build granted while the
+filter waits for a load overlaps that wait. Within a time block
+``lm_seq`` loads the block after the one it swaps in, which is the slot
+that the store has read ahead, and the first load from the next bank
+waits for a swap, so the store's request register adds nothing to this
+count.
+
+``make test-top_narrow_blocks`` measured 41 cycles for every visit bound
+by its load at 64x16 and 32x4 with 1 to 16 subcarriers per block, the
+visit into the second bank included. While the close of a bank still
+waited for every load to end, that visit took 42 cycles whenever it
+filtered 3 or more beats. With 1 or 2 beats the last RE of the bank had
+issued, and the bank had closed, by the cycle in which the load from the
+next bank started. A run with the store as it was before the request register
+left only the first RE of each job one cycle earlier (after 68 cycles
+instead of 69), as the first block of a job is a load that no swap hides.
 
 Bank states
 -----------
@@ -637,10 +776,11 @@ Bundles between units
 ---------------------
 
 Every unit but ``lm_array`` is a block of the top's floorplan, and so is
-each of the array's rows. Every bundle below leaves a flop in its source
-unit, and the top adds no register on the way, because ``lm_top`` is
-wiring apart from the reset gate of the port handshakes and the decode of
-the watchdog activity. The Sink column counts the registers that the
+each of the array's four groups. Every bundle below leaves a flop in its source
+unit. ``lm_top`` holds wires, the reset gate of the port handshakes, and
+register stages with no logic on the narrow bundles that run more than
+about 1 mm and whose loops allow a delay. The Top column counts those
+stages, where there are any. The Sink column counts the registers that the
 bundle passes in its sink before it meets any logic other than a select or
 a mask, where that is not 0. Every ``lm_sfu`` sits inside ``lm_chol`` or
 ``lm_wbuild`` and is not listed. A ready that answers a valid of the same
@@ -649,12 +789,13 @@ and of the port declarations.
 
 The top's floorplan (``syn/top_place.tcl``) has two bands. The bottom
 band holds ``lm_wstore`` in the lower left, about 1.2 mm a side, and
-beside it the array's rows in two columns: rows 0 to 7 on the left and
-rows 8 to 15 mirrored on the right. ``lm_array`` is not a block of its
-own at the top. Its rows are, and its stages are cells of the top in the
+beside it the array's groups in two columns: groups 0 and 1 (rows 0 to 7)
+on the left and groups 2 and 3 (rows 8 to 15) mirrored on the right.
+``lm_array`` is not a block of its own at the top. Its groups are, and
+its input, half, gather and output stages are cells of the top in the
 channels around them. Both columns turn their operand pins to the outer
-channels, where the input stages sit, and their accumulator and result
-pins to the middle channel, where the drain and result select sit. The
+channels, where the half stages sit, and their result and drain pins to
+the middle channel, where the gather and the output stage sit. The
 top band holds, from the left, ``lm_dma`` with ``lm_regs_jobq`` above it,
 ``lm_seq``, ``lm_gram``, ``lm_chol``, ``lm_wbuild`` over the middle of the
 array, ``lm_egress`` over the middle channel and the right column, and
@@ -666,99 +807,103 @@ between them where they are not.
 
 Job table and job events:
 
-======================  ================  ===================  =====  ====  ==============================
-Bundle                  From              To                   Bits   Sink  Floorplan
-======================  ================  ===================  =====  ====  ==============================
-fetch tag               ``lm_seq``        ``lm_regs_jobq``     5            neighbours
-fetch entry             ``lm_regs_jobq``  ``lm_seq``           243          neighbours
-head view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75        neighbours
+======================  ================  ===================  =====  ====  =====  ==============================
+Bundle                  From              To                   Bits   Sink  Top    Floorplan
+======================  ================  ===================  =====  ====  =====  ==============================
+fetch tag               ``lm_seq``        ``lm_regs_jobq``     5                   neighbours
+fetch entry             ``lm_regs_jobq``  ``lm_seq``           243                 neighbours
+head view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75               neighbours
                         and back
-next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75        neighbours
+next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75               neighbours
                         and back
-ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75        across the top band
+ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75               across the top band
                         and back
-egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75        across the top band
+egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75               across the top band
                         and back
-retire                  ``lm_regs_jobq``  ``lm_seq``           6            neighbours
-cancel                  ``lm_regs_jobq``  ``lm_seq``,          32           ``lm_seq`` and ``lm_gram``
-                                          ``lm_gram``,                      neighbours, ``lm_chol`` across
-                                          ``lm_chol``,                      ``lm_gram``, ``lm_wbuild``
-                                          ``lm_wbuild``,                    across ``lm_gram`` and
-                                          ``lm_ingress``                    ``lm_chol``, ``lm_ingress``
-                                                                            across the top band
-drop                    ``lm_regs_jobq``  ``lm_ingress``       32           across the top band
-status event            each of           ``lm_regs_jobq``     23           ``lm_gram`` neighbours,
-                        ``lm_gram``,                                        ``lm_chol`` across ``lm_gram``,
-                        ``lm_chol``,                                        ``lm_wbuild`` across
-                        ``lm_wbuild``,                                      ``lm_gram`` and ``lm_chol``,
-                        ``lm_ingress``,                                     ingress and egress across
-                        ``lm_egress``                                       the top band
-weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6            across ``lm_gram`` and
-                                                                            ``lm_chol``
-stream done             ``lm_egress``     ``lm_regs_jobq``     6            across the top band
-short stream            ``lm_seq``        ``lm_regs_jobq``     6            neighbours
-time block full         ``lm_wstore``     ``lm_regs_jobq``     10           across ``lm_dma`` and
-                                                                            ``lm_seq``
-activity                ``lm_ingress``,   ``lm_regs_jobq``     6, 6         across the top band
-                        ``lm_egress``
-counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        ``lm_chol`` across
-                        ``lm_chol``,                           22           ``lm_gram``, ingress and
-                        ``lm_egress``                                       egress across the top band
-descriptor request      ``lm_regs_jobq``  ``lm_dma``           46           neighbours
-descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264          neighbours
-completion write        ``lm_regs_jobq``  ``lm_dma``           297          neighbours
-completion response     ``lm_dma``        ``lm_regs_jobq``     2            neighbours
-======================  ================  ===================  =====  ====  ==============================
+retire                  ``lm_regs_jobq``  ``lm_seq``           6                   neighbours
+cancel                  ``lm_regs_jobq``  ``lm_seq``,          32                  ``lm_seq`` and ``lm_gram``
+                                          ``lm_gram``,                             neighbours, ``lm_chol`` across
+                                          ``lm_chol``,                             ``lm_gram``, ``lm_wbuild``
+                                          ``lm_wbuild``,                           across ``lm_gram`` and
+                                          ``lm_ingress``                           ``lm_chol``, ``lm_ingress``
+                                                                                   across the top band
+drop                    ``lm_regs_jobq``  ``lm_ingress``       32                  across the top band
+status event            each of           ``lm_regs_jobq``     23                  ``lm_gram`` neighbours,
+                        ``lm_gram``,                                  0            ``lm_chol`` across ``lm_gram``,
+                        ``lm_chol``,                                  0            ``lm_wbuild`` across
+                        ``lm_wbuild``,                                1            ``lm_gram`` and ``lm_chol``,
+                        ``lm_ingress``,                               2            ingress and egress across
+                        ``lm_egress``                                 2            the top band
+weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6            1      across ``lm_gram`` and
+                                                                                   ``lm_chol``
+stream done             ``lm_egress``     ``lm_regs_jobq``     6            2      across the top band
+short stream            ``lm_seq``        ``lm_regs_jobq``     6                   neighbours
+time block full         ``lm_wstore``     ``lm_regs_jobq``     10           1      across ``lm_dma`` and
+                                                                                   ``lm_seq``
+RE activity             ``lm_ingress``    ``lm_regs_jobq``     6      1     2      across the top band
+result activity         ``lm_egress``     ``lm_regs_jobq``     6      1     2      across the top band
+block activity          ``lm_wbuild``     ``lm_regs_jobq``     6      1     1      across ``lm_gram`` and
+                                                                                   ``lm_chol``
+matrix activity         ``lm_gram``,      ``lm_regs_jobq``     8      1            ``lm_gram`` neighbours,
+                        ``lm_chol``                                                ``lm_chol`` across ``lm_gram``
+counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        2, 0,  ``lm_chol`` across
+                        ``lm_chol``,                           22           2      ``lm_gram``, ingress and
+                        ``lm_egress``                                              egress across the top band
+descriptor request      ``lm_regs_jobq``  ``lm_dma``           46                  neighbours
+descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264                 neighbours
+completion write        ``lm_regs_jobq``  ``lm_dma``           297                 neighbours
+completion response     ``lm_dma``        ``lm_regs_jobq``     2                   neighbours
+======================  ================  ===================  =====  ====  =====  ==============================
 
 Weight path:
 
-======================  ================  ===================  =====  ====  ==============================
-Bundle                  From              To                   Bits   Sink  Floorplan
-======================  ================  ===================  =====  ====  ==============================
-H request               ``lm_seq``        ``lm_dma``           58           neighbours
-H beats                 ``lm_dma``        ``lm_gram``          270    1     across ``lm_seq``
-block token             ``lm_seq``        ``lm_gram``          186    1     neighbours
-matrix                  ``lm_gram``       ``lm_chol``          252    1     neighbours
-inverse                 ``lm_chol``       ``lm_wbuild``        252          neighbours
-H store read            ``lm_wbuild``     ``lm_gram``          10           across ``lm_chol``
-H store data            ``lm_gram``       ``lm_wbuild``        1,024        across ``lm_chol``
-build request           ``lm_wbuild``     ``lm_seq``           7            across ``lm_gram`` and
-                                                                            ``lm_chol``
-build grant             ``lm_seq``        ``lm_wbuild``        1            across ``lm_gram`` and
-                                                                            ``lm_chol``
-slot release            ``lm_wbuild``     ``lm_seq``           5            across ``lm_gram`` and
-                                                                            ``lm_chol``
-block done              ``lm_wbuild``     ``lm_seq``           186          across ``lm_gram`` and
-                                                                            ``lm_chol``
-build steps             ``lm_wbuild``     ``lm_array``         1,540  3     neighbours
-drain request           ``lm_wbuild``     ``lm_array``         6      3     neighbours
-drain words             ``lm_array``      ``lm_wbuild``        2,561  1     neighbours
-weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1     diagonal neighbours, the
-                                                                            store's pins spread over
-                                                                            its 1.2 mm top edge
-record writes           ``lm_wbuild``     ``lm_dma``           1,070        across ``lm_seq``,
-                                                                            ``lm_gram`` and ``lm_chol``
-record response         ``lm_dma``        ``lm_wbuild``        7            across ``lm_seq``,
-                                                                            ``lm_gram`` and ``lm_chol``
-======================  ================  ===================  =====  ====  ==============================
+======================  ================  ===================  =====  ====  =====  ==============================
+Bundle                  From              To                   Bits   Sink  Top    Floorplan
+======================  ================  ===================  =====  ====  =====  ==============================
+H request               ``lm_seq``        ``lm_dma``           58                  neighbours
+H beats                 ``lm_dma``        ``lm_gram``          270    1            across ``lm_seq``
+block token             ``lm_seq``        ``lm_gram``          186    1            neighbours
+matrix                  ``lm_gram``       ``lm_chol``          252    1            neighbours
+inverse                 ``lm_chol``       ``lm_wbuild``        252                 neighbours
+H store read            ``lm_wbuild``     ``lm_gram``          10                  across ``lm_chol``
+H store data            ``lm_gram``       ``lm_wbuild``        1,024               across ``lm_chol``
+build request           ``lm_wbuild``     ``lm_seq``           7                   across ``lm_gram`` and
+                                                                                   ``lm_chol``
+build grant             ``lm_seq``        ``lm_wbuild``        1                   across ``lm_gram`` and
+                                                                                   ``lm_chol``
+slot release            ``lm_wbuild``     ``lm_seq``           5                   across ``lm_gram`` and
+                                                                                   ``lm_chol``
+block done              ``lm_wbuild``     ``lm_seq``           186                 across ``lm_gram`` and
+                                                                                   ``lm_chol``
+build steps             ``lm_wbuild``     ``lm_array``         1,540  3            neighbours
+drain request           ``lm_wbuild``     ``lm_array``         6      3            neighbours
+drain words             ``lm_array``      ``lm_wbuild``        2,561  1            neighbours
+weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1            diagonal neighbours, the
+                                                                                   store's pins spread over
+                                                                                   its 1.2 mm top edge
+record writes           ``lm_wbuild``     ``lm_dma``           1,070               across ``lm_seq``,
+                                                                                   ``lm_gram`` and ``lm_chol``
+record response         ``lm_dma``        ``lm_wbuild``        7            1      across ``lm_seq``,
+                                                                                   ``lm_gram`` and ``lm_chol``
+======================  ================  ===================  =====  ====  =====  ==============================
 
 Weight store and stream path:
 
-======================  ================  ===================  =====  ====  ==============================
-Bundle                  From              To                   Bits   Sink  Floorplan
-======================  ================  ===================  =====  ====  ==============================
-bank states             ``lm_wstore``     ``lm_seq``           22           neighbours
-bank commands           ``lm_seq``        ``lm_wstore``        24           neighbours
-load status             ``lm_wstore``     ``lm_seq``           3            neighbours
-load words              ``lm_wstore``     ``lm_array``         1,063  3     neighbours
-swap done               ``lm_array``      ``lm_wstore``        1            neighbours
-beat tags               ``lm_ingress``    ``lm_seq``           30           across the top band
-FIFO level              ``lm_ingress``    ``lm_seq``           8            across the top band
-issues                  ``lm_seq``        ``lm_ingress``       9            across the top band
-filter beats            ``lm_ingress``    ``lm_array``         1,056  3     neighbours
-results                 ``lm_array``      ``lm_egress``        3,102  1     neighbours
-egress credit           ``lm_egress``     ``lm_seq``           1            across the top band
-======================  ================  ===================  =====  ====  ==============================
+======================  ================  ===================  =====  ====  =====  ==============================
+Bundle                  From              To                   Bits   Sink  Top    Floorplan
+======================  ================  ===================  =====  ====  =====  ==============================
+bank states             ``lm_wstore``     ``lm_seq``           22                  neighbours
+bank commands           ``lm_seq``        ``lm_wstore``        24                  neighbours
+load status             ``lm_wstore``     ``lm_seq``           3                   neighbours
+load words              ``lm_wstore``     ``lm_array``         1,063  3            neighbours
+swap done               ``lm_array``      ``lm_wstore``        1                   neighbours
+beat tags               ``lm_ingress``    ``lm_seq``           30                  across the top band
+FIFO level              ``lm_ingress``    ``lm_seq``           8                   across the top band
+issues                  ``lm_seq``        ``lm_ingress``       9                   across the top band
+filter beats            ``lm_ingress``    ``lm_array``         1,056  3            neighbours
+results                 ``lm_array``      ``lm_egress``        3,102  1            neighbours
+egress credit           ``lm_egress``     ``lm_seq``           1            2      across the top band
+======================  ================  ===================  =====  ====  =====  ==============================
 
 "Across the top band" means that ``lm_gram``, ``lm_chol`` and
 ``lm_wbuild`` stand between the two ends. The bank commands are
@@ -767,35 +912,36 @@ egress credit           ``lm_egress``     ``lm_seq``           1            acro
 are registered at the sink, because the store decides on ``i_wr_valid``
 in the same cycle.
 
-Inside ``lm_array`` the rows are blocks of their own. A row takes 2,119
-bits from its group stage and returns 2,736 (its two result lanes with
-their exponents and its 32 accumulators for the drain), both from flops.
+Inside ``lm_array`` the four groups are blocks of their own, each with
+its four rows. A group takes 2,217 bits from its half stage, the 2-bit
+group index included, and returns two bundles from flops: the results of
+its rows (704 bits, two lanes with their exponents per row) and its drain
+word (2,560 bits, zero in the lanes of other groups).
 
 The widest bundle is the result bundle from ``lm_array`` to
 ``lm_egress`` at 3,102 bits: 32 lanes of 80-bit sums, 32 exponents, 16
 gains and the tag. It is just above 3,000 bits. The drain words (2,561)
-and the row outputs (2,736) come next, and every other bundle is at most
-2,119 bits. The bundles of more than 1,000 bits meet these edges:
+and a group's drain word (2,560) come next, and every other bundle is at
+most 2,217 bits. The bundles of more than 1,000 bits meet these edges:
 
 ================  =====  ===================================  ===================================
 Bundle            Bits   Leaves                               Arrives at
 ================  =====  ===================================  ===================================
 build steps       1,540  bottom edge of ``lm_wbuild``, over   the input stages in both outer
                          the middle channel                   channels
-drain words       2,561  drain select in the middle channel   bottom edge of ``lm_wbuild``
+drain words       2,561  output stage in the middle channel   bottom edge of ``lm_wbuild``
 load words        1,063  right edge of ``lm_wstore``, facing  the input stages in both outer
                          the left outer channel               channels
 filter beats      1,056  bottom edge of ``lm_ingress``, over  the input stages in both outer
                          the right column                     channels
-results           3,102  result select in the middle channel  bottom edge of ``lm_egress``, over
+results           3,102  output stage in the middle channel   bottom edge of ``lm_egress``, over
                                                               the right column
 H store data      1,024  right edge of ``lm_gram``            left edge of ``lm_wbuild``
 weight writes     1,049  left edge of ``lm_wbuild``, low end  top edge of ``lm_wstore``, right end
 record writes     1,070  left edge of ``lm_wbuild``           right edge of ``lm_dma``
-row operands      2,119  group stage in the outer channel     outer edge of the row (left in
-                                                              rows 0 to 7, right in rows 8 to 15)
-row outputs       2,736  inner edge of the row                drain and result select in the
-                                                              middle channel
+group inputs      2,217  half stage in the outer channel      outer edge of the group (left in
+                                                              groups 0 and 1, right in 2 and 3)
+group drain word  2,560  inner edge of the group              gather in the middle channel
 ================  =====  ===================================  ===================================
 
 Every input of the array passes one input stage, and its copies for the
@@ -807,12 +953,44 @@ neighbours: the H store data pass ``lm_chol``, the weight writes leave
 its whole top edge, and the record writes pass ``lm_seq``, ``lm_gram``
 and ``lm_chol``.
 
-The ``cancel`` bits reach five units and are the only bundle with such a
-fan-out. They leave a flop in ``lm_regs_jobq`` and have no further stage
-on the way. ``drop`` goes to ``lm_ingress`` alone. The watchdog activity
-is decoded in ``lm_top`` into 32 bits from the activity of ingress and
-egress, the block done of ``lm_wbuild`` and the first beat of every
-matrix handshake between ``lm_gram`` and ``lm_chol``.
+The watchdog counts four kinds of activity: an RE taken in by
+``lm_ingress``, a result sent by ``lm_egress``, a block leaving
+``lm_wbuild`` and the first beat of a matrix taken by ``lm_chol`` from
+``lm_gram``. ``lm_regs_jobq`` registers all four at its input and
+decodes them there against the oldest job. The first three also pass the
+top's stages, and each of those units sends its status events, done
+events and counter increments through the same stages as its activity
+(``INGRESS_EVENT_STAGES``, ``EGRESS_EVENT_STAGES`` and
+``WBUILD_EVENT_STAGES`` in the package), so they reach ``lm_regs_jobq``
+in the order they left. The time block full passes ``TB_FULL_STAGES``,
+the egress credits ``CREDIT_STAGES`` and the record write responses
+``RECORD_DONE_STAGES``. A credit in a stage is one that has not come back
+yet, so the stages lengthen only the credit round trip, which stays well
+inside ``EGRESS_CREDITS``.
+
+The other narrow bundles of about 1 mm or more have no stage, for these
+reasons:
+
+* ``cancel`` and ``drop`` are levels that ``lm_regs_jobq`` clears when it
+  frees an entry, in the cycle that it sends the retire pulse to
+  ``lm_seq``. With a stage, a unit would still see a freed entry's cancel
+  after ``lm_seq`` may reuse the tag. The cancel bits reach five units and
+  are the only bundle with such a fan-out.
+* The views are read ports that answer one cycle after their tags.
+  ``lm_egress`` takes the answer in its second register at exactly that
+  cycle. ``lm_ingress`` checks each answer against its tag, so it could
+  take stages, but that was not tried.
+* The beat tags, the FIFO level and the issues between ``lm_ingress`` and
+  ``lm_seq`` close the tag queue's loop, whose depth ``TAGQ_DEPTH`` covers
+  the present round trip, and the issue path sets ``ISSUE_LAT`` and with
+  it ``BUILD_SKEW``.
+* The build grant's path sets ``BLD_GRANT_LAT`` and with it
+  ``BUILD_SKEW``. The build request and the slot release travel beside
+  the block done (186 bits) to ``lm_seq``. They were left without a
+  stage, because a stage on them alone would change their order with the
+  block done, and ``lm_seq`` was not checked for that.
+* The H store read is answered ``HRD_LAT`` cycles later by data that
+  ``lm_wbuild`` takes at a fixed step.
 
 Unit ports
 ----------
@@ -843,7 +1021,11 @@ i_wpath_done_valid/job      in   from ``lm_wbuild``
 i_stream_done_valid/job     in   from ``lm_egress``
 i_stream_short_valid/job    in   from ``lm_seq``: cancel the rest
 i_tb_full_valid/job/t       in   from ``lm_wstore``
-i_job_activity              in   ``[JOBS]`` progress for the watchdog
+i_ingress_activity_*,       in   watchdog activity, each a valid and a
+i_egress_activity_*,             job: RE in, result out, block done
+i_blk_done_valid/job
+i_mat_valid/ready/first/    in   the matrix handshake, whose first beat
+job                              taken is activity
 i_cnt_*                     in   counter increments
 o_irq                       out  interrupt
 ==========================  ===  ==========================================
@@ -962,6 +1144,29 @@ holds, on the downlink, antennas ``2r`` and ``2r + 1`` of each pass in its
 two column halves, so store word ``w`` loads row ``w mod 16``, weight
 register ``w / 16``. On the uplink word ``2k + h`` loads row ``k``,
 register ``h``.
+
+Each of the four groups is an ``lm_array_group``, whose ports carry the
+half stage's copy of the array's inputs and the group's share of its
+outputs:
+
+==========================  ===  ==========================================
+Port                        Dir  Meaning
+==========================  ===  ==========================================
+i_group                     in   the group's place in the column (0 to
+                                 3, rows ``4 i_group`` to
+                                 ``4 i_group + 3``), tied by ``lm_array``
+i_filt_*                    in   valid, dir, half, first, last, marker
+i_bld_*                     in   valid, first, high, conj
+i_op_data, i_row            in   shared operands (1024), the build row
+                                 operands of the group's rows (4 x 32)
+i_active                    in   active weight set
+i_load_*                    in   valid, row, reg, data, ``exp`` (2 lanes)
+i_drain_*                   in   valid, mode, index
+o_res, o_exp                out  two result lanes and their exponents per
+                                 row
+o_drain_data                out  the drain word, zero in lanes of other
+                                 groups
+==========================  ===  ==========================================
 
 lm_wstore, lm_ingress, lm_egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
