@@ -2,6 +2,7 @@
 #
 #   make lint            Verilator -Wall and slang on every module top and on lm_top
 #   make test            every registered test, then a summary; SIM=verilator runs sv tests in Verilator
+#   make coverage        line and branch coverage in Verilator; `make test coverage` runs each test once
 #   make test-<name>     one test
 #   make elab            synthesis reads the design and refuses latches, loops, undriven and multiply driven nets
 #   make synth           synthesis of $(SYNTH_TOP) (not run in CI)
@@ -77,9 +78,10 @@ $(foreach b,$(LINT_BUILDS),$(eval $(call lint_rule,$(b),top-list,lm_top,$(LINT_T
 TEST_DIR := $(BUILD)/test
 TEST_TARGETS := $(addprefix test-,$(TESTS))
 
+# With coverage among the goals, the tests run on the coverage builds (dv/tests/coverage.mk)
 test:
-	@rm -f $(foreach t,$(TESTS),$(TEST_DIR)/$(t)/result)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_TARGETS)
+	@rm -f $(foreach t,$(TESTS),$(TEST_DIR)/$(t)/result $(TEST_DIR)/$(t)/coverage.dat)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(COVERAGE_WITH_TEST) $(TEST_TARGETS)
 	@$(PYTHON) dv/scripts/test_summary.py --dir $(TEST_DIR) --known dv/tests/known_issues.txt $(TESTS)
 
 $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))

@@ -78,6 +78,52 @@ def excluded(exclusions, source, line):
     return None
 
 
+def read_known(path):
+    known = set()
+    with open(path, encoding="utf-8") as text:
+        for line in text:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                known.add(line.split()[0])
+    return known
+
+
+def test_plan_points(path, folders, results):
+    """Each line: TEST checked|stimulus|/PATTERN/ POINT. The test must be counted and pass, and a pattern
+    must match a line of its log."""
+    by_point, problems = {}, []
+    with open(path, encoding="utf-8") as text:
+        for number, line in enumerate(text, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = re.fullmatch(r"(\S+)\s+(checked|stimulus|/.+?/)\s+(\S.*)", line)
+            if not match:
+                fail(f"{path}:{number}: expected TEST checked|stimulus|/PATTERN/ POINT")
+            test, evidence, point = match.groups()
+            if test not in folders:
+                problems.append(f"{path}:{number}: {test} is not a counted test")
+                by_point.setdefault(point, []).append(f"    {test}: not counted")
+                continue
+            shown = []
+            if evidence.startswith("/"):
+                log = os.path.join(folders[test], "log")
+                if os.path.exists(log):
+                    pattern = re.compile(evidence[1:-1])
+                    with open(log, encoding="utf-8", errors="replace") as text_log:
+                        shown = [entry.strip() for entry in text_log if pattern.search(entry)]
+                if not shown:
+                    problems.append(f"{path}:{number}: no line of the log of {test} matches {evidence}")
+            if results[test] != "PASS":
+                problems.append(f"{path}:{number}: {test} did not pass")
+            detail = "; ".join(shown) if shown else ("no matching log line" if evidence.startswith("/") else evidence)
+            by_point.setdefault(point, []).append(f"    {test} {results[test]}, {detail}")
+    lines = []
+    for point, tests in by_point.items():
+        lines += [f"  {point}"] + tests
+    return lines or ["  none"], problems
+
+
 def unit_of(source):
     name = os.path.basename(source)[:-3]
     parts = name.split("_")
@@ -95,34 +141,49 @@ def figures(hit_lines, all_lines, hit_branches, all_branches):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--dir", required=True)
+    parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--points", required=True)
+    parser.add_argument("--known", required=True)
     parser.add_argument("--min", type=float, required=True)
-    parser.add_argument("tests", nargs="+")
+    parser.add_argument("--objects", nargs="+", required=True, help="folders that hold the Verilator builds")
+    parser.add_argument("--tests", nargs="+", required=True, help="the folder of each counted test")
     args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    known = read_known(args.known)
 
     # Runs
     run_lines = []
     broken = []
+    failed = []
     data_files = []
-    for test in args.tests:
-        folder = os.path.join(args.dir, "run", test)
+    results = {}
+    folders = {}
+    for folder in args.tests:
+        test = os.path.basename(folder.rstrip("/"))
+        folders[test] = folder
         result_path = os.path.join(folder, "result")
         result = open(result_path).read().strip() if os.path.exists(result_path) else "NOT RUN"
+        results[test] = result
+        if result != "PASS":
+            if test in known:
+                result += ", known issue"
+            else:
+                failed.append(test)
         data = os.path.join(folder, "coverage.dat")
         if os.path.exists(data) and os.path.getsize(data) > 0:
             data_files.append(data)
         else:
             broken.append(test)
             result += ", no coverage data"
-        run_lines.append(f"  {test:24s} {result}")
+        run_lines.append(f"  {test:28s} {result}  ({folder})")
     print("runs:")
     print("\n".join(run_lines))
     if broken:
-        fail(f"no coverage data from {' '.join(broken)} (build failed, crashed or timed out, see its log)")
+        fail(f"no coverage data from {' '.join(broken)} (not run, build failed, crashed or timed out, see its log)")
 
     # Merge
-    merged = os.path.join(args.dir, "merged.dat")
+    merged = os.path.join(args.out, "merged.dat")
     subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True)
     exclusions = read_exclusions(args.exclusions)
 
@@ -169,13 +230,12 @@ def main():
     # Every RTL file with a module must be read by at least one build. Modules of wiring alone carry
     # no line or branch point and are listed as such.
     built = set()
-    for data in data_files:
-        objects = os.path.join(os.path.dirname(data), "obj")
-        if not os.path.isdir(objects):
-            objects = os.path.join(args.dir, "harness", "obj")
-        for name in os.listdir(objects):
-            if name.endswith("__ver.d"):
-                built.update(re.findall(r"(?<=\s)rtl/\S+\.sv", " " + open(os.path.join(objects, name)).read()))
+    for top in args.objects:
+        for folder, _, names in os.walk(top):
+            for name in names:
+                if name.endswith("__ver.d"):
+                    text = " " + open(os.path.join(folder, name)).read()
+                    built.update(re.findall(r"(?<=\s)rtl/\S+\.sv", text))
     unbuilt = []
     pointless = []
     for name in sorted(os.listdir("rtl")):
@@ -215,6 +275,9 @@ def main():
                   for (source, line, label, scope), count in sorted(cover_points.items())]
     else:
         table.append("  none")
+    table.append("cover points of the test plan")
+    point_lines, point_problems = test_plan_points(args.points, folders, results)
+    table += point_lines
     table.append("exclusions")
     for exclusion in exclusions:
         table.append(f"  {exclusion['place']} ({exclusion['points']} points): {exclusion['reason']}")
@@ -222,21 +285,24 @@ def main():
         table.append("  none")
 
     summary = "\n".join(table) + "\n"
-    with open(os.path.join(args.dir, "summary.txt"), "w", encoding="utf-8") as text:
+    with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as text:
         text.write("\n".join(run_lines) + "\n\n" + summary)
     print(summary, end="")
 
     # Annotated sources of the RTL, exclusions removed
-    rtl_data = os.path.join(args.dir, "rtl.dat")
+    rtl_data = os.path.join(args.out, "rtl.dat")
     write_points(rtl_data, kept)
-    annotated = os.path.join(args.dir, "annotated")
+    annotated = os.path.join(args.out, "annotated")
     subprocess.run(["rm", "-rf", annotated], check=True)
     subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-all", "--annotate-min", "1", rtl_data],
                    check=True, stdout=subprocess.DEVNULL)
-    print(f"annotated sources in {annotated}, summary in {os.path.join(args.dir, 'summary.txt')}")
+    print(f"annotated sources in {annotated}, summary in {os.path.join(args.out, 'summary.txt')}")
 
     # Verdict
     problems = []
+    if failed:
+        problems.append(f"tests failed that are no known issue: {' '.join(failed)}")
+    problems += point_problems
     if unbuilt:
         problems.append(f"no coverage run builds {' '.join(unbuilt)}")
     never = [f"{source}:{line}" for (source, line, _, _), count in cover_points.items() if count == 0]

@@ -24,8 +24,10 @@ mutants-files-%:
 	@echo '$($*_TOP);$(call test_files,$*)'
 
 # The top-level tests of a copy, in the order of the test list so the short ones come first, then the
-# script tests that run the harness. Make stops starting tests after the first failure.
-MUTANT_TOP_TESTS ?= $(TOP_TESTS) top_num_ul top_num_store top_num_dl top_accuracy top_gain
+# structure tests, the script tests that run the harness and one robustness shard. Make stops starting
+# tests after the first failure.
+MUTANT_TOP_TESTS ?= $(TOP_TESTS) $(STRUCTURE_TESTS) top_num_ul top_num_store top_num_dl top_dl_direction \
+  top_accuracy top_gain top_robust_shard0
 .PHONY: mutants-top-tests mutants-top-run
 mutants-top-tests:
 	@echo '$(MUTANT_TOP_TESTS)'
