@@ -128,8 +128,6 @@ module lm_ingress
   logic clip_r;
   logic pad_tlast_r;
   stat_flags_t flags_r;
-  logic ant_dropped_r;
-  logic lyr_dropped_r;
 
   // Decisions
   logic own_valid;
@@ -142,8 +140,6 @@ module lm_ingress
   logic own_newer;
   logic own_take;
   logic own_drop;
-  logic own_dropped;
-  logic claim_drops;
   logic ant_other_take;
   logic lyr_other_take;
   logic ant_hold;
@@ -242,7 +238,6 @@ module lm_ingress
   end
 
   assign own_soj = own_user[TUSER_SOJ];
-  assign own_dropped = dir_r == DIR_UL ? ant_dropped_r : lyr_dropped_r;
   assign own_distance = own_user[TUSER_JOBNUM_LSB+:JOBNUM_W] - jobnum_r;
   assign own_equal = own_distance == '0;
   assign own_newer = own_distance != '0 && !own_distance[JOBNUM_W-1];
@@ -279,7 +274,6 @@ module lm_ingress
     skip = 1'b0;
     flags_add = '0;
     short_event = 1'b0;
-    claim_drops = 1'b0;
 
     case (state_r)
       ST_WAIT: begin
@@ -297,16 +291,14 @@ module lm_ingress
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
         end else if (own_valid && own_soj && own_equal) begin
-          data_beat   = 1'b1;
-          state_nxt   = fifo_ready ? ST_RUN : ST_SEEK;
-          claim_drops = fifo_ready;
+          data_beat = 1'b1;
+          state_nxt = fifo_ready ? ST_RUN : ST_SEEK;
         end else if (own_valid && own_soj && own_newer) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
           flags_add.missing = fifo_ready;
           short_event = 1'b1;
-          claim_drops = fifo_ready;
         end else if (own_valid) begin
           own_take = 1'b1;
           own_drop = 1'b1;
@@ -342,11 +334,6 @@ module lm_ingress
       end
     endcase
 
-    // Drops on this job's input while another job read the streams
-    if (claim_drops) begin
-      flags_add.dropped = own_dropped;
-    end
-
     // Input beat into the FIFO
     if (data_beat) begin
       push = 1'b1;
@@ -373,11 +360,9 @@ module lm_ingress
   // Other streams
   // A start of job that is not the current job's and not older waits for its job. In ST_WAIT the
   // direction is not known yet, so a start of job for the waiting job number waits on both streams.
-  // Beats are dropped in ST_WAIT only while the entry is not yet ready. The cycle in which a ready
-  // entry is loaded holds both streams, so the beats in front of a job's start of job are always
-  // dropped in its own ST_SEEK. A beat dropped on an input that the current job does not read
-  // belongs to the next job of that input's direction, so we hold one dropped bit per input until
-  // a start of job on that input starts a job or ends it as missing.
+  // Beats are dropped in ST_WAIT only while the entry is not yet ready, and they count against the
+  // waiting job. The cycle in which a ready entry is loaded holds both streams, so the beats in
+  // front of a job's start of job are always dropped in its own ST_SEEK.
   assign wait_drops = view_current
       && (job_state == JOB_EMPTY || job_state == JOB_FETCH || !view_ours);
 
@@ -460,8 +445,6 @@ module lm_ingress
       job_r <= '0;
       jobnum_r <= '0;
       flags_r <= '0;
-      ant_dropped_r <= 1'b0;
-      lyr_dropped_r <= 1'b0;
       half_r <= 1'b0;
       pad_tlast_r <= 1'b0;
       clip_r <= 1'b0;
@@ -475,19 +458,8 @@ module lm_ingress
     end else begin
       state_r <= state_nxt;
       flags_r <= flags_r | flags_add;
-
-      // Drops held for the next job of each direction
-      if (claim_drops && dir_r == DIR_UL) begin
-        ant_dropped_r <= 1'b0;
-      end
-      if (claim_drops && dir_r == DIR_DL) begin
-        lyr_dropped_r <= 1'b0;
-      end
-      if (ant_other_take) begin
-        ant_dropped_r <= 1'b1;
-      end
-      if (lyr_other_take) begin
-        lyr_dropped_r <= 1'b1;
+      if (state_r == ST_WAIT && (ant_other_take || lyr_other_take)) begin
+        flags_r.dropped <= 1'b1;
       end
 
       // Shape of the next job

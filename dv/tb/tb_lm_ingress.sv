@@ -26,7 +26,6 @@ module tb_lm_ingress;
     logic                  last;
     logic [USER_W-1:0]     user;
     int                    gate;
-    int                    after;
   } beat_t;
 
   typedef struct {
@@ -155,7 +154,6 @@ module tb_lm_ingress;
   int line_job;
   bit rate_mode;
   bit ring_mode;
-  bit other_mode;
 
   // Observed
   bit marker_seen[MAX_JOBS];
@@ -176,7 +174,6 @@ module tb_lm_ingress;
   int line_stalls;
   bit line_phase;
   int line_beats;
-  int cycle;
 
   // About one beat in eight holds a sample at an int16 limit, in any lane
   function automatic logic [ANT_DATA_W-1:0] draw_beat_data();
@@ -199,8 +196,7 @@ module tb_lm_ingress;
     if (soj) begin
       b.user[TUSER_JOBNUM_LSB+:JOBNUM_W] = JOBNUM_W'(jobnum);
     end
-    b.gate  = -1;
-    b.after = 0;
+    b.gate = -1;
     return b;
   endfunction
 
@@ -430,56 +426,6 @@ module tb_lm_ingress;
     end
   endtask
 
-  // Stale beats on the input that the waiting job does not read. Each job's stream is held back
-  // for a while, so the stale beats arrive while it waits, and they must flag the next job of
-  // their own input, not the waiting one.
-  task automatic generate_other_jobs();
-    int first;
-    njobs = 4;
-    line_job = -1;
-    for (int i = 0; i < njobs; i++) begin
-      job_cfg_t c;
-      c = '0;
-      c.dir = i == 0 || i == 3 ? DIR_UL : DIR_DL;
-      c.alg = ALG_MMSE;
-      c.m = 7'd32;
-      c.k = 5'd4;
-      c.nb = 5'd4;
-      c.nt = 4'd2;
-      c.nsc = 12'd8;
-      c.nsym = 4'd2;
-      c.jobnum = JOBNUM_W'(i);
-      c.nfb = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
-      c.ntb = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
-      cfg[i] = c;
-      skip[i] = 1'b0;
-      abort[i] = 1'b0;
-      kind[i] = K_NORMAL;
-      drop_after[i] = -1;
-    end
-
-    // Five beats of an ended job on the layer input while uplink job 0 waits
-    for (int n = 0; n < 5; n++) begin
-      lyr_q.push_back(make_beat(n == 0, 250, 1'b0));
-    end
-    first = ant_q.size();
-    gen_stream(0, -1, ant_q);
-    ant_q[first].after = 300;
-    gen_stream(1, -1, lyr_q);
-
-    // Four on the antenna input while downlink job 2 waits, after job 1 has ended
-    first = lyr_q.size();
-    gen_stream(2, -1, lyr_q);
-    lyr_q[first].gate = 1;
-    lyr_q[first].after = 1200;
-    first = ant_q.size();
-    for (int n = 0; n < 4; n++) begin
-      ant_q.push_back(make_beat(n == 0, 251, 1'b0));
-    end
-    ant_q[first].gate = 1;
-    gen_stream(3, -1, ant_q);
-  endtask
-
   // Expected FIFO entries
   function automatic entry_t make_entry(input int i, input beat_t b, input bit half,
                                         input bit first, input bit last, input re_tag_t tag);
@@ -691,9 +637,11 @@ module tb_lm_ingress;
   task automatic build_expected();
     int pa;
     int pl;
+    int prev;
     bit open_drop[2];
     pa = 0;
     pl = 0;
+    prev = -1;
     open_drop[0] = 1'b0;
     open_drop[1] = 1'b0;
     for (int i = 0; i < njobs; i++) begin
@@ -711,18 +659,24 @@ module tb_lm_ingress;
       if (s == 0) model_job(i, ant_q, pa);
       else model_job(i, lyr_q, pl);
 
-      // A beat dropped on either input belongs to the next job of that input's direction, so the
-      // dropped flag is exact unless a timed-out job left beats behind.
+      // The dropped flag is exact only when nothing else can drop the beats in front of the
+      // job's start of job: the previous job read the same stream and no timed-out job left
+      // beats behind.
       if (i >= JOBS || open_drop[0] || open_drop[1]) begin
         exp_drop_flag[i] = -1;
+      end else if (seek_drops[i] == 0) begin
+        exp_drop_flag[i] = 0;
+      end else if (prev < 0 || int'(cfg[prev].dir) == s) begin
+        exp_drop_flag[i] = 1;
       end else begin
-        exp_drop_flag[i] = seek_drops[i] == 0 ? 0 : 1;
+        exp_drop_flag[i] = -1;
       end
       if (kind[i] == K_DROP_RUN) begin
         open_drop[s] = 1'b1;
       end else if (kind[i] != K_MISSING && kind[i] != K_DROP_SEEK) begin
         open_drop[s] = 1'b0;
       end
+      prev = i;
     end
   endtask
 
@@ -795,7 +749,7 @@ module tb_lm_ingress;
   int lyr_percent;
 
   function automatic bit gate_open(input beat_t b);
-    return (b.gate < 0 || marker_seen[b.gate]) && cycle >= b.after;
+    return b.gate < 0 || marker_seen[b.gate];
   endfunction
 
   // Checking of the FIFO head
@@ -874,6 +828,7 @@ module tb_lm_ingress;
   // Tags go into a queue that holds what the credits allow and no more. An issue names the queue
   // head, twice for a downlink beat at M > 32 (the first pass without pop), and its filter beat is
   // due exactly ISSUE_LAT cycles after the DUT sees the issue.
+  int cycle;
   beat_tag_t tag_q[$];
   issue_t pending_q[$];
   int issue_percent;
@@ -1005,13 +960,10 @@ module tb_lm_ingress;
     if ($value$plusargs("seed=%d", seed)) begin
       state = state ^ (32'(seed) * 32'h9e37_79b9);
     end
-    rate_mode  = $test$plusargs("rate");
-    ring_mode  = $test$plusargs("ring");
-    other_mode = $test$plusargs("other");
+    rate_mode = $test$plusargs("rate");
+    ring_mode = $test$plusargs("ring");
     if (rate_mode) begin
       generate_rate_jobs();
-    end else if (other_mode) begin
-      generate_other_jobs();
     end else begin
       generate_jobs();
     end
@@ -1305,10 +1257,6 @@ module tb_lm_ingress;
         begin
       $fatal(1, "tb_lm_ingress: %0d tags and %0d issues for %0d expected FIFO entries",
              tags_received, issues, total_entries);
-    end
-    if (other_mode && (seen_flags[0].dropped || !seen_flags[1].dropped || seen_flags[2].dropped
-        || !seen_flags[3].dropped)) begin
-      $fatal(1, "tb_lm_ingress: stale beats on the other input flagged the wrong jobs");
     end
     if (ring_mode && old_entry_waits == 0) begin
       $fatal(1, "tb_lm_ingress: the walk never met an entry that still holds its old job");
