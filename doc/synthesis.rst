@@ -51,6 +51,26 @@ Without this, every input bit of a unit missed hold by about the insertion
 delay of its tree (about 140 ps in ``lm_dma``), which the neighbour's
 register would not see.
 
+The neighbour's registers sit at the same corner as ours, so ``port_clock``
+takes the tree of each corner separately. Every step of the layout times
+each corner in a timing mode of its own, which holds the whole SDC and
+the libraries of that corner only. In each mode the early latency of
+``port_clock`` is the earliest clock arrival at a register of that corner
+and the late latency is the latest of the early arrivals. In the layout
+of ``lm_seq`` that gives 135 to 144 ps at WC and 71 to 79 ps at BC.
+
+Before this, one pair of latencies spanned both corners (71 to 144 ps in
+the earlier layout of the same unit). At BC an output launched at the arrival of the fast tree
+was then captured at an arrival of the slow one, and at WC an input was
+launched at an arrival of the fast tree. Both cost hold buffers on every
+port bit that the top does not need. Only the latency of ``port_clock``
+differs between the modes. The port budgets, the uncertainties and the
+reset timing are the same in both, and register-to-register paths are
+timed as before. The final layouts of ``lm_seq``, ``lm_dma`` and
+``lm_gram``, each timed both ways, gave the same register-to-register
+slacks at both corners. The hooks that build the modes are described in
+``tools/README.rst``.
+
 The port budgets assume that both sides of every port are registered. That
 holds inside ``lm_top`` for most unit ports, but a unit that passes a port
 combinationally to another port (``lm_seq``) is left 40 % of the period
@@ -240,24 +260,26 @@ of a ``unique case``, for example) to simplify the netlist, and it compares
 the RAM macros at their pins. Only a proof is a pass. A run that ends
 without an answer fails.
 
-Every row below was run on the RTL of commit ``b5141ea``, on the netlists
-and layouts made from it. Time is the wall time of the target, run under
-``nice`` with two threads (``EQ_THREADS=2``) beside the unit layouts. Peak
-is the largest sum of the resident memory of the run's processes, sampled
-every 3 s, or the largest single process where a run was too short to be
-sampled.
+Each row gives the commit whose RTL was checked, on the netlists and
+layouts made from it. Time is the wall time of the target, run under
+``nice`` with two threads (``EQ_THREADS=2``) beside the unit layouts. In
+the rows of ``b5141ea`` and ``c44adb9``, peak is the largest sum of the
+resident memory of the run's processes, sampled every 3 s, or the largest
+single process where a run was too short to be sampled. In the rows of
+later commits it is the largest resident size of a single process
+(``/usr/bin/time -v``).
 
 ============== ================= ======= ============= ======== ========
 Unit           Check             RTL     Result        Time     Peak
 ============== ================= ======= ============= ======== ========
-lm_seq         netlist vs RTL    b5141ea proved        6 s      0.3 GB
-lm_seq         routed vs netlist b5141ea proved        6 s      0.1 GB
+lm_seq         netlist vs RTL    6769dcb proved        3 s      0.2 GB
+lm_seq         routed vs netlist 6b60d4d proved        1 s      0.1 GB
 lm_dma         netlist vs RTL    b5141ea proved        9 s      0.4 GB
 lm_dma         routed vs netlist b5141ea proved        3 s      0.1 GB
-lm_regs_jobq   netlist vs RTL    b5141ea proved        31 s     1.2 GB
-lm_regs_jobq   routed vs netlist b5141ea proved        13 s     0.4 GB
-lm_ingress     netlist vs RTL    b5141ea proved        13 s     0.5 GB
-lm_ingress     routed vs netlist b5141ea proved        6 s      0.2 GB
+lm_regs_jobq   netlist vs RTL    6769dcb proved        21 s     0.9 GB
+lm_regs_jobq   routed vs netlist 6769dcb proved        6 s      0.2 GB
+lm_ingress     netlist vs RTL    c7fe3f8 proved        6 s      0.4 GB
+lm_ingress     routed vs netlist caf2b46 proved        2 s      0.1 GB
 lm_egress      netlist vs RTL    b5141ea proved        77 s     1.8 GB
 lm_egress      routed vs netlist b5141ea proved        9 s      0.5 GB
 lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
@@ -266,18 +288,61 @@ lm_chol        netlist vs RTL    b5141ea proved        405 s    6.2 GB
 lm_chol        routed vs netlist b5141ea proved        37 s     1.4 GB
 lm_wbuild      netlist vs RTL    b5141ea proved        948 s    13.3 GB
 lm_wbuild      routed vs netlist b5141ea proved        51 s     2.6 GB
-lm_wstore      netlist vs RTL    b5141ea proved        40 s     1.6 GB
+lm_wstore      netlist vs RTL    6769dcb proved        21 s     1.2 GB
 lm_wstore      routed vs netlist b5141ea proved        13 s     0.5 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   netlist vs RTL    c44adb9 proved        245 s    2.2 GB
 lm_array_row   routed vs netlist c44adb9 proved        9 s      0.3 GB
+lm_array       netlist vs RTL    756230d proved        10 s     0.4 GB
 lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
+The rows of ``6769dcb``, and of ``c7fe3f8`` for ``lm_ingress``, were run
+on that commit with the RTL of these units unmodified in the tree, and
+each netlist was synthesized again from it. The routed rows use the finished layouts that exist, and some were
+made from earlier RTL. The layout of ``lm_seq`` holds the netlist of
+``6b60d4d`` and that of ``lm_ingress`` the netlist of ``caf2b46``, each
+the same byte for byte as a synthesis of that commit. Their rows prove
+those layouts against their own netlists and say nothing of a layout of
+the present RTL, which differs in both units. The layout of
+``lm_regs_jobq`` holds a netlist that is the same byte for byte as the
+one of ``6769dcb``. No finished layout of ``lm_wstore`` on the present
+RTL existed while these checks ran (an earlier attempt misses hold at
+both corners, and a new one was still running), so its routed row is
+still the one of ``b5141ea``.
+
+The rows of ``lm_wbuild`` and ``lm_top`` are still those of ``b5141ea``,
+although the RTL of both has changed since. The weight build (now with
+``lm_wbuild_energy``) was not checked again, because its check needed
+13.3 GB on the earlier RTL, and beside the running layouts the free
+memory varied between about 15 and 19 GB, which is not a safe 18 GB. The top was not checked again, because its
+check needs the abstracts of all its unit blocks laid out from the
+present RTL, and those layouts do not exist yet.
+
+``lm_array_group``, changed in ``756230d``, has no row. Its flat check
+(503,036 cells) is a large run that must wait for the running layouts,
+and they held the machine until too late for it to finish, so neither
+its check against the RTL nor a check of its layout was run. The logic
+inside the groups is therefore not proved on the present RTL, and the
+check of ``lm_array`` covers only the logic around them.
+
 ``lm_sfu`` and ``lm_fp32_fma`` have no rows of their own, because the flat
-checks of ``lm_chol`` and ``lm_wbuild`` contain them. Nor has
-``lm_array``, whose logic between the rows is checked as part of the
-``lm_top`` netlist, which keeps the rows as blocks.
+checks of ``lm_chol`` and ``lm_wbuild`` contain them. On ``b5141ea``,
+``lm_array`` had no row either, because its logic between the rows was
+checked as part of the ``lm_top`` netlist, which kept the rows as blocks.
+
+Since ``756230d`` the array is built from four copies of
+``lm_array_group``, and its row above is checked with the groups as
+blocks. ``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group``,
+with the group's abstract as ``BLOCK_DIR``, gave 59,851 cells (22,093
+registers) around the four group cells in 6 s. ``make equiv
+EQ_UNIT=lm_array EQ_BLOCKS=lm_array_group`` with the same ``BLOCK_DIR``
+proved it, comparing the four groups at their pins. The 5,483 pins of
+the abstract matched the port bits of the committed module. The abstract
+was written from a layout of the group made before ``756230d`` was
+committed. The RTL of ``lm_array`` is the same at ``756230d`` and at the
+later commits on which the synthesis (``79c705b``) and the check
+(``16f8fe9``) ran.
 
 The array and the top are too large to check flat (2 and 3.5 million
 cells), so we check them in pieces, the same way they are laid out
@@ -324,7 +389,7 @@ own check and the top's layout attempts below used the abstract of the
 
 ``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top``
 with the nine other units and the 16 array rows as blocks (141,305 cells
-and 25 blocks), made from the abstracts of this RTL's unit layouts.
+and 25 blocks), made from the abstracts of the unit layouts of ``b5141ea``.
 ``make equiv EQ_UNIT=lm_top`` with the same ten block modules and a copy
 of those abstracts as ``BLOCK_DIR`` proved it in 82 s, comparing 47,580
 block pins. The pins of all ten abstracts matched the ports of their
@@ -335,10 +400,11 @@ layout is the same file byte for byte. This proof covers the logic of
 as far as each block's own checks are, and the array row's netlist is not
 proved under the standard check.
 
-``make equiv EQ_UNIT=lm_wbuild`` proved the netlist (758,265 cells) in
-948 s with a peak of 13.3 GB, more than the 10.6 GB seen on the earlier
-RTL. Four earlier runs beside the unit layouts were stopped for memory
-before an answer, so the check needs most of the machine to itself.
+``make equiv EQ_UNIT=lm_wbuild`` proved the netlist of ``b5141ea``
+(758,265 cells) in 948 s with a peak of 13.3 GB, more than the 10.6 GB
+seen on the earlier RTL. Four earlier runs beside the unit layouts were
+stopped for memory before an answer, so the check needs most of the
+machine to itself.
 ``make equiv-pnr EQ_UNIT=lm_wbuild`` then proved the routed netlist
 (934,605 cells) against it in 51 s, with a peak of 2.6 GB.
 
@@ -392,37 +458,41 @@ the others. The port paths of a unit layout carry wires to the edge that
 the same paths inside ``lm_top`` would not have.
 
 Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of this
-release.
+release. The rows of ``lm_seq``, ``lm_dma``, ``lm_gram``,
+``lm_regs_jobq``, ``lm_ingress``, ``lm_egress`` and ``lm_chol`` were laid
+out with a ``port_clock`` latency for each corner (section Constraints). The
+other rows were laid out before that change, with one pair of latencies
+over both corners, and keep their figures.
 Slacks are in ps. The reset columns give the worst path from ``i_rst_n``.
 
 ============== ======== ======= ======== ======= ============= =============
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
                                                  WC / BC       WC / BC
 ============== ======== ======= ======== ======= ============= =============
-lm_seq         +730.3   +7.3    +1343.0  +1.6    +1347 / +1556 +68 / +69
-lm_dma         +587.7   +5.0    +1362.9  +12.0   +1456 / +1587 +32 / +58
-lm_regs_jobq   +470.3   +1.3    +1112.6  +9.8    +959 / +1329  +72 / +88
-lm_ingress     +1040.6  +17.1   +1375.4  +6.3    +1267 / +1485 +48 / +67
-lm_egress      +241.7   +24.1   +1084.3  +7.1    +1207 / +1448 +35 / +64
-lm_gram        +306.0   +30.8   +1142.3  -65.4   +1170 / +1342 +56 / +106
-lm_chol        +231.6   +50.9   +1150.0  +8.0    +804 / +1188  +81 / +120
+lm_seq         +757.6   +35.7   +1423.7  +13.3   +1353 / +1624 +129 / +67
+lm_dma         +677.1   +29.6   +1491.7  +19.5   +1479 / +1674 +72 / +44
+lm_regs_jobq   +634.1   +16.5   +1281.6  +8.2    +975 / +1411  +187 / +95
+lm_ingress     +1156.1  +23.9   +1517.4  +6.2    +1364 / +1620 +49 / +27
+lm_egress      +217.3   +12.2   +1173.6  +4.0    +1102 / +1503 +95 / +47
+lm_gram        +346.2   +36.3   +1301.2  +7.3    +1239 / +1577 +60 / +31
+lm_chol        +217.0   +36.8   +1328.3  +7.9    +800 / +1338  +154 / +86
 lm_wbuild      +107.8   +15.0   +845.0   -69.0   +292 / +879   +106 / +140
-lm_wstore      -441.5   +6.1    +112.4   -8.5    +506 / +788   +290 / +328
+lm_wstore      +115.4   -11.3   +488.6   -2.4    +512 / +699   +311 / +398
 lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ======== ======= ======== ======= ============= =============
 
 ============== ========= ====== ========== =========== ========== ======== ===========
 Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory
 ============== ========= ====== ========== =========== ========== ======== ===========
-lm_seq         6,539     0      793        27 %        0          5 min    0.4 GB
-lm_dma         23,600    0      2,779      47 %        0          18 min   0.5 GB
-lm_regs_jobq   61,505    0      8,276      46 %        0          26 min   1.0 GB
-lm_ingress     34,386    18     9,120      37 %        0          24 min   0.7 GB
-lm_egress      144,887   17     22,181     35 %        0          47 min   2.2 GB
-lm_gram        227,873   40     62,475     42 %        0          59 min   3.9 GB
-lm_chol        434,616   48     70,489     43 %        0          79 min   5.9 GB
+lm_seq         5,211     0      686        23 %        0          3 min    0.4 GB
+lm_dma         15,747    0      2,124      36 %        0          3 min    0.6 GB
+lm_regs_jobq   55,460    0      7,807      43 %        0          18 min   1.3 GB
+lm_ingress     22,208    18     8,108      33 %        0          3 min    0.9 GB
+lm_egress      129,877   17     20,789     33 %        0          8 min    3.0 GB
+lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB
+lm_chol        438,783   48     70,659     43 %        0          18 min   8.7 GB
 lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB
-lm_wstore      145,032   216    623,768    41 %        0          99 min   7.2 GB
+lm_wstore      147,350   216    623,768    41 %        0          40 min   7.5 GB
 lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB
 ============== ========= ====== ========== =========== ========== ======== ===========
 
@@ -435,32 +505,38 @@ with up to nine layouts and the coverage and mutation runs sharing the
 of one step (``/usr/bin/time -v``). ``make pnr-abstract`` took 2 to 26
 minutes per unit, nearly all of it in writing the two timing models.
 
-Six units and the row meet both corners with no violation. Three units miss:
+Seven units and the row meet both corners with no violation. Two units miss:
 
-* ``lm_gram`` misses hold at the fast corner by 65.4 ps on its outputs
-  ``o_hrd_data`` to the weight build, against ``port_clock``. Paths that
-  end at a register or a macro meet hold there by 7.7 ps. This is the
-  mismatch of corners described below, which the top does not have.
-* ``lm_wstore`` misses setup at the slow corner by 441.5 ps from the input
-  ``i_load_f`` through the bank address add to the address pins of the
-  macros of bank 1, and hold at the fast corner by 8.5 ps on a port path.
-  The input arrives at 833 ps (30 % of the period, the SDC's budget for a
-  neighbour's wire), crosses about 0.7 mm of buffered wire to the add, and
-  the address then fans out over the 1.2 mm die to 108 macros. The store
-  uses the load request of ``lm_seq`` in the cycle it arrives. The fix is
-  a register stage for the load request at the store's input, which costs
-  one cycle per block load (a load-bound block visit of 42 cycles instead
-  of 41, still within the 62,700 cycles of an uplink time block). It is
-  not made in this release. Paths that start at a register meet setup.
+* ``lm_wstore`` misses hold by 11.3 ps at the slow corner, from the input
+  ``i_wr_data[249]`` to ``write_data_r[249]``, and by 2.4 ps at the fast
+  corner, from ``wload_data_r[518]`` to the output ``o_wload_data[518]``.
+  Both are port paths timed against one pair of ``port_clock`` latencies
+  over both corners, in which the input is launched at 663 ps and
+  captured by a register whose clock arrives at 1,127 ps. Paths that end
+  at a register or a macro inside the unit meet hold (+13.0 ps at a
+  macro at the fast corner), and setup is met at both corners. Before
+  its fix the store missed setup at the slow corner by 441.5 ps, from the
+  input ``i_load_f`` through the bank address add to the address pins of
+  the 108 macros of a bank. It now registers the load request at its
+  input (PS-8), and the worst setup path at the slow corner runs from
+  ``wload_data_r`` to the output ``o_wload_data`` (+115.4 ps). This run
+  had a hold-repair margin of 20 ps, which put in about 22,000 hold
+  buffers after the clock tree. Its first pass was killed when the
+  machine ran out of memory in global routing, and the flow went on from
+  the clock tree database. The run time in the table is the sum of the
+  two passes without the killed step. A second run with a ``port_clock``
+  latency for each corner and no extra margin was queued for the layout
+  lock at the end of this release.
 * ``lm_wbuild`` misses hold at the fast corner by 69.0 ps on its outputs
-  ``o_wr_data`` to the store, the same mismatch of corners. Paths that end
-  at a register or a macro meet hold there by 8.1 ps.
+  ``o_wr_data`` to the store, the mismatch of corners described below.
+  Paths that end at a register or a macro meet hold there by 8.1 ps.
 
 The layouts that needed more than one run:
 
 * ``lm_dma`` missed hold at the slow corner by 3.1 ps with the stock
   settings. It now has the 20 ps hold-repair margin of ``lm_chol`` and
-  ``lm_wbuild`` (``LM_HOLD_MARGIN_lm_dma``), and the row above is that run.
+  ``lm_wbuild`` (``LM_HOLD_MARGIN_lm_dma``), and the row above is a run
+  with that margin.
 * ``lm_ingress`` stopped in global routing. The macro placer had lined up
   the FIFO's 17 register files along the bottom edge, where the filter
   beats leave, and 620 nets had to pass a 2 µm gap between the last macro
@@ -474,17 +550,43 @@ The layouts that needed more than one run:
   no violation. A full disk lost the first detailed route when it wrote
   its database, and the one after it took 17 minutes and 10.9 GB. The run
   time in the table is the sum of the runs that reached the end.
+* ``lm_chol`` routed with no violation in its first run, but the disk
+  filled up while the final report wrote its database. The final report
+  and the GDS merge were run again from the filled database, and the run
+  time in the table is the sum of both runs.
 
-The table gives each layout as the flow checks it. The outputs of a unit
-end at the registers of a neighbour on the same tree and at the same
-corner, but ``port_clock`` follows the tree with one early and one late
-latency over both corners. At the fast corner an output launched at the
-fast corner's arrival is captured at an arrival of the slow corner, so
-every output bit needs about 60 ps of hold buffers that the top does not
-need. In ``lm_gram`` the output ``o_hrd_data[1007]`` leaves its register
-at 233 ps and is captured at 440 ps. ``lm_top`` checks the real skew
-between the blocks through their timing models. A ``port_clock`` latency
-for each corner would remove this miss from every unit layout.
+The outputs of a unit end at the registers of a neighbour on the same
+tree and at the same corner. In the rows laid out with one pair of
+``port_clock`` latencies over both corners, an output launched at the
+fast corner's arrival was captured at an arrival of the slow corner, so
+every output bit needed about 60 ps of hold buffers that the top does not
+need. ``lm_wbuild`` still misses hold for this reason. ``lm_top`` checks
+the real skew between the blocks through their timing models.
+
+In the earlier layout of ``lm_gram`` the output ``o_hrd_data[1007]`` left
+its register at 233 ps and was captured at 440 ps, a miss of 65.4 ps.
+With a latency for each corner, ``port_clock`` in that unit has 389 to
+425 ps at WC and 222 to 250 ps at BC, and the outputs meet hold at BC by
+35.5 ps. The worst hold path at BC now ends at a macro (+7.3 ps, against
+7.7 ps before), and the layout has 7,753 fewer cells. In ``lm_seq`` and
+``lm_dma`` the change removed 1,328 and 7,853 cells, nearly all of them
+hold buffers on port paths. The hold repair after the clock tree of
+``lm_dma`` no longer reaches its buffer limit, so the unit has dropped
+the second repair of ``syn/pnr_hold.tcl``.
+
+The two modes cost memory. The same ``lm_gram`` netlist, laid out again
+with one mode, peaked at 4.2 GB and reproduced the earlier row, while the
+layout with a mode for each corner peaked at 5.5 GB, both in detailed
+routing. ``lm_dma`` went from 0.5 to 0.6 GB and ``lm_seq`` stayed at
+0.4 GB. The larger units will need more than their rows show when they
+are laid out again. ``lm_ingress``, ``lm_egress`` and ``lm_chol`` went
+from 0.7, 2.2 and 5.9 GB to 0.9, 3.0 and 8.7 GB, each in detailed
+routing. These three also ran with fewer jobs sharing the machine than
+the earlier rows, which accounts for most of the drop in their run times.
+``lm_regs_jobq`` was laid out again once it registered the watchdog
+activity at its input. It has 6,045 fewer cells than its earlier layout
+and 164 ps more setup slack at the slow corner, where its worst path now
+runs from the input ``i_cnt_sat`` into its counter.
 
 ``lm_wstore`` is placed without timing weights
 (``GPL_TIMING_DRIVEN = 0`` in ``syn/unit_lm_wstore.mk``). Its logic takes
@@ -590,161 +692,157 @@ parent needs the same ``PNR_BLOCKS`` as its layout.
 Array row and array
 ~~~~~~~~~~~~~~~~~~~
 
-``lm_array_row`` has 5,881 pins: the shared operands ``i_x``, ``i_col``
-and ``i_load_data`` (1,024 bits each) and the controls come in, and the
-accumulators ``o_acc`` (2,560 bits) and the results go out. Its layout
-has an aspect ratio of 0.5 (``syn/unit_lm_array_row.mk``), which gives
-300.36 µm by 151.18 µm, with the inputs on the left edge and the outputs
-on the right, about half of the M4 and M6 tracks of each edge.
+The array is laid out in two levels. ``lm_array_group`` (four rows, their
+group stage and the drain select) is laid out flat as a block, and
+``lm_array`` places four copies of its abstract and lays out only its own
+stages between them. One layout serves all four groups, because a group
+takes its place in the column on the port ``i_group``, which ``lm_array``
+ties, and has no parameter.
 
-In ``lm_array`` the 16 rows stand in one column, row 0 at the bottom,
-155.52 µm apart (``syn/array_place.tcl``). The input registers, which
-drive all 16 rows, fill a 120 µm channel on the left, and the drain and
-result select, which read all 16 rows, a 155 µm channel on the right.
-The array's own inputs enter on the left edge and its outputs leave on
-the right. The die is 578.88 µm by 2,552 µm (``syn/unit_lm_array.mk``).
+The group routes on M2 to M6 and keeps its pins and supply straps there,
+like every unit (``syn/unit_lm_array_group.mk``), so ``lm_array`` and
+the top cross it on M7 and above. Its operands, controls, loads and
+drain requests (2,217 pins) enter on the left edge, and its results and
+drain word (3,264 pins) leave on the right. The core is twice as high as
+wide, about four rows stacked, at the default utilization of 40 %, and
+global placement is not timing driven.
 
-Slacks are in ps.
+``make synth SYNTH_TOP=lm_array_group`` gives 503,036 cells (68,359
+registers, 72,213 µm²) in about 2 minutes. Its estimate meets the clock
+with 20 ps to spare, on the uplink alignment of a row (``shift_first_r``
+to ``res_r``).
+
+In ``lm_array`` the groups stand in two columns of two, one column per
+half and group 0 of each at the bottom (``syn/array_place.tcl``). The
+right column is mirrored, so both turn their outputs to a 200 µm middle
+channel, which holds the gather and the output stage, and their inputs
+to the outer channels, which hold the half stages. The array's inputs
+enter on the left edge and reach the right column's half stage through
+a 120 µm channel below the groups. The results and drain words leave on
+the top edge, towards ``lm_egress`` and ``lm_wbuild``. The die is
+1,028 µm by 1,400 µm (``syn/unit_lm_array.mk``), and a group is 302.4 µm by
+602.9 µm.
+
+Slacks are in ps, and the reset columns give the worst path from
+``i_rst_n``.
 
 ============== ================================ ======== ======= ======== ======= ============= =============
 Unit           Measured by                      WC setup WC hold BC setup BC hold Reset setup   Reset hold
                                                                                   WC / BC       WC / BC
 ============== ================================ ======== ======= ======== ======= ============= =============
-lm_array_row   ``make pnr PNR_UNIT=             +129     -10     +973     -1      +1250 / +1444 +52 / +94
-               lm_array_row``
+lm_array_group ``make pnr PNR_UNIT=             +134.7   +36.1   +1011.2  +7.0    +450 / +1194  +195 / +71
+               lm_array_group``
 ============== ================================ ======== ======= ======== ======= ============= =============
 
 ============== ========= ====== ========== =========== ========== ======== ===========
 Unit           Cells     Blocks Area (µm²) Utilization Violations Run time Peak memory
 ============== ========= ====== ========== =========== ========== ======== ===========
-lm_array_row   169,807   0      21,549     48 %        0          35 min   3.1 GB
+lm_array_group 596,650   0      80,925     45 %        0          47 min   12.4 GB
 ============== ========= ====== ========== =========== ========== ======== ===========
 
-Cells and area are those of the unit itself, with the buffers that the
-flow added and without fillers and tap cells. The run time is the wall
-time of the whole flow on a machine shared with other layouts, and
-the peak memory is the largest resident size of one step
-(``/usr/bin/time -v``). ``make pnr-abstract PNR_UNIT=lm_array_row`` took
-6 minutes and 1.5 GB.
+Cells and area are those of the group with the buffers that the flow
+added, without fillers and tap cells. The run time is the wall time of
+the whole flow on a machine shared with other layouts and simulations at
+a load of 25 to 35, and the peak is the largest resident size of one
+step (``/usr/bin/time -v``).
 
-The row misses hold by 10 ps at the slow corner and by 1 ps at the fast
-corner, both on port paths of the unit layout. At the slow corner,
-``i_load_exp[12]`` is launched by ``port_clock`` at its early latency
-(171 ps) plus the 40 ps input delay and reaches ``exp_r[1][4]`` after
-152 ps, whose clock arrives at 329 ps. At the fast corner, ``o_acc[2252]``
-leaves ``g_group[7].g_cell[0].u_cell.acc_r[12]`` at 188 ps and is
-captured by ``port_clock`` at its late latency (336 ps). Register to
-register paths meet hold at both corners (+2 ps at the fast corner). The
-port checks stand for the neighbours that the SDC assumes, and in
-``lm_array`` they are replaced by the array's own paths through the
-row's timing model, which carries these delays. Hold repair found 4,898
-endpoints that missed hold after the clock tree and added 21,575 buffers,
-most of them on ``o_acc``, and 1,398 more after global routing.
+The group meets both corners with no routing violation. The worst setup
+path is the accumulate of a cell (``acc_r`` to ``acc_r`` in row 0), and
+the worst hold path at the fast corner runs from a row's result register
+into the group's result register (``res_r``). After placement without
+timing weights the worst setup slack was -655 ps, on the accumulators,
+and the repair after the clock tree resized 85,694 cells and added
+36,882 buffers, which brought it to +138 ps. Hold repair added 1,401
+buffers.
+Global routing left 15,397 tracks over the adjusted capacity after 19
+repair iterations (404,558 on the first routes), with 17.9 % of the die
+above it, and the detailed router cleared that in 6 minutes with no
+violation. The largest steps were the clock tree (9.7 GB), global routing
+(10.1 GB) and detailed routing (12.4 GB).
 
-``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row`` gives 59,626
-cells (7,225 registers, 8,924 µm²) around the 16 row cells and took 31 s.
-Its estimate meets the clock with 543 ps to spare, and the latest path
-runs from ``drain_valid_r`` into ``drain_data_r[1157]`` through the drain
-select.
+A first run of the same settings was stopped by the machine's
+out-of-memory killer in global placement, after 5 minutes at 4.4 GB,
+when other jobs had taken the rest of the memory. The figures above are
+of the second run.
 
-The layout of ``lm_array`` (``make pnr PNR_UNIT=lm_array
-PNR_BLOCKS=lm_array_row``) did not finish in two attempts, so it has no
-routed figures. The floorplan, the supply grid and the pin placement ran
-in about 4 minutes, and the supply check found every shape of VDD and VSS
-connected, with 702 vias from the M7 straps onto the M6 straps of row 0.
-The machine ran at a load of about 20 on its 8 cores throughout.
+``make pnr-abstract PNR_UNIT=lm_array_group`` wrote the abstract in
+1.5 minutes with a peak of 6.5 GB. It is 302.4 µm by 602.9 µm, with 2,219
+pins on the left edge and 3,264 on the right, and obstructs M1 to M6.
 
-* The first attempt, timing and routability driven, was stopped after
-  31 minutes of global placement at an overflow of 0.17, with a peak of
-  4.9 GB. Each timing step of the placer buffers the long wires anew, and
-  the first one added 28,332 µm² of buffers to the 9,376 µm² of cells,
-  most of them on the 2.5 mm wires from the input registers to all 16
-  rows. The routing estimate of the placer gave 19.2 for the worst 5 % of
-  the die in the vertical direction and 1.8 in the horizontal one (the
-  share of capacity that the wires ask for), which points at the channels.
-* The second attempt, neither timing nor routability driven
-  (``syn/unit_lm_array.mk``), took 36 minutes and 2.9 GB for global
-  placement. Repair after placement then inserted 356,762 buffers on
-  74,140 nets, 41,293 of them long wires, and still left the slew limit
-  unmet at 5,786 drivers. Hold repair after the clock tree found 9,164
-  endpoints that missed hold and stopped at its buffer limit after
-  117,843 buffers. The attempt was stopped in global routing after
-  56 minutes, to keep to the time of this landing. Its peak was 7.4 GB,
-  in the clock tree stage.
+``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group`` gives
+59,851 cells (22,093 registers) around the four group cells in about a
+minute. Its estimate meets the clock with 436 ps to spare, the latest
+path running from ``i_filt_valid`` into the operand register ``op_r``.
 
-The best figures are therefore those after the clock tree of the second
-attempt (``4_cts_final.rpt``), with the row models and placement
-parasitics:
+The floorplan of ``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_group``
+places the groups at x = 121.0 µm and 623.8 µm and y = 121.0 µm and
+734.4 µm, puts 3,668 pins on the left edge and 5,663 on the top, and
+builds the supply grid onto all four groups, in under a minute at 1.0 GB.
+Global placement needs more than 2 GB, so the layout runs alone on the
+machine.
+
+The layout of ``lm_array`` did not reach a routed design in two
+attempts on these settings, so it has no routed figures. Both ran with
+the floorplan above, placement neither timing nor routability driven,
+on a machine at a load of 25 to 35:
+
+* The first reached the end of the clock tree stage after 6 minutes and
+  stopped there, because the disk was full when the flow wrote the
+  stage's database.
+* The second ran the same steps to the same figures and stopped in
+  global routing with congestion after 19 minutes, with a peak of
+  5.7 GB in that step. Its first routes left 11.0 million tracks of
+  overflow on 582,854 gcell edges, 6.7 million after 5 repair iterations
+  and 4.0 million when the router gave up after 20, with 17.3 % of the
+  die above capacity.
+
+In both, repair after placement found 23,479 slew violations and added 97,064
+buffers on 26,923 nets. Repair after the clock tree added 41,590 buffers
+for setup and 8,342 for hold, and the cells and buffers of the array
+then took 22,035 µm². The clock tree stage peaked at 5.4 GB. The
+best figures are those after the clock tree (``4_cts_final.rpt``, slow
+corner, placement parasitics, the group models):
 
 ================================ ======== ==================================================
 Check                            Slack    Worst path
 ================================ ======== ==================================================
-Setup, slow corner               -834 ps  ``g_row[15].u_row`` to output ``o_res_data[1277]``
-Setup, slow corner, inside       -600 ps  ``load_index_r[2]`` to ``i_load_en`` of ``g_row[0]``
-Hold, slow corner                -708 ps  Input ``i_wload_data[864]`` to ``load_data_r[864]``
-Hold, fast corner                -675 ps  ``gain_r[0][223]`` to output ``o_res_gain[223]``
+Setup, slow corner               -650 ps  Input ``i_rst_n`` to the reset pin of group 2
+Setup, slow corner, inside       -47 ps   ``load_half_valid_r[1]`` to ``i_load_valid`` of
+                                          group 3
+Hold, slow corner                met
 ================================ ======== ==================================================
 
-The setup misses add up to -1,476 ns. Before the clock tree, with an
-ideal clock, the worst path ran from ``load_index_r[3]`` through the row
-decode to ``i_load_en`` of row 15 at the far end of the column
-(-2,259 ps), where one inverter drove 79 fF of wire with a slew of 3.7 ns.
+The total negative slack was -1,455 ps. The skew report gives 666 ps,
+between a half stage register, whose clock arrives at 1,280 ps, and the
+clock pin of group 3 (665 ps).
 
-The vertical load of the channels is the first thing to look at. Every
-one of the 2,560 accumulator bits and of the 3,072 shared operand bits
-spans the whole 2.5 mm column, on M3, M5 and M7 in the channels and on M7
-alone over the rows. Two columns of eight rows, with the drain select
-between them, would halve those wires.
+The overflow lies in two places. In the 20,000 worst gcell edges after 5
+iterations, 0.78 million tracks of horizontal overflow stand in the
+8.6 µm gaps between the two groups of each column, and 0.50 million of
+vertical overflow in the middle channel beside the groups. The groups
+block M2 to M6, so a wire between an outer channel and the middle channel
+can run horizontally only in the gaps or in the channels below and above
+the groups, and the placer, driven by wire length alone, had put the
+buffers of the operand and result wires along the straight line through
+the gaps. The first thing to try is to close the gaps, so that no wire is
+drawn there, and to widen the channel below the groups for the right
+half's operands. The second is the middle channel, which carries every
+group's 3,264 outputs to the gather and the 5,663 output pins to the top
+edge.
 
 Pipelined array
 ~~~~~~~~~~~~~~~
 
-The figures above are of the array before its distribution and gather
-were pipelined. With the stages by half and group of rows the row has one
-shared operand port (``i_op_data``) instead of two, and 4,859 pins. Its
-abstract is 299.6 µm by 150.8 µm.
-
-The row of this release (124,372 cells after synthesis) is in the table
-of section Layout. It meets both corners with no routing violation, and
-``make pnr-abstract PNR_UNIT=lm_array_row`` wrote the abstract that the
-top uses. An earlier layout of the row, before its rounding bit was read
-from the widened shifter input, met both corners as well (+107.5 ps of
-setup at the slow corner, +0.5 ps of hold at the fast one), and
-``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row`` on that
-version gave 142,401 cells (44,189 registers) around the 16 rows, with an
-estimate that meets the clock by 358 ps.
-
-``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_row`` was tried twice
-on the present RTL, with placement neither timing nor routability driven,
-and both attempts were stopped in global routing:
-
-* The first kept the single column of 16 rows. Repair after placement
-  inserted 175,811 buffers on 79,487 nets. After the clock tree the worst
-  setup slack was -140 ps (TNS -274 ps), on the reset from ``i_rst_n`` to
-  row 15, and the worst hold slack -913 ps. The placer's routing estimate
-  gave 13.8 for the worst 5 % of the die in the vertical direction, and
-  the first global routes left 25.0 million tracks of overflow on 849,063
-  gcell edges, still 21.1 million after three more iterations, when the
-  run was stopped after about 30 minutes to free memory for the
-  synthesis of the top.
-* The second put the rows in two columns of eight, one per half, with a
-  channel for each half's stages (``syn/array_place.tcl``, die 1,201 µm
-  by 1,572 µm in ``syn/unit_lm_array.mk``). Repair after placement
-  inserted 188,551 buffers on 76,606 nets, and the vertical estimate of
-  the worst 5 % fell to 7.1. After the clock tree the worst setup slack
-  was -305 ps on the reset to row 15 and -202 ps between registers (the
-  half register of the drain gather into the drain output register), with
-  a TNS of -14.3 ns, and the worst hold slack -882 ps, on the input
-  ``i_filt_data[567]`` into the operand input register. The first global
-  routes left 22.8 million tracks of overflow on 1,235,044 gcell edges,
-  and the run was stopped after about 20 minutes.
-
-Neither attempt reached a routed design, so the array has no figures
-after routing. The overflow is still far beyond what the router can
-repair, and it is the first thing to look at. The rows block M2 to M6,
-so every bundle that crosses them runs on M7 alone, and the fan-out and
-gather stages carry about 2,300 bits to each half and each group and
-about 2,700 back.
+Before the groups became blocks, the row was the array's block
+(``lm_array_row``, 4,859 pins and 299.6 µm by 150.8 µm, in the tables of
+section Layout). Two layouts of ``lm_array`` with 16 row blocks, in one
+column of 16 and in two columns of eight, stopped in global routing with
+25.0 and 22.8 million tracks of overflow after the first routes. The
+whole top with the rows as blocks stopped there twice as well, mostly in
+its middle channel, where each row turned its 2,736 result and
+accumulator pins (section Whole top). A group sends out 3,264 bits for
+four rows instead of 10,944, and its drain select and the accumulator
+wires stay inside the block, where all of M2 to M6 is free for them.
 
 Whole top
 ~~~~~~~~~
