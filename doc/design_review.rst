@@ -329,11 +329,17 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        29,791 nets must cross the channel against 28,713 tracks. Global
        routing stopped at 2.25 million tracks of overflow even with the
        channel widened from 150 to 250 µm.
-     - None in this release. The gather needs fewer wires into the channel,
-       for example the shift chain along the column that the architecture
-       allows. Listed as a known issue.
-     - ``make pnr PNR_UNIT=lm_top``, two attempts (synthesis chapter,
-       section Whole top)
+     - The group of four rows is the array's hard block, with its drain
+       select inside, and one layout serves all four groups (its index is
+       a port). A group returns one 2,560-bit drain word and the results
+       of its four rows, and no row's accumulators leave it.
+     - array_tight (earliest drains in both orders beside filter beats,
+       ``a_drain_lane_owner``), the top-level tests bit-exact. ``make pnr
+       PNR_UNIT=lm_array_group`` meets both corners. ``make pnr
+       PNR_UNIT=lm_array`` with the four groups as blocks stopped in
+       global routing in two attempts (4.0 million tracks of overflow at
+       best, between the groups of a column), so the whole top was not
+       laid out again. Listed as a known issue.
    * - PS-7
      - medium
      - The watchdog activity is decoded in ``lm_top`` from unit outputs,
@@ -362,9 +368,8 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
      - wstore_normal, wstore_rules, wstore_sva, the formal proof of
        ``lm_wstore`` (``a_hit_held``, ``a_request_idle``),
        top_narrow_blocks, top_ul_64x16, top_linerate_slot. ``make pnr
-       PNR_UNIT=lm_wstore`` meets setup at both corners (+115.4 ps at
-       the slow one) with no routing violation, and misses hold by
-       11.3 ps and 2.4 ps on port paths (synthesis chapter, section
+       PNR_UNIT=lm_wstore`` meets both corners with no routing violation
+       (+148.0 ps of setup at the slow corner, synthesis chapter, section
        Layout).
    * - PS-9
      - high

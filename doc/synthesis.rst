@@ -289,7 +289,7 @@ lm_chol        routed vs netlist b5141ea proved        37 s     1.4 GB
 lm_wbuild      netlist vs RTL    b5141ea proved        948 s    13.3 GB
 lm_wbuild      routed vs netlist b5141ea proved        51 s     2.6 GB
 lm_wstore      netlist vs RTL    6769dcb proved        21 s     1.2 GB
-lm_wstore      routed vs netlist b5141ea proved        13 s     0.5 GB
+lm_wstore      routed vs netlist 6769dcb proved        4 s      0.4 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   netlist vs RTL    c44adb9 proved        245 s    2.2 GB
 lm_array_row   routed vs netlist c44adb9 proved        9 s      0.3 GB
@@ -303,13 +303,12 @@ each netlist was synthesized again from it. The routed rows use the finished lay
 made from earlier RTL. The layout of ``lm_seq`` holds the netlist of
 ``6b60d4d`` and that of ``lm_ingress`` the netlist of ``caf2b46``, each
 the same byte for byte as a synthesis of that commit. Their rows prove
-those layouts against their own netlists and say nothing of a layout of
-the present RTL, which differs in both units. The layout of
+those layouts against their own netlists. The RTL of ``lm_ingress`` at
+``c7fe3f8`` is again that of ``caf2b46``, so its layout is of the present
+RTL, while ``lm_seq`` has changed since its layout. The layout of
 ``lm_regs_jobq`` holds a netlist that is the same byte for byte as the
-one of ``6769dcb``. No finished layout of ``lm_wstore`` on the present
-RTL existed while these checks ran (an earlier attempt misses hold at
-both corners, and a new one was still running), so its routed row is
-still the one of ``b5141ea``.
+one of ``6769dcb``, and so does the layout of ``lm_wstore`` in the table of
+section Layout, whose routed row was run after it finished.
 
 The rows of ``lm_wbuild`` and ``lm_top`` are still those of ``b5141ea``,
 although the RTL of both has changed since. The weight build (now with
@@ -459,8 +458,8 @@ the same paths inside ``lm_top`` would not have.
 
 Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of this
 release. The rows of ``lm_seq``, ``lm_dma``, ``lm_gram``,
-``lm_regs_jobq``, ``lm_ingress``, ``lm_egress`` and ``lm_chol`` were laid
-out with a ``port_clock`` latency for each corner (section Constraints). The
+``lm_regs_jobq``, ``lm_ingress``, ``lm_egress``, ``lm_chol`` and
+``lm_wstore`` were laid out with a ``port_clock`` latency for each corner (section Constraints). The
 other rows were laid out before that change, with one pair of latencies
 over both corners, and keep their figures.
 Slacks are in ps. The reset columns give the worst path from ``i_rst_n``.
@@ -477,7 +476,7 @@ lm_egress      +217.3   +12.2   +1173.6  +4.0    +1102 / +1503 +95 / +47
 lm_gram        +346.2   +36.3   +1301.2  +7.3    +1239 / +1577 +60 / +31
 lm_chol        +217.0   +36.8   +1328.3  +7.9    +800 / +1338  +154 / +86
 lm_wbuild      +107.8   +15.0   +845.0   -69.0   +292 / +879   +106 / +140
-lm_wstore      +115.4   -11.3   +488.6   -2.4    +512 / +699   +311 / +398
+lm_wstore      +148.0   +48.6   +907.1   +7.6    +370 / +1104  +396 / +218
 lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ======== ======= ======== ======= ============= =============
 
@@ -492,7 +491,7 @@ lm_egress      129,877   17     20,789     33 %        0          8 min    3.0 G
 lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB
 lm_chol        438,783   48     70,659     43 %        0          18 min   8.7 GB
 lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB
-lm_wstore      147,350   216    623,768    41 %        0          40 min   7.5 GB
+lm_wstore      133,081   216    622,907    41 %        0          38 min   8.7 GB
 lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB
 ============== ========= ====== ========== =========== ========== ======== ===========
 
@@ -505,31 +504,23 @@ with up to nine layouts and the coverage and mutation runs sharing the
 of one step (``/usr/bin/time -v``). ``make pnr-abstract`` took 2 to 26
 minutes per unit, nearly all of it in writing the two timing models.
 
-Seven units and the row meet both corners with no violation. Two units miss:
+Eight units and the row meet both corners with no violation. One unit misses:
 
-* ``lm_wstore`` misses hold by 11.3 ps at the slow corner, from the input
-  ``i_wr_data[249]`` to ``write_data_r[249]``, and by 2.4 ps at the fast
-  corner, from ``wload_data_r[518]`` to the output ``o_wload_data[518]``.
-  Both are port paths timed against one pair of ``port_clock`` latencies
-  over both corners, in which the input is launched at 663 ps and
-  captured by a register whose clock arrives at 1,127 ps. Paths that end
-  at a register or a macro inside the unit meet hold (+13.0 ps at a
-  macro at the fast corner), and setup is met at both corners. Before
-  its fix the store missed setup at the slow corner by 441.5 ps, from the
-  input ``i_load_f`` through the bank address add to the address pins of
-  the 108 macros of a bank. It now registers the load request at its
-  input (PS-8), and the worst setup path at the slow corner runs from
-  ``wload_data_r`` to the output ``o_wload_data`` (+115.4 ps). This run
-  had a hold-repair margin of 20 ps, which put in about 22,000 hold
-  buffers after the clock tree. Its first pass was killed when the
-  machine ran out of memory in global routing, and the flow went on from
-  the clock tree database. The run time in the table is the sum of the
-  two passes without the killed step. A second run with a ``port_clock``
-  latency for each corner and no extra margin was queued for the layout
-  lock at the end of this release.
 * ``lm_wbuild`` misses hold at the fast corner by 69.0 ps on its outputs
   ``o_wr_data`` to the store, the mismatch of corners described below.
   Paths that end at a register or a macro meet hold there by 8.1 ps.
+
+``lm_wstore`` took two attempts on its registered load request. Before
+that fix the store missed setup at the slow corner by 441.5 ps, from the
+input ``i_load_f`` through the bank address add to the address pins of
+the 108 macros of a bank. The first attempt, with one pair of
+``port_clock`` latencies over both corners and a hold-repair margin of
+20 ps, met setup (+115.4 ps) but missed hold on port paths by 11.3 ps at
+the slow corner (``i_wr_data[249]`` to ``write_data_r[249]``) and 2.4 ps
+at the fast one, after about 22,000 hold buffers. The second attempt, in
+the table, had a latency for each corner and no extra margin, and meets
+both corners. Its worst setup path at the slow corner runs from
+``wload_data_r`` to the output ``o_wload_data``.
 
 The layouts that needed more than one run:
 

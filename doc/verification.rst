@@ -24,7 +24,9 @@ Make target           What it runs
                       ``dv/mutants/units.tsv``, then the eqy proofs of the
                       equivalent rows
 ``make mutants-top``  the mutation rows against the top-level tests (by hand)
-``make coverage``     every simulation test again under Verilator with coverage
+``make coverage``     line and branch coverage of the unit and top-level tests
+                      in Verilator, failing below 90 % in any unit (run
+                      with ``make test``, it counts that target's runs)
 ``make test-long``    the 500-job random-size run
 ``make gatesim``      gate_dma, gate_gram, gate_egress and gate_seq on unit
                       netlists (Synthesis, section Gate-level simulation), by
@@ -68,17 +70,21 @@ chol_throughput        steady-state cycles per K = 16 matrix, at most 240
 wbuild_random          G^-1 from the model into words, sideband and records,
                        all algorithms and directions, weak, dead, failed,
                        poisoned and cancelled blocks, blocks with one and
-                       two retries, a downlink faint copy whose factor is
-                       exactly 1.0 (Xmax = 0), at most 240 cycles per
-                       64x16 block
+                       two retries, downlink copies under light RZF that
+                       only the built-column or only the spread test
+                       excludes, copies under ZF that one retry rescues,
+                       at most 240 cycles per 64x16 block
 wbpost_random          ``lm_wbuild_post`` on G^-1 from the model, 60 random
                        blocks with dead and nearly dependent layers, then 16
-                       back to back: operand words and exponents, at most
-                       240 cycles per block
+                       back to back: operand words and exponents, downlink
+                       spreads ``S_k^2`` and ``g_k``, at most 240 cycles per
+                       block
 wbfactor_random        ``lm_wbuild_factor`` on 20,000 random layer sums with
-                       rounding ties, the weak boundary ``A_k = 4 |B_k|`` and
-                       flushed downlink values, then 12 blocks back to back:
-                       factors, weak bits and record values against the model
+                       rounding ties, the weak boundary ``A_k = 4 |B_k|``,
+                       flushed downlink values, faint columns and spreads on
+                       and one ulp either side of their limit, then 12 blocks
+                       back to back: factors, weak and dead bits and record
+                       values against the model
 wbgain_random          the uplink gain and ``base_exp`` of every significand
                        from 2^23 to 2^24 - 1 at random exponents, and zero
                        factors, against the model's store, which must
@@ -136,6 +142,10 @@ seq_rate               a 64x16 uplink time block: filter cycles per RE and
                        the stall at every block boundary
 seq_issue              the time block of seq_rate, failing when a beat
                        inside a block waits for the tag loop
+seq_cross              a 64x16 uplink job of two time blocks with nb = 4,
+                       held until both banks are full; the stall before
+                       the first block of the second bank is held to the
+                       same limit as every other boundary
 seq_credit             48 jobs with the egress output stopped for long
                        holds; fails unless every credit was in use and the
                        egress never held more than ``EGRESS_CREDITS``
@@ -521,7 +531,8 @@ top_abort_switch       abort of a 4-time-block uplink job during    case 5, DR-0
                        its stream; followers against a
                        fault-free run
 top_watchdog           a job cut off mid-symbol times out, its      DR-07, SR-5
-                       late beats are dropped, the next job's
+                       completion comes after the timeout cycle,
+                       its late beats are dropped, the next job's
                        output starts with start of job; a queued
                        job and a job waiting for completion-ring
                        room do not time out
@@ -557,6 +568,24 @@ top_dl_direction       the 64 blocks of model_dl_direction as       SR-4,
                        word exactly; words and records against      direction
                        the model, column power and direction
                        against float64
+top_dlcol_faint        exact copies of layer 0 in layer 1, read     downlink
+                       word by word like top_dl_direction: ZF       column tests
+                       copies over 16 that a retry rescues, which
+                       must stay live; RZF at 2^-15.5 of the
+                       largest diagonal with copies over 1024 and
+                       layer 0 at 1, 1/2 and 1/4 of full scale;
+                       copies over 1 to 1024 at RZF 2^-20 to
+                       2^-15. Every live column must keep the
+                       direction bound, every exclusion must be
+                       weak with the WEAK job flag, and both must
+                       agree with the column tests in float64
+top_dlcol_ordinary     576 single-block downlink jobs, MMSE, RZF    downlink
+                       and ZF at eight shapes from 64x16 to 8x8     column tests
+                       and peak amplitudes 32000, 4000 and 1000,
+                       loaded condition numbers 10^3 to 10^5; no
+                       column may be excluded, and the largest
+                       squared spread and fewest built bits are
+                       printed against their thresholds
 top_accuracy           384 uplink MMSE blocks at 64x16, loaded      accuracy
                        condition numbers 10^3 and 10^5, against a
                        float64 MMSE
@@ -593,15 +622,16 @@ top_issue_tags         a poisoned block among narrow blocks,        PS-1, PS-3
                        M = 40 and 64
 top_swap_reset         reset between the two beats of an RE in a    PS-3
                        narrow-block stream, then narrow jobs
-top_narrow_blocks      uplink MMSE jobs of one time block, 48       narrow blocks
-                       subcarriers by 3 symbols, with nb = 1, 2,
-                       3, 4, 6, 8, 12 and 16 at 64x16 and nb = 1,
-                       2, 4 and 8 at 32x4, one RE every 3.8
-                       cycles once the weights are ready; every
-                       block visit whose REs waited for the
-                       filter is timed on the layer output and
-                       held to the longer of its filter cycles
-                       and 36 + S = 40
+top_narrow_blocks      uplink MMSE jobs of two time blocks, 48      narrow blocks,
+                       subcarriers by 4 symbols, nb = 1 to 16 at    PS-11
+                       64x16 and at 32x4, offered back to back
+                       once both banks are full; every block
+                       visit is timed on the layer output and
+                       must take exactly 37 + S = 41 cycles from
+                       swap to swap, the visit into the second
+                       bank included, and the REs of a visit
+                       must leave b cycles apart for REs of b
+                       beats
 top_apb_strobes        every read-write register written with each  register map
                        of the 16 strobe patterns, ID and
                        IRQ_COAL_TIMER at addresses with bits [1:0]
@@ -626,6 +656,23 @@ top_desc_garbage       8 jobs of mixed shapes whose descriptors     descriptor
                        hold random bits in every word and field
                        position that the block ignores, against
                        the model
+top_watchdog_cycle     uplink jobs of one-beat REs stopped          watchdog
+                       mid-symbol, with ABORT written from 3        timeout
+                       cycles before to 3 after the timeout,        cycle, PS-10
+                       which comes WDOG_LIMIT + 3 cycles after
+                       the last RE: ABORTED up to it, TIMEOUT
+                       after it, and the late beats dropped in
+                       both cases; then a job that waits ten
+                       limits for completion-ring room must
+                       complete OK
+top_watchdog_late      the same jobs with the stream resumed        watchdog
+                       WDOG_LIMIT - 4 to WDOG_LIMIT + 4 cycles      restart,
+                       after the last output RE: the job must go    PS-10
+                       on up to WDOG_LIMIT - 2, whose RE reaches
+                       the watchdog in the cycle of the timeout,
+                       and time out from WDOG_LIMIT - 1, and then
+                       the late beats taken before the timeout
+                       must come out and the rest be dropped
 regs_header            a script reads the register, descriptor,     register
                        completion and block record tables of the    header
                        interface chapter and compares them with
@@ -633,7 +680,69 @@ regs_header            a script reads the register, descriptor,     register
                        evaluates it: offsets, field positions and
                        widths, reset values, codes, flags and the
                        layout of the structures
+top_apb_error_phase    every word of the 4 KiB APB window read and  PSLVERR
+                       written in random order, back to back or     timing
+                       with up to three idle cycles between, the
+                       first access with its setup phase in the
+                       first cycle out of reset; ``o_pslverr``
+                       must be set in exactly the access phases of
+                       accesses outside the map and hold its value
+                       in idle cycles up to the next setup phase
+top_irq_enable         COMPLETE, ERROR and TB_READY made pending    ``o_irq``
+                       with IRQ_ENABLE at 0, then each bit and all  timing
+                       enabled and disabled; ``o_irq`` must change
+                       exactly 2 cycles after the access phase of
+                       an IRQ_ENABLE write and 1 cycle after that
+                       of a W1C, and agree in every setup cycle
+                       with back-to-back IRQ_STATUS reads while
+                       new events arrive
+top_same_cycle         the table of two requests in one cycle,      same-cycle
+                       each request swept cycle by cycle across     requests
+                       the event it meets: a DROP_COUNT read and a
+                       COUNTER_CLEAR against a dropped beat, a W1C
+                       of ERROR against an ERROR completion, a
+                       DESC_TAIL write against a descriptor read
+                       from its issue to its return, ABORT against
+                       the last record response, the end of the
+                       stream and a watchdog timeout, and ABORT of
+                       job numbers not in the queue
+top_cancel_h_read      uplink jobs of 56 blocks aborted while the   cancel
+                       third time block waits for a bank, one with  fetch
+                       an error response on the closing read; the
+                       AR channel must then carry every beat of
+                       the first H block once and nothing else of
+                       the job, and a job aborted with every block
+                       fetched gets no read
+top_other_direction    an uplink job with its stream held and a     stream hold
+                       downlink job behind it whose layer beats
+                       are offered at once, then the directions
+                       swapped; at most two beats of the other
+                       input may enter before the first job's
+                       stream has ended
+top_other_input_drop   five beats naming an ended job before a      stream hold,
+                       job's start, on its own input and on the     DROPPED
+                       other input while an uplink job waits; on
+                       its own input the job must have DROPPED,
+                       and on the other input exactly one of the
+                       uplink job and the downlink job behind it
+                       (fails, known issue)
 =====================  ===========================================  ==============
+
+In top_same_cycle the two requests of a row of the Interface chapter's
+table (section Registers) cannot be seen to meet at the ports, because the
+events inside the block (an increment, a done event, a timeout) follow
+their port events by delays that the chapter does not give. The test
+therefore sweeps each request over every cycle around the event and judges
+the outcomes together. The first DROP_COUNT read (by its setup phase) that
+sees a dropped beat must come exactly one cycle after the first
+COUNTER_CLEAR (by its access phase) that loses it, since both rules name
+the cycle of the increment. A W1C in the cycle before ERROR shows on
+``o_irq`` must leave the bit set. Every ABORT outcome must change exactly
+once along its sweep, from ABORTED to OK or TIMEOUT, be ABORTED up to the
+last record response or input beat that the job still needed, and be OK
+from the first cycle in which the completion write is valid. The test
+prints the delays it found. They moved by one or two cycles between two
+versions of the RTL, and the rules held on both.
 
 Cover points
 ~~~~~~~~~~~~
@@ -666,9 +775,9 @@ Results
 ~~~~~~~
 
 Every top-level test in the table below passes on the integrated top with
-the seeds in the test list (top_narrow_blocks, added later, is a listed
-known issue). The table gives the simulated cycles and the CPU time of one run, without the build
-of the top, which takes about seven minutes. Each row was measured by
+the seeds in the test list. The table gives the simulated cycles and the
+CPU time of one run, without the build of the top, which takes about seven
+minutes. Each row was measured by
 ``make test-<name>``, on a machine shared with other jobs, on the RTL
 with the uplink layer gains.
 
@@ -693,8 +802,9 @@ top_linerate_slot   pass    221,925      65        46,200 REs in 175,559
                                                    cycles, 0 stall cycles
 top_abort_switch    pass    15,113       3.9       4 followers identical to a
                                                    fault-free run
-top_watchdog        pass    32,842       7.2       timeout 4,734 cycles after
-                                                   the last input beat
+top_watchdog        pass    33,110       4.9       present RTL, completion
+                                                   4,776 cycles after the
+                                                   last input beat
 top_short_stream    pass    19,473       5.7
 top_errors          pass    24,381       4.8
 top_sizes_100       pass    155,347      40        every value reached, ZF
@@ -710,13 +820,17 @@ top_num_store       pass    200,694      49        see below
 top_num_dl          pass    24,151       6         see below
 top_dl_direction    pass    30,660       10        136 jobs, words and
                                                    records equal the model's
+top_dlcol_faint     pass    88,890       18        RTL with the column tests,
+                                                   379 jobs, 134 weak columns
+top_dlcol_ordinary  pass    140,575      23        RTL with the column tests,
+                                                   576 jobs, none excluded
 top_accuracy        pass    242,523      128       worst layer -68.3 dB at
                                                    10^3, -45.2 dB at 10^5
 top_gain            pass    47,714       19        58 carried gains, ties and
                                                    both rails in 154 jobs
-top_narrow_blocks   fail    80,771       24        present RTL, visits of 41
-                                                   cycles against 40 (known
-                                                   issue)
+top_narrow_blocks   pass    210,820      33        present RTL, 1,328 visits
+                                                   of 41 cycles, the 32 into
+                                                   the second bank included
 top_apb_strobes     pass    5,667        1.1       present RTL, 208 partial
                                                    writes
 top_idle_drop       pass    1,843        0.4       present RTL, 24 beats
@@ -724,6 +838,15 @@ top_idle_drop       pass    1,843        0.4       present RTL, 24 beats
 top_ring_control    pass    17,666       4.5       present RTL, 16 jobs, the
                                                    fetch held at 2 of 4
 top_desc_garbage    pass    10,673       2.2       present RTL, 8 jobs
+top_watchdog_cycle  pass    30,669       4.5       present RTL, ABORT wins up
+                                                   to 1,003 cycles after the
+                                                   last RE with a limit of
+                                                   1,000
+top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
+                                                   in up to 1,001 cycles
+                                                   after the last output RE
+                                                   saves the job at a limit
+                                                   of 1,003
 regs_header         pass                           170 comparisons, no
                                                    mismatch
 ==================  ======  ===========  ========  ===========================
@@ -890,6 +1013,56 @@ from the job whose shift matches. The words, the block record and the
 completion code must equal the model's, and the precoder in true units is
 then judged like ``model_dl_direction``. The harness runs the job file
 under its file-driven test ``top_num_dl``.
+
+``top_dlcol_faint`` reads the words of 176 blocks with exact copies in
+the same way, and the harness runs its jobs under the file-driven test
+``top_dlcol_faint_jobs``. Besides the comparison with the model, the script
+forms both column tests of the numerics chapter in float64 from the model's
+accumulators and G^-1 (``b_k`` and ``S_k^2 / (g_k value_k)`` with ``|re| +
+|im|``), and a column that the block excludes must fail one of them, while
+a live column must pass both. A squared spread within 2^0.05 of
+``DL_SPREAD_MAX`` is not called, because the block forms it in FP32. A
+copy column may also be reported dead when its measured power is zero,
+which the job's dead-layer flag must then show. The test fails unless
+some column is excluded by each test alone.
+
+======================================  ======  ========  =====  ======
+Copy columns (layer 1)                  Blocks  Live      Weak   Dead
+======================================  ======  ========  =====  ======
+ZF, copy over 16, rescued by a retry    8       8         0      0
+RZF 2^-15.5, copy over 1024             24      0         24     0
+RZF 2^-20 to 2^-15, over 64 to 1024     72      16        54     2
+RZF 2^-20 to 2^-15, over 1 to 4         72      33        39     0
+======================================  ======  ========  =====  ======
+
+Every live column keeps the direction bound and lies within 0.0002 dB of
+unit power. Of the 134 weak columns (117 copies and 17 of layer 0, whose
+column cancels in the same way), 76 have fewer than 7 bits and 58 are
+excluded by the squared spread alone. The rescued copies reach a squared
+spread of 2^33.6 and keep at least 10 bits.
+
+``top_dlcol_ordinary`` runs 576 ordinary blocks as single-block jobs, each
+with its own loading, under ``top_dlcol_ordinary_jobs``. None of their 5,616
+live columns is excluded. The largest squared spread is 2^18.5 against
+2^36 (RZF 64x16 at 10^5) and the fewest bits of a built column are 16
+against 7, and every column keeps the direction bound by 38 dB.
+
+Both tests were checked against planted faults in copies of the RTL, each
+built and run alone:
+
+=========================================  ====================  ==========================================
+Fault                                      Test                  Result
+=========================================  ====================  ==========================================
+``DL_COL_BITS`` 1 (bits test off)          top_dlcol_faint       fails, a completion without WEAK
+``DL_SPREAD_EXP`` 60 (spread test off)     top_dlcol_faint       fails, a completion without WEAK
+both off                                   top_dlcol_faint       fails, a completion without WEAK
+both off, in the model as well             top_dlcol_faint       fails, 28 copy columns above the bound
+                                                                 and every column that the float64 tests
+                                                                 exclude left live
+``DL_SPREAD_EXP`` 16                       top_dlcol_ordinary    fails, a completion with WEAK
+``DL_SPREAD_EXP`` 16, in the model as      top_dlcol_ordinary    fails, 1,355 columns of 162 blocks
+well                                                             excluded
+=========================================  ====================  ==========================================
 
 Gate-level replay
 ~~~~~~~~~~~~~~~~~
@@ -1175,13 +1348,15 @@ being redesigned and its lines will not last.
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
 to shorten the build, and runs the 16 tests of the top-level test list
-(top_regs to top_sizes_100) in their order, followed by the script tests
-top_num_ul, top_num_store, top_num_dl, top_accuracy and top_gain, which
-run the same harness and compare every job bit for bit. The structure
-tests, top_dl_direction and the robustness shards are not in the list.
-``--top-tests`` runs a subset of them. Make starts no further test after
-the first failure, so a killed row usually costs a build and a few short
-tests. The unmutated copy runs first and must pass every test. It is not
+(top_regs to top_sizes_100) in their order, then the seven structure tests
+(top_pack_shapes to top_swap_reset), the script tests top_num_ul,
+top_num_store, top_num_dl, top_dl_direction, top_accuracy and top_gain,
+which run the same harness and compare every job bit for bit, and last
+top_robust_shard0, 30 tests in all. The other seven shards repeat the
+jobs of the first with other seeds and are left out, and so are the
+other top-level tests. ``--top-tests`` runs a subset of them. Make starts
+no further test after the first failure, so a killed row usually costs a
+build and a few short tests. The unmutated copy runs first and must pass every test. It is not
 in CI because every row needs its own build of the top.
 
 Since the run before, m037 and m038 were removed (``head_known`` in
@@ -1252,6 +1427,19 @@ The stopped run took 35 minutes and the second run 59, on the shared
 machine. An unmutated copy took 6 to 12 minutes, a killed row 3 to 6 and
 the surviving m047 8, mostly in the harness build at one compile job.
 
+With the list of 30 tests the rows were run once more on 21 December
+2026, on an export of commit ``2dc605f`` without the uncommitted changes
+of the working tree, with ``make mutants-top MUTANT_ROWS=2
+MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``. The unmutated copy passed all
+30 tests. Of the 17 rows m033 to m051, 16 were killed by the same tests
+as in the run before (m034 also by top_dl_64x16), and m047 passed all 30
+tests and stays equivalent. The run was stopped about 25 minutes after
+it started, while m052 had passed 14 tests and was running the rest, so
+m052 has no outcome in this run. On the working tree of the same time, whose
+uncommitted changes to ``lm_ingress`` and ``lm_seq_filt`` were still in
+progress, the unmutated copy failed top_pack_shapes on a ``DROPPED``
+flag, so no row could be judged there.
+
 m047 passed all 21 top-level tests and is equivalent to the design, by the
 argument in its row. ``halve()`` in lm_sfu flushes y only when its biased
 exponent is at most 1, but it is applied only to y0 and y1 of the inverse
@@ -1280,14 +1468,29 @@ Coverage
 --------
 
 Line and branch coverage is measured in Verilator, because the simulator
-counts neither. ``make coverage`` runs every SystemVerilog unit test and
-every test of the top-level harness once more with line coverage (which
-includes branches) and user cover points, on the seeds they use in ``make
-test``. The script tests top_num_ul, top_num_store, top_num_dl,
-top_accuracy and top_gain run the same harness once each and are counted
-too. It merges the counts and writes a summary per module and per unit
-and annotated sources under ``build/coverage/``. A top-level test that
-fails still counts, because its counts are saved on every exit.
+counts neither. ``make coverage`` runs every SystemVerilog unit test in
+Verilator and every test of the top-level harness on a build of the top
+with coverage compiled in, on the seeds they use in ``make test``. Each
+build counts lines (which include branches) and user cover points. A test
+is counted as a top-level test if it names the harness as its binary or
+passes it to a script, so new top-level and script tests are picked up
+without a change to the coverage rules. The counts are merged, and a
+summary per module and per unit, the cover points of the test plan and
+annotated sources are written under ``build/coverage/``. A top-level test
+that fails still leaves its counts, because they are saved on every exit.
+
+In CI the target runs as ``make test coverage``. There ``make test`` runs
+the top-level tests on the coverage build of the top, so the top is built
+once and each top-level test runs once, and it starts the Verilator runs
+of the unit tests in the same pool of jobs, beside the simulator runs of
+the same tests. ``coverage`` then only merges and reports. The unit tests
+do run twice, once in the simulator for ``make test``, which is
+four-state and runs the SVA checkers, and once in Verilator for the
+counts. The Verilator runs use a build folder of their own
+(``build/coverage/units/``), so the two runs never share a generated file
+such as the FMA vectors. Tests with the same top, sources and C flags
+share one Verilator build, which takes the 43 unit tests from 43 builds
+to 31. Run alone, ``make coverage`` runs every counted test itself.
 
 The top is built once for all its tests. The array cells, the FMA cores
 and the adder trees of the Gram MAC are instanced hundreds of times, and
@@ -1295,35 +1498,97 @@ with their counters compiled in the build of the top did not finish in 50
 minutes. ``dv/coverage/lm_coverage_top.vlt`` therefore leaves those three
 files out of the top's build only, and their figures come from the unit
 tests of the array, the Gram, the FMA, the SFU, the decomposition and the
-weight build. The top's C++ is also compiled at ``-O1`` and ``-O0``, which
-roughly doubles the run time of a test. Of the eight robustness shards
-only ``top_robust_shard0`` runs, because the others repeat the same kind of
-job with other seeds. ``COVERAGE_TESTS`` can split the tests over several
-make runs before one ``make coverage-report`` over all of them.
+weight build. The top's C++ is compiled at ``-O1`` and ``-O0``.
+
+These tests are not counted:
+
+==============================  ==============================================
+Tests                           Reason
+==============================  ==============================================
+top_robust_shard1 to 7          They repeat the jobs of top_robust_shard0 with
+                                other seeds. Under ``make test coverage`` they
+                                still run on the coverage build, but their
+                                counts are not merged, and ``make coverage``
+                                alone does not run them.
+top_robust                      It adds up the logs of the shards and runs no
+                                RTL.
+model_*, regs_header            They run the reference model or read the
+                                documents, not the RTL.
+top_sizes_500                   It belongs to ``make test-long``.
+gate_*                          They simulate netlists in the simulator.
+==============================  ==============================================
 
 The target fails when a unit is below 90 % of its lines or of its
-branches, with the unit and top-level tests counted together, and also
-when a test leaves no data, a module is in no build, a cover property is
-never hit, or an exclusion matches nothing. Exclusions are kept in
+branches, with the unit and top-level tests counted together. It also
+fails when a counted test leaves no counts (it did not run, its build
+failed, it crashed or it timed out), when a counted test fails and is not
+a known issue, when a module is in no build, when a cover property is
+never hit, when an exclusion matches nothing, and when a cover point of
+the test plan is not shown. Exclusions are kept in
 ``dv/coverage/exclusions.txt``, one a line with its reason, and there are
 none.
 
-``make coverage`` is run by hand and is not part of CI. It was last run on
-21 December 2026 on the RTL of commit ``5db23a0``, which has the job table
-read ports, the registered unit outputs, the tags sent ahead of the
-ingress data, the egress credits and the pipelined array. It ran as one
-make run, ``make coverage COVERAGE_BUILD_JOBS=2 JOBS=2 -j2``, with two
-tests at once (``JOBS`` is the number of tests the inner make runs at
-once) on a machine shared with layouts, and took 1 hour 41 minutes. The
-builds take most of that. The top's coverage build took 20 minutes and
-each build of the array and decomposition testbenches 10 to 22 minutes,
-while the 29 top-level tests ran in about 12 minutes at the end. All 67
-tests passed and the report passed:
+The cover points of the test plan (section Cover points) are listed in
+``dv/coverage/cover_points.txt`` with the tests that reach them. Each line
+says how the run shows the point: the test checks it and fails without it
+(``checked``), the test's fixed stimulus holds it (``stimulus``), or a
+line of the test's log shows it (a pattern). Every test named there must
+be counted and must pass, and a pattern must match. The summary prints
+each point with its tests, their results and the matching log lines.
+
+The unit tests' Verilator builds are compiled at ``-O0``. At ``-O2``
+all 43 took 5,430 CPU seconds, much of it in the large generated
+functions of the testbenches (one file of the decomposition testbench
+alone took 343 CPU seconds), while every unit test ran in a few seconds.
+At ``-O0`` the same 43 took 1,225 CPU seconds, builds and runs together,
+and gave the same counts but for ``lm_wstore``, whose RTL changed between
+the two runs. Each Verilator build of a unit test deletes its precompiled
+headers when it is done, because with them the 31 builds filled about
+4 GB of disk.
+
+We estimated the time of the CI run from the pieces, measured on the
+shared machine with other jobs running (load 15 to 37 on 8 cores), in CPU
+time, which such a load stretches less than the wall time:
+
+=========================================  =============  ===============
+Piece                                      CPU (s)        Wall, shared
+=========================================  =============  ===============
+coverage build of the top, and top_regs    220            2 min at 4 jobs
+44 harness tests on that build             about 805      45 min with the
+                                                          build, one at a
+                                                          time
+the other seven robustness shards          about 735      not run
+43 unit tests in Verilator, ``-O0``        1,225          12 min at 3 jobs
+report (merge, summary, annotation)        about 3        7 s
+=========================================  =============  ===============
+
+The check command took about 20 minutes on 8 cores before coverage was
+added. The coverage build of the top replaces the ``-O2`` build, which
+took about seven minutes, and the harness tests take somewhat more CPU
+time on it (805 s for the 44 tests, against about 530 s in the results
+table for the 29 of them listed there). With the 1,225 s of the unit
+tests that is about 25 minutes of CPU more, spread over the 8 jobs of
+``make test`` beside its other runs, while the longest chain (the build
+of the top, then the longest top-level test) does not grow. The estimate
+for ``.ci/run`` on a clean clone with 8 cores was therefore about 25
+minutes, and about 15 minutes more than before on 2 cores. The measured
+run below took 15 minutes on 8 cores. With 64 minutes of CPU time, a
+machine of 2 cores should take about 35 to 40 minutes, which was not
+measured.
+
+The coverage rules above were last run by ``.ci/run`` on a clean clone
+of commit ``c7fe3f8`` with an empty ``HOME`` on 8 cores, where the whole
+command (``make lint test coverage elab formal mutants portpaths``) took
+15 minutes 15 seconds of wall time and 64 minutes of CPU time. A layout
+of ``lm_wstore`` ran on the same machine at the time. ``make test`` gave
+118 passed and 0 failed, with top_other_input_drop failing as a known
+issue. Every unit was above the bar, and every cover point of the test
+plan was shown:
 
 ==========  ========================  ========================
 Unit        Lines                     Branches
 ==========  ========================  ========================
-array       379 of 379, 100 %         156 of 156, 100 %
+array       389 of 389, 100 %         158 of 158, 100 %
 chol        607 of 611, 99.3 %        174 of 174, 100 %
 dma         153 of 153, 100 %         52 of 52, 100 %
 egress      185 of 189, 97.9 %        50 of 54, 92.6 %
@@ -1332,22 +1597,29 @@ fp32        91 of 91, 100 %           30 of 30, 100 %
 gram        293 of 293, 100 %         108 of 108, 100 %
 ingress     285 of 285, 100 %         85 of 86, 98.8 %
 ram         19 of 19, 100 %           12 of 12, 100 %
-regs        409 of 409, 100 %         134 of 136, 98.5 %
+regs        435 of 435, 100 %         144 of 146, 98.6 %
 seq         359 of 365, 98.4 %        145 of 146, 99.3 %
 sfu         272 of 277, 98.2 %        31 of 34, 91.2 %
 skid        28 of 28, 100 %           10 of 10, 100 %
-top         16 of 16, 100 %           15 of 16, 93.8 %
-wbuild      1,275 of 1,278, 99.8 %    477 of 492, 97.0 %
-wstore      203 of 205, 99.0 %        71 of 72, 98.6 %
-all RTL     4,619 of 4,643, 99.5 %    1,576 of 1,604, 98.3 %
+top         57 of 57, 100 %           10 of 10, 100 %
+wbuild      1,471 of 1,474, 99.8 %    540 of 560, 96.4 %
+wstore      213 of 215, 99.1 %        71 of 72, 98.6 %
+all RTL     4,902 of 4,926, 99.5 %    1,646 of 1,678, 98.1 %
 ==========  ========================  ========================
 
-Every unit is above the bar, so no point needed an exclusion or a new
-test. ``top`` is ``lm_top`` itself, which is mostly wiring. The lowest
-units are egress in lines and sfu in branches, and the modules lowest in
-branches are ``lm_regs_jobq_counters`` and ``lm_wbuild_row`` (3 of 4 and 6
-of 8) and ``lm_wbuild_drain`` (22 of 26). The five cover properties of the
-weight-store checker were hit 100, 6,539, 2, 758 and 59 times.
+No point needed an exclusion or a new test. ``top`` is ``lm_top`` itself,
+which is mostly wiring. The lowest units are egress in lines and sfu in
+branches, and the modules lowest in branches are
+``lm_regs_jobq_counters`` and ``lm_wbuild_row`` (3 of 4 and 6 of 8),
+``lm_wbuild_drain`` (22 of 26) and ``lm_wbuild_factor`` (39 of 44). The
+five cover properties of the weight-store checker were hit 86, 7,896, 11,
+751 and 34 times.
+
+The points left were studied on the run before, by hand on the RTL of
+commit ``5db23a0`` (4,619 of 4,643 lines and 1,576 of 1,604 branches),
+and the rest of this section gives that study. The new points of the
+weight build (``lm_wbuild_factor``, ``lm_wbuild_energy``) have not been
+studied yet.
 
 Nine of the 28 branches left are counted wrongly by Verilator 5.052. In a
 function, the taken side of an ``if`` whose body is a ``return`` is never
@@ -1392,6 +1664,7 @@ the alignment gap never exceeds ``ALIGN_MAX`` in ``lm_wbuild_scale`` (line
 and on the output (lines 205 and 258), ``lm_wbuild_measure`` on the feed
 and on the output (lines 161 and 175) and the last four states of
 ``lm_wbuild_scale`` (lines 214 to 229).
+
 Known issues
 ------------
 
@@ -1409,46 +1682,48 @@ the other direction            job on its own input or at a watchdog timeout.
 Narrow frequency blocks        A block boundary after a block of n REs stalls
                                the filter while the next block's weights load
                                from the single-port bank. top_narrow_blocks
-                               offers uplink jobs of one time block at one RE
-                               every 3.8 cycles and times every block visit
-                               whose REs waited for the filter on the layer
-                               output. Each such visit took 41 cycles from
-                               one swap to the next, at 64x16 and at 32x4 and
-                               for every nb from 1 to 16, so the stall at a
-                               boundary is 41 - n b cycles for REs of b
-                               beats: 39, 37, 35, 33, 29, 25, 17 and 9 at
-                               64x16 with nb = 1, 2, 3, 4, 6, 8, 12 and 16.
-                               The microarchitecture chapter (section Array
-                               budget) counts a visit bound by its load as
-                               36 + S = 40 cycles, so the test fails by one
-                               cycle per visit and is a known failure. A
-                               visit of 41 cycles keeps up with the line only
-                               for n of 11 or more, and at nb = 1 and 64x16
-                               the input was held for 2,832 cycles in 144
-                               REs. For the 16-subcarrier slot, 1,035 visits
-                               of 41 cycles and the 414 pass pairs come to
-                               56,097 of 62,700 cycles, and
-                               ``make test-top_linerate_slot`` on the same
+                               offers uplink jobs of two time blocks back to
+                               back once both banks are full and times every
+                               block visit on the layer output. Every visit
+                               took 41 cycles from one swap to the next, the
+                               37 + S that the microarchitecture chapter
+                               (section Loads and swaps) derives, at 64x16
+                               and at 32x4 and for every nb from 1 to 16, the
+                               visit into the second bank included. At the
+                               line rate a visit of 41 cycles keeps up only
+                               for n of 11 or more. For the 16-subcarrier
+                               slot, 1,035 visits of 41 cycles and the 414
+                               pass pairs come to 56,097 of 62,700 cycles,
+                               and ``make test-top_linerate_slot`` on the same
                                RTL reports 0 stall cycles.
-Coverage                       ``make coverage`` passes by hand on the RTL of
-                               this release (every unit at 90 % or more) but
-                               stays out of CI, because it took 1 h 41 min on
-                               the shared machine. The array row's bounded
-                               read of its rounding bit came after the run.
+Coverage                       The array cells, the FMA cores and the Gram
+                               adder trees are counted in their unit tests
+                               only, because the top's build with their
+                               counters does not finish. Robustness shards 1
+                               to 7 are not counted.
 Top-level mutation rows        m047 survives every top-level test and is
                                counted as equivalent by argument, without a
-                               proof. The structure tests, top_dl_direction
-                               and the robustness shards are not in the test
+                               proof. Of the top-level tests only those of
+                               the Top-level rows section are in the test
                                list of ``make mutants-top``.
-Faint copy at a factor of 1.0  A downlink copy whose measured column power is
-                               exactly 1 has x_k = 0 and sets the word
-                               exponent of every antenna where it is not zero,
-                               as the numerics chapter specifies. The strong
-                               layers of those antennas are then stored with
-                               about 2^11 instead of about 2^14, about 3 bits
-                               fewer. wbuild_random has such a block, and the
-                               robustness run meets it among the dependent
-                               columns.
+Downlink column bits           The threshold of 7 bits of the built column
+                               rests on the error of the accumulators
+                               measured over the faint and retried copies of
+                               the direction tests (0.41 LSB rms at K = 16),
+                               not on a worst-case bound, which would need
+                               about 13 bits. Columns that held their
+                               direction with 4 to 6 bits are now excluded
+                               (17 of 48 in model_dl_faint_direction).
+Column weights in lm_wbuild    The spread test needs the unloaded Gram
+                               diagonal, which no unit passes to the weight
+                               build, so ``lm_wbuild_energy`` reads each
+                               downlink block's H words again and sums them
+                               with its own SFU and FMA. With the spread
+                               sums in post-processing this adds about
+                               148,000 cells to ``lm_wbuild``. Its H store
+                               reads have the lowest priority, and no test
+                               measures how long heavy uplink build and
+                               probe traffic can delay them.
 Uplink gains in the array      The array copies the staged layer gains into
                                the new weight set when the swap reaches the
                                depth of the rows and reports it with
@@ -1468,29 +1743,20 @@ Uplink gains in the array      The array copies the staged layer gains into
                                (Loads and swaps) and has no package constant,
                                so the array and sequencer testbenches derive
                                it as ``ARRAY_FAN_LAT + 1``.
-Layout                         Every unit and the array row were laid out
-                               alone on this RTL with their abstracts, with no
-                               routing violation. ``lm_wstore`` misses setup
-                               at the slow corner by 441.5 ps from the input
-                               ``i_load_f`` through its bank address add to
-                               the macros, because it uses the load request
-                               in the cycle it arrives. ``lm_gram`` and
-                               ``lm_wbuild`` miss hold at the fast corner by
-                               65.4 ps and 69.0 ps on output ports, against
-                               a port clock that takes the slow corner's
-                               latency (Synthesis chapter, section Layout).
-                               The whole top with every unit and row as a
-                               block was tried twice, and both attempts
-                               stopped in global routing, with 3.66 and 2.25
-                               million tracks of overflow, most of it beside
-                               the rows in the array's middle channel where
-                               the gather cells stand. After the clock tree
-                               the best setup slack was -1,895 ps and about
-                               1 ns of skew (section Whole top). The fixes
-                               named there are RTL changes: a gather with
-                               fewer wires into the middle channel, a
-                               register stage for the watchdog activity and
-                               for the store's load request.
+Layout                         ``lm_seq``, ``lm_dma``, ``lm_regs_jobq``,
+                               ``lm_ingress``, ``lm_egress``, ``lm_gram``,
+                               ``lm_chol``, ``lm_wstore`` and
+                               ``lm_array_group`` meet both corners with no
+                               routing violation, laid out with the port
+                               clock of each corner (synthesis chapter,
+                               section Layout). ``lm_seq`` was laid out
+                               before its last change. ``lm_wbuild`` was not
+                               laid out after the downlink column tests.
+                               ``lm_array`` with its
+                               four group blocks stopped in global routing in
+                               two attempts (4.0 million tracks of overflow
+                               at best), so the whole top was not laid out on
+                               this RTL.
 Whole-top synthesis            The estimate of ``make synth SYNTH_TOP=lm_top``
                                on the present RTL misses the clock by 23 ps on
                                the accumulator loop of one array cell. The row
@@ -1502,11 +1768,29 @@ Result bundle                  The results from ``lm_array`` to ``lm_egress``
                                exponents and gains), a little over the 3,000
                                bits that the architecture names as the limit
                                for a bundle between blocks.
-Logic between blocks           ``lm_top`` decodes the watchdog's activity
-                               vector from unit outputs, with one AND of the
-                               matrix handshake, and gates the port handshakes
-                               with reset. Both sit between blocks in the
-                               top's own cells.
+DROPPED on the other input     Beats whose start of job names an ended job
+                               are dropped and counted on the input that the
+                               waiting job does not read, but no job gets
+                               DROPPED for them, which the interface chapter
+                               sets for the next job of that input
+                               (top_other_input_drop, a known failure). A
+                               fix that kept a dropped bit per input also
+                               flagged a job that follows an abort, where the
+                               reference model expects no flag
+                               (top_pack_shapes, seed 41), so it was taken
+                               out before landing.
+Logic between blocks           ``lm_top`` holds register stages on the job
+                               events, the egress credit, the record response
+                               and the time block full. The cancel and drop
+                               bits (about 1.9 mm to ``lm_ingress``), the
+                               beat tags, FIFO level and issues between
+                               ``lm_ingress`` and ``lm_seq``, and the build
+                               grant, request and slot release have no stage,
+                               for the reasons that the Microarchitecture
+                               chapter gives (section Bundles between units).
+                               top_watchdog bounds the timeout from below
+                               only, and top_watchdog_cycle and
+                               top_watchdog_late check its exact cycle.
 Sequencer credit return        The interface and Microarchitecture chapters do
                                not say how soon a returned egress credit lets
                                a waiting head issue. The seq tests allow 3
@@ -1533,14 +1817,15 @@ Gate-level run of the top      One small uplink and one small downlink job
                                block netlists. The routed top, timing and the
                                other top-level tests were not run at gate
                                level.
-Interface rules without a      No top-level test checks the cycle of
-top-level test                 ``o_pslverr`` within an access or of ``o_irq``
-                               after an IRQ_ENABLE write. The outcomes of two
-                               requests in one cycle are checked only by
-                               regs_jobq_basic. No test counts the H read
-                               that ends a cancelled job's weight path or the
-                               two beats that the input of the other
-                               direction takes before it is held.
+Interface rules at the top     The last row of the table of two requests in
+                               one cycle, a status event for a job whose
+                               completion record is issued in that cycle or
+                               earlier, is checked only by regs_jobq_basic,
+                               because we found no status event that the
+                               ports can make arrive after a job's last done
+                               event. top_same_cycle places the other
+                               requests against the port events around them,
+                               not against the events inside the block.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
                                thresholds (2,048 bits) are flops with several
                                write ports, within the 4,096-bit limit but not
