@@ -966,7 +966,9 @@ in the order they left. The time block full passes ``TB_FULL_STAGES``,
 the egress credits ``CREDIT_STAGES`` and the record write responses
 ``RECORD_DONE_STAGES``. A credit in a stage is one that has not come back
 yet, so the stages lengthen only the credit round trip, which stays well
-inside ``EGRESS_CREDITS``.
+inside ``EGRESS_CREDITS``. Each bundle passes its stages in an
+``lm_pipe`` of its own (``u_ingress_event_pipe`` and so on), a chain of
+reset registers with nothing between them.
 
 The other narrow bundles of about 1 mm or more have no stage, for these
 reasons:

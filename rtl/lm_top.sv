@@ -294,9 +294,6 @@ module lm_top
   localparam int EGRESS_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 1 + JOB_W + K_MAX + 6;
   localparam int WBUILD_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 1 + JOB_W;
 
-  logic        [INGRESS_EVENT_W-1:0]            ingress_event_r             [INGRESS_EVENT_STAGES];
-  logic        [ EGRESS_EVENT_W-1:0]            egress_event_r              [ EGRESS_EVENT_STAGES];
-  logic        [ WBUILD_EVENT_W-1:0]            wbuild_event_r              [ WBUILD_EVENT_STAGES];
   logic        [          NSTAT-1:0]            jobq_stat_valid;
   logic        [          NSTAT-1:0][JOB_W-1:0] jobq_stat_job;
   stat_flags_t [          NSTAT-1:0]            jobq_stat_flags;
@@ -315,13 +312,17 @@ module lm_top
   logic                                         jobq_wpath_done_valid;
   logic        [          JOB_W-1:0]            jobq_wpath_done_job;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < INGRESS_EVENT_STAGES; s++) ingress_event_r[s] <= '0;
-      for (int s = 0; s < EGRESS_EVENT_STAGES; s++) egress_event_r[s] <= '0;
-      for (int s = 0; s < WBUILD_EVENT_STAGES; s++) wbuild_event_r[s] <= '0;
-    end else begin
-      ingress_event_r[0] <= {
+  logic        [INGRESS_EVENT_W-1:0]            ingress_event;
+  logic        [ EGRESS_EVENT_W-1:0]            egress_event;
+  logic        [ WBUILD_EVENT_W-1:0]            wbuild_event;
+
+  lm_pipe #(
+      .WIDTH (INGRESS_EVENT_W),
+      .STAGES(INGRESS_EVENT_STAGES)
+  ) u_ingress_event_pipe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data({
         ingress_activity_valid,
         ingress_activity_job,
         stat_valid[STAT_INGRESS],
@@ -329,8 +330,17 @@ module lm_top
         stat_flags[STAT_INGRESS],
         ingress_clip_inc,
         ingress_drop_inc
-      };
-      egress_event_r[0] <= {
+      }),
+      .o_data(ingress_event)
+  );
+
+  lm_pipe #(
+      .WIDTH (EGRESS_EVENT_W),
+      .STAGES(EGRESS_EVENT_STAGES)
+  ) u_egress_event_pipe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data({
         egress_activity_valid,
         egress_activity_job,
         stat_valid[STAT_EGRESS],
@@ -340,8 +350,17 @@ module lm_top
         stream_done_job,
         egress_sat_inc,
         egress_dl_sat_inc
-      };
-      wbuild_event_r[0] <= {
+      }),
+      .o_data(egress_event)
+  );
+
+  lm_pipe #(
+      .WIDTH (WBUILD_EVENT_W),
+      .STAGES(WBUILD_EVENT_STAGES)
+  ) u_wbuild_event_pipe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data({
         blk_done_valid,
         blk_done_info.job,
         stat_valid[STAT_WBUILD],
@@ -349,12 +368,9 @@ module lm_top
         stat_flags[STAT_WBUILD],
         wpath_done_valid,
         wpath_done_job
-      };
-      for (int s = 1; s < INGRESS_EVENT_STAGES; s++) ingress_event_r[s] <= ingress_event_r[s-1];
-      for (int s = 1; s < EGRESS_EVENT_STAGES; s++) egress_event_r[s] <= egress_event_r[s-1];
-      for (int s = 1; s < WBUILD_EVENT_STAGES; s++) wbuild_event_r[s] <= wbuild_event_r[s-1];
-    end
-  end
+      }),
+      .o_data(wbuild_event)
+  );
 
   assign {
     jobq_ingress_activity_valid,
@@ -364,7 +380,7 @@ module lm_top
     jobq_stat_flags[STAT_INGRESS],
     jobq_cnt_clip,
     jobq_cnt_drop
-  } = ingress_event_r[INGRESS_EVENT_STAGES-1];
+  } = ingress_event;
 
   assign {
     jobq_egress_activity_valid,
@@ -376,7 +392,7 @@ module lm_top
     jobq_stream_done_job,
     jobq_cnt_sat,
     jobq_cnt_dl_sat
-  } = egress_event_r[EGRESS_EVENT_STAGES-1];
+  } = egress_event;
 
   assign {
     jobq_blk_done_valid,
@@ -386,7 +402,7 @@ module lm_top
     jobq_stat_flags[STAT_WBUILD],
     jobq_wpath_done_valid,
     jobq_wpath_done_job
-  } = wbuild_event_r[WBUILD_EVENT_STAGES-1];
+  } = wbuild_event;
 
   assign jobq_stat_valid[STAT_GRAM] = stat_valid[STAT_GRAM];
   assign jobq_stat_job[STAT_GRAM] = stat_job[STAT_GRAM];
@@ -401,36 +417,43 @@ module lm_top
   localparam int TB_FULL_W = 1 + JOB_W + TB_W;
   localparam int RECORD_DONE_W = 1 + JOB_W + 1;
 
-  logic [    TB_FULL_W-1:0] tb_full_r             [    TB_FULL_STAGES];
-  logic                     credit_r              [     CREDIT_STAGES];
-  logic [RECORD_DONE_W-1:0] record_done_r         [RECORD_DONE_STAGES];
-  logic                     jobq_tb_full_valid;
-  logic [        JOB_W-1:0] jobq_tb_full_job;
-  logic [         TB_W-1:0] jobq_tb_full_t;
-  logic                     seq_egress_credit;
-  logic                     wbuild_rwr_done_valid;
-  logic [        JOB_W-1:0] wbuild_rwr_done_job;
-  logic                     wbuild_rwr_done_err;
+  logic             jobq_tb_full_valid;
+  logic [JOB_W-1:0] jobq_tb_full_job;
+  logic [ TB_W-1:0] jobq_tb_full_t;
+  logic             seq_egress_credit;
+  logic             wbuild_rwr_done_valid;
+  logic [JOB_W-1:0] wbuild_rwr_done_job;
+  logic             wbuild_rwr_done_err;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < TB_FULL_STAGES; s++) tb_full_r[s] <= '0;
-      for (int s = 0; s < CREDIT_STAGES; s++) credit_r[s] <= 1'b0;
-      for (int s = 0; s < RECORD_DONE_STAGES; s++) record_done_r[s] <= '0;
-    end else begin
-      tb_full_r[0] <= {tb_full_valid, tb_full_job, tb_full_t};
-      credit_r[0] <= egress_credit;
-      record_done_r[0] <= {rwr_done_valid, rwr_done_job, rwr_done_err};
-      for (int s = 1; s < TB_FULL_STAGES; s++) tb_full_r[s] <= tb_full_r[s-1];
-      for (int s = 1; s < CREDIT_STAGES; s++) credit_r[s] <= credit_r[s-1];
-      for (int s = 1; s < RECORD_DONE_STAGES; s++) record_done_r[s] <= record_done_r[s-1];
-    end
-  end
+  lm_pipe #(
+      .WIDTH (TB_FULL_W),
+      .STAGES(TB_FULL_STAGES)
+  ) u_tb_full_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data ({tb_full_valid, tb_full_job, tb_full_t}),
+      .o_data ({jobq_tb_full_valid, jobq_tb_full_job, jobq_tb_full_t})
+  );
 
-  assign {jobq_tb_full_valid, jobq_tb_full_job, jobq_tb_full_t} = tb_full_r[TB_FULL_STAGES-1];
-  assign seq_egress_credit = credit_r[CREDIT_STAGES-1];
-  assign {wbuild_rwr_done_valid, wbuild_rwr_done_job, wbuild_rwr_done_err} =
-      record_done_r[RECORD_DONE_STAGES-1];
+  lm_pipe #(
+      .WIDTH (1),
+      .STAGES(CREDIT_STAGES)
+  ) u_credit_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (egress_credit),
+      .o_data (seq_egress_credit)
+  );
+
+  lm_pipe #(
+      .WIDTH (RECORD_DONE_W),
+      .STAGES(RECORD_DONE_STAGES)
+  ) u_record_done_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data ({rwr_done_valid, rwr_done_job, rwr_done_err}),
+      .o_data ({wbuild_rwr_done_valid, wbuild_rwr_done_job, wbuild_rwr_done_err})
+  );
 
   lm_regs_jobq #(
       .NSTAT(NSTAT)
