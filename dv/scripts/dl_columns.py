@@ -10,6 +10,7 @@ import numpy as np
 
 from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, Model, finish, tri_to_matrix, weights_dl
 from top_jobs import DIR_DL as JOB_DL, TopJob, lane_values, lanes_of, run_testbench, test_folder
+from dl_direction import BOUND_SHIFT, antenna_exponents, bound, complex_h, db, direction_error, reference, unitary
 
 SHAPES = ((64, 16), (32, 8), (16, 4), (8, 2))
 NAMES = {ALG_MMSE: "MMSE", ALG_ZF: "ZF", ALG_RZF: "RZF"}
@@ -20,11 +21,6 @@ FLAG_WEAK = 1 << 1
 FLAG_RETRIED = 1 << 2
 RECORD_DOWNLINK = 1 << 2
 
-# Retry loadings delta_r relative to 2^s (Numerics, section Decomposition)
-RETRY_LOADING = (0.0, 2.0**-15, 2.0**-12)
-
-# Direction bound of a live column, 1 - |cos| <= M 2^-13 (Numerics, section Filter rows)
-BOUND_SHIFT = 13
 POWER_TOLERANCE_DB = 0.1
 
 # Column tests (Numerics, section Downlink column tests): a live column is weak with fewer than
@@ -71,23 +67,12 @@ class Case:
     reg_term: int
 
 
-def complex_h(h, m, k):
-    return h[:m, :k, 0].astype(np.float64) + 1j * h[:m, :k, 1].astype(np.float64)
 
 
-def db(x):
-    return 10.0 * math.log10(x) if x > 0.0 else -math.inf
 
 
-def bound(m):
-    return m * 2.0**-BOUND_SHIFT
 
 
-def direction_error(p, ref):
-    scale = np.linalg.norm(p) * np.linalg.norm(ref)
-    if scale == 0.0:
-        return 1.0
-    return max(1.0 - abs(np.vdot(ref, p)) / scale, 2.0**-60)
 
 
 def largest_diagonal(h, m, k):
@@ -130,19 +115,6 @@ def faint_cases(seed):
     return cases
 
 
-def reference(case, block):
-    """Float64 precoder H (G + lam I)^-1 of the integer Gram, with the loading of the attempt that
-    succeeded on every layer whose H column is not zero."""
-    hc = complex_h(case.h, case.m, case.k)
-    gram = hc.conj().T @ hc
-    present = [j for j in range(case.k) if gram[j, j].real > 0.0]
-    loading = case.noise_var if case.algorithm == ALG_MMSE else case.reg_term
-    loading += RETRY_LOADING[min(block["retries"], 2)] * 2.0 ** block["s"]
-    ref = np.zeros((case.m, case.k), dtype=complex)
-    if present:
-        sub = gram[np.ix_(present, present)] + loading * np.eye(len(present))
-        ref[:, present] = hc[:, present] @ np.linalg.inv(sub)
-    return ref
 
 
 def column_measures(model, case, block):
@@ -227,8 +199,6 @@ def check_record(case, block, result, tally):
 # Probe jobs: a symbol of 1 on layer j gives y = w_a[j] at antenna a, which leaves the egress unchanged
 # at an output shift equal to the antenna's exponent F, so one job per exponent reads every word.
 
-def antenna_exponents(block, m):
-    return [int(block["base_exp"][0]) - int(block["shift"][a]) for a in range(m)]
 
 
 def probe_jobs(case, block):
@@ -361,9 +331,6 @@ def run_faint(model, args, tally):
 
 # Ordinary blocks at a loaded condition number of 10^3 to 10^5
 
-def unitary(rng, rows, cols):
-    q, r = np.linalg.qr(rng.normal(size=(rows, cols)) + 1j * rng.normal(size=(rows, cols)))
-    return q * (np.diag(r) / np.abs(np.diag(r)))
 
 
 def loading_for(eigen, target):
