@@ -1572,15 +1572,16 @@ tests that is about 25 minutes of CPU more, spread over the 8 jobs of
 of the top, then the longest top-level test) does not grow. The estimate
 for ``.ci/run`` on a clean clone with 8 cores was therefore about 25
 minutes, and about 15 minutes more than before on 2 cores. The measured
-run below took 15 minutes on 8 cores. With 64 minutes of CPU time, a
+run below took 14 minutes on 8 cores. With 65 minutes of CPU time, a
 machine of 2 cores should take about 35 to 40 minutes, which was not
 measured.
 
 The coverage rules above were last run by ``.ci/run`` on a clean clone
-of commit ``c7fe3f8`` with an empty ``HOME`` on 8 cores, where the whole
+of commit ``78bfa6b`` with an empty ``HOME`` on 8 cores, where the whole
 command (``make lint test coverage elab formal mutants portpaths``) took
-15 minutes 15 seconds of wall time and 64 minutes of CPU time. A layout
-of ``lm_wstore`` ran on the same machine at the time. ``make test`` gave
+14 minutes 9 seconds of wall time and 65 minutes of CPU time. A run on
+``c7fe3f8``, with a layout of ``lm_wstore`` on the same machine, took 15
+minutes 15 seconds and gave the same counts. ``make test`` gave
 118 passed and 0 failed, with top_other_input_drop failing as a known
 issue. Every unit was above the bar, and every cover point of the test
 plan was shown:
