@@ -1597,15 +1597,16 @@ fifo        45 of 45, 100 %           26 of 26, 100 %
 fp32        91 of 91, 100 %           30 of 30, 100 %
 gram        293 of 293, 100 %         108 of 108, 100 %
 ingress     285 of 285, 100 %         85 of 86, 98.8 %
+pipe        8 of 8, 100 %             2 of 2, 100 %
 ram         19 of 19, 100 %           12 of 12, 100 %
 regs        435 of 435, 100 %         144 of 146, 98.6 %
 seq         359 of 365, 98.4 %        145 of 146, 99.3 %
 sfu         272 of 277, 98.2 %        31 of 34, 91.2 %
 skid        28 of 28, 100 %           10 of 10, 100 %
-top         57 of 57, 100 %           10 of 10, 100 %
+top         10 of 10, 100 %           6 of 6, 100 %
 wbuild      1,471 of 1,474, 99.8 %    540 of 560, 96.4 %
 wstore      213 of 215, 99.1 %        71 of 72, 98.6 %
-all RTL     4,902 of 4,926, 99.5 %    1,646 of 1,678, 98.1 %
+all RTL     4,863 of 4,887, 99.5 %    1,644 of 1,676, 98.1 %
 ==========  ========================  ========================
 
 No point needed an exclusion or a new test. ``top`` is ``lm_top`` itself,
