@@ -1,21 +1,28 @@
 # MAC array, laid out with its four groups as blocks (make pnr PNR_BLOCKS=lm_array_group)
 
 # Die
-# A group abstract is 302.4 um by 602.9 um. Two columns of two groups are 1,216 um high, with a
-# 120 um channel below them for the right column's operands and 60 um above. The channel left of
-# the left column is 120 um, the one between the columns 200 um (gather and output stage) and the
-# one right of the right column 100 um (the right half's stage).
+# A group is 604.8 um by 302.4 um, and the four stand in one column 1,209.6 um high. Below them a
+# 69.12 um channel holds the input stage and above them a 51.84 um one the output stage. The left
+# channel (17.28 um) takes the clock, the reset and the group ties, and the right one keeps the
+# groups 8.64 um off the die edge.
+export LM_ARRAY_LEFT = 17.28
+export LM_ARRAY_BOTTOM = 69.12
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 1028.16 1399.68
-export CORE_AREA = 2.16 2.16 1026.00 1397.52
+export DIE_AREA = 0 0 630.72 1330.56
+export CORE_AREA = 2.16 2.16 628.56 1328.40
 
 # Groups and supply
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/array_place.tcl
 export MACRO_PLACE_HALO = 2 2
 
-# Operands, loads, build steps and the swap pulse to the store use the left edge. Results and drain
-# words leave on the top edge, towards the egress and the weight build.
-export LM_PIN_EDGES = top:o_res_*,o_drain_* left:*
+# The block folder holds the abstract of a group and no GDS, so the merged GDS leaves the group
+# cells empty like those of the RAM macros
+export GDS_ALLOW_EMPTY = fake.*|lm_array_group
+
+# Operands, loads, build steps, drain requests, drain words and the swap pulse to the store use
+# the bottom edge, which faces the ingress, the store and the weight build. Results leave on the
+# top edge, towards the egress.
+export LM_PIN_EDGES = top:o_res_* bottom:*
 
 # The array routes over its groups on M7, above the M6 that the groups use
 export MAX_ROUTING_LAYER = M7

@@ -6,13 +6,20 @@ export MAX_ROUTING_LAYER = M6
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5
 
-# Operands, controls and loads enter on the left. Results and drain words leave on the right,
-# which faces the gather in the parent's middle channel.
-export LM_INPUT_EDGE = left
-export LM_OUTPUT_EDGE = right
+# Die
+# Four groups abut in one column of lm_array, so the group is wide and low, and both sides are
+# whole steps of the parent's placement grid (1.728 um across, 8.64 um up). The die and core of the
+# old group (302.4 um by 602.9 um at 45 % after layout) turned on their side.
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 604.8 302.4
+export CORE_AREA = 2.16 2.16 602.64 300.24
 
-# Twice as high as wide, about four rows stacked, so two groups fill a column of the array
-export CORE_ASPECT_RATIO = 2
+# Chain pins on the bottom and top edges, placed once the supply grid is in, so every pin keeps off
+# the M5 straps. The other pins go to the left edge.
+export POST_PDN_TCL = $(LM_ROOT)/syn/column_pins.tcl
+export PRE_IO_PLACEMENT_TCL =
+export LM_CHAIN_LAYER = M5
+export LM_SIDE_LAYER = M4
 
 # Global placement is not timing driven. Nearly every path stays inside one row, the drain select
 # is the longest and has most of the period, and repair after placement buffers it.
