@@ -1,61 +1,99 @@
-// Group stage of the MAC array and the four rows behind it, laid out as one hard block
+// One group of the array column: four rows and one register stage of every chain, laid out as one
+// hard block
 //
-// The group registers everything its rows take from the half stage and works out the row controls
-// from its own copy of the beat and step pipelines, so filter beats, build steps, loads, swaps and
-// drain requests reach the rows in the order they entered the array. Row results go out through a
-// register, and a drain reads the accumulators here and leaves its lanes through a register, zero
-// where another group supplies them, so the stages behind can merge groups with an OR. The group's
-// place in the column comes in on i_group, tied by the parent, so one layout serves all four.
+// Everything the rows take comes in from the group before, is registered once and goes on to the
+// next group from that register, so beats, steps, loads and swaps keep their order down the column.
+// The result chain takes the same hop: we drop the first group's worth of places, move the rest up
+// and put our own rows last, so the rows leave the last group in order. Drain requests run out to
+// the last group on the forward chain and come back on the drain chain, where every group ORs in the
+// lanes of its own rows. The group's place comes in on i_group, tied by the parent, so one layout
+// serves all four.
 module lm_array_group
   import lm_pkg::*;
-#(
-    localparam int ROWS = ARRAY_GROUP_ROWS,
-    localparam int GROUP_W = KIDX_W - $clog2(ARRAY_GROUP_ROWS)
-) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic [GROUP_W-1:0] i_group,
+(
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic [ARRAY_GROUP_W-1:0] i_group,
 
     // Filter beats
-    input logic i_filt_valid,
-    input dir_e i_filt_dir,
-    input logic i_filt_half,
-    input logic i_filt_first,
-    input logic i_filt_last,
-    input logic i_filt_marker,
+    input  logic    i_filt_valid,
+    input  dir_e    i_filt_dir,
+    input  logic    i_filt_half,
+    input  logic    i_filt_first,
+    input  logic    i_filt_last,
+    input  re_tag_t i_filt_tag,
+    output logic    o_filt_valid,
+    output dir_e    o_filt_dir,
+    output logic    o_filt_half,
+    output logic    o_filt_first,
+    output logic    o_filt_last,
+    output re_tag_t o_filt_tag,
 
     // Build steps
-    input logic i_bld_valid,
-    input logic i_bld_first,
-    input logic i_bld_high,
-    input logic i_bld_conj,
+    input  logic i_bld_valid,
+    input  logic i_bld_first,
+    input  logic i_bld_high,
+    input  logic i_bld_conj,
+    output logic o_bld_valid,
+    output logic o_bld_first,
+    output logic o_bld_high,
+    output logic o_bld_conj,
 
     // Operands and the active set
-    input cplx16_t [LANES-1:0] i_op_data,
-    input cplx16_t [ ROWS-1:0] i_row,
-    input logic                i_active,
+    input  cplx16_t [LANES-1:0] i_op_data,
+    input  cplx16_t [K_MAX-1:0] i_row,
+    input  logic                i_active,
+    output cplx16_t [LANES-1:0] o_op_data,
+    output cplx16_t [K_MAX-1:0] o_row,
+    output logic                o_active,
 
     // Weight load
-    input logic                            i_load_valid,
-    input logic    [KIDX_W-1:0]            i_load_row,
-    input logic                            i_load_reg,
-    input cplx16_t [ LANES-1:0]            i_load_data,
-    input logic    [HALVES-1:0][EXP_W-1:0] i_load_exp,
+    input  logic                            i_load_valid,
+    input  logic                            i_load_set,
+    input  logic    [KIDX_W-1:0]            i_load_row,
+    input  logic                            i_load_reg,
+    input  cplx16_t [ LANES-1:0]            i_load_data,
+    input  logic    [HALVES-1:0][EXP_W-1:0] i_load_exp,
+    input  logic    [GAIN_W-1:0]            i_load_gain,
+    output logic                            o_load_valid,
+    output logic                            o_load_set,
+    output logic    [KIDX_W-1:0]            o_load_row,
+    output logic                            o_load_reg,
+    output cplx16_t [ LANES-1:0]            o_load_data,
+    output logic    [HALVES-1:0][EXP_W-1:0] o_load_exp,
+    output logic    [GAIN_W-1:0]            o_load_gain,
 
-    // Drain
-    input logic              i_drain_valid,
-    input logic              i_drain_mode,
-    input logic [KIDX_W-1:0] i_drain_index,
+    // Drain requests on their way to the last group
+    input  logic              i_request_valid,
+    input  logic              i_request_mode,
+    input  logic [KIDX_W-1:0] i_request_index,
+    output logic              o_request_valid,
+    output logic              o_request_mode,
+    output logic [KIDX_W-1:0] o_request_index,
 
-    output cplx_acc_t [ ROWS-1:0][HALVES-1:0]            o_res,
-    output logic      [ ROWS-1:0][HALVES-1:0][EXP_W-1:0] o_exp,
-    output cplx_acc_t [LANES-1:0]                        o_drain_data
+    // Result chain
+    input  cplx_acc_t [K_MAX-1:0][HALVES-1:0]            i_res,
+    input  logic      [K_MAX-1:0][HALVES-1:0][EXP_W-1:0] i_exp,
+    output cplx_acc_t [K_MAX-1:0][HALVES-1:0]            o_res,
+    output logic      [K_MAX-1:0][HALVES-1:0][EXP_W-1:0] o_exp,
+
+    // Drain chain, from the next group back to the one before
+    input  logic                     i_drain_valid,
+    input  logic                     i_drain_mode,
+    input  logic      [KIDX_W-1:0]   i_drain_index,
+    input  cplx_acc_t [ LANES-1:0]   i_drain_data,
+    output logic                     o_drain_valid,
+    output logic                     o_drain_mode,
+    output logic      [KIDX_W-1:0]   o_drain_index,
+    output cplx_acc_t [ LANES-1:0]   o_drain_data
 );
 
+  localparam int ROWS = ARRAY_GROUP_ROWS;
   localparam int STAGES = ARRAY_ROW_LAT;
   localparam int BUILD_STAGES = ARRAY_BLD_LAT - 1;
   localparam int HALF_LANES = LANES / HALVES;
   localparam int ROW_W = $clog2(ROWS);
+  localparam int OTHER_ROWS = K_MAX - ROWS;
 
   typedef struct packed {
     dir_e dir;
@@ -71,27 +109,32 @@ module lm_array_group
     logic conj;
   } step_t;
 
-  // Groups of one half take equal values, and so does the array's own beat pipeline. The registers
-  // are marked keep so that synthesis does not join them across groups.
+  // Chain stage
+  // A group's stage registers hold the same values as a later stage of the group before it, so
+  // they are marked keep, or synthesis of the whole array could drive one group from the other's
+  // pipeline across the block edge.
   (* keep *) logic [STAGES:1] filt_stage_r;
   (* keep *) logic [BUILD_STAGES:1] bld_stage_r;
   (* keep *) beat_t beat_r[STAGES-1:1];
+  (* keep *) re_tag_t tag_r;
   (* keep *) step_t step_r[BUILD_STAGES:1];
   (* keep *) cplx16_t [LANES-1:0] op_r;
-  (* keep *) cplx16_t [ROWS-1:0] row_op_r;
+  (* keep *) cplx16_t [K_MAX-1:0] row_op_r;
   (* keep *) logic active_r;
 
   (* keep *) logic load_valid_r;
+  (* keep *) logic load_set_r;
   (* keep *) logic [KIDX_W-1:0] load_row_r;
   (* keep *) logic load_reg_r;
   (* keep *) cplx16_t [LANES-1:0] load_data_r;
   (* keep *) logic [HALVES-1:0][EXP_W-1:0] load_exp_r;
+  (* keep *) logic [GAIN_W-1:0] load_gain_r;
 
-  (* keep *) logic drain_valid_r;
-  (* keep *) logic drain_mode_r;
-  (* keep *) logic [KIDX_W-1:0] drain_index_r;
+  (* keep *) logic request_valid_r;
+  (* keep *) logic request_mode_r;
+  (* keep *) logic [KIDX_W-1:0] request_index_r;
 
-  logic [GROUP_W-1:0] group_r;
+  logic [ARRAY_GROUP_W-1:0] group_r;
 
   logic bias_next;
   logic round_next;
@@ -101,10 +144,14 @@ module lm_array_group
   cplx_acc_t [HALVES-1:0] row_res[ROWS];
   logic [HALVES-1:0][EXP_W-1:0] row_exp[ROWS];
   cplx_acc_t [LANES-1:0] row_acc[ROWS];
-  cplx_acc_t [LANES-1:0] drain_word;
-  cplx_acc_t [ROWS-1:0][HALVES-1:0] res_r;
-  logic [ROWS-1:0][HALVES-1:0][EXP_W-1:0] exp_r;
-  cplx_acc_t [LANES-1:0] drain_r;
+  cplx_acc_t [K_MAX-1:0][HALVES-1:0] res_r;
+  logic [K_MAX-1:0][HALVES-1:0][EXP_W-1:0] exp_r;
+  logic [LANES-1:0] own_mask;
+  cplx_acc_t [LANES-1:0] own_lanes;
+  logic drain_valid_r;
+  logic drain_mode_r;
+  logic [KIDX_W-1:0] drain_index_r;
+  cplx_acc_t [LANES-1:0] drain_data_r;
 
   // The tie of i_group is static, so its register runs without reset and holds the group from the
   // first clock of the reset.
@@ -112,24 +159,27 @@ module lm_array_group
     group_r <= i_group;
   end
 
-  // Group stage
+  // Chain stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       filt_stage_r <= '0;
       bld_stage_r <= '0;
       active_r <= 1'b0;
       load_valid_r <= 1'b0;
-      drain_valid_r <= 1'b0;
+      request_valid_r <= 1'b0;
     end else begin
       filt_stage_r <= {filt_stage_r[STAGES-1:1], i_filt_valid};
       bld_stage_r <= {bld_stage_r[BUILD_STAGES-1:1], i_bld_valid};
       active_r <= i_active;
       load_valid_r <= i_load_valid;
-      drain_valid_r <= i_drain_valid;
+      request_valid_r <= i_request_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_filt_valid) begin
+      tag_r <= i_filt_tag;
+    end
     if (i_filt_valid || i_bld_valid) begin
       op_r <= i_op_data;
     end
@@ -137,14 +187,16 @@ module lm_array_group
       row_op_r <= i_row;
     end
     if (i_load_valid) begin
+      load_set_r  <= i_load_set;
       load_row_r  <= i_load_row;
       load_reg_r  <= i_load_reg;
       load_data_r <= i_load_data;
       load_exp_r  <= i_load_exp;
+      load_gain_r <= i_load_gain;
     end
-    if (i_drain_valid) begin
-      drain_mode_r  <= i_drain_mode;
-      drain_index_r <= i_drain_index;
+    if (i_request_valid) begin
+      request_mode_r  <= i_request_mode;
+      request_index_r <= i_request_index;
     end
   end
 
@@ -156,7 +208,7 @@ module lm_array_group
           half: i_filt_half,
           first: i_filt_first,
           last: i_filt_last,
-          marker: i_filt_marker
+          marker: i_filt_tag.marker
       };
     end
     for (int s = 2; s < STAGES; s++) begin
@@ -173,6 +225,33 @@ module lm_array_group
       end
     end
   end
+
+  // On to the next group
+  // Row operands move down by one group's worth of places, so the next group finds its own rows
+  // first. Ours go round to the end, which keeps every output on a register.
+  assign o_filt_valid = filt_stage_r[1];
+  assign o_filt_dir = beat_r[1].dir;
+  assign o_filt_half = beat_r[1].half;
+  assign o_filt_first = beat_r[1].first;
+  assign o_filt_last = beat_r[1].last;
+  assign o_filt_tag = tag_r;
+  assign o_bld_valid = bld_stage_r[1];
+  assign o_bld_first = step_r[1].first;
+  assign o_bld_high = step_r[1].high;
+  assign o_bld_conj = step_r[1].conj;
+  assign o_op_data = op_r;
+  assign o_row = {row_op_r[ROWS-1:0], row_op_r[K_MAX-1:ROWS]};
+  assign o_active = active_r;
+  assign o_load_valid = load_valid_r;
+  assign o_load_set = load_set_r;
+  assign o_load_row = load_row_r;
+  assign o_load_reg = load_reg_r;
+  assign o_load_data = load_data_r;
+  assign o_load_exp = load_exp_r;
+  assign o_load_gain = load_gain_r;
+  assign o_request_valid = request_valid_r;
+  assign o_request_mode = request_mode_r;
+  assign o_request_index = request_index_r;
 
   // Build controls one cycle ahead of the cells
   // The accumulator is rounded for RHU(acc, 15) in the cycle before the first high step adds, which
@@ -194,7 +273,7 @@ module lm_array_group
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_load_en   (load_valid_r && load_row_r == {group_r, ROW_W'(r)}),
-        .i_load_set  (!active_r),
+        .i_load_set  (load_set_r),
         .i_load_reg  (load_reg_r),
         .i_load_data (load_data_r),
         .i_load_exp  (load_exp_r),
@@ -217,45 +296,72 @@ module lm_array_group
     );
   end
 
-  // Results
+  // Result chain
+  // Our rows' results come out in the cycle in which the chain brings the results of the group
+  // before, because our operands arrived one hop after its own.
   always_ff @(posedge i_clk) begin
+    res_r[OTHER_ROWS-1:0] <= i_res[K_MAX-1:ROWS];
+    exp_r[OTHER_ROWS-1:0] <= i_exp[K_MAX-1:ROWS];
     for (int r = 0; r < ROWS; r++) begin
-      res_r[r] <= row_res[r];
-      exp_r[r] <= row_exp[r];
+      res_r[OTHER_ROWS+r] <= row_res[r];
+      exp_r[OTHER_ROWS+r] <= row_exp[r];
     end
   end
 
   assign o_res = res_r;
   assign o_exp = exp_r;
 
-  // Drain select
+  // Own drain lanes
   // Mode 0 takes one row, mode 1 columns 2 index and 2 index + 1 of every row. Lanes of rows in
-  // other groups stay zero.
+  // other groups stay zero, so the chain can merge them with an OR.
   always_comb begin
     for (int n = 0; n < LANES; n++) begin
-      drain_word[n] = '0;
-      if (drain_valid_r) begin
-        if (drain_mode_r) begin
-          if (GROUP_W'((n % HALF_LANES) / ROWS) == group_r) begin
-            drain_word[n] = row_acc[(n%HALF_LANES)%ROWS][HALVES*drain_index_r+n/HALF_LANES];
-          end
-        end else if (drain_index_r[KIDX_W-1-:GROUP_W] == group_r) begin
-          drain_word[n] = row_acc[drain_index_r[ROW_W-1:0]][n];
-        end
+      own_mask[n] = i_drain_valid && (i_drain_mode
+          ? ARRAY_GROUP_W'((n % HALF_LANES) / ROWS) == group_r
+          : i_drain_index[KIDX_W-1-:ARRAY_GROUP_W] == group_r);
+      own_lanes[n] = '0;
+      if (own_mask[n]) begin
+        own_lanes[n] = i_drain_mode
+            ? row_acc[(n%HALF_LANES)%ROWS][HALVES*i_drain_index+n/HALF_LANES]
+            : row_acc[i_drain_index[ROW_W-1:0]][n];
       end
     end
   end
 
-  // The drain register runs every cycle, so it is zero one cycle after reset or a drain.
+  // Drain chain
+  // The data register runs every cycle. The last group's chain input is tied to zero, so the whole
+  // chain is clear a few cycles into reset and stays clear between drains.
   always_ff @(posedge i_clk) begin
-    drain_r <= drain_word;
+    if (!i_rst_n) begin
+      drain_valid_r <= 1'b0;
+    end else begin
+      drain_valid_r <= i_drain_valid;
+    end
   end
 
-  assign o_drain_data = drain_r;
+  always_ff @(posedge i_clk) begin
+    if (i_drain_valid) begin
+      drain_mode_r  <= i_drain_mode;
+      drain_index_r <= i_drain_index;
+    end
+    drain_data_r <= i_drain_data | own_lanes;
+  end
+
+  assign o_drain_valid = drain_valid_r;
+  assign o_drain_mode  = drain_mode_r;
+  assign o_drain_index = drain_index_r;
+  assign o_drain_data  = drain_data_r;
+
+  logic unused_res;
+  assign unused_res = ^{i_res[ROWS-1:0], i_exp[ROWS-1:0]};
 
   // Assertions
 `ifndef SYNTHESIS
   logic settle_r;
+  logic [1:0] settle_step_r;
+  logic oldest_valid;
+  logic oldest_first;
+  logic oldest_high;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -265,12 +371,46 @@ module lm_array_group
     end
   end
 
-  // A drain reads the accumulators in the group stage, so every step ahead of it must have left
-  // the accumulator stage.
+  always_ff @(posedge i_clk) begin
+    settle_step_r <= {step_r[BUILD_STAGES].first, step_r[BUILD_STAGES].high};
+  end
+
+  // Oldest build step that has not yet written the accumulators, the last one doing so this cycle
+  always_comb begin
+    oldest_valid = settle_r;
+    {oldest_first, oldest_high} = settle_step_r;
+    for (int s = BUILD_STAGES; s >= 1; s--) begin
+      if (!oldest_valid && bld_stage_r[s]) begin
+        oldest_valid = 1'b1;
+        oldest_first = step_r[s].first;
+        oldest_high = step_r[s].high;
+      end
+    end
+  end
+
+  // A drain reads the accumulators as its request passes, so every step of the build it drains
+  // must have written them. Steps of the next pass pair may already be on their way, because they
+  // write only at the end of their last stage and the first of them loads rather than adds.
   a_drain_after_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_valid_r |-> !(|bld_stage_r || settle_r))
-  else $error("lm_array_group %0d: drain during a build", group_r);
+      i_drain_valid && oldest_valid |-> oldest_first && !oldest_high)
+  else $error("lm_array_group %0d: drain reads a row that a build step is still writing", group_r);
+
+  // Beats read the active set as they pass this stage, and a load arrives behind every beat that
+  // came ahead of it. A load into the set this group still reads has overtaken such a beat.
+  a_load_after_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_valid_r |-> load_set_r != active_r)
+  else $error("lm_array_group %0d: load into set %0d before the beats that read it", group_r,
+              load_set_r);
+
+  // Each lane of a drain word comes from exactly one group, and the chain is clear between drains
+  for (genvar n = 0; n < LANES; n++) begin : g_lane
+    a_drain_lane_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        own_mask[n] || !i_drain_valid |-> i_drain_data[n] == '0)
+    else $error("lm_array_group %0d: drain lane %0d taken before this group or without a drain",
+                group_r, n);
+  end
 `endif
 
 endmodule

@@ -62,16 +62,26 @@ package lm_pkg;
   localparam int FMA_LAT = 5;
   localparam int SFU_LAT = 32;
   localparam int HRD_LAT = 2;
-  // Array, from its input ports: a filter beat takes the fan-out, seven row stages and the gather
-  // (3 + 7 + 3), a drain the fan-out and the gather (3 + 3). The build depth is counted in the rows,
-  // because drains ride the same fan-out stages as the build steps.
-  localparam int ARRAY_FILT_LAT = 13;
-  localparam int ARRAY_BLD_LAT = 4;
-  localparam int ARRAY_DRAIN_LAT = 6;
-  localparam int ARRAY_GROUP_ROWS = 4;  // rows behind one group stage
-  localparam int ARRAY_FAN_LAT = 3;  // array input to the row inputs: input, half and group stage
-  localparam int ARRAY_ROW_LAT = 8;  // row input stage to the row result register
-  localparam int ARRAY_GATHER_LAT = 3;  // row outputs to the array outputs: group, half and output
+  // Array column, in cycles from the array's input ports. Every chain takes one register per group,
+  // so group g sees a beat or step after the input stage and g + 1 group stages, and its results
+  // join the chain as the results of group g - 1 pass it. A drain request runs out to the last
+  // group with the steps and its word comes back through every group.
+  localparam int ARRAY_GROUP_ROWS = 4;  // rows of one group
+  localparam int ARRAY_GROUPS = K_MAX / ARRAY_GROUP_ROWS;
+  localparam int ARRAY_GROUP_W = $clog2(ARRAY_GROUPS);
+  localparam int ARRAY_IN_LAT = 1;  // input stage in front of the first group
+  localparam int ARRAY_ROW_LAT = 8;  // group stage to the row result register
+  localparam int ARRAY_OUT_LAT = 1;  // output stage behind the last group
+  localparam int ARRAY_BLD_LAT = 4;  // group stage of a step to its accumulator write, inclusive
+  localparam int ARRAY_FILT_LAT = ARRAY_IN_LAT + ARRAY_GROUPS + ARRAY_ROW_LAT + ARRAY_OUT_LAT;
+  localparam int ARRAY_DRAIN_LAT = ARRAY_IN_LAT + 2 * ARRAY_GROUPS;
+  // Last build step to its first drain request, and last drain request to the next pass pair's
+  // first step, both at the array input and bound by the last and the first group
+  localparam int ARRAY_DRAIN_OFFSET = ARRAY_BLD_LAT;
+  localparam int ARRAY_BUILD_GAP = 2 * ARRAY_GROUPS - 1 - ARRAY_BLD_LAT;
+  // Swap at the array input to o_swap_done (S). The chain keeps loads behind their swap, and S is
+  // kept at 4 so that a visit bound by its load stays at 37 + S cycles.
+  localparam int ARRAY_SWAP_DONE_LAT = 4;
 
   // Cycle relations between units, each from a unit's input port to its output port
   localparam int TAB_LAT = 1;  // job table read: job in, entry out
