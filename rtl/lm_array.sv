@@ -1,10 +1,10 @@
 // 16 x 32 complex MAC array for uplink and downlink filtering and for the weight build
 //
-// The rows stand in a column of four groups of four. Everything the rows take passes the input
-// stage, one stage per column half and one per group, so beats, build steps, loads, swaps and drain
-// requests reach every row in input order and at one depth. Results and drained words come back
-// through a register per group, one per half and the output register, and a swap returns
-// o_swap_done once it has reached the rows and the layer gains staged for it are active.
+// The rows stand in a column of four groups. The input stage shares the operand bus between filter
+// beats and build steps, decodes load words and feeds the first group, and every group passes what
+// it took on to the next, so beats, steps, loads and swaps reach each group in input order, one
+// cycle after the group before. Results leave the last group into the output stage, which keeps the
+// layer gains, and drain words leave the first group. A swap returns o_swap_done from the input end.
 module lm_array
   import lm_pkg::*;
 (
@@ -55,30 +55,24 @@ module lm_array
 );
 
   localparam int ROWS = K_MAX;
-  localparam int STAGES = ARRAY_FILT_LAT;
-  localparam int GROUP_ROWS = ARRAY_GROUP_ROWS;
-  localparam int GROUPS = ROWS / GROUP_ROWS;
-  localparam int HALF_GROUPS = GROUPS / HALVES;
-  localparam int HALF_ROWS = ROWS / HALVES;
+  localparam int GROUPS = ARRAY_GROUPS;
   localparam int HALF_LANES = LANES / HALVES;
-  localparam int GROUP_W = $clog2(GROUPS);
-
-  typedef struct packed {
-    dir_e    dir;
-    logic    set;
-    logic    half;
-    logic    first;
-    logic    last;
-    re_tag_t tag;
-  } beat_t;
+  localparam int BEAT_STAGES = ARRAY_ROW_LAT;
 
   typedef struct packed {
     dir_e dir;
     logic half;
     logic first;
     logic last;
-    logic marker;
-  } fan_beat_t;
+  } beat_t;
+
+  typedef struct packed {
+    dir_e    dir;
+    logic    set;
+    logic    half;
+    logic    last;
+    re_tag_t tag;
+  } out_beat_t;
 
   typedef struct packed {
     logic first;
@@ -87,6 +81,7 @@ module lm_array
   } step_t;
 
   typedef struct packed {
+    logic                         set;
     logic [KIDX_W-1:0]            row;
     logic                         reg_sel;
     logic [HALVES-1:0][EXP_W-1:0] exp;
@@ -95,64 +90,56 @@ module lm_array
   typedef struct packed {
     logic              mode;
     logic [KIDX_W-1:0] index;
-  } drain_t;
+  } request_t;
 
-  cplx16_t [LANES-1:0] data_in;
-  logic active_r;
-  logic [STAGES-1:1] filt_stage_r;
-  beat_t beat_r[STAGES-1:1];
+  // Chains between the groups, entry g feeding group g
+  logic filt_valid[GROUPS+1];
+  beat_t beat[GROUPS+1];
+  re_tag_t tag[GROUPS+1];
+  logic bld_valid[GROUPS+1];
+  step_t step[GROUPS+1];
+  cplx16_t [LANES-1:0] op_data[GROUPS+1];
+  cplx16_t [ROWS-1:0] row_op[GROUPS+1];
+  logic active[GROUPS+1];
+  logic load_valid[GROUPS+1];
+  load_t load[GROUPS+1];
+  cplx16_t [LANES-1:0] load_data[GROUPS+1];
+  logic [GAIN_W-1:0] load_gain[GROUPS+1];
+  logic request_valid[GROUPS+1];
+  request_t request[GROUPS+1];
+  cplx_acc_t [ROWS-1:0][HALVES-1:0] res[GROUPS+1];
+  logic [ROWS-1:0][HALVES-1:0][EXP_W-1:0] res_exp[GROUPS+1];
+
+  // Drain chain, entry g leaving group g
+  logic drain_valid[GROUPS+1];
+  request_t drain[GROUPS+1];
+  cplx_acc_t [LANES-1:0] drain_data[GROUPS+1];
 
   // Input stage
+  cplx16_t [LANES-1:0] data_in;
+  load_t load_in;
+  logic filt_valid_r;
+  beat_t beat_r;
+  re_tag_t tag_r;
   logic bld_valid_r;
   step_t step_r;
   cplx16_t [LANES-1:0] op_r;
   cplx16_t [ROWS-1:0] row_op_r;
-  load_t load_in;
+  logic active_r;
   logic load_valid_r;
   load_t load_r;
   cplx16_t [LANES-1:0] load_data_r;
-  logic drain_valid_r;
-  drain_t drain_r;
-
-  // Half stages
-  // The copies are marked keep because synthesis joins equal registers, and one register would
-  // then drive both halves again.
-  (* keep *) logic [HALVES-1:0] filt_half_r;
-  (* keep *) fan_beat_t beat_half_r[HALVES];
-  (* keep *) logic [HALVES-1:0] bld_half_r;
-  (* keep *) step_t step_half_r[HALVES];
-  (* keep *) cplx16_t [LANES-1:0] op_half_r[HALVES];
-  (* keep *) cplx16_t [HALF_ROWS-1:0] row_half_r[HALVES];
-  (* keep *) logic [HALVES-1:0] active_half_r;
-  (* keep *) logic [HALVES-1:0] load_half_valid_r;
-  (* keep *) load_t load_half_r[HALVES];
-  (* keep *) cplx16_t [LANES-1:0] load_data_half_r[HALVES];
-  (* keep *) logic [HALVES-1:0] drain_half_valid_r;
-  (* keep *) drain_t drain_half_r[HALVES];
-
-  // Gathered results and drains
-  cplx_acc_t [GROUP_ROWS-1:0][HALVES-1:0] group_res[GROUPS];
-  logic [GROUP_ROWS-1:0][HALVES-1:0][EXP_W-1:0] group_exp[GROUPS];
-  cplx_acc_t [LANES-1:0] group_drain[GROUPS];
-  cplx_acc_t [HALF_ROWS-1:0][HALVES-1:0] gather_res_r[HALVES];
-  logic [HALF_ROWS-1:0][HALVES-1:0][EXP_W-1:0] gather_exp_r[HALVES];
-  cplx_acc_t [LANES-1:0] drain_gather_r[HALVES];
-  logic [ARRAY_DRAIN_LAT:1] drain_line_r;
-  cplx_acc_t [LANES-1:0] drain_data_r;
-  cplx_acc_t [ROWS-1:0][HALVES-1:0] row_res;
-  logic [ROWS-1:0][HALVES-1:0][EXP_W-1:0] row_exp;
-
-  // Gain staging
-  logic [ARRAY_FAN_LAT:1] gain_load_r;
-  logic [WORD_W-1:0] gain_index_r[ARRAY_FAN_LAT:1];
-  logic [GAIN_W-1:0] gain_value_r[ARRAY_FAN_LAT:1];
-  logic [ARRAY_FAN_LAT:1] swap_line_r;
-  logic [ARRAY_FAN_LAT:1] swap_set_r;
-  logic [K_MAX-1:0][GAIN_W-1:0] staged_gain_r;
-  logic [K_MAX-1:0][GAIN_W-1:0] gain_r[2];
-  logic swap_done_r;
+  logic [GAIN_W-1:0] load_gain_r;
+  logic request_valid_r;
+  request_t request_r;
+  logic [ARRAY_SWAP_DONE_LAT:1] swap_line_r;
 
   // Output stage
+  logic [BEAT_STAGES:1] out_stage_r;
+  out_beat_t out_beat_r[BEAT_STAGES:1];
+  logic out_active_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] staged_gain_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] gain_r[2];
   logic res_valid_r;
   dir_e res_dir_r;
   logic res_half_r;
@@ -164,8 +151,10 @@ module lm_array
 
   assign data_in = i_filt_data;
 
-  // Load word to row, register and exponents
+  // Load word to row, register and exponents. The load goes into the set that is shadow once a
+  // swap in the same cycle has taken effect.
   always_comb begin
+    load_in.set = (i_filt_valid && i_filt_swap) ? active_r : !active_r;
     if (i_wload_dir == DIR_UL) begin
       load_in.row = i_wload_index[WORD_W-1:1];
       load_in.reg_sel = i_wload_index[0];
@@ -180,19 +169,21 @@ module lm_array
   // Input stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= 1'b0;
-      filt_stage_r <= '0;
+      filt_valid_r <= 1'b0;
       bld_valid_r <= 1'b0;
+      active_r <= 1'b0;
       load_valid_r <= 1'b0;
-      drain_valid_r <= 1'b0;
+      request_valid_r <= 1'b0;
+      swap_line_r <= '0;
     end else begin
       if (i_filt_valid && i_filt_swap) begin
         active_r <= !active_r;
       end
-      filt_stage_r  <= {filt_stage_r[STAGES-2:1], i_filt_valid};
-      bld_valid_r   <= i_bld_valid;
-      load_valid_r  <= i_wload_valid;
-      drain_valid_r <= i_drain_valid;
+      filt_valid_r <= i_filt_valid;
+      bld_valid_r <= i_bld_valid;
+      load_valid_r <= i_wload_valid;
+      request_valid_r <= i_drain_valid;
+      swap_line_r <= {swap_line_r[ARRAY_SWAP_DONE_LAT-1:1], i_filt_valid && i_filt_swap};
     end
   end
 
@@ -200,6 +191,8 @@ module lm_array
   // both column halves.
   always_ff @(posedge i_clk) begin
     if (i_filt_valid) begin
+      beat_r <= '{dir: i_filt_dir, half: i_filt_half, first: i_filt_first, last: i_filt_last};
+      tag_r  <= i_filt_tag;
       for (int c = 0; c < LANES; c++) begin
         op_r[c] <= i_filt_dir == DIR_DL ? data_in[c%HALF_LANES] : data_in[c];
       end
@@ -213,172 +206,154 @@ module lm_array
     if (i_wload_valid) begin
       load_r <= load_in;
       load_data_r <= i_wload_data;
+      load_gain_r <= i_wload_gain;
     end
     if (i_drain_valid) begin
-      drain_r <= '{mode: i_drain_mode, index: i_drain_index};
+      request_r <= '{mode: i_drain_mode, index: i_drain_index};
     end
   end
 
-  // Beat pipeline for the outputs
-  always_ff @(posedge i_clk) begin
-    if (i_filt_valid) begin
-      beat_r[1] <= '{
-          dir: i_filt_dir,
-          set: i_filt_swap ? !active_r : active_r,
-          half: i_filt_half,
-          first: i_filt_first,
-          last: i_filt_last,
-          tag: i_filt_tag
-      };
-    end
-    for (int s = 2; s < STAGES; s++) begin
-      if (filt_stage_r[s-1]) begin
-        beat_r[s] <= beat_r[s-1];
-      end
-    end
-  end
+  assign o_swap_done = swap_line_r[ARRAY_SWAP_DONE_LAT];
 
-  // Half stages
-  // Each half of the column gets its own copy of the input stage, placed between its two groups.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      filt_half_r <= '0;
-      bld_half_r <= '0;
-      active_half_r <= '0;
-      load_half_valid_r <= '0;
-      drain_half_valid_r <= '0;
-    end else begin
-      for (int h = 0; h < HALVES; h++) begin
-        filt_half_r[h] <= filt_stage_r[1];
-        bld_half_r[h] <= bld_valid_r;
-        active_half_r[h] <= active_r;
-        load_half_valid_r[h] <= load_valid_r;
-        drain_half_valid_r[h] <= drain_valid_r;
-      end
-    end
-  end
+  assign filt_valid[0] = filt_valid_r;
+  assign beat[0] = beat_r;
+  assign tag[0] = tag_r;
+  assign bld_valid[0] = bld_valid_r;
+  assign step[0] = step_r;
+  assign op_data[0] = op_r;
+  assign row_op[0] = row_op_r;
+  assign active[0] = active_r;
+  assign load_valid[0] = load_valid_r;
+  assign load[0] = load_r;
+  assign load_data[0] = load_data_r;
+  assign load_gain[0] = load_gain_r;
+  assign request_valid[0] = request_valid_r;
+  assign request[0] = request_r;
+  assign res[0] = '0;
+  assign res_exp[0] = '0;
 
-  always_ff @(posedge i_clk) begin
-    for (int h = 0; h < HALVES; h++) begin
-      if (filt_stage_r[1]) begin
-        beat_half_r[h] <= '{
-            dir: beat_r[1].dir,
-            half: beat_r[1].half,
-            first: beat_r[1].first,
-            last: beat_r[1].last,
-            marker: beat_r[1].tag.marker
-        };
-      end
-      if (filt_stage_r[1] || bld_valid_r) begin
-        op_half_r[h] <= op_r;
-      end
-      if (bld_valid_r) begin
-        step_half_r[h] <= step_r;
-        row_half_r[h]  <= row_op_r[HALF_ROWS*h+:HALF_ROWS];
-      end
-      if (load_valid_r) begin
-        load_half_r[h] <= load_r;
-        load_data_half_r[h] <= load_data_r;
-      end
-      if (drain_valid_r) begin
-        drain_half_r[h] <= drain_r;
-      end
-    end
-  end
+  // The request turns round at the last group, which reads its rows first
+  assign drain_valid[GROUPS] = request_valid[GROUPS];
+  assign drain[GROUPS] = request[GROUPS];
+  assign drain_data[GROUPS] = '0;
 
   // Groups
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    localparam int H = g / HALF_GROUPS;
-    localparam int FIRST = GROUP_ROWS * (g % HALF_GROUPS);
-
     lm_array_group u_group (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_group      (GROUP_W'(g)),
-        .i_filt_valid (filt_half_r[H]),
-        .i_filt_dir   (beat_half_r[H].dir),
-        .i_filt_half  (beat_half_r[H].half),
-        .i_filt_first (beat_half_r[H].first),
-        .i_filt_last  (beat_half_r[H].last),
-        .i_filt_marker(beat_half_r[H].marker),
-        .i_bld_valid  (bld_half_r[H]),
-        .i_bld_first  (step_half_r[H].first),
-        .i_bld_high   (step_half_r[H].high),
-        .i_bld_conj   (step_half_r[H].conj),
-        .i_op_data    (op_half_r[H]),
-        .i_row        (row_half_r[H][FIRST+:GROUP_ROWS]),
-        .i_active     (active_half_r[H]),
-        .i_load_valid (load_half_valid_r[H]),
-        .i_load_row   (load_half_r[H].row),
-        .i_load_reg   (load_half_r[H].reg_sel),
-        .i_load_data  (load_data_half_r[H]),
-        .i_load_exp   (load_half_r[H].exp),
-        .i_drain_valid(drain_half_valid_r[H]),
-        .i_drain_mode (drain_half_r[H].mode),
-        .i_drain_index(drain_half_r[H].index),
-        .o_res        (group_res[g]),
-        .o_exp        (group_exp[g]),
-        .o_drain_data (group_drain[g])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_group        (ARRAY_GROUP_W'(g)),
+        .i_filt_valid   (filt_valid[g]),
+        .i_filt_dir     (beat[g].dir),
+        .i_filt_half    (beat[g].half),
+        .i_filt_first   (beat[g].first),
+        .i_filt_last    (beat[g].last),
+        .i_filt_tag     (tag[g]),
+        .o_filt_valid   (filt_valid[g+1]),
+        .o_filt_dir     (beat[g+1].dir),
+        .o_filt_half    (beat[g+1].half),
+        .o_filt_first   (beat[g+1].first),
+        .o_filt_last    (beat[g+1].last),
+        .o_filt_tag     (tag[g+1]),
+        .i_bld_valid    (bld_valid[g]),
+        .i_bld_first    (step[g].first),
+        .i_bld_high     (step[g].high),
+        .i_bld_conj     (step[g].conj),
+        .o_bld_valid    (bld_valid[g+1]),
+        .o_bld_first    (step[g+1].first),
+        .o_bld_high     (step[g+1].high),
+        .o_bld_conj     (step[g+1].conj),
+        .i_op_data      (op_data[g]),
+        .i_row          (row_op[g]),
+        .i_active       (active[g]),
+        .o_op_data      (op_data[g+1]),
+        .o_row          (row_op[g+1]),
+        .o_active       (active[g+1]),
+        .i_load_valid   (load_valid[g]),
+        .i_load_set     (load[g].set),
+        .i_load_row     (load[g].row),
+        .i_load_reg     (load[g].reg_sel),
+        .i_load_data    (load_data[g]),
+        .i_load_exp     (load[g].exp),
+        .i_load_gain    (load_gain[g]),
+        .o_load_valid   (load_valid[g+1]),
+        .o_load_set     (load[g+1].set),
+        .o_load_row     (load[g+1].row),
+        .o_load_reg     (load[g+1].reg_sel),
+        .o_load_data    (load_data[g+1]),
+        .o_load_exp     (load[g+1].exp),
+        .o_load_gain    (load_gain[g+1]),
+        .i_request_valid(request_valid[g]),
+        .i_request_mode (request[g].mode),
+        .i_request_index(request[g].index),
+        .o_request_valid(request_valid[g+1]),
+        .o_request_mode (request[g+1].mode),
+        .o_request_index(request[g+1].index),
+        .i_res          (res[g]),
+        .i_exp          (res_exp[g]),
+        .o_res          (res[g+1]),
+        .o_exp          (res_exp[g+1]),
+        .i_drain_valid  (drain_valid[g+1]),
+        .i_drain_mode   (drain[g+1].mode),
+        .i_drain_index  (drain[g+1].index),
+        .i_drain_data   (drain_data[g+1]),
+        .o_drain_valid  (drain_valid[g]),
+        .o_drain_mode   (drain[g].mode),
+        .o_drain_index  (drain[g].index),
+        .o_drain_data   (drain_data[g])
     );
   end
 
-  // Gather, one register per half
-  // The groups leave zeros in the drain lanes they do not own, so two of them merge with an OR.
+  // Drain words leave the first group
+  assign o_drain_valid = drain_valid[0];
+  assign o_drain_data  = drain_data[0];
+
+  // Beat line of the output stage, from the last group's chain stage to its results
   always_ff @(posedge i_clk) begin
-    for (int h = 0; h < HALVES; h++) begin
-      for (int j = 0; j < HALF_GROUPS; j++) begin
-        gather_res_r[h][GROUP_ROWS*j+:GROUP_ROWS] <= group_res[HALF_GROUPS*h+j];
-        gather_exp_r[h][GROUP_ROWS*j+:GROUP_ROWS] <= group_exp[HALF_GROUPS*h+j];
-      end
-      drain_gather_r[h] <= group_drain[HALF_GROUPS*h] | group_drain[HALF_GROUPS*h+1];
+    if (!i_rst_n) begin
+      out_stage_r <= '0;
+    end else begin
+      out_stage_r <= {out_stage_r[BEAT_STAGES-1:1], filt_valid[GROUPS]};
     end
   end
 
-  always_comb begin
-    for (int r = 0; r < ROWS; r++) begin
-      row_res[r] = gather_res_r[r/HALF_ROWS][r%HALF_ROWS];
-      row_exp[r] = gather_exp_r[r/HALF_ROWS][r%HALF_ROWS];
+  always_ff @(posedge i_clk) begin
+    if (filt_valid[GROUPS]) begin
+      out_beat_r[1] <= '{
+          dir: beat[GROUPS].dir,
+          set: active[GROUPS],
+          half: beat[GROUPS].half,
+          last: beat[GROUPS].last,
+          tag: tag[GROUPS]
+      };
+    end
+    for (int s = 2; s <= BEAT_STAGES; s++) begin
+      if (out_stage_r[s-1]) begin
+        out_beat_r[s] <= out_beat_r[s-1];
+      end
     end
   end
 
   // Layer gains
-  // The gains are read at the output, long after the cells have taken their weights. A load writes
-  // a staging copy by row, which goes into the new active set when the swap reaches the group
-  // stages, so the set that earlier beats still use stays intact. The staging runs on its own
-  // copy of the fan-out, as deep as the rows' own.
+  // The gains are read here, long after the rows have taken their weights. Loads and swaps reach
+  // this stage in the order they reached the rows, a load writes a staging copy by row, and a swap
+  // copies it into the new active set, so the set that earlier beats still use stays intact.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gain_load_r <= '0;
-      swap_line_r <= '0;
-      swap_done_r <= 1'b0;
+      out_active_r <= 1'b0;
     end else begin
-      gain_load_r <= {gain_load_r[ARRAY_FAN_LAT-1:1], i_wload_valid};
-      swap_line_r <= {swap_line_r[ARRAY_FAN_LAT-1:1], i_filt_valid && i_filt_swap};
-      swap_done_r <= swap_line_r[ARRAY_FAN_LAT];
+      out_active_r <= active[GROUPS];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    swap_set_r <= {swap_set_r[ARRAY_FAN_LAT-1:1], !active_r};
-    if (i_wload_valid) begin
-      gain_index_r[1] <= i_wload_index;
-      gain_value_r[1] <= i_wload_gain;
+    if (load_valid[GROUPS]) begin
+      staged_gain_r[load[GROUPS].row] <= load_gain[GROUPS];
     end
-    for (int s = 2; s <= ARRAY_FAN_LAT; s++) begin
-      if (gain_load_r[s-1]) begin
-        gain_index_r[s] <= gain_index_r[s-1];
-        gain_value_r[s] <= gain_value_r[s-1];
-      end
-    end
-    if (gain_load_r[ARRAY_FAN_LAT]) begin
-      staged_gain_r[gain_index_r[ARRAY_FAN_LAT][WORD_W-1:1]] <= gain_value_r[ARRAY_FAN_LAT];
-    end
-    if (swap_line_r[ARRAY_FAN_LAT]) begin
-      gain_r[swap_set_r[ARRAY_FAN_LAT]] <= staged_gain_r;
+    if (active[GROUPS] != out_active_r) begin
+      gain_r[active[GROUPS]] <= staged_gain_r;
     end
   end
-
-  assign o_swap_done = swap_done_r;
 
   // Output stage
   // Uplink rows give layers 0 to 15, downlink rows give two antennas each.
@@ -386,25 +361,25 @@ module lm_array
     if (!i_rst_n) begin
       res_valid_r <= 1'b0;
     end else begin
-      res_valid_r <= filt_stage_r[STAGES-1] && (beat_r[STAGES-1].dir == DIR_DL
-          || beat_r[STAGES-1].last || beat_r[STAGES-1].tag.marker);
+      res_valid_r <= out_stage_r[BEAT_STAGES] && (out_beat_r[BEAT_STAGES].dir == DIR_DL
+          || out_beat_r[BEAT_STAGES].last || out_beat_r[BEAT_STAGES].tag.marker);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (filt_stage_r[STAGES-1]) begin
-      res_dir_r  <= beat_r[STAGES-1].dir;
-      res_half_r <= beat_r[STAGES-1].half;
-      res_last_r <= beat_r[STAGES-1].last;
-      res_tag_r  <= beat_r[STAGES-1].tag;
-      res_gain_r <= gain_r[beat_r[STAGES-1].set];
+    if (out_stage_r[BEAT_STAGES]) begin
+      res_dir_r  <= out_beat_r[BEAT_STAGES].dir;
+      res_half_r <= out_beat_r[BEAT_STAGES].half;
+      res_last_r <= out_beat_r[BEAT_STAGES].last;
+      res_tag_r  <= out_beat_r[BEAT_STAGES].tag;
+      res_gain_r <= gain_r[out_beat_r[BEAT_STAGES].set];
       for (int n = 0; n < LANES; n++) begin
-        if (beat_r[STAGES-1].dir == DIR_DL) begin
-          res_data_r[n] <= row_res[n/HALVES][n%HALVES];
-          res_exp_r[n]  <= row_exp[n/HALVES][n%HALVES];
+        if (out_beat_r[BEAT_STAGES].dir == DIR_DL) begin
+          res_data_r[n] <= res[GROUPS][n/HALVES][n%HALVES];
+          res_exp_r[n]  <= res_exp[GROUPS][n/HALVES][n%HALVES];
         end else if (n < ROWS) begin
-          res_data_r[n] <= row_res[n][0];
-          res_exp_r[n]  <= row_exp[n][0];
+          res_data_r[n] <= res[GROUPS][n][0];
+          res_exp_r[n]  <= res_exp[GROUPS][n][0];
         end else begin
           res_data_r[n] <= '0;
           res_exp_r[n]  <= '0;
@@ -422,21 +397,11 @@ module lm_array
   assign o_res_exp   = res_exp_r;
   assign o_res_gain  = res_gain_r;
 
-  // Drain output
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_line_r <= '0;
-    end else begin
-      drain_line_r <= {drain_line_r[ARRAY_DRAIN_LAT-1:1], i_drain_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    drain_data_r <= drain_gather_r[0] | drain_gather_r[1];
-  end
-
-  assign o_drain_valid = drain_line_r[ARRAY_DRAIN_LAT];
-  assign o_drain_data  = drain_data_r;
+  // The last group's copies of the step, operand and load fields have no taker
+  logic unused_tail;
+  assign unused_tail = ^{beat[GROUPS].first, bld_valid[GROUPS], step[GROUPS], op_data[GROUPS],
+      row_op[GROUPS], load[GROUPS].set, load[GROUPS].reg_sel, load[GROUPS].exp, load_data[GROUPS],
+      drain[0]};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -460,69 +425,54 @@ module lm_array
       swaps_open_r <= '0;
     end else begin
       swaps_open_r <= swaps_open_r + (SWAP_SEQ_W + 1)'(i_filt_valid && i_filt_swap)
-          - (SWAP_SEQ_W + 1)'(swap_done_r);
+          - (SWAP_SEQ_W + 1)'(o_swap_done);
     end
   end
 
-  // Words in the shadow set at the group stages since the last swap. A load starts with word 0, so
-  // word 0 begins a new set of words, which also covers a reload of a shadow set before its swap.
+  // Words in the shadow set since the last swap, counted at the input, where loads and swaps take
+  // the order that every group keeps. A load starts with word 0, so word 0 begins a new set of
+  // words, which also covers a reload of a shadow set before its swap. A word beside a swap goes
+  // into the set that the swap frees.
   always_comb begin
     shadow_words = shadow_words_r;
-    if (gain_load_r[ARRAY_FAN_LAT]) begin
-      if (gain_index_r[ARRAY_FAN_LAT] == '0) begin
+    if (i_wload_valid) begin
+      if (i_wload_index == '0) begin
         shadow_words = '0;
       end
-      shadow_words[gain_index_r[ARRAY_FAN_LAT]] = 1'b1;
+      shadow_words[i_wload_index] = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_words_r <= '0;
-    end else if (swap_line_r[ARRAY_FAN_LAT]) begin
-      shadow_words_r <= '0;
+    end else if (i_filt_valid && i_filt_swap) begin
+      shadow_words_r <= WORDS_PER_BLOCK'(i_wload_valid) << i_wload_index;
     end else begin
       shadow_words_r <= shadow_words;
     end
   end
 
-  // Drain requests as they reach the group stage and the groups' drain registers
-  logic [2:1] drain_group_valid_r;
-  drain_t drain_group_r[2:1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_group_valid_r <= '0;
-    end else begin
-      drain_group_valid_r <= {drain_group_valid_r[1], drain_half_valid_r[0]};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    drain_group_r[1] <= drain_half_r[0];
-    drain_group_r[2] <= drain_group_r[1];
-  end
-
-  // The array's latencies are the depths of its stages
+  // The array's latencies are the depths of its stages. A request reaches group g after the input
+  // stage and all four group stages, and group g then reads 3 - g cycles later and its lanes take
+  // g + 1 more hops out of the first group.
   initial begin
-    if (ARRAY_FILT_LAT != ARRAY_FAN_LAT + ARRAY_ROW_LAT - 1 + ARRAY_GATHER_LAT
-        || ARRAY_DRAIN_LAT != ARRAY_FAN_LAT + ARRAY_GATHER_LAT || ARRAY_FAN_LAT != 3
-        || ARRAY_GATHER_LAT != 3 || GROUPS != HALVES * HALF_GROUPS || HALF_GROUPS != 2) begin
+    if (ARRAY_FILT_LAT != ARRAY_IN_LAT + (GROUPS - 1) + ARRAY_ROW_LAT + 1 + ARRAY_OUT_LAT
+        || ARRAY_DRAIN_LAT != ARRAY_IN_LAT + GROUPS + (GROUPS - 1) + 1
+        || ARRAY_IN_LAT != 1 || ARRAY_OUT_LAT != 1 || BEAT_STAGES + ARRAY_OUT_LAT + ARRAY_IN_LAT
+        + GROUPS != ARRAY_FILT_LAT || GROUPS * ARRAY_GROUP_ROWS != ROWS
+        || ARRAY_SWAP_DONE_LAT < ARRAY_IN_LAT + 1) begin
       $fatal(1, "lm_array: package latencies do not match the array's stages");
     end
-  end
-
-  // A group puts in only the lanes of its own rows, so the gather can merge the groups with an OR.
-  // Mode 0 takes all lanes from the group of the row, mode 1 lane n from row n mod 16.
-  for (genvar g = 0; g < GROUPS; g++) begin : g_drain_owner
-    for (genvar n = 0; n < LANES; n++) begin : g_lane
-      localparam int MODE1_GROUP = (n % HALF_LANES) / GROUP_ROWS;
-
-      a_drain_lane_owner :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(drain_group_valid_r[2] && (drain_group_r[2].mode ? MODE1_GROUP == g
-          : int'(drain_group_r[2].index) / GROUP_ROWS == g)) |-> group_drain[g][n] == '0)
-      else $error("lm_array: drain lane %0d from group %0d, which does not own it", n, g);
+    for (int g = 0; g < GROUPS; g++) begin
+      int step_at;
+      int read_at;
+      step_at = ARRAY_IN_LAT + 1 + g;
+      read_at = ARRAY_IN_LAT + GROUPS + (GROUPS - 1 - g);
+      if (ARRAY_DRAIN_OFFSET + read_at < step_at + ARRAY_BLD_LAT
+          || ARRAY_BUILD_GAP + step_at + ARRAY_BLD_LAT - 1 < read_at) begin
+        $fatal(1, "lm_array: drain offset or build gap too short for group %0d", g);
+      end
     end
   end
 
@@ -531,8 +481,8 @@ module lm_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_filt_valid && i_bld_valid))
   else $error("lm_array: filter beat and build step in one cycle");
 
-  // No load word may enter between a swap and its o_swap_done, because it could only belong to the
-  // set that the swap frees.
+  // No load word may enter between a swap and its o_swap_done, because lm_wstore holds the next
+  // load until the pulse
   a_load_after_swap_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wload_valid |-> swaps_open_r == '0 && !(i_filt_valid && i_filt_swap))
@@ -541,8 +491,8 @@ module lm_array
   // A swap must find one whole load in the shadow set, so no word of the next block reached it early
   a_swap_whole_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      swap_line_r[ARRAY_FAN_LAT] |-> &shadow_words)
-  else $error("lm_array: swap to a set without one whole load, words %h", shadow_words);
+      i_filt_valid && i_filt_swap |-> &shadow_words_r)
+  else $error("lm_array: swap to a set without one whole load, words %h", shadow_words_r);
 
   // The two beats of an uplink RE come in order, with no other uplink beat between them
   a_uplink_order :

@@ -80,7 +80,8 @@ module lm_wbuild_build
   localparam int PREFETCH_END = PREFETCH_COL + HRD_TRIP - 1;
   localparam int PREFETCH_W = $clog2(PREFETCH_END + 1);
   localparam int STEP_W = K_W + 1;
-  localparam int SETTLE_LAST = ARRAY_BLD_LAT > 2 ? ARRAY_BLD_LAT - 2 : 0;
+  // The first drain request leaves SETTLE_LAST + 3 cycles after the last step
+  localparam int SETTLE_LAST = ARRAY_DRAIN_OFFSET > 3 ? ARRAY_DRAIN_OFFSET - 3 : 0;
   localparam int SETTLE_W = $clog2(SETTLE_LAST + 2);
   localparam int GRANT_DELAY = BLD_GRANT_LAT - 1;
   localparam int FLIGHT_W = $clog2(K_MAX + ARRAY_DRAIN_LAT + 8);
@@ -600,6 +601,42 @@ module lm_wbuild_build
   a_no_drain_during_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_drain_valid && o_bld_valid))
   else $error("lm_wbuild_build: drain while building");
+
+  // The array's last group reads the accumulators ARRAY_DRAIN_OFFSET cycles after the last step at
+  // the earliest, and its first group reads them until ARRAY_BUILD_GAP cycles before the next
+  // pass pair's first step. The prefetch of the next half keeps that gap by itself.
+  localparam int GAP_W = $clog2(ARRAY_BUILD_GAP + 2);
+  localparam int SINCE_STEP_W = $clog2(ARRAY_DRAIN_OFFSET + 2);
+  logic [GAP_W-1:0] since_drain_r;
+  logic [SINCE_STEP_W-1:0] since_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_drain_r <= GAP_W'(ARRAY_BUILD_GAP);
+      since_step_r <= SINCE_STEP_W'(ARRAY_DRAIN_OFFSET);
+    end else begin
+      if (o_drain_valid) begin
+        since_drain_r <= GAP_W'(1);
+      end else if (since_drain_r < GAP_W'(ARRAY_BUILD_GAP)) begin
+        since_drain_r <= since_drain_r + 1'b1;
+      end
+      if (o_bld_valid) begin
+        since_step_r <= SINCE_STEP_W'(1);
+      end else if (since_step_r < SINCE_STEP_W'(ARRAY_DRAIN_OFFSET)) begin
+        since_step_r <= since_step_r + 1'b1;
+      end
+    end
+  end
+
+  a_build_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bld_valid |-> since_drain_r >= GAP_W'(ARRAY_BUILD_GAP))
+  else $error("lm_wbuild_build: build step %0d cycles after a drain", since_drain_r);
+
+  a_drain_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drain_valid |-> since_step_r >= SINCE_STEP_W'(ARRAY_DRAIN_OFFSET))
+  else $error("lm_wbuild_build: drain %0d cycles after a build step", since_step_r);
 
   a_pass_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_valid |-> flight_r == '0)

@@ -8,9 +8,9 @@ module tb_lm_array;
   localparam int WORDS = WORDS_PER_BLOCK;
   localparam int HALF_LANES = LANES / HALVES;
   localparam int MAX_CYCLES = 100000;
-  // A swap passes the input stages in front of the rows, where the gains are copied, and the pulse
-  // leaves a register after them
-  localparam int SWAP_DONE_LAT = ARRAY_FAN_LAT + 1;
+  localparam int SWAP_DONE_LAT = ARRAY_SWAP_DONE_LAT;
+  localparam int GROUP_ROWS = ARRAY_GROUP_ROWS;
+  localparam int GROUPS = ARRAY_GROUPS;
 
   // Reference model, through the glue
   import "DPI-C" function int tb_array_model_linked();
@@ -213,6 +213,9 @@ module tb_lm_array;
   int mode_drains[2];
   int overlapped_drains;
   int earliest_drains[2];
+  int earliest_group_drains[2][GROUPS];
+  int res_group_checks[GROUPS];
+  int drain_group_checks[2][GROUPS];
   int earliest_beside_beat[2];
   int drain_orders[2];
   int reloads;
@@ -221,12 +224,15 @@ module tb_lm_array;
   int beat_before_build;
   int beat_after_build;
   int back_to_back_builds;
+  int same_cycle_loads;
 
-  // Traffic mix: random, narrow (one RE per block, every RE swaps, loads at full rate) or tight
-  // (builds at the tightest spacing, drains from the earliest cycle)
+  // Traffic mix: random, narrow (one RE per block, every RE swaps, loads at full rate), tight
+  // (builds at the tightest spacing, drains from the earliest cycle) or order (word 0 of a load in
+  // the cycle of its swap, which the column keeps in order although lm_wstore waits for o_swap_done)
   string mix;
   bit narrow;
   bit tight;
+  bit order;
   int re_count;
   int build_count;
 
@@ -361,6 +367,8 @@ module tb_lm_array;
   bit bld_gaps;
   bit bld_tight;
   int last_step_cycle;
+  int last_drain_cycle;
+  int drain_start;
   bit drain_first;
   int gappy_builds;
   int bld_wait;
@@ -412,6 +420,7 @@ module tb_lm_array;
     if (load_count == 0 && load_at_swap) begin
       int gap = cycle - load_swap_cycle;
       if (first_word_gap == 0 || gap < first_word_gap) first_word_gap = gap;
+      if (gap == 0) same_cycle_loads++;
     end
     for (int n = 0; n < LANES; n++) begin
       w_re[shadow][i][n] = blk_re[i][n];
@@ -687,11 +696,15 @@ module tb_lm_array;
     end
     drain_queue.push_back(e);
     mode_drains[mode]++;
-    if (drain_first && cycle - last_step_cycle == ARRAY_BLD_LAT) begin
+    if (drain_first && cycle - last_step_cycle == ARRAY_DRAIN_OFFSET) begin
       earliest_drains[mode]++;
       if (overlapped) earliest_beside_beat[mode]++;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (mode || index / GROUP_ROWS == g) earliest_group_drains[mode][g]++;
+      end
     end
     drain_first = 1'b0;
+    last_drain_cycle = cycle;
     if (overlapped) overlapped_drains++;
   endtask
 
@@ -729,7 +742,21 @@ module tb_lm_array;
             stale_gain_checks++;
           end
         end
+        // Every group's rows are checked in the same cycle, so a group whose results join the chain
+        // late or early shows here
         if (!e.tag.marker) begin
+          for (int g = 0; g < GROUPS; g++) begin
+            bit nonzero;
+            nonzero = 1'b0;
+            for (int n = 0; n < LANES; n++) begin
+              int row;
+              row = e.dir == DIR_DL ? n / HALVES : n;
+              if (row / GROUP_ROWS == g && (e.dir == DIR_DL || n < ROWS) && e.data[n] != '0) begin
+                nonzero = 1'b1;
+              end
+            end
+            if (nonzero) res_group_checks[g]++;
+          end
           for (int n = 0; n < LANES; n++) begin
             if (res_data[n] != e.data[n] || res_exp[n] != e.exp[n]) begin
               $fatal(1, "cycle %0d: %s lane %0d: %0d %0d exp %0d, expected %0d %0d exp %0d", cycle,
@@ -770,6 +797,16 @@ module tb_lm_array;
                    $signed(e.data[n].re), $signed(e.data[n].im));
           end
         end
+        for (int g = 0; g < GROUPS; g++) begin
+          bit nonzero;
+          nonzero = 1'b0;
+          for (int n = 0; n < LANES; n++) begin
+            int row;
+            row = e.mode ? n % HALF_LANES : int'(e.index);
+            if (row / GROUP_ROWS == g && e.data[n] != '0) nonzero = 1'b1;
+          end
+          if (nonzero) drain_group_checks[e.mode][g]++;
+        end
         drain_checked++;
       end
     end
@@ -800,7 +837,8 @@ module tb_lm_array;
     end
     narrow = mix == "narrow";
     tight  = mix == "tight";
-    if (!narrow && !tight && mix != "random") begin
+    order  = mix == "order";
+    if (!narrow && !tight && !order && mix != "random") begin
       $fatal(1, "unknown mix %s", mix);
     end
     re_count = narrow ? 150 : 600;
@@ -820,6 +858,10 @@ module tb_lm_array;
     builds_left = build_count;
     load_sets_left = narrow ? 2 * re_count : re_count / 24;
     bstate = B_IDLE;
+    last_drain_cycle = -ARRAY_BUILD_GAP;
+    // The load check of the array input stands for lm_wstore's wait for o_swap_done, which this
+    // mix leaves out on purpose
+    if (order) $assertoff(0, u_dut.a_load_after_swap_done);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -836,7 +878,9 @@ module tb_lm_array;
       after_steps = steps_done_now;
       steps_done_now = 1'b0;
       if (swap_done) swaps_done++;
-      build_now = bstate == B_IDLE && builds_left > 0 && !re_active;
+      // The next pass pair's first step trails the last drain by at least ARRAY_BUILD_GAP
+      build_now = bstate == B_IDLE && builds_left > 0 && !re_active
+          && cycle - last_drain_cycle >= ARRAY_BUILD_GAP;
       re_now = re_left > 0 && (narrow ? set_ready : have_active || set_ready);
 
       // Build steps hold the array for 2K cycles
@@ -847,13 +891,14 @@ module tb_lm_array;
         end
         if (bld_step == 2 * bld_k) begin
           bstate = B_WAIT;
-          bld_wait = ARRAY_BLD_LAT - 1 + (bld_tight || chance(50) ? 0 : int'(draw() % 4));
+          bld_wait = ARRAY_DRAIN_OFFSET - 1 + (bld_tight || chance(50) ? 0 : int'(draw() % 4));
           last_step_cycle = cycle;
           drain_first = 1'b1;
           steps_done_now = 1'b1;
         end
-      end else if (build_now && (bld_tight && drains_done_now || tight || chance(4))) begin
-        if (drains_done_now) back_to_back_builds++;
+      end else if (build_now && (bld_tight && cycle - last_drain_cycle == ARRAY_BUILD_GAP || tight
+                                 || chance(4))) begin
+        if (cycle - last_drain_cycle == ARRAY_BUILD_GAP) back_to_back_builds++;
         if (beat_before) beat_before_build++;
         start_build();
         builds_left--;
@@ -891,6 +936,7 @@ module tb_lm_array;
           bstate = B_DRAIN;
           drain_count = 0;
           drain_mode_now = chance(50);
+          drain_start = int'(draw() % ROWS);
           drain_total = chance(30) ? 2 * ROWS : ROWS;
           if (drain_total == 2 * ROWS) drain_orders[drain_mode_now]++;
         end else begin
@@ -898,7 +944,7 @@ module tb_lm_array;
         end
       end else if (bstate == B_DRAIN && (bld_tight || chance(70))) begin
         mode = drain_count < ROWS ? drain_mode_now : !drain_mode_now;
-        drain_request(mode, drain_count % ROWS, filter_busy);
+        drain_request(mode, (drain_start + drain_count) % ROWS, filter_busy);
         drain_count++;
         if (drain_count == drain_total) begin
           bstate = B_IDLE;
@@ -908,9 +954,9 @@ module tb_lm_array;
 
       // Loads into the shadow set. A complete shadow set is sometimes loaded again before its swap.
       if (load_active) begin
-        if (load_count == 0 && swaps_done != load_swaps) begin
+        if (load_count == 0 && swaps_done != load_swaps && !order) begin
           held_loads++;
-        end else if (narrow || chance(60)) begin
+        end else if (narrow || order || chance(60)) begin
           load_word();
         end
       end else if (set_ready && load_sets_left > 0 && chance(narrow ? 10 : 2)) begin
@@ -950,14 +996,33 @@ module tb_lm_array;
              earliest_drains[1]);
     $display("earliest drains beside a beat %0d and %0d, two-mode drains from mode 0 %0d and 1 %0d",
              earliest_beside_beat[0], earliest_beside_beat[1], drain_orders[0], drain_orders[1]);
+    for (int g = 0; g < GROUPS; g++) begin
+      $display("group %0d: results %0d after %0d cycles, drains %0d and %0d after %0d cycles, %0d and %0d of them at the earliest cycle",
+               g, res_group_checks[g], ARRAY_FILT_LAT, drain_group_checks[0][g],
+               drain_group_checks[1][g], ARRAY_DRAIN_LAT, earliest_group_drains[0][g],
+               earliest_group_drains[1][g]);
+    end
+    $display("loads with word 0 in the cycle of their swap %0d", same_cycle_loads);
     $display("model comparisons %0d", model_checks);
     if (one_beat_ul == 0 || two_beat_ul == 0 || dl_passes == 0 || markers == 0 || swaps < 5
         || mode_drains[0] == 0 || mode_drains[1] == 0 || overlapped_drains == 0 || big_shifts == 0
         || conj_builds == 0 || conj_builds == build_count || swap_gain_checks == 0
-        || held_loads == 0 || reloads == 0) begin
+        || !order && held_loads == 0 || reloads == 0) begin
       $fatal(1, "traffic missed a case");
     end
     if (!tight && (gappy_builds == 0 || gappy_builds == build_count)) begin
+      $fatal(1, "traffic missed a case");
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      if (res_group_checks[g] == 0 || drain_group_checks[0][g] == 0
+          || drain_group_checks[1][g] == 0) begin
+        $fatal(1, "traffic missed a case: group %0d", g);
+      end
+      if (tight && (earliest_group_drains[0][g] == 0 || earliest_group_drains[1][g] == 0)) begin
+        $fatal(1, "traffic missed a case: earliest drains of group %0d", g);
+      end
+    end
+    if (order && same_cycle_loads == 0) begin
       $fatal(1, "traffic missed a case");
     end
     if (!tight && !narrow && stale_gain_checks == 0) begin

@@ -27,9 +27,9 @@ module tb_lm_seq;
   localparam int CROSS_NT = 2;
   // A load holds the bank for 33 reads from the swap of the block before, and its first word waits
   // for that swap to pass the array, SWAP_DONE_AT cycles after the issue: ISSUE_LAT to the array
-  // input, then the input stages and the registered pulse. A block of fewer beats than the two
-  // together is followed by a stall of the difference.
-  localparam int SWAP_DONE_AT = ISSUE_LAT + ARRAY_FAN_LAT + 1;
+  // input, then the array's swap-done delay. A block of fewer beats than the two together is
+  // followed by a stall of the difference.
+  localparam int SWAP_DONE_AT = ISSUE_LAT + ARRAY_SWAP_DONE_LAT;
   localparam int LOAD_PERIOD = WORDS_PER_BLOCK + 1 + SWAP_DONE_AT;
   localparam int PATH_DELAY = 30;
   localparam int REUSE_DELAY = 20;

@@ -31,6 +31,15 @@ array_tight_CFLAGS := -Idv/model
 array_tight_ARGS := +seed=3 +name=array_tight +mix=tight
 array_tight_TIMEOUT := 1200
 
+TESTS += array_order
+array_order_KIND := sv
+array_order_TOP := tb_lm_array
+array_order_FILES := $(ARRAY_RTL) dv/tb/tb_lm_array.sv
+array_order_CSRC := dv/tb/tb_lm_array_dpi.cpp dv/model/lm_model.cpp
+array_order_CFLAGS := -Idv/model
+array_order_ARGS := +seed=4 +name=array_order +mix=order
+array_order_TIMEOUT := 1200
+
 TESTS += wstore_normal
 wstore_normal_KIND := sv
 wstore_normal_TOP := tb_lm_wstore
