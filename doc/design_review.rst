@@ -434,3 +434,59 @@ only after both the stream and the weight path of its job are done, so
 every read finds its job still in the table, and the fetch walk now
 learns of freed entries from the retire pulse instead of scanning all 32
 job states (top_pack_shapes, regs_jobq_basic).
+
+Array column
+------------
+
+The array with four group blocks in two columns of two stopped in global
+routing twice, in the gaps between the groups of a column and in the
+middle channel, where the gather took 13,056 wires from the groups and
+sent 5,663 to the edge. The plan replaced the distribution and the drain
+of the array by a systolic column of identical group blocks with one
+register per group. One reviewer read the change against the whole plan
+and the budgets and found the order of beats, swaps, loads and drains
+sound at every group, the swap-done pulse safe at the chain entry, and
+the 41-cycle visit and both budgets unchanged. It found one fault, and a
+wrong sum in the plan's text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - AC-1
+     - high
+     - With results and drains both running to the last group, the
+       column's input end needs the build operands of ``lm_wbuild`` and
+       the loads of ``lm_wstore``, and its output end sends 2,560-bit
+       drain words back to ``lm_wbuild`` and about 5,400 wires into the
+       output stage. Either ``lm_wbuild`` touches both ends of the column
+       or a bundle of at least 1,024 bits runs its whole length, past
+       every group, which is how the two-column floorplan failed.
+     - Drain words run the other way. A drain request rides the forward
+       chain out to the last group, 6 bits per hop, and comes back on the
+       drain chain, into which every group ORs its own lanes, so every
+       group's lanes leave the first group, beside ``lm_wbuild``, after
+       ``ARRAY_DRAIN_LAT`` (9). Because the request follows the steps out,
+       the drain offset stays at ``ARRAY_BLD_LAT`` (4) and the cost moves
+       into the drain latency and ``ARRAY_BUILD_GAP`` (3), the cycles by
+       which the next pass pair trails the last drain. Both are package
+       constants, and every group asserts that no drain reads a row that
+       a build step is still writing. Only the results reach the far end.
+     - array_tight (every group drained at the earliest cycle in both
+       modes, next pass pair at the build gap, results and drains of
+       every group in the same cycle), the planted faults of the Unit
+       tests section, ``make portpaths``. ``make pnr PNR_UNIT=lm_array``
+       and ``PNR_UNIT=lm_top`` were not run on this change.
+   * - AC-2
+     - low
+     - The plan counted the load-bound visit as 3 + 4 + 2 + 32 + 1, which
+       is 42, while the loop gives 41.
+     - The plan now gives 37 + S with S = 4, as the Microarchitecture
+       chapter derives it, and S is the package constant
+       ``ARRAY_SWAP_DONE_LAT``.
+     - top_narrow_blocks against the derived count

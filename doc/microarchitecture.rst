@@ -146,10 +146,12 @@ length ``2K`` once its operands are ready. ``lm_seq`` answers with a
 one-cycle ``bld_grant`` from a flop, and ``lm_wbuild`` drives its first
 step ``BLD_GRANT_LAT`` (1) cycle after it sees the grant and the other
 steps in the following cycles, so ``bld_valid`` is high for ``2K``
-consecutive cycles. A drain request issued ``ARRAY_BLD_LAT`` cycles after
-the last step or later sees the final accumulators. Words are drained one
-per cycle, each returned ``ARRAY_DRAIN_LAT`` cycles after its request. A
-drain can overlap filter work but not another build.
+consecutive cycles. A drain request issued ``ARRAY_DRAIN_OFFSET`` cycles
+after the last step or later sees the final accumulators, and the next
+pass pair's first step must trail the last drain request by
+``ARRAY_BUILD_GAP`` cycles or more (see Array column). Words are drained
+one per cycle, each returned ``ARRAY_DRAIN_LAT`` cycles after its
+request. A drain can overlap filter work but not another build.
 
 Weight build
 ------------
@@ -534,9 +536,8 @@ The order of a swap and the next load's first word does not rest on path
 lengths. Every load request carries ``o_load_swaps``, the number of issues
 with ``swap`` that ``lm_seq`` has sent up to and including the cycle in
 which it first presents the request, modulo 2^``SWAP_SEQ_W`` (8).
-``lm_array`` returns ``o_swap_done``, a registered pulse, once a swap has
-passed its input stages and the staged gains have been copied into the
-new active set. This happens 4 cycles after the swap beat reaches the
+``lm_array`` returns ``o_swap_done``, a registered pulse from its input
+end, ``ARRAY_SWAP_DONE_LAT`` (4) cycles after the swap beat reaches the
 array input, a delay we call S below. ``lm_wstore`` counts the pulses
 modulo 8 and holds word 0 of a load until its count equals the load's
 ``i_load_swaps``. Word 0 leaves 2 cycles after the pulse and the last
@@ -590,76 +591,145 @@ the sideband is read at r + 2 and words 0 and 1 at r + 3 and r + 4, word
 r + 37. That is 37 cycles from the decision to the swap, one more than
 without the register.
 
+The pulse does not wait for the swap to reach the rows. Loads and swaps
+travel down the array column on the same chain, one register per group,
+so a load word that enters the array after a swap reaches every group
+after it, and writes the set that the swap freed only when every beat
+that read that set has passed (see Array column). A pulse from the input
+stage would therefore be safe. We keep S at 4, the delay that
+``lm_wstore``, ``lm_seq`` and the budget below were built on.
+
 The rows hold two weight sets with their exponents and read the active
 set with the operands, so the exponents travel down the pipeline with the
-beat. The gains are needed only at the output, so we keep them beside the
-rows, two sets of 16, and every beat carries the bit of its set to pick
-them there. A load writes each row's gain into a staging register first.
-The swap and the gains run on a line of their own that is as deep as the
-stages in front of the rows, and the staging and the copy into the newly
-active set sit at that depth. The staging is needed because beats of the
-old set are still in the rows when the next load starts, and they read
-the old gains at the output.
+beat. The gains are needed only at the output, so the output stage behind
+the last group keeps them, two sets of 16, and every beat carries the bit
+of its set to pick them there. Each load word carries its layer's gain
+down the chain, and the output stage writes it into a staging register by
+row. When the swap reaches the output stage, which it sees as a change of
+the last group's active bit, the staging is copied into the newly active
+set. The staging is needed because beats of the old set are still in the
+rows when the next load starts, and they read the old gains at the
+output.
 
-Three assertions check the order. In ``lm_array``,
+Four assertions check the order. In ``lm_array``,
 ``a_load_after_swap_done`` fires on a load word between a swap and its
 pulse, and ``a_swap_whole_set`` on a swap to a set that does not hold one
-whole load. The array cannot tell an early load from a restarted one, so
-``lm_top`` keeps ``a_swap_whole_load``, which checks at every swap that
-the last load into the array is whole and is the block being swapped in.
+whole load. Each group checks with ``a_load_after_reads`` that a load
+word never writes the set that the group's beats still read. The array
+cannot tell an early load from a restarted one, so ``lm_top`` keeps
+``a_swap_whole_load``, which checks at every swap that the last load into
+the array is whole and is the block being swapped in.
 
-Array stages
+Array column
 ~~~~~~~~~~~~
 
-The 16 rows stand in four groups of four (rows 0 to 3, 4 to 7, 8 to 11
-and 12 to 15) and two halves of two groups (rows 0 to 7 and 8 to 15, the
-two columns of rows on the floorplan). Everything the rows take passes
-``ARRAY_FAN_LAT`` (3) stages: the input stage, one copy per half and one
-per group (``lm_array_group``). That holds for the shared operand bus
-(filter samples or build columns, 1,024 bits), the build row operands,
-the load data with its row, register and exponents, the beat and step
-controls, the active set and the drain requests, so beats, steps, loads,
-swaps and drains reach every row in input order and at one depth. Each
-group decodes its own load enables and derives the bias, round, load and
-alignment controls from its own copy of the beat and step pipelines. A
-row takes ``ARRAY_ROW_LAT`` (8) stages from the group stage to its result
-register.
+The 16 rows stand in one column of four groups of four, group 0 (rows 0
+to 3) at the input end beside ``lm_wbuild`` and ``lm_wstore`` and group 3
+(rows 12 to 15) at the output end towards ``lm_egress``. Each group is an
+``lm_array_group``, a hard block laid out once for all four. The input
+stage of ``lm_array`` registers the array's inputs in front of group 0.
+It shares the operand bus between filter samples and build columns,
+decodes each load word into its row, register, exponents and weight set,
+and toggles the active set on a swap. The output stage behind group 3
+picks the result lanes and the layer gains. Only the input stage meets
+the first group and only the output stage the last, and both belong to
+``lm_array``'s own block.
 
-Results leave through ``ARRAY_GATHER_LAT`` (3) registers: one per group,
-one per half and the output register. A drain selects its word inside
-each group (a row in mode 0, two columns in mode 1) and clears the lanes
-that another group supplies, so the half and output registers merge the
-groups with an OR. No select gathers all 16 rows in one place, and every
-group's return path has the same depth. Each group also checks that no
-drain reads its accumulators while a build step is still in them
-(``a_drain_after_build``).
+Every group registers what it takes from the group before (the shared
+operands, the build row operands, the beat and step controls, the load
+words with their set and gain, the active set and the drain requests) and
+passes the registered copies on to the next group. Group g therefore sees
+a beat, a step, a load or a swap ``ARRAY_IN_LAT`` + g + 1 cycles after it
+reached the array input, in the order the array took them. The group
+stage is the rows' first stage, and a row's result register is
+``ARRAY_ROW_LAT`` (8) stages later. Each group derives its bias, round,
+load and alignment controls from its own copy of the beat and step
+pipelines, and decodes its load enables against its place in the column,
+which comes in on ``i_group`` and is tied by ``lm_array``. The build row
+operands move down by four places at every group, so each group finds
+its own four rows first.
 
-Each group is a hard block of the floorplan, and one layout of
-``lm_array_group`` serves all four. The group's place in the column
-comes in on ``i_group``, which ``lm_array`` ties to the generate index,
-and the group registers it before it decodes its load rows and drain
-lanes. Everything a group takes or returns is a port: operands, controls,
-load words and drain requests from its half stage, and its registered
-results and drain word back. A row's 2,560 accumulator bits therefore
-stay inside the block, and a group sends out only the lanes that the
-drain word takes from its rows. Because the OR merge would mix a stray
-lane into the owner's, ``lm_array`` checks at the group outputs that a
-group leaves every lane it does not own at zero
-(``a_drain_lane_owner``).
+Results run in a chain the same way. A group's rows finish one cycle
+after those of the group before, which is the cycle in which the chain
+brings that group's results, so every group registers the chain with its
+own rows added. It drops the four places it receives first, moves the
+other twelve down by four and puts its own rows last, and the rows leave
+group 3 in order. The chain holds 2,816 bits (two 80-bit lanes and their
+8-bit exponents per row), and group 0 takes zeros. Rows never send their
+accumulators out of a group.
 
-=================== ======  ======  ==========================================
-Constant            Before  Now     Depth
-=================== ======  ======  ==========================================
-``ARRAY_FILT_LAT``  8       13      3 in front, 8 in the row, 3 behind, where
-                                    the group stage counts as the row's first
-``ARRAY_BLD_LAT``   4       4       counted in the rows, because drains ride
-                                    the same stages as the steps
-``ARRAY_DRAIN_LAT`` 2       6       3 in front, 3 behind
-=================== ======  ======  ==========================================
+Drain requests go the other way round. A request passes the input stage
+and rides the forward chain out to group 3, 6 bits per hop, where
+``lm_array`` turns it into the drain chain. Each group reads its
+accumulators as the request passes back, ORs the lanes of its own rows
+into the drain word (a row in mode 0, columns ``2 index`` and ``2 index +
+1`` of every row in mode 1), and registers word and request for the
+group before. Every lane of a drain word comes from exactly one group,
+and the word leaves group 0 beside ``lm_wbuild``. The far end of the
+column thus takes only the results, and no bundle runs past a group.
 
-``lm_array`` stops at elaboration if these do not match ``ARRAY_FAN_LAT``,
-``ARRAY_ROW_LAT`` and ``ARRAY_GATHER_LAT``. The stage copies carry keep
-attributes, so synthesis does not merge the copies of a half or a group.
+=======================  =====  ============================================
+Constant                 Value  Depth
+=======================  =====  ============================================
+``ARRAY_FILT_LAT``       14     input stage, g + 1 group stages, 7 more row
+                                stages, the chain registers of groups g to
+                                3 and the output stage: 1 + 4 + 7 + 1 + 1
+                                for every g
+``ARRAY_DRAIN_LAT``      9      input stage, 4 hops out and 4 hops back
+``ARRAY_BLD_LAT``        4      a step's group stage to its accumulator
+                                write, both counted
+``ARRAY_DRAIN_OFFSET``   4      last build step to the first drain request
+``ARRAY_BUILD_GAP``      3      last drain request to the next pass pair's
+                                first step
+``ARRAY_SWAP_DONE_LAT``  4      swap beat to ``o_swap_done`` (S)
+=======================  =====  ============================================
+
+All cycles are counted at the array input. A step that enters in cycle s
+is in group g's stage in cycle s + 2 + g, and its accumulator write can
+be read from cycle s + 6 + g. A drain request that enters in cycle r
+reaches group 3 in cycle r + 5, and group g reads in cycle r + 8 - g. A
+drain therefore reads after the last step when r - s >= 2g - 2, which is
+tightest at group 3, r - s >= 4. Because the request follows the steps
+out along the same chain, the last group is bound exactly as one group
+alone would be, and the other groups read later, group 0 six cycles
+later. The price is paid in the drain latency and in the build gap. The
+next pass pair's first step writes at the end of cycle s' + 5 + g, and
+it loads rather than adds, so group g must have read by then: s' - r >=
+3 - 2g, which is tightest at group 0, s' - r >= 3.
+
+For example, a K = 16 pass pair whose steps enter in cycles 100 to 131
+may send its first drain request in cycle 135. Group 3 holds the last
+step in cycle 136 and has written it by cycle 140, in which the request
+reaches it. With one request per cycle the last one enters in 150, group
+0 reads it in 158 and its word leaves in 159. The next pass pair may
+enter from cycle 153, and its first step reaches group 0 in 155 and
+writes at the end of 158, after group 0 has read.
+
+``lm_wbuild_build`` sends the first drain exactly ``ARRAY_DRAIN_OFFSET``
+cycles after the last step and asserts both relations at its ports
+(``a_drain_offset`` and ``a_build_gap``). Its prefetch of the next half
+keeps the gap by itself: the next step comes at least ``2 HRD_TRIP + 3``
+cycles after the last drain. Each group asserts three rules:
+
+=======================  =====================================================
+Assertion                Rule
+=======================  =====================================================
+``a_drain_after_build``  A drain reads no row that a build step is still
+                         writing: the oldest step that has not written yet
+                         must be the first step of a new pass pair.
+``a_load_after_reads``   A load word writes its set only after this group
+                         has taken the swap away from that set, so every
+                         beat that read the set as active has read it.
+``a_drain_lane_free``    Lanes that the group owns arrive at zero, and every
+                         lane is zero when no drain passes.
+=======================  =====================================================
+
+``lm_array`` stops at elaboration if the package latencies do not match
+its stages or if the drain offset or build gap is too short for any
+group. The group stage registers carry keep attributes, because each
+holds the same value as a later stage of the group before it, and
+synthesis of the whole array could otherwise merge them across the block
+edge.
 
 Egress
 ~~~~~~
@@ -875,8 +945,8 @@ slot release            ``lm_wbuild``     ``lm_seq``           5                
                                                                                    ``lm_chol``
 block done              ``lm_wbuild``     ``lm_seq``           186                 across ``lm_gram`` and
                                                                                    ``lm_chol``
-build steps             ``lm_wbuild``     ``lm_array``         1,540  3            neighbours
-drain request           ``lm_wbuild``     ``lm_array``         6      3            neighbours
+build steps             ``lm_wbuild``     ``lm_array``         1,540  2            neighbours
+drain request           ``lm_wbuild``     ``lm_array``         6      5            neighbours
 drain words             ``lm_array``      ``lm_wbuild``        2,561  1            neighbours
 weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1            diagonal neighbours, the
                                                                                    store's pins spread over
@@ -895,12 +965,12 @@ Bundle                  From              To                   Bits   Sink  Top 
 bank states             ``lm_wstore``     ``lm_seq``           22                  neighbours
 bank commands           ``lm_seq``        ``lm_wstore``        24                  neighbours
 load status             ``lm_wstore``     ``lm_seq``           3                   neighbours
-load words              ``lm_wstore``     ``lm_array``         1,063  3            neighbours
+load words              ``lm_wstore``     ``lm_array``         1,063  2            neighbours
 swap done               ``lm_array``      ``lm_wstore``        1                   neighbours
 beat tags               ``lm_ingress``    ``lm_seq``           30                  across the top band
 FIFO level              ``lm_ingress``    ``lm_seq``           8                   across the top band
 issues                  ``lm_seq``        ``lm_ingress``       9                   across the top band
-filter beats            ``lm_ingress``    ``lm_array``         1,056  3            neighbours
+filter beats            ``lm_ingress``    ``lm_array``         1,056  2            neighbours
 results                 ``lm_array``      ``lm_egress``        3,102  1            neighbours
 egress credit           ``lm_egress``     ``lm_seq``           1            2      across the top band
 ======================  ================  ===================  =====  ====  =====  ==============================
@@ -913,45 +983,53 @@ are registered at the sink, because the store decides on ``i_wr_valid``
 in the same cycle.
 
 Inside ``lm_array`` the four groups are blocks of their own, each with
-its four rows. A group takes 2,217 bits from its half stage, the 2-bit
-group index included, and returns two bundles from flops: the results of
-its rows (704 bits, two lanes with their exponents per row) and its drain
-word (2,560 bits, zero in the lanes of other groups).
+its four rows, and they abut along their long edges in one column. A
+group takes 5,460 bits on its input edge from the group before (from the
+input stage for group 0) and passes the same 5,460 bits on from flops at
+the mirrored places of its output edge: the shared operands (1,024), the
+build row operands (512), the load words with their set, row, register,
+exponents and gain (1,063), the beat and step controls with the tag (38),
+the active set, the drain requests (6) and the result chain (2,816). The
+drain chain runs the other way, 2,566 bits (the word with its request) in
+on the output edge and out on the input edge. The 2-bit group index is
+the only other input. These hops are the one exception to the width
+limit of about 3,000 bits, because each crosses only the gap between two
+abutting blocks, straight. Group 3 ends the result chain at the output
+stage and turns the drain requests round, and group 0 sends the drain
+words to ``lm_wbuild``.
 
-The widest bundle is the result bundle from ``lm_array`` to
-``lm_egress`` at 3,102 bits: 32 lanes of 80-bit sums, 32 exponents, 16
+Between units, the widest bundle is the result bundle from ``lm_array``
+to ``lm_egress`` at 3,102 bits: 32 lanes of 80-bit sums, 32 exponents, 16
 gains and the tag. It is just above 3,000 bits. The drain words (2,561)
-and a group's drain word (2,560) come next, and every other bundle is at
-most 2,217 bits. The bundles of more than 1,000 bits meet these edges:
+come next, and every other bundle between units is at most 1,540 bits.
+The bundles of more than 1,000 bits meet these edges:
 
 ================  =====  ===================================  ===================================
 Bundle            Bits   Leaves                               Arrives at
 ================  =====  ===================================  ===================================
-build steps       1,540  bottom edge of ``lm_wbuild``, over   the input stages in both outer
-                         the middle channel                   channels
-drain words       2,561  output stage in the middle channel   bottom edge of ``lm_wbuild``
-load words        1,063  right edge of ``lm_wstore``, facing  the input stages in both outer
-                         the left outer channel               channels
-filter beats      1,056  bottom edge of ``lm_ingress``, over  the input stages in both outer
-                         the right column                     channels
-results           3,102  output stage in the middle channel   bottom edge of ``lm_egress``, over
-                                                              the right column
+build steps       1,540  bottom edge of ``lm_wbuild``         the input stage at the column's
+                                                              input end
+drain words       2,561  group 0 at the column's input end    bottom edge of ``lm_wbuild``
+load words        1,063  edge of ``lm_wstore`` facing the     the input stage at the column's
+                         array                                input end
+filter beats      1,056  bottom edge of ``lm_ingress``        the input stage at the column's
+                                                              input end
+results           3,102  output stage at the column's         bottom edge of ``lm_egress``
+                         output end
 H store data      1,024  right edge of ``lm_gram``            left edge of ``lm_wbuild``
 weight writes     1,049  left edge of ``lm_wbuild``, low end  top edge of ``lm_wstore``, right end
 record writes     1,070  left edge of ``lm_wbuild``           right edge of ``lm_dma``
-group inputs      2,217  half stage in the outer channel      outer edge of the group (left in
-                                                              groups 0 and 1, right in 2 and 3)
-group drain word  2,560  inner edge of the group              gather in the middle channel
+group chain       5,460  output edge of a group, or the       input edge of the next group, or
+                         input stage                          the output stage
+drain chain       2,566  input edge of a group                output edge of the group before
 ================  =====  ===================================  ===================================
 
-Every input of the array passes one input stage, and its copies for the
-two halves sit in the two outer channels. Each input bundle therefore
-reaches the far column across the array, over the rows on M7 to M9 or
-through the channel between the bands. Three wide bundles do not join
-neighbours: the H store data pass ``lm_chol``, the weight writes leave
-``lm_wbuild`` about 1 mm from the store's write pins, which spread along
-its whole top edge, and the record writes pass ``lm_seq``, ``lm_gram``
-and ``lm_chol``.
+Every input of the array passes the input stage at the column's input
+end, and only the results reach its output end. Three wide bundles do
+not join neighbours: the H store data pass ``lm_chol``, the weight writes
+leave ``lm_wbuild`` about 1 mm from the store's write pins, which spread
+along its whole top edge, and the record writes pass ``lm_seq``,
+``lm_gram`` and ``lm_chol``.
 
 The watchdog counts four kinds of activity: an RE taken in by
 ``lm_ingress``, a result sent by ``lm_egress``, a block leaving
@@ -1147,28 +1225,34 @@ two column halves, so store word ``w`` loads row ``w mod 16``, weight
 register ``w / 16``. On the uplink word ``2k + h`` loads row ``k``,
 register ``h``.
 
-Each of the four groups is an ``lm_array_group``, whose ports carry the
-half stage's copy of the array's inputs and the group's share of its
-outputs:
+Each of the four groups is an ``lm_array_group``. Every forward input
+``i_<name>`` has an output ``o_<name>`` of the same type, its registered
+copy for the next group, and every drain chain input ``i_drain_<name>``
+from the next group has an output ``o_drain_<name>`` to the group before:
 
-==========================  ===  ==========================================
-Port                        Dir  Meaning
-==========================  ===  ==========================================
-i_group                     in   the group's place in the column (0 to
-                                 3, rows ``4 i_group`` to
-                                 ``4 i_group + 3``), tied by ``lm_array``
-i_filt_*                    in   valid, dir, half, first, last, marker
-i_bld_*                     in   valid, first, high, conj
-i_op_data, i_row            in   shared operands (1024), the build row
-                                 operands of the group's rows (4 x 32)
-i_active                    in   active weight set
-i_load_*                    in   valid, row, reg, data, ``exp`` (2 lanes)
-i_drain_*                   in   valid, mode, index
-o_res, o_exp                out  two result lanes and their exponents per
-                                 row
-o_drain_data                out  the drain word, zero in lanes of other
-                                 groups
-==========================  ===  ==========================================
+==============================  =======  ======================================
+Port                            Dir      Meaning
+==============================  =======  ======================================
+i_group                         in       the group's place in the column (0 to
+                                         3, rows ``4 i_group`` to
+                                         ``4 i_group + 3``), tied by
+                                         ``lm_array``
+i_filt_*, o_filt_*              in, out  valid, dir, half, first, last, tag
+i_bld_*, o_bld_*                in, out  valid, first, high, conj
+i_op_data, o_op_data            in, out  shared operands (1024)
+i_row, o_row                    in, out  build row operands (16 x 32), this
+                                         group's rows first
+i_active, o_active              in, out  active weight set
+i_load_*, o_load_*              in, out  valid, set, row, reg, data, ``exp``
+                                         (2 lanes), gain
+i_request_*, o_request_*        in, out  drain request on its way out: valid,
+                                         mode, index
+i_res, i_exp, o_res, o_exp      in, out  result chain, two lanes and their
+                                         exponents for each of 16 places
+i_drain_*, o_drain_*            in, out  drain chain: valid, mode, index and
+                                         the word, zero in the lanes of groups
+                                         not yet passed
+==============================  =======  ======================================
 
 lm_wstore, lm_ingress, lm_egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -100,17 +100,28 @@ wbprobe_trip_rate      ``lm_wbuild``, and the testbench's H store
                        returning each word that many cycles after its
                        grant
 array_random           all three modes, exponent alignment, both build
-                       passes, drains beside filter beats, swaps with loads,
-                       word 0 of every load held until ``o_swap_done``; in
-                       this test and the two below, every pulse exactly
-                       ``ARRAY_FAN_LAT + 1`` (4) cycles after its swap beat
-                       reaches the input
+                       passes, drains beside filter beats from a random
+                       first row, swaps with loads, word 0 of every load
+                       held until ``o_swap_done``; in this test and the
+                       three below, every pulse exactly
+                       ``ARRAY_SWAP_DONE_LAT`` (4) cycles after its swap
+                       beat reaches the input, every result and drain word
+                       in the one cycle its latency gives, and a count per
+                       group of the results and drains whose lanes of that
+                       group were nonzero, which must not be 0
 array_narrow           one RE per block, so every RE swaps and the loads run
                        at full rate, with whole shadow sets reloaded before
                        their swap
-array_tight            builds back to back with filter beats just before and
-                       after them, and drains exactly ``ARRAY_BLD_LAT`` after
-                       the last step in both drain modes and beside beats
+array_tight            pass pairs exactly ``ARRAY_BUILD_GAP`` after the last
+                       drain, with filter beats just before and after them,
+                       and drains exactly ``ARRAY_DRAIN_OFFSET`` after the
+                       last step in both drain modes and beside beats;
+                       fails unless every group was drained at that
+                       earliest cycle in both modes
+array_order            word 0 of a load in the cycle of its swap and the
+                       load at full rate, which the column keeps in order
+                       although ``lm_wstore`` waits for ``o_swap_done``; the
+                       input's ``a_load_after_swap_done`` is turned off
 wstore_normal,         bank sequences including the early open at a time
 wstore_rules           block boundary, and wrong sequences that must raise
                        the bank-rule flags; ``o_wr_ready`` against a
@@ -165,6 +176,26 @@ dma_basic              burst splitting, 4 KiB rule, routing, outstanding
 regs_jobq_sva,         the formally proved properties as concurrent
 wstore_sva             assertions in simulation
 =====================  =====================================================
+
+The checks of the array column were run against planted faults, deliberate
+test bugs applied to copies of the RTL, each built and run alone:
+
+==========================================  ============  ======================================
+Fault                                       Test          Result
+==========================================  ============  ======================================
+group 2 puts its drain lanes into the       array_tight,  fails, ``a_drain_lane_free`` in the
+chain one cycle late                        array_random  groups before it
+the same, with every assertion of the       array_tight,  fails, a mode 1 drain word with zeros
+array turned off in the testbench           array_random  in lane 8, group 2's first lane
+group 3 takes the drain request from        array_tight   fails, ``a_drain_after_build`` in
+group 2, one cycle early                                  group 3 at an earliest drain
+the same                                    array_random  fails, a drain word one cycle early
+group 2 takes its load words from           array_order   fails, ``a_load_after_reads`` in groups
+group 0, one cycle ahead of its beats                     2 and 3, then an uplink gain
+the same                                    array_random  passes, its loads trail their swaps
+                                                          by 6 cycles or more
+``o_swap_done`` one cycle late              all four      fails, a pulse missing in its cycle
+==========================================  ============  ======================================
 
 Reference model
 ---------------
@@ -1726,25 +1757,29 @@ Column weights in lm_wbuild    The spread test needs the unloaded Gram
                                reads have the lowest priority, and no test
                                measures how long heavy uplink build and
                                probe traffic can delay them.
-Uplink gains in the array      The array copies the staged layer gains into
-                               the new weight set when the swap reaches the
-                               depth of the rows and reports it with
-                               ``o_swap_done``. The weight store holds word 0
+Uplink gains in the array      Loads carry their layer gains down the array
+                               column, and the output stage copies the
+                               staged gains into the new weight set when the
+                               swap reaches it. The weight store holds word 0
                                of every load until the swaps that the load
-                               names are done. The array checks the order
-                               itself (``a_load_after_swap_done``,
-                               ``a_swap_whole_set``), the store's hold is
+                               names are done. The array checks the order at
+                               its input (``a_load_after_swap_done``,
+                               ``a_swap_whole_set``) and in every group
+                               (``a_load_after_reads``), the store's hold is
                                proved (``a_word0_after_swaps``), and
                                ``lm_top`` still follows each load's block in
-                               simulation (``a_swap_whole_load``). The three
-                               array tests expect every pulse exactly 4
-                               cycles after its swap beat reaches the input,
-                               and a copy whose pulse comes one cycle late
-                               fails all three. The delay S is only written as
-                               a number in the Microarchitecture chapter
-                               (Loads and swaps) and has no package constant,
-                               so the array and sequencer testbenches derive
-                               it as ``ARRAY_FAN_LAT + 1``.
+                               simulation (``a_swap_whole_load``). The four
+                               array tests expect every pulse exactly
+                               ``ARRAY_SWAP_DONE_LAT`` (4) cycles after its
+                               swap beat reaches the input, and a copy whose
+                               pulse comes one cycle late fails all four.
+                               Only array_order brings a load close enough to
+                               its swap for ``a_load_after_reads`` to see a
+                               load that overtakes a beat by one cycle. In
+                               the other tests and at the top, loads trail
+                               their swap by 6 cycles or more, so such a
+                               fault passes there (see the planted faults
+                               under Unit tests).
 Layout                         ``lm_seq``, ``lm_dma``, ``lm_regs_jobq``,
                                ``lm_ingress``, ``lm_egress``, ``lm_gram``,
                                ``lm_chol``, ``lm_wstore`` and
