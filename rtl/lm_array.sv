@@ -304,8 +304,18 @@ module lm_array
     );
   end
 
-  // Drain words leave the first group
-  assign o_drain_valid = drain_valid[0];
+  // Drain words leave the first group a cycle behind their requests
+  logic drain_out_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_out_valid_r <= 1'b0;
+    end else begin
+      drain_out_valid_r <= drain_valid[0];
+    end
+  end
+
+  assign o_drain_valid = drain_out_valid_r;
   assign o_drain_data  = drain_data[0];
 
   // Beat line of the output stage, from the last group's chain stage to its results
@@ -453,12 +463,12 @@ module lm_array
     end
   end
 
-  // The array's latencies are the depths of its stages. A request reaches group g after the input
-  // stage and all four group stages, and group g then reads 3 - g cycles later and its lanes take
-  // g + 1 more hops out of the first group.
+  // The array's latencies are the depths of its stages. A request reaches the last group after the
+  // input stage and all four group stages, group g registers it 4 - g cycles later and reads, and
+  // its lanes take g + 1 more hops out of the first group.
   initial begin
     if (ARRAY_FILT_LAT != ARRAY_IN_LAT + (GROUPS - 1) + ARRAY_ROW_LAT + 1 + ARRAY_OUT_LAT
-        || ARRAY_DRAIN_LAT != ARRAY_IN_LAT + GROUPS + (GROUPS - 1) + 1
+        || ARRAY_DRAIN_LAT != ARRAY_IN_LAT + GROUPS + GROUPS + 1
         || ARRAY_IN_LAT != 1 || ARRAY_OUT_LAT != 1 || BEAT_STAGES + ARRAY_OUT_LAT + ARRAY_IN_LAT
         + GROUPS != ARRAY_FILT_LAT || GROUPS * ARRAY_GROUP_ROWS != ROWS
         || ARRAY_SWAP_DONE_LAT < ARRAY_IN_LAT + 1) begin
@@ -468,7 +478,7 @@ module lm_array
       int step_at;
       int read_at;
       step_at = ARRAY_IN_LAT + 1 + g;
-      read_at = ARRAY_IN_LAT + GROUPS + (GROUPS - 1 - g);
+      read_at = ARRAY_IN_LAT + GROUPS + (GROUPS - g);
       if (ARRAY_DRAIN_OFFSET + read_at < step_at + ARRAY_BLD_LAT
           || ARRAY_BUILD_GAP + step_at + ARRAY_BLD_LAT - 1 < read_at) begin
         $fatal(1, "lm_array: drain offset or build gap too short for group %0d", g);

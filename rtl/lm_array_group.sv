@@ -3,11 +3,11 @@
 //
 // Everything the rows take comes in from the group before, is registered once and goes on to the
 // next group from that register, so beats, steps, loads and swaps keep their order down the column.
-// The result chain takes the same hop: we drop the first group's worth of places, move the rest up
-// and put our own rows last, so the rows leave the last group in order. Drain requests run out to
-// the last group on the forward chain and come back on the drain chain, where every group ORs in the
-// lanes of its own rows. The group's place comes in on i_group, tied by the parent, so one layout
-// serves all four.
+// The result chain takes the same hop: we drop the first group's worth of places, move the rest
+// down and put our own rows last, so the rows leave the last group in order. Drain requests run out
+// to the last group on the forward chain and come back on the drain chain, where every group ORs in
+// the lanes of its own rows, one cycle behind the request. The group's place comes in on i_group,
+// tied by the parent, so one layout serves all four.
 module lm_array_group
   import lm_pkg::*;
 (
@@ -77,7 +77,8 @@ module lm_array_group
     output cplx_acc_t [K_MAX-1:0][HALVES-1:0]            o_res,
     output logic      [K_MAX-1:0][HALVES-1:0][EXP_W-1:0] o_exp,
 
-    // Drain chain, from the next group back to the one before
+    // Drain chain, from the next group back to the one before. The word trails its request by a
+    // cycle.
     input  logic                     i_drain_valid,
     input  logic                     i_drain_mode,
     input  logic      [KIDX_W-1:0]   i_drain_index,
@@ -311,26 +312,10 @@ module lm_array_group
   assign o_res = res_r;
   assign o_exp = exp_r;
 
-  // Own drain lanes
-  // Mode 0 takes one row, mode 1 columns 2 index and 2 index + 1 of every row. Lanes of rows in
-  // other groups stay zero, so the chain can merge them with an OR.
-  always_comb begin
-    for (int n = 0; n < LANES; n++) begin
-      own_mask[n] = i_drain_valid && (i_drain_mode
-          ? ARRAY_GROUP_W'((n % HALF_LANES) / ROWS) == group_r
-          : i_drain_index[KIDX_W-1-:ARRAY_GROUP_W] == group_r);
-      own_lanes[n] = '0;
-      if (own_mask[n]) begin
-        own_lanes[n] = i_drain_mode
-            ? row_acc[(n%HALF_LANES)%ROWS][HALVES*i_drain_index+n/HALF_LANES]
-            : row_acc[i_drain_index[ROW_W-1:0]][n];
-      end
-    end
-  end
-
-  // Drain chain
-  // The data register runs every cycle. The last group's chain input is tied to zero, so the whole
-  // chain is clear a few cycles into reset and stays clear between drains.
+  // Drain requests
+  // The request is registered before it selects, because the select is the longest path of the
+  // group and must start from a flop. The word of the group after comes in one cycle behind its
+  // request, in the cycle in which we read our own lanes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_valid_r <= 1'b0;
@@ -344,6 +329,29 @@ module lm_array_group
       drain_mode_r  <= i_drain_mode;
       drain_index_r <= i_drain_index;
     end
+  end
+
+  // Own drain lanes
+  // Mode 0 takes one row, mode 1 columns 2 index and 2 index + 1 of every row. Lanes of rows in
+  // other groups stay zero, so the chain can merge them with an OR.
+  always_comb begin
+    for (int n = 0; n < LANES; n++) begin
+      own_mask[n] = drain_valid_r && (drain_mode_r
+          ? ARRAY_GROUP_W'((n % HALF_LANES) / ROWS) == group_r
+          : drain_index_r[KIDX_W-1-:ARRAY_GROUP_W] == group_r);
+      own_lanes[n] = '0;
+      if (own_mask[n]) begin
+        own_lanes[n] = drain_mode_r
+            ? row_acc[(n%HALF_LANES)%ROWS][HALVES*drain_index_r+n/HALF_LANES]
+            : row_acc[drain_index_r[ROW_W-1:0]][n];
+      end
+    end
+  end
+
+  // Drain words
+  // The data register runs every cycle. The last group's chain input is tied to zero, so the whole
+  // chain is clear a few cycles into reset and stays clear between drains.
+  always_ff @(posedge i_clk) begin
     drain_data_r <= i_drain_data | own_lanes;
   end
 
@@ -393,7 +401,7 @@ module lm_array_group
   // write only at the end of their last stage and the first of them loads rather than adds.
   a_drain_after_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drain_valid && oldest_valid |-> oldest_first && !oldest_high)
+      drain_valid_r && oldest_valid |-> oldest_first && !oldest_high)
   else $error("lm_array_group %0d: drain reads a row that a build step is still writing", group_r);
 
   // Beats read the active set as they pass this stage, and a load arrives behind every beat that
@@ -407,7 +415,7 @@ module lm_array_group
   for (genvar n = 0; n < LANES; n++) begin : g_lane
     a_drain_lane_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        own_mask[n] || !i_drain_valid |-> i_drain_data[n] == '0)
+        own_mask[n] || !drain_valid_r |-> i_drain_data[n] == '0)
     else $error("lm_array_group %0d: drain lane %0d taken before this group or without a drain",
                 group_r, n);
   end

@@ -65,7 +65,8 @@ package lm_pkg;
   // Array column, in cycles from the array's input ports. Every chain takes one register per group,
   // so group g sees a beat or step after the input stage and g + 1 group stages, and its results
   // join the chain as the results of group g - 1 pass it. A drain request runs out to the last
-  // group with the steps and its word comes back through every group.
+  // group with the steps, and each group reads a cycle after the request reaches it, so group g
+  // reads after ARRAY_IN_LAT + 2 ARRAY_GROUPS - g cycles and the word leaves one cycle after group 0.
   localparam int ARRAY_GROUP_ROWS = 4;  // rows of one group
   localparam int ARRAY_GROUPS = K_MAX / ARRAY_GROUP_ROWS;
   localparam int ARRAY_GROUP_W = $clog2(ARRAY_GROUPS);
@@ -74,11 +75,11 @@ package lm_pkg;
   localparam int ARRAY_OUT_LAT = 1;  // output stage behind the last group
   localparam int ARRAY_BLD_LAT = 4;  // group stage of a step to its accumulator write, inclusive
   localparam int ARRAY_FILT_LAT = ARRAY_IN_LAT + ARRAY_GROUPS + ARRAY_ROW_LAT + ARRAY_OUT_LAT;
-  localparam int ARRAY_DRAIN_LAT = ARRAY_IN_LAT + 2 * ARRAY_GROUPS;
+  localparam int ARRAY_DRAIN_LAT = ARRAY_IN_LAT + 2 * ARRAY_GROUPS + 1;
   // Last build step to its first drain request, and last drain request to the next pass pair's
   // first step, both at the array input and bound by the last and the first group
-  localparam int ARRAY_DRAIN_OFFSET = ARRAY_BLD_LAT;
-  localparam int ARRAY_BUILD_GAP = 2 * ARRAY_GROUPS - 1 - ARRAY_BLD_LAT;
+  localparam int ARRAY_DRAIN_OFFSET = ARRAY_BLD_LAT - 1;
+  localparam int ARRAY_BUILD_GAP = 2 * ARRAY_GROUPS - ARRAY_BLD_LAT;
   // Swap at the array input to o_swap_done (S). The chain keeps loads behind their swap, and S is
   // kept at 4 so that a visit bound by its load stays at 37 + S cycles.
   localparam int ARRAY_SWAP_DONE_LAT = 4;

@@ -936,7 +936,8 @@ module tb_lm_array;
           bstate = B_DRAIN;
           drain_count = 0;
           drain_mode_now = chance(50);
-          drain_start = int'(draw() % ROWS);
+          // Each run of drains starts in the next group, so that every group has an earliest drain
+          drain_start = (drain_start + GROUP_ROWS + 1) % ROWS;
           drain_total = chance(30) ? 2 * ROWS : ROWS;
           if (drain_total == 2 * ROWS) drain_orders[drain_mode_now]++;
         end else begin

@@ -931,8 +931,8 @@ module tb_lm_wbuild;
     end
   end
 
-  // Grant generator and array stand-in: a step takes effect ARRAY_BLD_LAT cycles after it is
-  // driven, and a drain sees the accumulators of its own cycle
+  // Grant generator and array stand-in: a drain request sees a step ARRAY_DRAIN_OFFSET cycles after
+  // the step is driven, and the accumulators of its own cycle
   typedef struct {
     int due;
     bit first;
@@ -1057,7 +1057,7 @@ module tb_lm_wbuild;
       if (bld_valid) begin
         step_t st;
         check_step(window_pass, cycle - window_start);
-        st.due   = cycle + ARRAY_BLD_LAT;
+        st.due   = cycle + ARRAY_DRAIN_OFFSET;
         st.first = bld_first;
         st.high  = bld_high;
         st.conj  = bld_conj;
