@@ -471,12 +471,13 @@ wrong sum in the plan's text.
        chain out to the last group, 6 bits per hop, and comes back on the
        drain chain, into which every group ORs its own lanes, so every
        group's lanes leave the first group, beside ``lm_wbuild``, after
-       ``ARRAY_DRAIN_LAT`` (9). Because the request follows the steps out,
-       the drain offset stays at ``ARRAY_BLD_LAT`` (4) and the cost moves
-       into the drain latency and ``ARRAY_BUILD_GAP`` (3), the cycles by
-       which the next pass pair trails the last drain. Both are package
-       constants, and every group asserts that no drain reads a row that
-       a build step is still writing. Only the results reach the far end.
+       ``ARRAY_DRAIN_LAT`` (10). Because the request follows the steps
+       out, the drain offset does not grow (``ARRAY_DRAIN_OFFSET``, 3)
+       and the cost moves into the drain latency and ``ARRAY_BUILD_GAP``
+       (4), the cycles by which the next pass pair trails the last drain.
+       Both are package constants, and every group asserts that no drain
+       reads a row that a build step is still writing. Only the results
+       reach the far end.
      - array_tight (every group drained at the earliest cycle in both
        modes, next pass pair at the build gap, results and drains of
        every group in the same cycle), the planted faults of the Unit

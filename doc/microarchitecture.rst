@@ -660,13 +660,17 @@ accumulators out of a group.
 
 Drain requests go the other way round. A request passes the input stage
 and rides the forward chain out to group 3, 6 bits per hop, where
-``lm_array`` turns it into the drain chain. Each group reads its
-accumulators as the request passes back, ORs the lanes of its own rows
-into the drain word (a row in mode 0, columns ``2 index`` and ``2 index +
-1`` of every row in mode 1), and registers word and request for the
-group before. Every lane of a drain word comes from exactly one group,
-and the word leaves group 0 beside ``lm_wbuild``. The far end of the
-column thus takes only the results, and no bundle runs past a group.
+``lm_array`` turns it into the drain chain. Each group registers the
+request as it passes back and reads its accumulators in the next cycle,
+because the lane select is the longest path of a group and must start
+from a flop. It ORs the lanes of its own rows (a row in mode 0, columns
+``2 index`` and ``2 index + 1`` of every row in mode 1) into the word of
+the group after, which arrives in that cycle, one cycle behind its
+request, and registers the word for the group before. Every lane of a
+drain word comes from exactly one group, and the word leaves group 0
+beside ``lm_wbuild``, where a register puts the valid back beside it. The
+far end of the column thus takes only the results, and no bundle runs
+past a group.
 
 =======================  =====  ============================================
 Constant                 Value  Depth
@@ -675,11 +679,12 @@ Constant                 Value  Depth
                                 stages, the chain registers of groups g to
                                 3 and the output stage: 1 + 4 + 7 + 1 + 1
                                 for every g
-``ARRAY_DRAIN_LAT``      9      input stage, 4 hops out and 4 hops back
+``ARRAY_DRAIN_LAT``      10     input stage, 4 hops out, 4 hops back and the
+                                word's lag behind its request
 ``ARRAY_BLD_LAT``        4      a step's group stage to its accumulator
                                 write, both counted
-``ARRAY_DRAIN_OFFSET``   4      last build step to the first drain request
-``ARRAY_BUILD_GAP``      3      last drain request to the next pass pair's
+``ARRAY_DRAIN_OFFSET``   3      last build step to the first drain request
+``ARRAY_BUILD_GAP``      4      last drain request to the next pass pair's
                                 first step
 ``ARRAY_SWAP_DONE_LAT``  4      swap beat to ``o_swap_done`` (S)
 =======================  =====  ============================================
@@ -687,22 +692,23 @@ Constant                 Value  Depth
 All cycles are counted at the array input. A step that enters in cycle s
 is in group g's stage in cycle s + 2 + g, and its accumulator write can
 be read from cycle s + 6 + g. A drain request that enters in cycle r
-reaches group 3 in cycle r + 5, and group g reads in cycle r + 8 - g. A
-drain therefore reads after the last step when r - s >= 2g - 2, which is
-tightest at group 3, r - s >= 4. Because the request follows the steps
-out along the same chain, the last group is bound exactly as one group
-alone would be, and the other groups read later, group 0 six cycles
-later. The price is paid in the drain latency and in the build gap. The
-next pass pair's first step writes at the end of cycle s' + 5 + g, and
-it loads rather than adds, so group g must have read by then: s' - r >=
-3 - 2g, which is tightest at group 0, s' - r >= 3.
+reaches group 3 in cycle r + 5, and group g reads in cycle r + 9 - g. A
+drain therefore reads after the last step when r - s >= 2g - 3, which is
+tightest at group 3, r - s >= 3. Because the request follows the steps
+out along the same chain, the last group is bound as one group alone
+would be, and the other groups read with cycles to spare, group 0 with
+six. The
+price is paid in the drain latency and in the build gap. The next pass
+pair's first step writes at the end of cycle s' + 5 + g, and it loads
+rather than adds, so group g must have read by then: s' - r >= 4 - 2g,
+which is tightest at group 0, s' - r >= 4.
 
 For example, a K = 16 pass pair whose steps enter in cycles 100 to 131
-may send its first drain request in cycle 135. Group 3 holds the last
-step in cycle 136 and has written it by cycle 140, in which the request
-reaches it. With one request per cycle the last one enters in 150, group
-0 reads it in 158 and its word leaves in 159. The next pass pair may
-enter from cycle 153, and its first step reaches group 0 in 155 and
+may send its first drain request in cycle 134. Group 3 holds the last
+step in cycle 136 and has written it by cycle 140, in which it reads for
+that request. With one request per cycle the last one enters in 149,
+group 0 reads it in 158 and its word leaves in 159. The next pass pair
+may enter from cycle 153, and its first step reaches group 0 in 155 and
 writes at the end of 158, after group 0 has read.
 
 ``lm_wbuild_build`` sends the first drain exactly ``ARRAY_DRAIN_OFFSET``

@@ -183,8 +183,8 @@ test bugs applied to copies of the RTL, each built and run alone:
 ==========================================  ============  ======================================
 Fault                                       Test          Result
 ==========================================  ============  ======================================
-group 2 puts its drain lanes into the       array_tight,  fails, ``a_drain_lane_free`` in the
-chain one cycle late                        array_random  groups before it
+group 2 puts its drain lanes into the       array_tight,  fails, ``a_drain_lane_free`` in
+chain one cycle late                        array_random  group 0
 the same, with every assertion of the       array_tight,  fails, a mode 1 drain word with zeros
 array turned off in the testbench           array_random  in lane 8, group 2's first lane
 group 3 takes the drain request from        array_tight   fails, ``a_drain_after_build`` in
@@ -193,7 +193,7 @@ the same                                    array_random  fails, a drain word on
 group 2 takes its load words from           array_order   fails, ``a_load_after_reads`` in groups
 group 0, one cycle ahead of its beats                     2 and 3, then an uplink gain
 the same                                    array_random  passes, its loads trail their swaps
-                                                          by 6 cycles or more
+                                                          by 5 cycles or more
 ``o_swap_done`` one cycle late              all four      fails, a pulse missing in its cycle
 ==========================================  ============  ======================================
 
@@ -1777,7 +1777,7 @@ Uplink gains in the array      Loads carry their layer gains down the array
                                its swap for ``a_load_after_reads`` to see a
                                load that overtakes a beat by one cycle. In
                                the other tests and at the top, loads trail
-                               their swap by 6 cycles or more, so such a
+                               their swap by 5 cycles or more, so such a
                                fault passes there (see the planted faults
                                under Unit tests).
 Layout                         ``lm_seq``, ``lm_dma``, ``lm_regs_jobq``,
