@@ -411,11 +411,23 @@ module lm_array_group
   else $error("lm_array_group %0d: load into set %0d before the beats that read it", group_r,
               load_set_r);
 
+  // The drain words have no reset, so the chain may hold a word cut off by a short reset until
+  // it has run out through group 0
+  logic [ARRAY_GROUPS:0] out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= '0;
+    end else begin
+      out_of_reset_r <= {out_of_reset_r[ARRAY_GROUPS-1:0], 1'b1};
+    end
+  end
+
   // Each lane of a drain word comes from exactly one group, and the chain is clear between drains
   for (genvar n = 0; n < LANES; n++) begin : g_lane
     a_drain_lane_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        own_mask[n] || !drain_valid_r |-> i_drain_data[n] == '0)
+        own_mask[n] || !drain_valid_r && out_of_reset_r[ARRAY_GROUPS] |-> i_drain_data[n] == '0)
     else $error("lm_array_group %0d: drain lane %0d taken before this group or without a drain",
                 group_r, n);
   end
