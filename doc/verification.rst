@@ -183,10 +183,12 @@ test bugs applied to copies of the RTL, each built and run alone:
 ==========================================  ============  ======================================
 Fault                                       Test          Result
 ==========================================  ============  ======================================
-group 2 puts its drain lanes into the       array_tight,  fails, ``a_drain_lane_free`` in
-chain one cycle late                        array_random  group 0
-the same, with every assertion of the       array_tight,  fails, a mode 1 drain word with zeros
-array turned off in the testbench           array_random  in lane 8, group 2's first lane
+group 2 puts its drain lanes into the       array_tight   fails, a mode 1 drain word with zeros
+chain one cycle late                                      in lane 8, group 2's first lane
+the same                                    array_random  fails, ``a_drain_lane_free`` in
+                                                          group 1
+the same, with every assertion of the       array_random  fails, a mode 1 drain word with zeros
+array turned off in the testbench                         in lane 8
 group 3 takes the drain request from        array_tight   fails, ``a_drain_after_build`` in
 group 2, one cycle early                                  group 3 at an earliest drain
 the same                                    array_random  fails, a drain word one cycle early
