@@ -117,7 +117,7 @@ array_tight            pass pairs exactly ``ARRAY_BUILD_GAP`` after the last
                        and drains exactly ``ARRAY_DRAIN_OFFSET`` after the
                        last step in both drain modes and beside beats;
                        fails unless every group was drained at that
-                       earliest cycle in both modes
+                       earliest cycle beside a beat in both modes
 array_order            word 0 of a load in the cycle of its swap and the
                        load at full rate, which the column keeps in order
                        although ``lm_wstore`` waits for ``o_swap_done``; the

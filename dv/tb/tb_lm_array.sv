@@ -214,6 +214,7 @@ module tb_lm_array;
   int overlapped_drains;
   int earliest_drains[2];
   int earliest_group_drains[2][GROUPS];
+  int earliest_group_beside[2][GROUPS];
   int res_group_checks[GROUPS];
   int drain_group_checks[2][GROUPS];
   int earliest_beside_beat[2];
@@ -700,7 +701,10 @@ module tb_lm_array;
       earliest_drains[mode]++;
       if (overlapped) earliest_beside_beat[mode]++;
       for (int g = 0; g < GROUPS; g++) begin
-        if (mode || index / GROUP_ROWS == g) earliest_group_drains[mode][g]++;
+        if (mode || index / GROUP_ROWS == g) begin
+          earliest_group_drains[mode][g]++;
+          if (overlapped) earliest_group_beside[mode][g]++;
+        end
       end
     end
     drain_first = 1'b0;
@@ -998,10 +1002,11 @@ module tb_lm_array;
     $display("earliest drains beside a beat %0d and %0d, two-mode drains from mode 0 %0d and 1 %0d",
              earliest_beside_beat[0], earliest_beside_beat[1], drain_orders[0], drain_orders[1]);
     for (int g = 0; g < GROUPS; g++) begin
-      $display("group %0d: results %0d after %0d cycles, drains %0d and %0d after %0d cycles, %0d and %0d of them at the earliest cycle",
+      $display("group %0d: results %0d after %0d cycles, drains %0d and %0d after %0d cycles, %0d and %0d of them at the earliest cycle, %0d and %0d beside a beat",
                g, res_group_checks[g], ARRAY_FILT_LAT, drain_group_checks[0][g],
                drain_group_checks[1][g], ARRAY_DRAIN_LAT, earliest_group_drains[0][g],
-               earliest_group_drains[1][g]);
+               earliest_group_drains[1][g], earliest_group_beside[0][g],
+               earliest_group_beside[1][g]);
     end
     $display("loads with word 0 in the cycle of their swap %0d", same_cycle_loads);
     $display("model comparisons %0d", model_checks);
@@ -1019,7 +1024,7 @@ module tb_lm_array;
           || drain_group_checks[1][g] == 0) begin
         $fatal(1, "traffic missed a case: group %0d", g);
       end
-      if (tight && (earliest_group_drains[0][g] == 0 || earliest_group_drains[1][g] == 0)) begin
+      if (tight && (earliest_group_beside[0][g] == 0 || earliest_group_beside[1][g] == 0)) begin
         $fatal(1, "traffic missed a case: earliest drains of group %0d", g);
       end
     end
