@@ -42,6 +42,27 @@ foreach bterm [$block getBTerms] {
 # A pair is keyed by the input bit. Every bus is spread over the whole edge, so that bit b of a
 # W-bit bus stands near b / W of the way along. Lane l of the operands, loads, results and drain
 # words then enters and leaves the block at about the same place.
+# A bus that the block shifts by whole places (LM_CHAIN_PLACES names it with its number of places)
+# is interleaved instead: bit o of every place stands together, so place p + n of the input is
+# next to place p of the output.
+set places [dict create]
+if { [info exists ::env(LM_CHAIN_PLACES)] } {
+  foreach entry $::env(LM_CHAIN_PLACES) {
+    lassign [split $entry :] port count
+    if { ![info exists width($port)] || $count < 1 || $width($port) % $count != 0 } {
+      error "column_pins: cannot split $port into $count places"
+    }
+    dict set places $port $count
+  }
+}
+
+proc column_key { bit width count } {
+  set size [expr { $width / $count }]
+  set place [expr { $bit / $size }]
+  set offset [expr { $bit % $size }]
+  return [expr { ($offset + ($place + 0.5) / $count) / $size }]
+}
+
 set pairs {}
 set loose {}
 foreach entry $bits {
@@ -62,7 +83,8 @@ foreach entry $bits {
   }
   set drain [string match {i_drain_*} $port]
   set paired(o_$rest) 1
-  lappend pairs [list [expr { ($bit + 0.5) / $width($port) }] $name o_$rest $drain]
+  set count [expr { [dict exists $places $port] ? [dict get $places $port] : $width($port) }]
+  lappend pairs [list [column_key $bit $width($port) $count] $name o_$rest $drain]
 }
 foreach entry $bits {
   set name [lindex $entry 0]

@@ -1,15 +1,15 @@
 # MAC array, laid out with its four groups as blocks (make pnr PNR_BLOCKS=lm_array_group)
 
 # Die
-# A group is 604.8 um by 302.4 um, and the four stand in one column 1,209.6 um high. Below them a
+# A group is 864 um by 388.8 um, and the four stand in one column 1,555.2 um high. Below them a
 # 69.12 um channel holds the input stage and above them a 51.84 um one the output stage. The left
 # channel (17.28 um) takes the clock, the reset and the group ties, and the right one keeps the
 # groups 8.64 um off the die edge.
 export LM_ARRAY_LEFT = 17.28
 export LM_ARRAY_BOTTOM = 69.12
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 630.72 1330.56
-export CORE_AREA = 2.16 2.16 628.56 1328.40
+export DIE_AREA = 0 0 889.92 1676.16
+export CORE_AREA = 2.16 2.16 887.76 1674.0
 
 # Groups and supply
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/array_place.tcl
