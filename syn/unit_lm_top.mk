@@ -1,12 +1,13 @@
-# Whole top, laid out with its units as hard blocks
+# Whole top, laid out with its units and the array as hard blocks
 
 # Die
-# The blocks take about 3 mm2. Channels are 30 um between units, 60 um outside the two columns of
-# array rows and 250 um between them, and every block keeps 20 um from the die edge. The die is
-# as wide as the store and the two columns with their channels.
+# The blocks take about 3.6 mm2. The array column stands on the weight build, with the store to
+# their left, the ingress beside the column's input end and the egress above its output end. The
+# job control and the weight path stand in one row above the store. Channels are 30 um between
+# blocks, and every block keeps 20 um from the die edge.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2251.44 1920.24
-export CORE_AREA = 2.16 2.16 2249.28 1918.08
+export DIE_AREA = 0 0 2388.096 2643.84
+export CORE_AREA = 2.16 2.16 2385.936 2641.68
 
 # Blocks and supply
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/top_place.tcl
@@ -16,20 +17,15 @@ export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
 # Placement
-# On a trial of this floorplan each timing-driven pass of global placement buffered the wires
-# between blocks anew and took 3 to 5 minutes, and the routability pass stalled as long. The
+# On a trial of the earlier floorplan each timing-driven pass of global placement buffered the
+# wires between blocks anew and took 3 to 5 minutes, and the routability pass stalled as long. The
 # cells of the top are placed for wire length alone and repaired after placement.
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
-# The gather cells of the array packed against the row edges at the default density, and the
-# vertical wires beside them asked for four times the tracks there, so the top's cells are spread
-# thinner.
-export PLACE_DENSITY = 0.35
-
 # Routing
-# Signals cross a block on M7 to M9 where it routes up to M6, and on M8 and M9 where it also
-# routes on M7. The pins of the top take M4 to M7 at the die edge.
+# Signals cross a unit on M7 to M9, where it routes up to M6, and the array on M8 and M9, where it
+# also routes on M7. The pins of the top take M4 to M7 at the die edge.
 export MAX_ROUTING_LAYER = M9
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
