@@ -19,10 +19,11 @@ export MACRO_PLACE_HALO = 2 2
 # cells empty like those of the RAM macros
 export GDS_ALLOW_EMPTY = fake.*|lm_array_group
 
-# Operands, loads, build steps, drain requests, drain words and the swap pulse to the store use
-# the bottom edge, which faces the ingress, the store and the weight build. Results leave on the
-# top edge, towards the egress.
-export LM_PIN_EDGES = top:o_res_* bottom:*
+# Pins face the partners on the top's floorplan: the load words and the swap pulse the store on
+# the left, the filter beats the ingress on the right, the results the egress above, and the build
+# steps, drain requests and drain words the weight build below. The input stage sits at the lower
+# end, so the side pins gather there.
+export LM_PIN_EDGES = left:i_wload_*,o_swap_done right:i_filt_* top:o_res_* bottom:*
 
 # The array routes over its groups on M7, above the M6 that the groups use
 export MAX_ROUTING_LAYER = M7
