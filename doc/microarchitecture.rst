@@ -851,9 +851,8 @@ to a filling bank and loads only from a reading bank.
 Bundles between units
 ---------------------
 
-Every unit but ``lm_array`` is a block of the top's floorplan, and so is
-each of the array's four groups. Every bundle below leaves a flop in its source
-unit. ``lm_top`` holds wires, the reset gate of the port handshakes, and
+Every unit, ``lm_array`` included, is a block of the top's floorplan.
+Every bundle below leaves a flop in its source unit. ``lm_top`` holds wires, the reset gate of the port handshakes, and
 register stages with no logic on the narrow bundles that run more than
 about 1 mm and whose loops allow a delay. The Top column counts those
 stages, where there are any. The Sink column counts the registers that the
@@ -863,23 +862,22 @@ a mask, where that is not 0. Every ``lm_sfu`` sits inside ``lm_chol`` or
 bundle is listed with it. Widths are the ``$bits`` of the package types
 and of the port declarations.
 
-The top's floorplan (``syn/top_place.tcl``) has two bands. The bottom
-band holds ``lm_wstore`` in the lower left, about 1.2 mm a side, and
-beside it the array's groups in two columns: groups 0 and 1 (rows 0 to 7)
-on the left and groups 2 and 3 (rows 8 to 15) mirrored on the right.
-``lm_array`` is not a block of its own at the top. Its groups are, and
-its input, half, gather and output stages are cells of the top in the
-channels around them. Both columns turn their operand pins to the outer
-channels, where the half stages sit, and their result and drain pins to
-the middle channel, where the gather and the output stage sit. The
-top band holds, from the left, ``lm_dma`` with ``lm_regs_jobq`` above it,
-``lm_seq``, ``lm_gram``, ``lm_chol``, ``lm_wbuild`` over the middle of the
-array, ``lm_egress`` over the middle channel and the right column, and
-``lm_ingress`` beside it over the right column at the die edge.
-Each unit puts the pins of a partner on the edge that faces it, as
-``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk`` sets them. The Floorplan
-column says whether the two ends are neighbours, and which blocks stand
-between them where they are not.
+The top's floorplan (``syn/top_place.tcl``) is built around the array
+column. ``lm_wstore`` stands in the lower left, about 1.2 mm a side.
+``lm_array`` (about 0.9 mm wide and 1.7 mm high) stands to its right with
+its input end down, on top of ``lm_wbuild``, which is centred below it.
+``lm_ingress`` stands beside the input stage on the right and
+``lm_egress`` above the output end. The store's right edge faces the
+array's left edge along the input stage, so every wide bundle of the
+array crosses one channel. The job control and the weight path stand in
+one row above the store, from the left ``lm_dma`` with ``lm_regs_jobq``
+above it, ``lm_seq``, ``lm_gram`` and ``lm_chol``. Each unit puts the
+pins of a partner on the edge that faces it, as ``LM_PIN_EDGES`` in
+``syn/unit_<unit>.mk`` sets them. The Floorplan column says whether the
+two ends are neighbours, and otherwise gives the gap between the two
+blocks' nearest edges on this floorplan, measured with the abstract
+sizes of the last layouts. A bundle also runs along the edges to its
+pins, so its wires are longer than the gap.
 
 Job table and job events:
 
@@ -892,39 +890,37 @@ head view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75            
                         and back
 next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75               neighbours
                         and back
-ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75               across the top band
+ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75               2.6 mm
                         and back
-egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75               across the top band
+egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75               2.3 mm
                         and back
 retire                  ``lm_regs_jobq``  ``lm_seq``           6                   neighbours
 cancel                  ``lm_regs_jobq``  ``lm_seq``,          32                  ``lm_seq`` and ``lm_gram``
-                                          ``lm_gram``,                             neighbours, ``lm_chol`` across
-                                          ``lm_chol``,                             ``lm_gram``, ``lm_wbuild``
-                                          ``lm_wbuild``,                           across ``lm_gram`` and
-                                          ``lm_ingress``                           ``lm_chol``, ``lm_ingress``
-                                                                                   across the top band
-drop                    ``lm_regs_jobq``  ``lm_ingress``       32                  across the top band
+                                          ``lm_gram``,                             neighbours, ``lm_chol``
+                                          ``lm_chol``,                             0.5 mm, ``lm_wbuild`` 2.1 mm,
+                                          ``lm_wbuild``,                           ``lm_ingress`` 2.6 mm
+                                          ``lm_ingress``
+drop                    ``lm_regs_jobq``  ``lm_ingress``       32                  2.6 mm
 status event            each of           ``lm_regs_jobq``     23                  ``lm_gram`` neighbours,
-                        ``lm_gram``,                                  0            ``lm_chol`` across ``lm_gram``,
-                        ``lm_chol``,                                  0            ``lm_wbuild`` across
-                        ``lm_wbuild``,                                1            ``lm_gram`` and ``lm_chol``,
-                        ``lm_ingress``,                               2            ingress and egress across
-                        ``lm_egress``                                 2            the top band
-weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6            1      across ``lm_gram`` and
-                                                                                   ``lm_chol``
-stream done             ``lm_egress``     ``lm_regs_jobq``     6            2      across the top band
+                        ``lm_gram``,                                  0            ``lm_chol`` 0.5 mm,
+                        ``lm_chol``,                                  0            ``lm_wbuild`` 2.1 mm,
+                        ``lm_wbuild``,                                1            ``lm_ingress`` 2.6 mm,
+                        ``lm_ingress``,                               2            ``lm_egress`` 2.3 mm
+                        ``lm_egress``                                 2
+weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6            1      2.1 mm
+stream done             ``lm_egress``     ``lm_regs_jobq``     6            2      2.3 mm
 short stream            ``lm_seq``        ``lm_regs_jobq``     6                   neighbours
-time block full         ``lm_wstore``     ``lm_regs_jobq``     10           1      across ``lm_dma`` and
-                                                                                   ``lm_seq``
-RE activity             ``lm_ingress``    ``lm_regs_jobq``     6      1     2      across the top band
-result activity         ``lm_egress``     ``lm_regs_jobq``     6      1     2      across the top band
-block activity          ``lm_wbuild``     ``lm_regs_jobq``     6      1     1      across ``lm_gram`` and
-                                                                                   ``lm_chol``
+time block full         ``lm_wstore``     ``lm_regs_jobq``     10           1      across ``lm_dma``, from the
+                                                                                   store's pins along its 1.2 mm
+                                                                                   top edge
+RE activity             ``lm_ingress``    ``lm_regs_jobq``     6      1     2      2.6 mm
+result activity         ``lm_egress``     ``lm_regs_jobq``     6      1     2      2.3 mm
+block activity          ``lm_wbuild``     ``lm_regs_jobq``     6      1     1      2.1 mm
 matrix activity         ``lm_gram``,      ``lm_regs_jobq``     8      1            ``lm_gram`` neighbours,
-                        ``lm_chol``                                                ``lm_chol`` across ``lm_gram``
-counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        2, 0,  ``lm_chol`` across
-                        ``lm_chol``,                           22           2      ``lm_gram``, ingress and
-                        ``lm_egress``                                              egress across the top band
+                        ``lm_chol``                                                ``lm_chol`` 0.5 mm
+counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        2, 0,  ``lm_chol`` 0.5 mm,
+                        ``lm_chol``,                           22           2      ``lm_ingress`` 2.6 mm,
+                        ``lm_egress``                                              ``lm_egress`` 2.3 mm
 descriptor request      ``lm_regs_jobq``  ``lm_dma``           46                  neighbours
 descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264                 neighbours
 completion write        ``lm_regs_jobq``  ``lm_dma``           297                 neighbours
@@ -940,27 +936,23 @@ H request               ``lm_seq``        ``lm_dma``           58               
 H beats                 ``lm_dma``        ``lm_gram``          270    1            across ``lm_seq``
 block token             ``lm_seq``        ``lm_gram``          186    1            neighbours
 matrix                  ``lm_gram``       ``lm_chol``          252    1            neighbours
-inverse                 ``lm_chol``       ``lm_wbuild``        252                 neighbours
-H store read            ``lm_wbuild``     ``lm_gram``          10                  across ``lm_chol``
-H store data            ``lm_gram``       ``lm_wbuild``        1,024               across ``lm_chol``
-build request           ``lm_wbuild``     ``lm_seq``           7                   across ``lm_gram`` and
-                                                                                   ``lm_chol``
-build grant             ``lm_seq``        ``lm_wbuild``        1                   across ``lm_gram`` and
-                                                                                   ``lm_chol``
-slot release            ``lm_wbuild``     ``lm_seq``           5                   across ``lm_gram`` and
-                                                                                   ``lm_chol``
-block done              ``lm_wbuild``     ``lm_seq``           186                 across ``lm_gram`` and
-                                                                                   ``lm_chol``
+inverse                 ``lm_chol``       ``lm_wbuild``        252                 1.1 mm
+H store read            ``lm_wbuild``     ``lm_gram``          10                  1.5 mm, across ``lm_chol``
+H store data            ``lm_gram``       ``lm_wbuild``        1,024               1.5 mm, across ``lm_chol``
+build request           ``lm_wbuild``     ``lm_seq``           7                   1.9 mm
+build grant             ``lm_seq``        ``lm_wbuild``        1                   1.9 mm
+slot release            ``lm_wbuild``     ``lm_seq``           5                   1.9 mm
+block done              ``lm_wbuild``     ``lm_seq``           186                 1.9 mm
 build steps             ``lm_wbuild``     ``lm_array``         1,540  2            neighbours
 drain request           ``lm_wbuild``     ``lm_array``         6      5            neighbours
 drain words             ``lm_array``      ``lm_wbuild``        2,561  1            neighbours
-weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1            diagonal neighbours, the
-                                                                                   store's pins spread over
-                                                                                   its 1.2 mm top edge
-record writes           ``lm_wbuild``     ``lm_dma``           1,070               across ``lm_seq``,
-                                                                                   ``lm_gram`` and ``lm_chol``
-record response         ``lm_dma``        ``lm_wbuild``        7            1      across ``lm_seq``,
-                                                                                   ``lm_gram`` and ``lm_chol``
+weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1            0.2 mm, round the store's
+                                                                                   upper right corner to its pins
+                                                                                   along its 1.2 mm top edge
+record writes           ``lm_wbuild``     ``lm_dma``           1,070               2.0 mm, across ``lm_gram`` and
+                                                                                   ``lm_chol``
+record response         ``lm_dma``        ``lm_wbuild``        7            1      2.0 mm, across ``lm_gram`` and
+                                                                                   ``lm_chol``
 ======================  ================  ===================  =====  ====  =====  ==============================
 
 Weight store and stream path:
@@ -973,16 +965,15 @@ bank commands           ``lm_seq``        ``lm_wstore``        24               
 load status             ``lm_wstore``     ``lm_seq``           3                   neighbours
 load words              ``lm_wstore``     ``lm_array``         1,063  2            neighbours
 swap done               ``lm_array``      ``lm_wstore``        1                   neighbours
-beat tags               ``lm_ingress``    ``lm_seq``           30                  across the top band
-FIFO level              ``lm_ingress``    ``lm_seq``           8                   across the top band
-issues                  ``lm_seq``        ``lm_ingress``       9                   across the top band
+beat tags               ``lm_ingress``    ``lm_seq``           30                  2.5 mm
+FIFO level              ``lm_ingress``    ``lm_seq``           8                   2.5 mm
+issues                  ``lm_seq``        ``lm_ingress``       9                   2.5 mm
 filter beats            ``lm_ingress``    ``lm_array``         1,056  2            neighbours
 results                 ``lm_array``      ``lm_egress``        3,102  1            neighbours
-egress credit           ``lm_egress``     ``lm_seq``           1            2      across the top band
+egress credit           ``lm_egress``     ``lm_seq``           1            2      2.4 mm
 ======================  ================  ===================  =====  ====  =====  ==============================
 
-"Across the top band" means that ``lm_gram``, ``lm_chol`` and
-``lm_wbuild`` stand between the two ends. The bank commands are
+The bank commands are
 ``rd_open`` (2 bits), the load request with its swap count (14),
 ``rd_close`` (2) and ``free_job`` (6). In the weight writes only the data
 are registered at the sink, because the store decides on ``i_wr_valid``
@@ -1013,17 +1004,17 @@ The bundles of more than 1,000 bits meet these edges:
 ================  =====  ===================================  ===================================
 Bundle            Bits   Leaves                               Arrives at
 ================  =====  ===================================  ===================================
-build steps       1,540  bottom edge of ``lm_wbuild``         the input stage at the column's
-                                                              input end
-drain words       2,561  group 0 at the column's input end    bottom edge of ``lm_wbuild``
-load words        1,063  edge of ``lm_wstore`` facing the     the input stage at the column's
-                         array                                input end
-filter beats      1,056  bottom edge of ``lm_ingress``        the input stage at the column's
-                                                              input end
-results           3,102  output stage at the column's         bottom edge of ``lm_egress``
-                         output end
+build steps       1,540  top edge of ``lm_wbuild``            bottom edge of the array, its
+                                                              input stage
+drain words       2,561  group 0 at the column's input end    top edge of ``lm_wbuild``
+load words        1,063  right edge of ``lm_wstore``          left edge of the array beside its
+                                                              input stage
+filter beats      1,056  left edge of ``lm_ingress``          right edge of the array beside its
+                                                              input stage
+results           3,102  top edge of the array, at its        bottom edge of ``lm_egress``
+                         output stage
 H store data      1,024  right edge of ``lm_gram``            left edge of ``lm_wbuild``
-weight writes     1,049  left edge of ``lm_wbuild``, low end  top edge of ``lm_wstore``, right end
+weight writes     1,049  left edge of ``lm_wbuild``           top edge of ``lm_wstore``
 record writes     1,070  left edge of ``lm_wbuild``           right edge of ``lm_dma``
 group chain       5,460  output edge of a group, or the       input edge of the next group, or
                          input stage                          the output stage
@@ -1032,10 +1023,16 @@ drain chain       2,566  input edge of a group                output edge of the
 
 Every input of the array passes the input stage at the column's input
 end, and only the results reach its output end. Three wide bundles do
-not join neighbours: the H store data pass ``lm_chol``, the weight writes
-leave ``lm_wbuild`` about 1 mm from the store's write pins, which spread
-along its whole top edge, and the record writes pass ``lm_seq``,
-``lm_gram`` and ``lm_chol``.
+not join neighbours: the H store data run about 1.5 mm from ``lm_gram``
+past ``lm_chol`` and down to ``lm_wbuild``, the weight writes leave
+``lm_wbuild`` beside the store's right edge for its write pins, which
+spread along its whole top edge, and the record writes run about 2 mm
+past ``lm_gram`` and ``lm_chol`` to ``lm_dma``. On this floorplan the
+narrow bundles between the job row and the units at the array (the
+views, events and activity of ``lm_ingress``, ``lm_egress`` and
+``lm_wbuild``, the beat tags and issues, the build handshake and the
+egress credits) run 1.9 to 2.6 mm, longer than the register stages in
+the package were sized for.
 
 The watchdog counts four kinds of activity: an RE taken in by
 ``lm_ingress``, a result sent by ``lm_egress``, a block leaving
