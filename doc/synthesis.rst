@@ -683,143 +683,141 @@ parent needs the same ``PNR_BLOCKS`` as its layout.
 Array row and array
 ~~~~~~~~~~~~~~~~~~~
 
-The array is laid out in two levels. ``lm_array_group`` (four rows, their
-group stage and the drain select) is laid out flat as a block, and
-``lm_array`` places four copies of its abstract and lays out only its own
-stages between them. One layout serves all four groups, because a group
-takes its place in the column on the port ``i_group``, which ``lm_array``
-ties, and has no parameter.
+The array is laid out in two levels. ``lm_array_group`` (four rows and
+the group's chain registers) is laid out flat as a block, and
+``lm_array`` places four copies of its abstract in one column and lays
+out only its input and output stages. One layout serves all four groups,
+because a group takes its place in the column on the port ``i_group``,
+which ``lm_array`` ties, and has no parameter.
+
+Every group takes what its rows need from the group before it and passes
+a registered copy to the next (section Bundles between units of the
+microarchitecture). Its pins are placed for that chain by
+``syn/column_pins.tcl``, which runs once the supply grid is in. Each
+forward pair ``i_<name>`` and ``o_<name>`` takes one M5 track, the input
+on the bottom edge and the output straight above it on the top edge, and
+each drain pair ``i_drain_<name>`` and ``o_drain_<name>`` takes one track
+the other way round. When two groups abut, every output pin of the lower
+group touches the input pin of the upper one, so ``lm_array`` needs no
+wire between them and nothing runs past a group. A bus is spread over the
+whole edge, bit ``b`` of a ``W``-bit bus about ``b / W`` of the way
+along, so that lane ``l`` of the operands, loads and drain words enters
+and leaves at about the same place. The result chain, its exponents and
+the row operands move on by four places at every group, so they are
+interleaved by place instead (``LM_CHAIN_PLACES``), which puts input
+place ``p + 4`` beside output place ``p``. Tracks under the group's own
+M5 straps are left out. The clock, the reset and ``i_group`` go to the
+left edge. The script stops if a pair has no partner of the same width or
+if the two pins of a pair do not line up. The group has 8,023 pairs
+(5,457 forward and 2,566 on the drain chain).
 
 The group routes on M2 to M6 and keeps its pins and supply straps there,
-like every unit (``syn/unit_lm_array_group.mk``), so ``lm_array`` and
-the top cross it on M7 and above. Its operands, controls, loads and
-drain requests (2,217 pins) enter on the left edge, and its results and
-drain word (3,264 pins) leave on the right. The core is twice as high as
-wide, about four rows stacked, at the default utilization of 40 %, and
-global placement is not timing driven.
+like every unit, so ``lm_array`` and the top cross it on M7 and above.
+Both sides of its die are whole steps of the parent's placement grid
+(``syn/unit_lm_array_group.mk``), so the groups can abut with no gap and
+still keep the rows and tracks of the parent.
 
-``make synth SYNTH_TOP=lm_array_group`` gives 503,036 cells (68,359
-registers, 72,213 µm²) in about 2 minutes. Its estimate meets the clock
-with 20 ps to spare, on the uplink alignment of a row (``shift_first_r``
-to ``res_r``).
+In ``lm_array`` the groups abut in one column, group 0 at the bottom
+(``syn/array_place.tcl``). The script stops if the group is not a whole
+number of 8.64 µm steps high. The channel below group 0 (69.12 µm)
+holds the input stage and the one above group 3 (51.84 µm) the output
+stage. A 17.28 µm channel on the left takes the clock, the reset and the
+group ties. The load words and the swap pulse use the left edge, which
+faces ``lm_wstore`` on the top's floorplan, the filter beats the right
+edge towards ``lm_ingress``, the results the top edge towards
+``lm_egress``, and the build steps, drain requests and drain words the
+bottom edge towards ``lm_wbuild`` (``LM_PIN_EDGES`` in
+``syn/unit_lm_array.mk``). The block folder holds no GDS of a group, so
+the merged GDS of the array leaves the group cells empty, like those of
+the RAM macros.
 
-In ``lm_array`` the groups stand in two columns of two, one column per
-half and group 0 of each at the bottom (``syn/array_place.tcl``). The
-right column is mirrored, so both turn their outputs to a 200 µm middle
-channel, which holds the gather and the output stage, and their inputs
-to the outer channels, which hold the half stages. The array's inputs
-enter on the left edge and reach the right column's half stage through
-a 120 µm channel below the groups. The results and drain words leave on
-the top edge, towards ``lm_egress`` and ``lm_wbuild``. The die is
-1,028 µm by 1,400 µm (``syn/unit_lm_array.mk``), and a group is 302.4 µm by
-602.9 µm.
+A dry run checked these scripts on a stub group outside the repository,
+whose 7,973 chain pairs are single registers with the widths of the
+group's buses, on a 604.8 µm by 302.4 µm group. ``make pnr`` laid the
+stub group out in 7 minutes at 3.7 GB with no routing violation, and
+``make pnr PNR_BLOCKS=lm_array_group`` laid out a stub array with four
+abutting copies in about 11 minutes at 3.3 GB with no routing violation.
+``check_wiring`` on the routed array found no open, so the touching pins
+connect without a wire. The hold slack of the chain between two groups
+was +170 ps at the slow corner (a timing report of the routed array with
+the group models), because a group's output leaves a flop behind its own
+clock tree and its input has hold margin at the port. The stub array
+missed hold by 56 ps on paths from its input ports into the input stage,
+which the real layout must repair.
 
-Slacks are in ps, and the reset columns give the worst path from
-``i_rst_n``.
+``make synth SYNTH_TOP=lm_array_group`` gives 515,492 cells (70,920
+registers, 73,597 µm²) in 2.4 minutes at 3.0 GB. Its estimate meets the
+clock with 8 ps to spare, on a path inside row 3 (``ul6_r`` of row 0 to
+``lane0_im_r``).
 
-============== ================================ ======== ======= ======== ======= ============= =============
-Unit           Measured by                      WC setup WC hold BC setup BC hold Reset setup   Reset hold
-                                                                                  WC / BC       WC / BC
-============== ================================ ======== ======= ======== ======= ============= =============
-lm_array_group ``make pnr PNR_UNIT=             +134.7   +36.1   +1011.2  +7.0    +450 / +1194  +195 / +71
-               lm_array_group``
-============== ================================ ======== ======= ======== ======= ============= =============
+The first layout, ``make pnr PNR_UNIT=lm_array_group`` on a group of
+604.8 µm by 302.4 µm (the old group turned on its side), stopped in
+global routing after 39 minutes:
 
-============== ========= ====== ========== =========== ========== ======== ===========
-Unit           Cells     Blocks Area (µm²) Utilization Violations Run time Peak memory
-============== ========= ====== ========== =========== ========== ======== ===========
-lm_array_group 596,650   0      80,925     45 %        0          47 min   12.4 GB
-============== ========= ====== ========== =========== ========== ======== ===========
+=========================== ========= =========== ================================================
+Step                        Time      Peak memory Result
+=========================== ========= =========== ================================================
+Floorplan, supply, pins     4.6 min   4.8 GB      8,023 pairs on 11,808 free M5 tracks, the pins
+                                                  placed in 144 s
+Global placement            5.0 min   5.0 GB      Overflow 0.100
+Repair after placement      4.9 min   7.2 GB      31,131 slew violations, 52,004 buffers on 33,092
+                                                  nets
+Detailed placement          3.4 min   6.6 GB
+Clock tree and repair       9.2 min   10.3 GB     2,848 clock buffers, 47,505 buffers for setup
+                                                  and 774 for hold, worst setup slack +112 ps
+                                                  (placement parasitics), design area 82,271 µm²
+                                                  (46 %)
+Global routing              10.9 min  7.4 GB      Overflow of 1.19 million tracks on the first
+                                                  routes and 345,623 after 30 repair iterations,
+                                                  38 % of the die above capacity and 144 % at the
+                                                  worst place, and the router stopped with
+                                                  congestion
+=========================== ========= =========== ================================================
 
-Cells and area are those of the group with the buffers that the flow
-added, without fillers and tap cells. The run time is the wall time of
-the whole flow on a machine shared with other layouts and simulations at
-a load of 25 to 35, and the peak is the largest resident size of one
-step (``/usr/bin/time -v``).
+The overflow is mostly vertical and lies in the middle of the group.
+After the repair iterations M3 and M5 used 76 % and 78 % of their
+tracks, against 50 % to 61 % on M2, M4 and M6, and in the 20,000 worst
+gcell edges of the congestion report 54,000 tracks of overflow were
+vertical, almost all of them between 240 µm and 420 µm across, and 43,000 horizontal,
+with 7,000 of them along the bottom edge, where the inputs fan out. The
+cells stood evenly at 50 % to 60 % of the area, but for a thinner strip
+along the left and right edges. The chain explains most of it: 8,023
+wires cross the group from its bottom edge to its top, which takes over a
+third of the vertical tracks across the group on M3 and M5 before any
+row wire. The old group took its 2,217 inputs on the left edge and sent
+its 3,264 outputs from the right, so its wires ran mostly horizontally,
+on M2, M4 and M6, and its global routing left 15,397 tracks of overflow,
+which the detailed router cleared. The first layout also had the result chain and
+the row operands in order of place, so every one of their 3,328 bits
+crossed a quarter of the group between its input and output pins.
 
-The group meets both corners with no routing violation. The worst setup
-path is the accumulate of a cell (``acc_r`` to ``acc_r`` in row 0), and
-the worst hold path at the fast corner runs from a row's result register
-into the group's result register (``res_r``). After placement without
-timing weights the worst setup slack was -655 ps, on the accumulators,
-and the repair after the clock tree resized 85,694 cells and added
-36,882 buffers, which brought it to +138 ps. Hold repair added 1,401
-buffers.
-Global routing left 15,397 tracks over the adjusted capacity after 19
-repair iterations (404,558 on the first routes), with 17.9 % of the die
-above it, and the detailed router cleared that in 6 minutes with no
-violation. The largest steps were the clock tree (9.7 GB), global routing
-(10.1 GB) and detailed routing (12.4 GB).
+The second attempt is prepared and was not run, because the machine's
+one slot for a large layout was held by the other units' layouts and
+checks until after the session's last start time. It widens the group to
+864 µm by 388.8 µm, which gives the vertical layers 43 % more tracks and
+the horizontal ones 29 % more, and interleaves the shifted chains by
+place. The column then is 889.92 µm by 1,676.16 µm. The group's cells
+(82,271 µm² after the clock tree of the first layout) then fill about a
+quarter of its core, so the wider group costs area. The alternative is to turn the group so that the chain
+crosses it horizontally, on three layers instead of two, with the pairs
+on M4 and M6 of the left and right edges and the groups abutting in a
+row. That needs a placement along the other axis in ``column_pins.tcl``
+and ``array_place.tcl``, and a top floorplan with the array lying down.
 
-A first run of the same settings was stopped by the machine's
-out-of-memory killer in global placement, after 5 minutes at 4.4 GB,
-when other jobs had taken the rest of the memory. The figures above are
-of the second run.
+There is no abstract of the group on this RTL, so ``lm_array`` was
+neither synthesized with its groups as blocks nor laid out, and neither
+the group nor the array was checked for equivalence on this RTL.
 
-``make pnr-abstract PNR_UNIT=lm_array_group`` wrote the abstract in
-1.5 minutes with a peak of 6.5 GB. It is 302.4 µm by 602.9 µm, with 2,219
-pins on the left edge and 3,264 on the right, and obstructs M1 to M6.
-
-``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group`` gives
-59,851 cells (22,093 registers) around the four group cells in about a
-minute. Its estimate meets the clock with 436 ps to spare, the latest
-path running from ``i_filt_valid`` into the operand register ``op_r``.
-
-The floorplan of ``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_group``
-places the groups at x = 121.0 µm and 623.8 µm and y = 121.0 µm and
-734.4 µm, puts 3,668 pins on the left edge and 5,663 on the top, and
-builds the supply grid onto all four groups, in under a minute at 1.0 GB.
-Global placement needs more than 2 GB, so the layout runs alone on the
-machine.
-
-The layout of ``lm_array`` did not reach a routed design in two
-attempts on these settings, so it has no routed figures. Both ran with
-the floorplan above, placement neither timing nor routability driven,
-on a machine at a load of 25 to 35:
-
-* The first reached the end of the clock tree stage after 6 minutes and
-  stopped there, because the disk was full when the flow wrote the
-  stage's database.
-* The second ran the same steps to the same figures and stopped in
-  global routing with congestion after 19 minutes, with a peak of
-  5.7 GB in that step. Its first routes left 11.0 million tracks of
-  overflow on 582,854 gcell edges, 6.7 million after 5 repair iterations
-  and 4.0 million when the router gave up after 20, with 17.3 % of the
-  die above capacity.
-
-In both, repair after placement found 23,479 slew violations and added 97,064
-buffers on 26,923 nets. Repair after the clock tree added 41,590 buffers
-for setup and 8,342 for hold, and the cells and buffers of the array
-then took 22,035 µm². The clock tree stage peaked at 5.4 GB. The
-best figures are those after the clock tree (``4_cts_final.rpt``, slow
-corner, placement parasitics, the group models):
-
-================================ ======== ==================================================
-Check                            Slack    Worst path
-================================ ======== ==================================================
-Setup, slow corner               -650 ps  Input ``i_rst_n`` to the reset pin of group 2
-Setup, slow corner, inside       -47 ps   ``load_half_valid_r[1]`` to ``i_load_valid`` of
-                                          group 3
-Hold, slow corner                met
-================================ ======== ==================================================
-
-The total negative slack was -1,455 ps. The skew report gives 666 ps,
-between a half stage register, whose clock arrives at 1,280 ps, and the
-clock pin of group 3 (665 ps).
-
-The overflow lies in two places. In the 20,000 worst gcell edges after 5
-iterations, 0.78 million tracks of horizontal overflow stand in the
-8.6 µm gaps between the two groups of each column, and 0.50 million of
-vertical overflow in the middle channel beside the groups. The groups
-block M2 to M6, so a wire between an outer channel and the middle channel
-can run horizontally only in the gaps or in the channels below and above
-the groups, and the placer, driven by wire length alone, had put the
-buffers of the operand and result wires along the straight line through
-the gaps. The first thing to try is to close the gaps, so that no wire is
-drawn there, and to widen the channel below the groups for the right
-half's operands. The second is the middle channel, which carries every
-group's 3,264 outputs to the gather and the 5,663 output pins to the top
-edge.
+Before the column, the groups stood in two columns of two, each turning
+its results and drain words to a middle channel that held the gather and
+the output stage. Two layouts of that array (1,028 µm by 1,400 µm) with
+a group of 302.4 µm by 602.9 µm stopped in global routing: the first
+when the disk filled, the second with 4.0 million tracks of overflow
+after 20 repair iterations, in the 8.6 µm gaps between the groups of a
+column and in the middle channel, where the gather took 13,056 wires from
+the groups and sent 5,663 to the edge. The group of that array met both
+corners with no routing violation (``make pnr PNR_UNIT=lm_array_group``,
+596,650 cells, +134.7 ps WC setup, +7.0 ps BC hold, 47 minutes, 12.4 GB).
 
 Pipelined array
 ~~~~~~~~~~~~~~~
@@ -838,260 +836,92 @@ wires stay inside the block, where all of M2 to M6 is free for them.
 Whole top
 ~~~~~~~~~
 
-``lm_top`` is laid out with every unit as a block: ``lm_wstore``,
-``lm_wbuild``, ``lm_chol``, ``lm_gram``, ``lm_seq``, ``lm_dma``,
-``lm_regs_jobq``, ``lm_ingress``, ``lm_egress`` and the 16 rows of the
-array. The top itself holds only ``lm_array`` without its rows (the
-operand fan-out, the group stages and the drain and result gather), the
-watchdog decode, the reset gate of the port handshakes and the wires
+``lm_top`` is laid out with every unit as a block, ``lm_array`` among
+them. The top itself holds the watchdog decode, the reset gate of the
+port handshakes, the register stages of the narrow bundles and the wires
 between the blocks. ``syn/top_place.tcl`` places every unit from its
 abstract. It stops the layout if an abstract or an instance is missing,
-or if the netlist holds any other macro, which is what a unit synthesized
-into the top as cells and RAMs would bring. The places follow from the
-sizes of the abstracts, so a unit that comes back with another size moves
-its neighbours, and the log gives how far the blocks reach, from which
-the die in ``syn/unit_lm_top.mk`` is set.
+or if the netlist holds any other macro, which is what a unit
+synthesized into the top as cells and RAMs would bring. The places
+follow from the sizes of the abstracts, so a unit that comes back with
+another size moves its neighbours, and the log gives how far the blocks
+reach, from which the die in ``syn/unit_lm_top.mk`` is set. Every block
+keeps R0, because the track offsets of M4 to M6 are not symmetric in a
+block, so a mirrored abstract would put its pins off the top's tracks.
 
-The store and the two columns of rows fill the lower part of the die, and
-the units of the job control and the weight path stand in one row above
-them. With the abstracts used below, the floorplan of the second attempt
-is:
+The array column stands with its input end down on ``lm_wbuild``, which
+is centred below it. ``lm_wstore`` stands to the left, its right edge
+facing the array's input stage, ``lm_ingress`` to the right of the input
+stage and ``lm_egress`` above the output end. The job control and the
+weight path keep one row above the store. A trial of the placement
+script on block outlines, with the sizes of the last unit abstracts and
+the column of the prepared second group layout, gave:
 
 ================ ==================== ================ ==========================================
 Block            Size (µm)            Lower left (µm)  Place
 ================ ==================== ================ ==========================================
-``lm_wstore``    1,235.2 x 1,235.2    20.7, 25.9       Lower left, loads to the left column
-Rows 0 to 7      299.6 x 150.8 each   1,316.7, 25.9    Left column of the array
-Rows 8 to 15     299.6 x 150.8 each   1,868.0, 25.9    Right column, mirrored
-``lm_dma``       79.1 x 79.1          20.7, 1,296.0    Top left, AXI at the die edge
+``lm_wstore``    1,235.2 x 1,235.2    20.7, 25.9       Lower left, load words to the array
+``lm_wbuild``    597.7 x 597.7        1,432.5, 25.9    Below the array, build and drain pins on
+                                                       its top edge
+``lm_array``     889.9 x 1,676.2      1,287.4, 656.6   Input end down
+``lm_ingress``   159.5 x 159.5        2,208.4, 656.6   Right of the input stage, filter beats on
+                                                       its left edge
+``lm_egress``    254.1 x 254.1        1,605.3, 2,367.4 Above the output end
+``lm_dma``       79.1 x 79.1          20.7, 1,296.0    Row above the store, AXI at the die edge
 ``lm_seq``       56.8 x 56.8          131.3, 1,296.0   Right of the DMA, over the store
 ``lm_regs_jobq`` 136.8 x 136.8        20.7, 1,408.3    Above the DMA, APB at the die edge
 ``lm_gram``      386.9 x 386.9        217.7, 1,296.0   Start of the weight path
 ``lm_chol``      407.5 x 407.5        634.2, 1,296.0   After ``lm_gram``
-``lm_wbuild``    597.7 x 597.7        1,130.1, 1,296.0 Over the left column, its right edge over
-                                                       the middle channel
-``lm_egress``    254.1 x 254.1        1,757.4, 1,296.0 Over the middle channel and the right
-                                                       column
-``lm_ingress``   159.5 x 159.5        2,040.8, 1,296.0 Over the right column, input streams at
-                                                       the die edge
 ================ ==================== ================ ==========================================
 
-The die is 2,251.44 µm by 1,920.24 µm (4.32 mm²), of which the blocks
-take 3.04 mm² (70 %). The rows stand 155.52 µm apart. The right column is
-mirrored, so both columns turn their accumulator and result pins (2,736
-per row) to the middle channel, where the drain and result gather sit,
-and their operand and control inputs (2,121 per row) to the outer
-channels, where the group stages sit. The middle channel is 250 µm wide
-and the outer ones 60 µm, and the channels between the units are 30 µm.
-Every block keeps 20 µm from the die edge and is snapped to 1.728 µm
-across and 8.64 µm up.
+The blocks reach 2,367.9 µm across and 2,621.5 µm up, so the die is
+2,388.10 µm by 2,643.84 µm (6.31 mm²). The blocks take 3.81 mm² of it
+and the space above the job row is empty. Every bundle of the array
+crosses one channel (section Bundles between units of the
+microarchitecture), but the job row stands far from the units at the
+array. The views, events and activity of ``lm_ingress``, ``lm_egress``
+and ``lm_wbuild`` run 2.1 to 2.6 mm to ``lm_regs_jobq``, the beat tags
+and issues 2.5 mm between ``lm_ingress`` and ``lm_seq``, the build
+handshake 1.9 mm between ``lm_wbuild`` and ``lm_seq``, and the egress
+credits 2.4 mm. Those stages and bundles were sized for the old
+floorplan, where they ran at most 1.9 mm, so this floorplan needs more
+register stages in the RTL, or the job row moved nearer the array.
 
-The units' pins stand on the edges that face their partners
-(``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk``, placed by
-``syn/block_pins.tcl``). In these abstracts they are:
+The top routes on M2 to M9. A unit obstructs M1 to M6 and the array M1
+to M7, so the top crosses the units on M7 to M9 and the array on M8 and
+M9. The supply grid (``syn/top_pdn.tcl``) has the platform's rails and
+M5 and M6 straps in the channels and M8 and M9 straps (0.48 µm wide,
+21.6 µm pitch) over the whole die. M7 straps over every unit take its M6
+supply pins up to M8. The array keeps its own M7 straps as supply pins,
+which M8 takes directly. A block that obstructs M7 without supply pins
+there stops the run. The rails and the M5 and M6 straps come from
+``syn/cell_grid.tcl``, which the grid of ``lm_array``
+(``syn/block_pdn.tcl``) shares.
 
-================ ====== ======================================================= =====
-Block            Edge   Pins                                                    Count
-================ ====== ======================================================= =====
-``lm_wstore``    Right  Load words and swap done                                1,064
-``lm_wstore``    Top    All others                                              1,112
-Array row        Left   Operands and controls                                   2,121
-Array row        Right  Accumulators and results                                2,736
-``lm_dma``       Left   AXI                                                     706
-``lm_dma``       Top    Descriptor requests and beats, completion writes        611
-``lm_dma``       Right  All others (H request and beats, record writes)         1,410
-``lm_seq``       Left   H request                                               59
-``lm_seq``       Top    Job table                                               452
-``lm_seq``       Bottom Bank states and commands, load status                   50
-``lm_seq``       Right  All others                                              436
-``lm_regs_jobq`` Left   APB and interrupt                                       89
-``lm_regs_jobq`` Bottom Descriptor requests and beats, completion writes        611
-``lm_regs_jobq`` Right  All others                                              841
-``lm_gram``      Right  Matrix, H store read and data                           1,287
-``lm_gram``      Left   All others                                              515
-``lm_chol``      Right  Inverse                                                 253
-``lm_chol``      Left   All others                                              312
-``lm_wbuild``    Bottom Build steps, drain requests and words                   4,107
-``lm_wbuild``    Left   All others                                              3,677
-``lm_egress``    Bottom Results                                                 3,102
-``lm_egress``    Right  Output streams                                          1,574
-``lm_egress``    Left   All others                                              140
-``lm_ingress``   Bottom Filter beats                                            1,056
-``lm_ingress``   Right  Input streams                                           1,574
-``lm_ingress``   Left   All others                                              224
-================ ====== ======================================================= =====
+The top was not laid out on this floorplan. It needs the abstract of
+``lm_array``, which needs a routed group, and the group's second layout
+did not run in this session (section Array row and array).
 
-The five wide bundles at the array (load words, build steps, drain
-words, filter beats and results) must join neighbours (section Physical
-structure of the architecture). Each of them leaves or enters its unit on
-the edge that faces the array across one channel: the store's right edge
-faces the left outer channel, and the lower edges of ``lm_wbuild``,
-``lm_egress`` and ``lm_ingress`` face the rows across the channel above
-them. The other three bundles of more than 1,000 bits do not join
-neighbours on this floorplan:
-
-=============== ===== ============================================================
-Bundle          Bits  Way on the floorplan
-=============== ===== ============================================================
-H store data    1,024 ``lm_gram`` right edge to ``lm_wbuild`` left edge, over
-                      ``lm_chol``, about 530 µm
-Weight writes   1,049 ``lm_wbuild`` left edge (pins 372 µm to 592 µm up the
-                      edge) to the top edge of ``lm_wstore``, whose pins spread
-                      along all 1,235 µm of it, so up to 1.1 mm across and
-                      0.6 mm down
-Record writes   1,070 ``lm_wbuild`` left edge to ``lm_dma`` right edge, over
-                      ``lm_gram`` and ``lm_chol``, about 1.0 mm
-=============== ===== ============================================================
-
-The top's own ports leave at the die edges beside their units
-(``LM_PIN_EDGES`` of ``syn/unit_lm_top.mk``): APB, AXI and the interrupt
-on the left next to ``lm_regs_jobq`` and ``lm_dma``, the streams on the
-right next to ``lm_ingress`` and ``lm_egress``, and the clock and the
-reset at the top.
-
-The top routes on M2 to M9. Every block obstructs M1 to M6, so the top
-crosses the blocks on M7 to M9. The supply grid (``syn/top_pdn.tcl``)
-has the platform's rails and M5 and M6 straps in the channels, M8 and M9
-straps (0.48 µm wide, 21.6 µm pitch) over the whole die, and M7 straps
-over every block, which take the block's M6 supply pins up to M8. A block
-that obstructed M7 would stop the run, because the grid could not reach
-its pins. The rails and the M5 and M6 straps come from
-``syn/cell_grid.tcl``, which the grid of ``lm_array`` (``syn/block_pdn.tcl``)
-shares. On a floorplan trial with the abstracts of ``lm_dma``,
-``lm_seq``, ``lm_ingress``, ``lm_egress`` and ``lm_regs_jobq``, the grid
-put between 126 (``lm_seq``) and 2,256 (``lm_egress``) vias from the M7
-straps onto the M6 pins of each block.
-
-Global placement is neither timing nor routability driven, and the
-repair after placement buffers the wires between blocks
-(``syn/unit_lm_top.mk``). The second attempt below also places the top's
-cells at a density of 0.35 instead of 0.60.
-
-Synthesis and layout were run on one copy of the ten abstracts, taken
-when the last of them was written. The abstract of ``lm_wbuild`` in that
-copy was written from its layout after the clock tree, because its routed
-layout was still running. Its outline and pins are final, and its timing
-models use placement parasitics.
-``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_array_row lm_seq lm_dma
-lm_regs_jobq lm_ingress lm_egress lm_gram lm_chol lm_wbuild lm_wstore"``
-took 18 s and 1.8 GB. It gives 141,305 cells (44,189 registers) around
-the 25 blocks, and its estimate meets the clock with 179 ps to spare, on
-the path from ``u_seq/o_load_f[6]`` to ``u_wstore/i_load_f[6]``.
-
-Two attempts of ``make pnr PNR_UNIT=lm_top PNR_BLOCKS="lm_array_row lm_seq
-lm_dma lm_regs_jobq lm_ingress lm_egress lm_gram lm_chol lm_wbuild
-lm_wstore" PNR_CORES=6`` ran on that netlist, and neither reached a
-routed design. The times are wall times on a machine shared with other
-layouts and simulations, and the peak memory is the largest resident
-size of one step.
-
-The first attempt had a middle channel of 150 µm, the default density of
-0.60 and a die 2,177.28 µm wide. It was stopped after 31 minutes in
-global routing:
-
-=========================== ========= =========== ================================================
-Step                        Time      Peak memory Result
-=========================== ========= =========== ================================================
-Floorplan, blocks, grid     0.4 min   1.7 GB      Design area 3.06 mm², 74 % of the core
-Pins, global placement      3.1 min   3.0 GB      Overflow 0.099, wire length 28.2 m
-Repair after placement      0.8 min   2.7 GB      257,829 buffers on 87,870 nets (45,594 long
-                                                  wires), slew limit still missed at 15,096
-                                                  drivers, worst slack -10,967 ps
-Detailed placement          5.3 min   2.8 GB      Buffers that had been put over blocks moved
-                                                  up to 530 µm into the channels
-Clock tree and repair       12.6 min  4.3 GB      1,422 clock buffers, insertion delay 299 ps to
-                                                  1,258 ps, 107,883 buffers for setup and 81,322
-                                                  for hold
-Global routing              8 min     4.0 GB      Overflow of 11.06 million tracks on the first
-                                                  routes and 3.66 million after 10 of 30 repair
-                                                  iterations, when it fell by under 1 % an
-                                                  iteration and the run was stopped
-=========================== ========= =========== ================================================
-
-After the clock tree (``4_cts_final.rpt``, slow corner, placement
-parasitics) the worst setup slack was -1,895 ps and the total -1,252 ns,
-on 3,550 endpoints. Hold was met but for 29 endpoints at ports, the worst
-by 0.3 ps. The clock reached ``lm_wstore`` after 288 ps and
-``u_array.swap_done_r`` after 1,242 ps, and the skew report gives
-1,008 ps with the 60 ps of uncertainty. The worst path ran
-from ``o_activity_job[3]`` of ``lm_ingress`` through the top's watchdog
-decode into ``i_job_activity[3]`` of ``lm_regs_jobq``, about 1.8 mm across
-the top row. Its wire was a chain of 32 buffers, most of them ``BUFx2``
-and ``BUFx3``, that took 2.7 ns. A timing report of the placed design
-before the clock tree counted 3,467 failing endpoints. 2,426 of them lay
-inside the array, from the half stage selects (``bld_half_r``,
-``filt_half_r``) into the group operand registers (``op_r``), 473 on the
-weight writes into ``lm_wstore``, and about 270 on the job table and
-event bundles between ``lm_regs_jobq`` and ``lm_ingress``, ``lm_egress``
-and ``lm_wbuild``.
-
-A global route of the same placed design without repair iterations
-(12.65 million tracks of overflow) put most of the overflow in the middle
-channel. In the 20,000 worst gcell edges of its congestion report,
-2.6 million of the 3.1 million tracks of overflow were vertical and lay
-in 30 µm strips along the edges of the rows, where the gather cells
-stood. There the wires asked for up to 9 times the tracks, and 5.5 % of
-the die was above 100 %. The middle of the channel had no overflow. The
-second attempt therefore widened the middle channel to 250 µm and placed
-the top's cells at a density of 0.35, so that the gather could spread
-across the channel.
-
-The second attempt ran on the floorplan of the table above and stopped in
-global routing after about 32 minutes. At the end of the clock tree stage the
-disk filled for a moment and the flow could not copy the stage's
-database, so the run went on from that database into global routing:
-
-=========================== ========= =========== ================================================
-Step                        Time      Peak memory Result
-=========================== ========= =========== ================================================
-Floorplan, blocks, grid     0.6 min   1.5 GB      Design area 3.07 mm², 71 % of the core
-Pins, global placement      2.0 min   3.2 GB      Overflow 0.100, wire length 28.4 m
-Repair after placement      0.7 min   2.8 GB      257,029 buffers on 89,778 nets (44,157 long
-                                                  wires), slew limit still missed at 13,704
-                                                  drivers, worst slack -12,126 ps
-Detailed placement          1.6 min   2.9 GB      Largest move 153 µm
-Clock tree and repair       14.2 min  5.1 GB      2,080 clock buffers, insertion delay 306 ps to
-                                                  1,269 ps, 119,429 buffers for setup and
-                                                  103,436 for hold
-Global routing              9.5 min   6.4 GB      Overflow of 10.83 million tracks on the first
-                                                  routes and 2.25 million after 15 repair
-                                                  iterations, when the router ended with
-                                                  congestion
-=========================== ========= =========== ================================================
-
-After the clock tree the worst setup slack was -1,973 ps and the total
--1,569 ns, on 5,365 endpoints, and hold was met everywhere. The skew
-report gives 1,005 ps, again from ``lm_wstore`` to
-``u_array.swap_done_r``. The worst paths are the same as in the first
-attempt: the reset from ``i_rst_n`` through the reset gate of the AXI
-handshake to ``o_axi_wvalid`` (-1,973 ps), a path between ports that the
-budgets of the SDC leave 40 % of the period, and the watchdog activity
-from ``lm_ingress`` into ``lm_regs_jobq`` (-1,969 ps). The same global
-route without repair iterations on the placed design gave 11.29 million
-tracks of overflow (12.65 million in the first attempt), 4.7 % of the die
-above 100 % and at most 648 %, and the vertical overflow still stood in
-strips along the row edges of the middle channel, with the middle of
-the wider channel free. At the end of global routing the router found
-29,791 nets that had to cross the middle channel beside rows 5 and 13,
-against 28,713 tracks there.
-
-The best figures of the whole top are therefore those of the two tables
-above. The step where both attempts stopped is global routing, and the
-first thing to look at is the middle channel. The rows' 2,736 output
-pins each meet the gather cells at the row edge, and a wider channel and
-a lower density did not move their vertical wires away from it. The
-second is timing between units that stand far apart in the top row
-(``lm_regs_jobq`` and ``lm_seq`` at the left, ``lm_ingress`` and
-``lm_egress`` at the right), the weight writes from ``lm_wbuild`` to the
-whole top edge of ``lm_wstore``, and the 1 ns of skew between the clock
-pin of ``lm_wstore`` and the latest flops of the array.
+Before the column, the top held the 16 array rows as blocks in two
+columns with a 250 µm middle channel for the gather, on a die of
+2,251.44 µm by 1,920.24 µm. Two attempts of ``make pnr PNR_UNIT=lm_top``
+with ten abstracts stopped in global routing after about 31 and 32
+minutes, with 3.66 and 2.25 million tracks of overflow. The overflow
+stood in strips along the row edges of the middle channel, where each row
+turned its 2,736 result and accumulator pins, and a wider channel and a
+lower placement density did not move it. After the clock tree the worst
+setup slack was -1,895 ps and -1,973 ps, on the watchdog activity from
+``lm_ingress`` into ``lm_regs_jobq`` (a chain of 32 buffers over about
+1.8 mm) and on the reset through the AXI handshake gate, and the clock
+skew reached 1 ns between ``lm_wstore`` and the array's latest flops.
+The largest step peaked at 6.4 GB. The array column and the register
+stages of the watchdog events answer these findings.
 
 Not done:
 
 * A routed layout of ``lm_top`` and its measurement by
-  ``syn/pnr_report.py``, so there are no slacks at the fast corner, no
-  reset slacks and no routing violations of the whole top.
-* A layout with the routed abstract of ``lm_wbuild``.
+  ``syn/pnr_report.py``, so there are no slacks, reset slacks or routing
+  violations of the whole top.
 * The equivalence check of the top's netlist with blocks.
 
 Reset distribution
