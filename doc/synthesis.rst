@@ -799,10 +799,20 @@ the horizontal ones 29 % more, and interleaves the shifted chains by
 place. The column then is 889.92 µm by 1,676.16 µm. The group's cells
 (82,271 µm² after the clock tree of the first layout) then fill about a
 quarter of its core, so the wider group costs area. The alternative is to turn the group so that the chain
-crosses it horizontally, on three layers instead of two, with the pairs
-on M4 and M6 of the left and right edges and the groups abutting in a
-row. That needs a placement along the other axis in ``column_pins.tcl``
-and ``array_place.tcl``, and a top floorplan with the array lying down.
+crosses it horizontally, on three layers instead of two, with the groups
+abutting in a row. ``syn/column_pins.tcl`` and ``syn/array_place.tcl``
+take that too (``LM_CHAIN_EDGES``, ``LM_CHAIN_LAYER`` and ``LM_SIDE_EDGE``
+of the group, ``LM_ARRAY_AXIS=row`` of the array). On a group 388.8 µm
+wide and 864 µm high the pairs have 29,564 free tracks on M4 and M6 of
+the left and right edges, against 16,872 on M5 of an 864 µm bottom edge.
+The stub ran this way as well: the group routed with no violation and
+the row of four in ``lm_array`` (1,676.16 µm by 889.92 µm) in 6 minutes
+at 2.9 GB with no violation and no open, and the chain between groups
+met hold by +174 ps at the slow corner. The top would then need a
+floorplan with the array lying down, its input end at the left. In both
+stub arrays the hold repair left misses on the paths from the input ports
+into the input stage (-56 ps and -121 ps at the slow corner), whose flops
+got the clock late behind the tree that balances the groups.
 
 There is no abstract of the group on this RTL, so ``lm_array`` was
 neither synthesized with its groups as blocks nor laid out, and neither

@@ -1,9 +1,8 @@
 # Group placement of lm_array
-# The four groups stand in one column, group 0 at the bottom, and abut along their long edges, so
-# the output pins on the top edge of one group touch the input pins on the bottom edge of the next
-# (syn/column_pins.tcl). The channel below group 0 holds the input stage and the one above group 3
-# the output stage. The left channel takes the clock, the reset, the group ties and the drain
-# request on its way up to group 3.
+# The four groups abut along their long edges, so the output pins on one edge of a group touch the
+# input pins on the facing edge of the next (syn/column_pins.tcl). In a column, group 0 stands at
+# the bottom, the channel below it holds the input stage and the one above group 3 the output
+# stage, and the left channel takes the clock, the reset and the group ties.
 
 set left_channel $::env(LM_ARRAY_LEFT)
 set bottom_channel $::env(LM_ARRAY_BOTTOM)
@@ -31,18 +30,38 @@ if { [lsort -integer [lsearch -all -inline -index 0 -subindices $groups *]] ne {
   error "array_place: expected groups 0 to 3, found [lsearch -all -inline -index 0 -subindices $groups *]"
 }
 
-# The group must be a whole number of steps high, or the next one would leave its rows
+# The groups stand in a column (LM_ARRAY_AXIS column, group 0 at the bottom) or in a row (row,
+# group 0 at the left). A group must be a whole number of steps long along the axis, or the next
+# one would leave the rows or the tracks.
+set axis column
+if { [info exists ::env(LM_ARRAY_AXIS)] } {
+  set axis $::env(LM_ARRAY_AXIS)
+}
 set master [[lindex $groups 0 1] getMaster]
-set group_height [expr { [$master getHeight] / double($dbu) }]
-if { abs([array_snap $group_height $step_y] - $group_height) > 1e-3 } {
-  error "array_place: the group is $group_height um high, not a multiple of $step_y um"
+if { $axis eq "column" } {
+  set length [expr { [$master getHeight] / double($dbu) }]
+  set step $step_y
+} elseif { $axis eq "row" } {
+  set length [expr { [$master getWidth] / double($dbu) }]
+  set step $step_x
+} else {
+  error "array_place: LM_ARRAY_AXIS must be column or row"
+}
+if { abs([array_snap $length $step] - $length) > 1e-3 } {
+  error "array_place: the group is $length um long along the $axis, not a multiple of $step um"
 }
 
-set x [array_snap $left_channel $step_x]
+set x0 [array_snap $left_channel $step_x]
 set y0 [array_snap $bottom_channel $step_y]
 foreach group [lsort -integer -index 0 $groups] {
   lassign $group index inst
-  set y [expr { $y0 + $index * $group_height }]
+  if { $axis eq "column" } {
+    set x $x0
+    set y [expr { $y0 + $index * $length }]
+  } else {
+    set x [expr { $x0 + $index * $length }]
+    set y $y0
+  }
   place_inst -name [$inst getName] -location [list $x $y] -orientation R0 -status FIRM
   puts [format "array_place: group %d at %.3f %.3f" $index $x $y]
 }

@@ -20,7 +20,9 @@ export CORE_AREA = 2.16 2.16 861.84 386.64
 # the M5 straps. The other pins go to the left edge.
 export POST_PDN_TCL = $(LM_ROOT)/syn/column_pins.tcl
 export PRE_IO_PLACEMENT_TCL =
+export LM_CHAIN_EDGES = bottom top
 export LM_CHAIN_LAYER = M5
+export LM_SIDE_EDGE = left
 export LM_SIDE_LAYER = M4
 # The result chain and the row operands move on by one group's four places at every group
 export LM_CHAIN_PLACES = i_res:16 i_exp:16 i_row:16
