@@ -805,8 +805,8 @@ take that too (``LM_CHAIN_EDGES``, ``LM_CHAIN_LAYER`` and ``LM_SIDE_EDGE``
 of the group, ``LM_ARRAY_AXIS=row`` of the array). On a group 388.8 µm
 wide and 864 µm high the pairs have 29,564 free tracks on M4 and M6 of
 the left and right edges, against 16,872 on M5 of an 864 µm bottom edge.
-The stub ran this way as well: the group routed with no violation and
-the row of four in ``lm_array`` (1,676.16 µm by 889.92 µm) in 6 minutes
+The stub ran this way as well: the group routed with no violation (its
+fast-corner hold missed by 16 ps on a port path) and the row of four in ``lm_array`` (1,676.16 µm by 889.92 µm) in 6 minutes
 at 2.9 GB with no violation and no open, and the chain between groups
 met hold by +174 ps at the slow corner. The top would then need a
 floorplan with the array lying down, its input end at the left. In both
