@@ -7,7 +7,6 @@
 
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
-set dbu [$block getDbUnitsPerMicron]
 set die [$block getDieArea]
 
 # Edges and layers
