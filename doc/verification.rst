@@ -726,6 +726,14 @@ top_other_input_drop   five beats naming an ended job before a      stream hold,
                        and on the other input exactly one of the
                        uplink job and the downlink job behind it
                        (fails, known issue)
+top_column_stress      uplink 64x16 at line rate with later time    array column,
+                       blocks and jobs of both directions built     PS-5
+                       meanwhile (0 input stalls), two queues of
+                       12 jobs alternating direction at full rate
+                       with M = 8 to 64 and K = 1 to 16, and
+                       visits bound by their loads timed at 41
+                       cycles on the downlink, with neighbouring
+                       blocks three binades apart
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's

@@ -3,6 +3,7 @@
 
 #include "cover.h"
 #include "lm_regs.h"
+#include "tests_column.h"
 #include "tests_iface.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
@@ -1746,5 +1747,6 @@ const TestCase kTests[] = {
     {"top_other_input_drop", test_other_input_drop, 3000000},
     {"top_dlcol_faint_jobs", test_jobs_from_file, 2000000},
     {"top_dlcol_ordinary_jobs", test_jobs_from_file, 2000000},
+    {"top_column_stress", test_column_stress, 3000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);
