@@ -481,8 +481,10 @@ wrong sum in the plan's text.
      - array_tight (every group drained at the earliest cycle in both
        modes, next pass pair at the build gap, results and drains of
        every group in the same cycle), the planted faults of the Unit
-       tests section, ``make portpaths``. ``make pnr PNR_UNIT=lm_array``
-       and ``PNR_UNIT=lm_top`` were not run on this change.
+       tests section, wbuild_random (171.2 cycles per 64x16 block against
+       240), top_precode_207 (45,990 cycles against 54,000), ``make
+       portpaths``. ``make pnr PNR_UNIT=lm_array`` and ``PNR_UNIT=lm_top``
+       were not run on this change.
    * - AC-2
      - low
      - The plan counted the load-bound visit as 3 + 4 + 2 + 32 + 1, which
@@ -490,4 +492,6 @@ wrong sum in the plan's text.
      - The plan now gives 37 + S with S = 4, as the Microarchitecture
        chapter derives it, and S is the package constant
        ``ARRAY_SWAP_DONE_LAT``.
-     - top_narrow_blocks against the derived count
+     - top_narrow_blocks against the derived count (41 cycles for every
+       one of its 1,328 visits bound by their load), top_linerate_slot
+       with 0 stall cycles

@@ -73,7 +73,7 @@ package lm_pkg;
   localparam int ARRAY_IN_LAT = 1;  // input stage in front of the first group
   localparam int ARRAY_ROW_LAT = 8;  // group stage to the row result register
   localparam int ARRAY_OUT_LAT = 1;  // output stage behind the last group
-  localparam int ARRAY_BLD_LAT = 4;  // group stage of a step to its accumulator write, inclusive
+  localparam int ARRAY_BLD_LAT = 4;  // group stage of a step to the first read of its result
   localparam int ARRAY_FILT_LAT = ARRAY_IN_LAT + ARRAY_GROUPS + ARRAY_ROW_LAT + ARRAY_OUT_LAT;
   localparam int ARRAY_DRAIN_LAT = ARRAY_IN_LAT + 2 * ARRAY_GROUPS + 1;
   // Last build step to its first drain request, and last drain request to the next pass pair's
