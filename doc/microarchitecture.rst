@@ -675,10 +675,10 @@ past a group.
 =======================  =====  ============================================
 Constant                 Value  Depth
 =======================  =====  ============================================
-``ARRAY_FILT_LAT``       14     input stage, g + 1 group stages, 7 more row
-                                stages, the chain registers of groups g to
-                                3 and the output stage: 1 + 4 + 7 + 1 + 1
-                                for every g
+``ARRAY_FILT_LAT``       14     1 + (g + 1) + 7 + (4 - g) + 1 for group g
+                                (input stage, group stages up to g, the
+                                other row stages, the chain registers of
+                                groups g to 3 and the output stage)
 ``ARRAY_DRAIN_LAT``      10     input stage, 4 hops out, 4 hops back and the
                                 word's lag behind its request
 ``ARRAY_BLD_LAT``        4      a step's group stage to its accumulator
@@ -697,11 +697,10 @@ drain therefore reads after the last step when r - s >= 2g - 3, which is
 tightest at group 3, r - s >= 3. Because the request follows the steps
 out along the same chain, the last group is bound as one group alone
 would be, and the other groups read with cycles to spare, group 0 with
-six. The
-price is paid in the drain latency and in the build gap. The next pass
-pair's first step writes at the end of cycle s' + 5 + g, and it loads
-rather than adds, so group g must have read by then: s' - r >= 4 - 2g,
-which is tightest at group 0, s' - r >= 4.
+six. The price is paid in the drain latency and in the build gap. The
+next pass pair's first step writes at the end of cycle s' + 5 + g, and it
+loads rather than adds, so group g must have read by then. That gives
+s' - r >= 4 - 2g, which is tightest at group 0, s' - r >= 4.
 
 For example, a K = 16 pass pair whose steps enter in cycles 100 to 131
 may send its first drain request in cycle 134. Group 3 holds the last
