@@ -4,7 +4,8 @@
 // into one of four areas of the column buffer. The energy of each layer is summed as its beats
 // arrive, so the dead mask and the normalization exponent are ready when the last beat has
 // landed. A filled block then streams its 136 upper-triangle entries in row order through the
-// MAC tree and the FP32 conversion, one per clock, while the next blocks fill.
+// MAC tree and the FP32 conversion, one per clock, while the next blocks fill. Its 16 diagonal
+// entries also pass a second conversion without the loading and go to lm_wbuild as N_j.
 module lm_gram
   import lm_pkg::*;
 (
@@ -35,6 +36,10 @@ module lm_gram
     output logic      o_mat_last,
     output blk_info_t o_mat_info,
     output cplx_fp_t  o_mat_data,
+
+    // Unloaded diagonal to lm_wbuild
+    output logic       o_diag_valid,
+    output diag_beat_t o_diag_beat,
 
     // H store read
     input  logic                  i_hrd_valid,
@@ -88,6 +93,7 @@ module lm_gram
     logic diag;
     logic read;
     logic one;
+    logic norm;
     logic parity;
   } entry_tag_t;
 
@@ -387,6 +393,7 @@ module lm_gram
   logic [KIDX_W-1:0] col_r;
   logic [AREA_W-1:0] read_area_r;
   logic block_zero_r;
+  logic block_poison_r;
   logic [K_MAX-1:0] block_dead_r;
   logic [KIDX_W-1:0] block_k_last_r;
   logic parity_r;
@@ -452,6 +459,7 @@ module lm_gram
   always_ff @(posedge i_clk) begin
     if (start) begin
       block_zero_r <= start_zero;
+      block_poison_r <= next_info_r.poison;
       block_dead_r <= start_zero ? '0 : next_info_r.dead_mask;
       block_k_last_r <= next_k_last_r;
       param_r[!parity_r].load <= next_load_r;
@@ -519,6 +527,8 @@ module lm_gram
   logic out_last;
   logic out_read;
   logic out_one;
+  logic out_diag;
+  logic out_norm;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -534,6 +544,7 @@ module lm_gram
     tag_r[0].diag <= row_r == col_r;
     tag_r[0].read <= !issue_forced;
     tag_r[0].one <= issue_one;
+    tag_r[0].norm <= row_r == col_r && !issue_forced && !block_poison_r;
     tag_r[0].parity <= parity_r;
     for (int stage = 1; stage < PIPE_LAT; stage++) begin
       tag_r[stage] <= tag_r[stage-1];
@@ -547,6 +558,8 @@ module lm_gram
   assign out_last = tag_r[PIPE_LAT-1].last;
   assign out_read = tag_r[PIPE_LAT-1].read;
   assign out_one = tag_r[PIPE_LAT-1].one;
+  assign out_diag = tag_r[PIPE_LAT-1].diag;
+  assign out_norm = tag_r[PIPE_LAT-1].norm;
 
   // Column a is kept from the diagonal read that starts its row, and used from the read data
   // on that clock itself.
@@ -595,6 +608,38 @@ module lm_gram
       .i_shift(mac_param.shift),
       .o_fp   (fp_im)
   );
+
+  // Unloaded diagonal
+  logic [FP_W-1:0] fp_norm;
+  logic diag_valid_out_r;
+  diag_beat_t diag_beat_r;
+
+  lm_gram_cvt u_cvt_norm (
+      .i_clk  (i_clk),
+      .i_value(mac_re),
+      .i_load ('0),
+      .i_shift(mac_param.shift),
+      .o_fp   (fp_norm)
+  );
+
+  // Dead layers, layers at or beyond K and every layer of a cancelled or poisoned block send +0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diag_valid_out_r <= 1'b0;
+    end else begin
+      diag_valid_out_r <= out_valid && out_diag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_valid && out_diag) begin
+      diag_beat_r.last <= out_last;
+      diag_beat_r.norm <= out_norm ? fp_norm : '0;
+    end
+  end
+
+  assign o_diag_valid = diag_valid_out_r;
+  assign o_diag_beat  = diag_beat_r;
 
   // Output FIFO, with credits for every entry in flight
   mat_beat_t out_in;
@@ -699,6 +744,36 @@ module lm_gram
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid |-> out_ready)
   else $error("output FIFO overflow, %0d queued", out_count);
+
+  // One diagonal of K_MAX beats for every matrix, sent before the matrix's last beat leaves
+  logic [KIDX_W-1:0] diag_index_r;
+  logic signed [3:0] diag_ahead_r;
+  logic mat_block_out;
+
+  assign mat_block_out = o_mat_valid && i_mat_ready && o_mat_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diag_index_r <= '0;
+      diag_ahead_r <= '0;
+    end else begin
+      if (o_diag_valid) diag_index_r <= o_diag_beat.last ? '0 : diag_index_r + 1'b1;
+      diag_ahead_r <= diag_ahead_r + 4'(o_diag_valid && o_diag_beat.last) - 4'(mat_block_out);
+    end
+  end
+
+  a_diag_last_of_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_diag_valid |-> o_diag_beat.last == (diag_index_r == LAST_INDEX))
+  else $error("diagonal beat %0d of a block with last %b", diag_index_r, o_diag_beat.last);
+
+  a_diag_before_matrix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mat_block_out |-> diag_ahead_r > 0)
+  else $error("matrix left ahead of its diagonal");
+
+  a_diag_ahead_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) diag_ahead_r >= 0 && diag_ahead_r <= 4)
+  else $error("%0d diagonals ahead of their matrices", diag_ahead_r);
 
   a_credits_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(OUT_DEPTH));

@@ -344,6 +344,15 @@ package lm_pkg;
     logic [FP_W-1:0] re;
   } cplx_fp_t;
 
+  // Unloaded Gram diagonal from lm_gram to lm_wbuild, one N_j per beat and K_MAX beats per block.
+  // Every block between the two units holds an H slot, so HSLOTS blocks fill the queue.
+  localparam int DIAG_QUEUE_DEPTH = HSLOTS * K_MAX;
+
+  typedef struct packed {
+    logic            last;
+    logic [FP_W-1:0] norm;
+  } diag_beat_t;
+
   // Upper-triangle position of (row, column), row <= column, in row order
   function automatic logic [TRI_W-1:0] tri_index(input logic [KIDX_W-1:0] row,
                                                  input logic [KIDX_W-1:0] col);

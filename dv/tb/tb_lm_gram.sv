@@ -47,6 +47,8 @@ module tb_lm_gram;
   logic mat_last;
   blk_info_t mat_info;
   cplx_fp_t mat_data;
+  logic diag_valid;
+  diag_beat_t diag_beat;
   logic hrd_valid;
   logic [HSLOT_W-1:0] hrd_slot;
   logic [KIDX_W-1:0] hrd_layer;
@@ -76,6 +78,8 @@ module tb_lm_gram;
       .o_mat_last   (mat_last),
       .o_mat_info   (mat_info),
       .o_mat_data   (mat_data),
+      .o_diag_valid (diag_valid),
+      .o_diag_beat  (diag_beat),
       .i_hrd_valid  (hrd_valid),
       .i_hrd_slot   (hrd_slot),
       .i_hrd_layer  (hrd_layer),
@@ -103,6 +107,7 @@ module tb_lm_gram;
   blk_info_t blk_token[MAX_BLOCKS];
   blk_info_t blk_expect_info[MAX_BLOCKS];
   tri_t blk_expect[MAX_BLOCKS];
+  int unsigned blk_norm[MAX_BLOCKS][K_MAX];
   int blk_slot[MAX_BLOCKS];
 
   int errors;
@@ -129,6 +134,32 @@ module tb_lm_gram;
       3: return -16'sd32768;
       default: return shortint'($urandom_range(255)) - 128;
     endcase
+  endfunction
+
+  // N_j: an exact integer rounded to FP32, nearest even, then scaled by 2^-s
+  function automatic int unsigned scaled_fp32(input longint unsigned value, input int s);
+    int top;
+    int drop;
+    longint unsigned mantissa;
+    longint unsigned rest;
+    longint unsigned half;
+    if (value == 0) return 0;
+    top = 63;
+    while (!value[top]) top--;
+    if (top <= 23) begin
+      mantissa = value << (23 - top);
+    end else begin
+      drop = top - 23;
+      mantissa = value >> drop;
+      rest = value & ((64'd1 << drop) - 1);
+      half = 64'd1 << (drop - 1);
+      if (rest > half || (rest == half && mantissa[0])) mantissa++;
+      if (mantissa == 64'd1 << 24) begin
+        mantissa >>= 1;
+        top++;
+      end
+    end
+    return {1'b0, 8'(127 + top - s), mantissa[22:0]};
   endfunction
 
   // A new block: its shape, H with dead or weak layers, errors and cancel, and the model result
@@ -210,6 +241,16 @@ module tb_lm_gram;
     blk_expect_info[b].s = NORM_W'(s);
     blk_expect_info[b].dead_mask = K_MAX'(dead);
     blk_expect[b] = a_out;
+    for (int layer = 0; layer < K_MAX; layer++) begin
+      longint unsigned energy;
+      energy = 0;
+      for (int ant = 0; ant < m; ant++) begin
+        energy += longint'(h[ant][layer][0]) * longint'(h[ant][layer][0]);
+        energy += longint'(h[ant][layer][1]) * longint'(h[ant][layer][1]);
+      end
+      blk_norm[b][layer] = cancel || poison || layer >= k || dead[layer] ? 0 :
+          scaled_fp32(energy, s);
+    end
     if (poison || blk_expect_info[b].dead_mask != '0) begin
       stat_expect.push_back({blk_token[b].job, 1'(poison), 1'(blk_expect_info[b].dead_mask != '0)});
     end
@@ -455,6 +496,50 @@ module tb_lm_gram;
     mat_ready <= $urandom_range(99) < ready_percent;
   end
 
+  // Diagonal checker: K_MAX values per block in block order, each block's before its matrix ends
+  int diag_block;
+  int diag_index;
+  int diag_checked;
+  int matrices_ended;
+
+  always @(posedge clk) begin
+    if (rst_n && diag_valid) begin
+      if (diag_block >= tokens_sent) begin
+        $error("diagonal value for block %0d, which has not been sent", diag_block);
+        errors++;
+      end else begin
+        if (diag_beat.last !== (diag_index == K_MAX - 1)) begin
+          if (errors < MAX_REPORTS) begin
+            $error("block %0d diagonal %0d: last %b", diag_block, diag_index, diag_beat.last);
+          end
+          errors++;
+        end
+        if (diag_beat.norm !== blk_norm[diag_block][diag_index]) begin
+          if (errors < MAX_REPORTS) begin
+            $error("block %0d (M %0d K %0d) diagonal %0d: %h, expected %h", diag_block,
+                   blk_m[diag_block], blk_k[diag_block], diag_index, diag_beat.norm,
+                   blk_norm[diag_block][diag_index]);
+          end
+          errors++;
+        end
+        diag_checked++;
+        if (diag_index == K_MAX - 1) begin
+          diag_block++;
+          diag_index = 0;
+        end else begin
+          diag_index++;
+        end
+      end
+    end
+    if (rst_n && mat_valid && mat_ready && mat_last) begin
+      if (diag_block <= matrices_ended) begin
+        $error("matrix of block %0d ended before its diagonal", matrices_ended);
+        errors++;
+      end
+      matrices_ended++;
+    end
+  end
+
   // Status checker
   int stat_seen;
 
@@ -528,6 +613,10 @@ module tb_lm_gram;
     with_dead = 0;
     reduced = 0;
     hrd_checked = 0;
+    diag_block = 0;
+    diag_index = 0;
+    diag_checked = 0;
+    matrices_ended = 0;
     hrd_pipe[0].valid = 1'b0;
     hrd_pipe[1].valid = 1'b0;
     hrd_driven.valid = 1'b0;
@@ -607,6 +696,11 @@ module tb_lm_gram;
       $error("%0d status events never came", stat_expect.size());
       errors++;
     end
+    if (diag_block != blocks || diag_index != 0) begin
+      $error("diagonals of %0d blocks and %0d values, expected %0d blocks", diag_block,
+             diag_index, blocks);
+      errors++;
+    end
     if (hrd_checked == 0) begin
       $error("no H store read was checked");
       errors++;
@@ -624,8 +718,8 @@ module tb_lm_gram;
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("gram: %0d blocks, %0d status events, %0d H store reads checked", blocks, stat_seen,
-             hrd_checked);
+    $display("gram: %0d blocks, %0d status events, %0d H store reads, %0d diagonal values checked",
+             blocks, stat_seen, hrd_checked, diag_checked);
     $display("TEST PASSED %s", name);
     $finish;
   end
