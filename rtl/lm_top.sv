@@ -180,6 +180,10 @@ module lm_top
   logic                                    chol_retry_inc;
   logic                                    chol_fail_inc;
 
+  // Unloaded Gram diagonal
+  logic                                    diag_valid;
+  diag_beat_t                              diag_beat;
+
   // H store read
   logic                                    hrd_valid;
   logic        [   HSLOT_W-1:0]            hrd_slot;
@@ -678,6 +682,8 @@ module lm_top
       .o_mat_last   (mat_last),
       .o_mat_info   (mat_info),
       .o_mat_data   (mat_data),
+      .o_diag_valid (diag_valid),
+      .o_diag_beat  (diag_beat),
       .i_hrd_valid  (hrd_valid),
       .i_hrd_slot   (hrd_slot),
       .i_hrd_layer  (hrd_layer),
@@ -721,6 +727,8 @@ module lm_top
       .i_inv_last        (inv_last),
       .i_inv_info        (inv_info),
       .i_inv_data        (inv_data),
+      .i_diag_valid      (diag_valid),
+      .i_diag_beat       (diag_beat),
       .o_bld_req         (bld_req),
       .o_bld_len         (bld_len),
       .i_bld_grant       (bld_grant),

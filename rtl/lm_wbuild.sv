@@ -2,7 +2,8 @@
 //
 // lm_wbuild_post turns each block's G^-1 into the hi and lo build operands, which it leaves in a
 // two-block operand store, and on the downlink forms the spread of each column from the weights
-// that lm_wbuild_energy draws from the block's H. lm_wbuild_build runs the array passes of each antenna half and drains
+// that lm_wbuild_energy forms from lm_gram's unloaded diagonal. lm_wbuild_build runs the array
+// passes of each antenna half and drains
 // the raw accumulators into the hold RAM. lm_wbuild_measure rounds them to the filter rows and
 // measures them (through lm_wbuild_probe on the uplink), lm_wbuild_factor turns the sums into
 // per-layer factors, and lm_wbuild_scale writes the store words, the sideband and the
@@ -23,6 +24,10 @@ module lm_wbuild
     input  logic      i_inv_last,
     input  blk_info_t i_inv_info,
     input  cplx_fp_t  i_inv_data,
+
+    // Unloaded diagonal from lm_gram
+    input logic       i_diag_valid,
+    input diag_beat_t i_diag_beat,
 
     // Array grant from lm_seq
     output logic                 o_bld_req,
@@ -99,25 +104,16 @@ module lm_wbuild
   logic energy_valid;
   logic energy_take;
   logic [K_MAX-1:0][FP_W-1:0] energy_w;
-  logic energy_hrd_valid;
-  logic energy_hrd_ready;
-  logic [HSLOT_W-1:0] energy_hrd_slot;
-  logic [KIDX_W-1:0] energy_hrd_layer;
-  logic energy_hrd_half;
 
-  assign energy_start = i_inv_valid && o_inv_ready && i_inv_first && i_inv_info.cfg.dir == DIR_DL;
+  assign energy_start = i_inv_valid && o_inv_ready && i_inv_first;
 
   lm_wbuild_energy u_energy (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_diag_valid(i_diag_valid),
+      .i_diag_beat (i_diag_beat),
       .i_start     (energy_start),
       .i_start_info(i_inv_info),
-      .o_hrd_valid (energy_hrd_valid),
-      .i_hrd_ready (energy_hrd_ready),
-      .o_hrd_slot  (energy_hrd_slot),
-      .o_hrd_layer (energy_hrd_layer),
-      .o_hrd_half  (energy_hrd_half),
-      .i_hrd_data  (i_hrd_data),
       .o_w_valid   (energy_valid),
       .i_w_take    (energy_take),
       .o_w         (energy_w)
@@ -419,21 +415,19 @@ module lm_wbuild
       .o_sum_norm   (sum_norm)
   );
 
-  // H store port: the build's reads come at fixed steps and keep priority over the probe's, and
-  // the weights of the next downlink block take what is left
+  // H store port: the build's reads come at fixed steps and keep priority over the probe's
   logic hrd_valid_r;
   logic [HSLOT_W-1:0] hrd_slot_r;
   logic [KIDX_W-1:0] hrd_layer_r;
   logic hrd_half_r;
 
-  assign probe_hrd_ready  = !build_hrd_valid;
-  assign energy_hrd_ready = !build_hrd_valid && !probe_hrd_valid;
+  assign probe_hrd_ready = !build_hrd_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hrd_valid_r <= 1'b0;
     end else begin
-      hrd_valid_r <= build_hrd_valid || probe_hrd_valid || energy_hrd_valid;
+      hrd_valid_r <= build_hrd_valid || probe_hrd_valid;
     end
   end
 
@@ -442,14 +436,10 @@ module lm_wbuild
       hrd_slot_r  <= build_hrd_slot;
       hrd_layer_r <= build_hrd_layer;
       hrd_half_r  <= build_hrd_half;
-    end else if (probe_hrd_valid) begin
+    end else begin
       hrd_slot_r  <= probe_hrd_slot;
       hrd_layer_r <= probe_hrd_layer;
       hrd_half_r  <= probe_hrd_half;
-    end else begin
-      hrd_slot_r  <= energy_hrd_slot;
-      hrd_layer_r <= energy_hrd_layer;
-      hrd_half_r  <= energy_hrd_half;
     end
   end
 

@@ -1,10 +1,10 @@
 // Column weights of a downlink block for the spread test of lm_wbuild_post
 //
-// When a downlink block's first G^-1 beat arrives we read its H words once more, layer by layer
-// with both halves, and sum the squared magnitudes of each layer exactly. That is the unloaded
-// Gram diagonal G[j][j], which becomes N_j = cvt(G[j][j]) 2^-s and then w_j = N_j rsqrt(N_j)
-// through our own SFU and FMA. The K weights wait for post-processing, which takes them when it
-// starts the block. Layers that are not live get w_j = 0.
+// lm_gram sends the K_MAX values N_j of every block it hands to lm_chol, in block order, and we
+// queue them until the block's first G^-1 beat arrives. Then we pop exactly K_MAX of them, the
+// last one marked. For a downlink block they become w_j = N_j rsqrt(N_j) through our own SFU and
+// FMA and wait for post-processing, which takes them when it starts the block. Layers that are
+// not live get w_j = 0, and an uplink block's values are dropped.
 module lm_wbuild_energy
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
@@ -12,17 +12,13 @@ module lm_wbuild_energy
     input logic i_clk,
     input logic i_rst_n,
 
-    // Block start, at the first G^-1 beat of a downlink block
+    // Unloaded diagonal from lm_gram
+    input logic       i_diag_valid,
+    input diag_beat_t i_diag_beat,
+
+    // Block start, at the first G^-1 beat of every block
     input logic      i_start,
     input blk_info_t i_start_info,
-
-    // H store reads, served HRD_TRIP cycles after they are taken
-    output logic                  o_hrd_valid,
-    input  logic                  i_hrd_ready,
-    output logic [   HSLOT_W-1:0] o_hrd_slot,
-    output logic [    KIDX_W-1:0] o_hrd_layer,
-    output logic                  o_hrd_half,
-    input  logic [ANT_DATA_W-1:0] i_hrd_data,
 
     // Weights to post-processing
     output logic                       o_w_valid,
@@ -30,38 +26,58 @@ module lm_wbuild_energy
     output logic [K_MAX-1:0][FP_W-1:0] o_w
 );
 
-  localparam int SQUARE_W = 2 * SAMPLE_W - 1;
-  localparam int LANE_POW_W = SQUARE_W + 2;
-  localparam int TREE_LEVELS = $clog2(LANES);
-  localparam int WORD_POW_W = LANE_POW_W + TREE_LEVELS;
-  localparam int ENERGY_W = POW_W;
-  localparam int SUM_LAT = 2 + TREE_LEVELS;
-  localparam int CVT_LAT = 3;
-  localparam int FRAC_W = 23;
   localparam int COUNT_W = KIDX_W + 1;
-  localparam int TRIP_LAT = HRD_TRIP + 1;
+  localparam logic [KIDX_W-1:0] LAST_INDEX = KIDX_W'(K_MAX - 1);
+
+  // Input register and queue
+  logic diag_valid_r;
+  diag_beat_t diag_beat_r;
+  logic queue_ready;
+  logic queue_valid;
+  logic queue_pop;
+  diag_beat_t queue_head;
+  logic [$clog2(DIAG_QUEUE_DEPTH+1)-1:0] queue_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diag_valid_r <= 1'b0;
+    end else begin
+      diag_valid_r <= i_diag_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_diag_valid) diag_beat_r <= i_diag_beat;
+  end
+
+  lm_fifo #(
+      .WIDTH  ($bits(diag_beat_t)),
+      .DEPTH  (DIAG_QUEUE_DEPTH),
+      .USE_RAM(1'b1)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(diag_valid_r),
+      .o_ready(queue_ready),
+      .i_data (diag_beat_r),
+      .o_valid(queue_valid),
+      .i_ready(queue_pop),
+      .o_data (queue_head),
+      .o_count(queue_count)
+  );
 
   // Block state
   logic busy_r;
   logic done_r;
-  logic reading_r;
-  logic [HSLOT_W-1:0] slot_r;
-  logic [M_W-1:0] m_r;
-  logic [K_W-1:0] k_r;
-  logic [NORM_W-1:0] s_r;
   logic [K_MAX-1:0] live_r;
-  logic two_halves;
+  logic downlink;
   logic start_take;
 
-  assign two_halves = m_r > M_W'(LANES);
-  assign start_take = i_start && (!busy_r || i_w_take);
+  assign downlink = i_start_info.cfg.dir == DIR_DL;
+  assign start_take = i_start && downlink && (!busy_r || i_w_take);
 
   always_ff @(posedge i_clk) begin
     if (start_take) begin
-      slot_r <= i_start_info.slot;
-      m_r    <= i_start_info.cfg.m;
-      k_r    <= i_start_info.cfg.k;
-      s_r    <= i_start_info.s;
       for (int j = 0; j < K_MAX; j++) begin
         live_r[j] <= K_W'(j) < i_start_info.cfg.k && !i_start_info.dead_mask[j]
             && !i_start_info.failed && !i_start_info.poison;
@@ -69,169 +85,25 @@ module lm_wbuild_energy
     end
   end
 
-  // Reads: layer j half 0, then half 1 when M > 32
-  logic [KIDX_W-1:0] read_layer_r;
-  logic read_half_r;
-  logic read_take;
-  logic read_last;
+  // Pops: K_MAX values of every block, flushed, poisoned and failed ones included
+  logic popping_r;
+  logic pop_downlink_r;
+  logic [KIDX_W-1:0] pop_index_r;
 
-  assign o_hrd_valid = reading_r;
-  assign o_hrd_slot  = slot_r;
-  assign o_hrd_layer = read_layer_r;
-  assign o_hrd_half  = read_half_r;
-  assign read_take   = reading_r && i_hrd_ready;
-  assign read_last   = K_W'(read_layer_r) == k_r - 1'b1 && (read_half_r || !two_halves);
+  assign queue_pop = popping_r && queue_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reading_r <= 1'b0;
-      read_layer_r <= '0;
-      read_half_r <= 1'b0;
-    end else if (start_take) begin
-      reading_r <= 1'b1;
-      read_layer_r <= '0;
-      read_half_r <= 1'b0;
-    end else if (read_take) begin
-      if (read_last) reading_r <= 1'b0;
-      if (read_half_r || !two_halves) begin
-        read_half_r  <= 1'b0;
-        read_layer_r <= read_layer_r + 1'b1;
-      end else begin
-        read_half_r <= 1'b1;
-      end
-    end
-  end
-
-  // Words in flight to the store and back, and into our own register, because the data comes
-  // straight from the H store in lm_gram
-  logic [TRIP_LAT-1:0] trip_valid_r;
-  logic [TRIP_LAT-1:0] trip_half_r;
-  logic [TRIP_LAT-1:0] trip_end_r;
-  logic [TRIP_LAT-1:0][KIDX_W-1:0] trip_layer_r;
-  logic layer_end;
-
-  assign layer_end = read_half_r || !two_halves;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      trip_valid_r <= '0;
-    end else begin
-      trip_valid_r <= {trip_valid_r[TRIP_LAT-2:0], read_take};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    trip_half_r  <= {trip_half_r[TRIP_LAT-2:0], read_half_r};
-    trip_end_r   <= {trip_end_r[TRIP_LAT-2:0], layer_end};
-    trip_layer_r <= {trip_layer_r[TRIP_LAT-2:0], read_layer_r};
-  end
-
-  // Squares of the lanes below M, lane powers, adder tree
-  cplx16_t [LANES-1:0] word_r;
-  logic [LANES-1:0][SQUARE_W-1:0] square_re_r, square_im_r;
-  logic signed [LANE_POW_W-1:0] lane_pow_r[LANES];
-  logic signed [WORD_POW_W-1:0] word_pow;
-  logic [SUM_LAT-1:0] sum_valid_r;
-  logic [SUM_LAT-1:0] sum_half_r;
-  logic [SUM_LAT-1:0] sum_end_r;
-  logic [SUM_LAT-1:0][KIDX_W-1:0] sum_layer_r;
-
-  always_ff @(posedge i_clk) begin
-    if (trip_valid_r[HRD_TRIP-1]) word_r <= i_hrd_data;
-  end
-
-  function automatic logic [SQUARE_W-1:0] square(input logic signed [SAMPLE_W-1:0] x);
-    return SQUARE_W'(x * x);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    for (int n = 0; n < LANES; n++) begin
-      logic keep;
-      keep = M_W'(LANES * int'(trip_half_r[TRIP_LAT-1]) + n) < m_r;
-      square_re_r[n] <= keep ? square(word_r[n].re) : '0;
-      square_im_r[n] <= keep ? square(word_r[n].im) : '0;
-      lane_pow_r[n]  <= LANE_POW_W'(square_re_r[n]) + LANE_POW_W'(square_im_r[n]);
-    end
-  end
-
-  lm_gram_tree #(
-      .TERMS(LANES),
-      .IN_W (LANE_POW_W)
-  ) u_tree (
-      .i_clk  (i_clk),
-      .i_terms(lane_pow_r),
-      .o_sum  (word_pow)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sum_valid_r <= '0;
-    end else begin
-      sum_valid_r <= {sum_valid_r[SUM_LAT-2:0], trip_valid_r[TRIP_LAT-1]};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sum_half_r  <= {sum_half_r[SUM_LAT-2:0], trip_half_r[TRIP_LAT-1]};
-    sum_end_r   <= {sum_end_r[SUM_LAT-2:0], trip_end_r[TRIP_LAT-1]};
-    sum_layer_r <= {sum_layer_r[SUM_LAT-2:0], trip_layer_r[TRIP_LAT-1]};
-  end
-
-  // Layer energy over both halves
-  logic [ENERGY_W-1:0] energy_r;
-  logic [ENERGY_W-1:0] energy_nxt;
-  logic energy_valid_r;
-  logic [KIDX_W-1:0] energy_layer_r;
-  logic sum_out;
-
-  assign sum_out = sum_valid_r[SUM_LAT-1];
-  assign energy_nxt = (sum_half_r[SUM_LAT-1] ? energy_r : '0) + ENERGY_W'(word_pow);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      energy_valid_r <= 1'b0;
-    end else begin
-      energy_valid_r <= sum_out && sum_end_r[SUM_LAT-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sum_out) begin
-      energy_r <= energy_nxt;
-      energy_layer_r <= sum_layer_r[SUM_LAT-1];
-    end
-  end
-
-  // N_j = cvt(G[j][j]) 2^-s, exact because G[j][j] >= 1 and s < 64
-  logic [FP_W-1:0] energy_fp;
-  logic [CVT_LAT-1:0] cvt_valid_r;
-  logic [CVT_LAT-1:0][KIDX_W-1:0] cvt_layer_r;
-  logic [FP_W-1:0] norm_fp;
-
-  lm_wbuild_factor_cvt #(
-      .IN_W(ENERGY_W)
-  ) u_cvt (
-      .i_clk  (i_clk),
-      .i_value(energy_r),
-      .o_fp   (energy_fp)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cvt_valid_r <= '0;
-    end else begin
-      cvt_valid_r <= {cvt_valid_r[CVT_LAT-2:0], energy_valid_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cvt_layer_r <= {cvt_layer_r[CVT_LAT-2:0], energy_layer_r};
-  end
-
-  always_comb begin
-    norm_fp = '0;
-    if (energy_fp[FP_W-2-:EXP_W] != '0) begin
-      norm_fp = {1'b0, energy_fp[FP_W-2-:EXP_W] - EXP_W'(s_r), energy_fp[FRAC_W-1:0]};
+      popping_r <= 1'b0;
+      pop_downlink_r <= 1'b0;
+      pop_index_r <= '0;
+    end else if (i_start) begin
+      popping_r <= 1'b1;
+      pop_downlink_r <= downlink;
+      pop_index_r <= '0;
+    end else if (queue_pop) begin
+      if (pop_index_r == LAST_INDEX) popping_r <= 1'b0;
+      pop_index_r <= pop_index_r + 1'b1;
     end
   end
 
@@ -247,13 +119,13 @@ module lm_wbuild_energy
     if (!i_rst_n) begin
       sfu_valid_r <= 1'b0;
     end else begin
-      sfu_valid_r <= cvt_valid_r[CVT_LAT-1];
+      sfu_valid_r <= queue_pop && pop_downlink_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sfu_x_r     <= norm_fp;
-    sfu_layer_r <= cvt_layer_r[CVT_LAT-1];
+    sfu_x_r     <= queue_head.norm;
+    sfu_layer_r <= pop_index_r;
   end
 
   lm_sfu #(
@@ -333,7 +205,7 @@ module lm_wbuild_energy
         done_r <= 1'b0;
       end else if (fma_out_valid) begin
         stored_r <= stored_r + 1'b1;
-        if (K_W'(stored_r) == k_r - 1'b1) done_r <= 1'b1;
+        if (stored_r == COUNT_W'(K_MAX - 1)) done_r <= 1'b1;
       end
     end
   end
@@ -342,13 +214,28 @@ module lm_wbuild_energy
   assign o_w = w_r;
 
   logic unused_info;
-  assign unused_info = ^{i_start_info, energy_fp[FP_W-1]};
+  assign unused_info = ^{i_start_info, queue_count};
 
   // Assertions
 `ifndef SYNTHESIS
   a_start_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r || i_w_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && downlink |-> !busy_r || i_w_take)
   else $error("lm_wbuild_energy: block start while the weights of the last one wait");
+
+  a_start_when_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !popping_r)
+  else $error("lm_wbuild_energy: block start before the last block's diagonal was popped");
+
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) diag_valid_r |-> queue_ready)
+  else $error("lm_wbuild_energy: diagonal queue overflow, %0d queued", queue_count);
+
+  a_pop_last_of_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_pop |-> queue_head.last == (pop_index_r == LAST_INDEX))
+  else $error("lm_wbuild_energy: diagonal value %0d of a block with last %b", pop_index_r,
+              queue_head.last);
 
   a_take_when_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_take |-> done_r)

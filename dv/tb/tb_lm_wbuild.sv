@@ -52,6 +52,14 @@ module tb_lm_wbuild;
     output int unsigned spread_mask
   );
 
+  import "DPI-C" function void tb_wb_model_norm(
+    input shortint h[H_SIZE],
+    input int m,
+    input int k,
+    input int s,
+    output int unsigned norm[K_MAX]
+  );
+
   // Clock, reset, cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -89,6 +97,9 @@ module tb_lm_wbuild;
   logic inv_last = 1'b0;
   blk_info_t inv_info = '0;
   cplx_fp_t inv_data = '0;
+
+  logic diag_valid = 1'b0;
+  diag_beat_t diag_beat = '0;
 
   logic bld_req;
   logic [BLD_LEN_W-1:0] bld_len;
@@ -145,6 +156,8 @@ module tb_lm_wbuild;
       .i_inv_last        (inv_last),
       .i_inv_info        (inv_info),
       .i_inv_data        (inv_data),
+      .i_diag_valid      (diag_valid),
+      .i_diag_beat       (diag_beat),
       .o_bld_req         (bld_req),
       .o_bld_len         (bld_len),
       .i_bld_grant       (bld_grant),
@@ -223,6 +236,7 @@ module tb_lm_wbuild;
   byte unsigned blk_shift[MAX_BLOCKS][M_MAX];
   byte blk_base[MAX_BLOCKS][K_MAX];
   int unsigned blk_gain[MAX_BLOCKS][K_MAX];
+  int unsigned blk_norm[MAX_BLOCKS][K_MAX];
 
   // Progress of each block through the unit. A block that was started when its job was cancelled
   // is pending until the unit shows whether it was kept (an H read or a store write) or dropped.
@@ -527,6 +541,16 @@ module tb_lm_wbuild;
     if (job_cfg[job].dir == DIR_DL && !poison) begin
       tb_wb_model_tests(h, m, k, int'(job_cfg[job].alg), job_load[job].noise_var,
                         job_load[job].reg_term, blk_bits_fail[b], blk_spread_fail[b]);
+    end
+    // N_j of the live layers, and garbage elsewhere, which the unit must ignore: lm_gram sends +0
+    // there, and a failed block's values are real
+    begin
+      int unsigned norm[K_MAX];
+      tb_wb_model_norm(h, m, k, s, norm);
+      for (int j = 0; j < K_MAX; j++) begin
+        blk_norm[b][j] = norm[j];
+        if (j >= k || dead[j] || poison || failed != 0) blk_norm[b][j] = rnd() & 32'h7f7f_ffff;
+      end
     end
     blk_words[b] = words;
     blk_shift[b] = shift;
@@ -895,6 +919,31 @@ module tb_lm_wbuild;
     return -1;
   endfunction
 
+  // Diagonal of each block in block order, as soon as the block could hold its H slot, so that
+  // the queue sees every block that the slots allow between lm_gram and lm_wbuild. A block's
+  // G^-1 follows its whole diagonal, as the matrix does in lm_gram.
+  int diag_block = 0;
+  int diag_index = 0;
+  int diag_queue_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && diag_block < nblocks && (diag_block < HSLOTS || slot_released[diag_block-HSLOTS])
+        && (!blk_gaps[diag_block] || rnd_range(0, 3) != 0)) begin
+      diag_valid <= 1'b1;
+      diag_beat.norm <= blk_norm[diag_block][diag_index];
+      diag_beat.last <= diag_index == K_MAX - 1;
+      if (diag_index == K_MAX - 1) begin
+        diag_index = 0;
+        diag_block++;
+      end else begin
+        diag_index++;
+      end
+    end else begin
+      diag_valid <= 1'b0;
+    end
+    if (diag_block - feed_block > diag_queue_peak) diag_queue_peak = diag_block - feed_block;
+  end
+
   always @(posedge clk) begin
     if (rst_n && feed_block < nblocks) begin
       if (inv_valid && inv_ready) begin
@@ -912,7 +961,7 @@ module tb_lm_wbuild;
       end
       if (feed_block < nblocks && !feed_active && slot_free_for(
               feed_block
-          ) && (!blk_gaps[feed_block] || rnd_range(
+          ) && diag_block > feed_block && (!blk_gaps[feed_block] || rnd_range(
               0, 7
           ) == 0)) begin
         feed_active = 1'b1;
@@ -1473,6 +1522,10 @@ module tb_lm_wbuild;
         / real'(sideband_cycle.size() - 2);
     $display("cycles per 64x16 block: %0.1f (limit %0d), %0d builds, %0d cycles in all", per_block,
              THROUGHPUT_LIMIT, builds_done, cycle);
+    $display("diagonals of up to %0d blocks ahead of the G^-1 feed", diag_queue_peak);
+    if (diag_block != nblocks || diag_queue_peak < HSLOTS - 1)
+      $fatal(1, "diagonals of %0d of %0d blocks sent, at most %0d ahead", diag_block, nblocks,
+             diag_queue_peak);
     if (per_block > real'(THROUGHPUT_LIMIT))
       $fatal(1, "throughput below one block per %0d cycles", THROUGHPUT_LIMIT);
 

@@ -2,6 +2,7 @@
 #include <stdint.h>
 
 #include "lm_model.h"
+#include "lm_model_util.h"
 
 extern "C" {
 
@@ -30,6 +31,21 @@ void tb_wb_model_block(const short *h, int m, int k, int dir, int alg, unsigned 
   for (int layer = 0; layer < 16; ++layer) gain[layer] = layer_gain[layer];
   *weak_mask = weak;
   *unpowered_mask = unpowered;
+}
+
+// N_j of every layer below K as lm_gram sends it: the unloaded diagonal in FP32, scaled by 2^-s
+void tb_wb_model_norm(const short *h, int m, int k, int s, unsigned *norm) {
+  const auto *h3 = reinterpret_cast<const int16_t(*)[16][2]>(h);
+  for (int j = 0; j < 16; ++j) {
+    norm[j] = 0;
+    if (j >= k) continue;
+    uint64_t diag = 0;
+    for (int ant = 0; ant < m; ++ant) {
+      int64_t re = h3[ant][j][0], im = h3[ant][j][1];
+      diag += static_cast<uint64_t>(re * re + im * im);
+    }
+    norm[j] = lm::fp_scale_exact(lm::fp_from_wide(diag), -s);
+  }
 }
 
 // The same block's filter rows t[layer][antenna], their shifts Z_k and the factors f_k
