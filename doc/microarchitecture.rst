@@ -118,6 +118,9 @@ matrix                   ``lm_gram`` to ``lm_chol``: 136 beats in
                          row order, FP32 complex, token on the first
 inverse                  ``lm_chol`` to ``lm_wbuild``: 136 beats,
                          same format
+unloaded diagonal        ``lm_gram`` to ``lm_wbuild``: 16 values
+                         ``N_j`` (FP32) per block, one per cycle,
+                         the last one marked, no back-pressure
 build passes             ``lm_wbuild`` asks ``lm_seq``, then drives
                          ``lm_array`` for ``2K`` cycles
 H words                  ``lm_wbuild`` reads ``lm_gram``'s H store,
@@ -131,6 +134,28 @@ slot release             ``lm_wbuild`` to ``lm_seq``
 A matrix or inverse beat carries one upper-triangle position ``(a, b)``,
 ``a <= b``, in row order, so beat ``n`` is ``tri_index(a, b)``. All 136
 beats are always sent, with zeros at and beyond K.
+
+The unloaded diagonal does not pass ``lm_chol``. ``lm_gram`` sends
+exactly one diagonal of ``K_MAX`` values for every block that it hands to
+``lm_chol``, and sends it before the matrix's last beat. Value ``j`` is
+``N_j`` of section Downlink column tests in the numerics chapter, and it
+is +0 for a dead layer, a layer at or beyond K and every layer of a
+cancelled or poisoned block. ``lm_wbuild`` pops exactly one diagonal for
+every block that it receives, at the block's first inverse beat, whether
+the block is flushed, cancelled, poisoned or failed, and whatever its
+direction. ``lm_chol`` neither drops nor adds blocks and keeps them in
+order across retries, so the two streams stay in step. A retried block
+keeps its diagonal, because ``N_j`` does not depend on the attempt.
+Assertions in both units check the count and the position of the
+block-last marker.
+
+Every block between the two units holds an H slot, which ``lm_wbuild``
+releases only after the block's first inverse beat, so at most
+``HSLOTS`` (16) diagonals wait at any time. The queue in
+``lm_wbuild_energy`` therefore has ``DIAG_QUEUE_DEPTH = HSLOTS x K_MAX``
+(256) entries and never needs a ready. On the floorplan the bundle runs
+about 530 µm from the right edge of ``lm_gram`` over ``lm_chol`` to the
+left edge of ``lm_wbuild``, so ``lm_top`` gives it no register stage.
 
 Every handshake of the weight path has a ready that leaves a flop. A
 unit either puts a register slice on the interface or sets its ready a
@@ -190,15 +215,19 @@ exit           ``lm_wbuild_exit``            record write and completion
 Downlink spreads
 ~~~~~~~~~~~~~~~~
 
-The spread test needs the unloaded Gram diagonal, which no other unit
-passes on, so ``lm_wbuild_energy`` forms it again from H. When the first
-G^-1 beat of a downlink block arrives, it reads the block's H words, layer
-by layer with both halves, sums the squared magnitudes of the antennas
-below M exactly, and turns each sum into ``N_j`` and ``w_j`` with its own
-converter, SFU and FMA. Its H reads take the port only in cycles that the
-build and the probe leave free. With a free port the weights of a 64 x 16
-block are ready about 90 cycles after its first beat, before its 136 beats
-are in, and post-processing waits for them before it starts the block.
+The spread test needs the unloaded Gram diagonal. ``lm_gram`` has summed
+it exactly for every block, because the 16 diagonal entries pass its MAC
+tree like the others. A third converter there takes them without the
+loading and with the block's ``s``, which is the conversion that the
+numerics chapter defines for ``N_j``, and sends the values on the
+unloaded diagonal bundle. ``lm_wbuild_energy`` registers them into its
+queue. At the first G^-1 beat of any block it pops the block's 16 values,
+and for a downlink block it turns each into ``w_j = mul(N_j,
+rsqrt(N_j))`` with its own SFU and FMA, keeping 0 where the layer is not
+live. The weights of a block are ready about 60 cycles after its first
+beat, long before its 136 beats are in, and post-processing waits for
+them before it starts the block. ``lm_wbuild`` reads no H and squares no
+sample for the test.
 
 Each lane of ``lm_wbuild_post`` has a second FMA for the chain ``S_k =
 fma(w_j, |Ginv[j][k]|, S_k)``. The chain feeds its result straight back to
@@ -227,7 +256,9 @@ to spare, its latest path inside a chain FMA. ``lm_wbuild_energy`` has
 clock with 115 ps to spare. The whole of ``lm_wbuild`` synthesizes to
 906,308 cells in 163,226 µm², up from the 758,265 cells of the netlist
 that the equivalence check last proved, and meets the clock with 31 ps to
-spare. Its layout has not been run again since.
+spare. These two figures are of the version that read H again for the
+weights. The present ``lm_wbuild_energy`` and ``lm_wbuild`` have not
+been synthesized yet.
 
 Build
 ~~~~~
@@ -400,9 +431,7 @@ passes and have priority, and the probe's reads wait for a cycle without
 one. ``lm_gram`` serves every read ``HRD_LAT`` cycles later and holds its
 own writes back while reads come. Per 64 x 16 uplink block the port sees
 64 reads of the build, 32 of the probe and the 32 writes of the next
-blocks' H. A 64 x 16 downlink block has no probe reads, and
-``lm_wbuild_energy`` reads its 32 H words once more, in cycles that the
-build and the probe leave free.
+blocks' H. A 64 x 16 downlink block has no probe reads.
 
 A block whose job is cancelled when it enters the build skips the array
 and the measurement, and releases its slot and operand bank at once. A
@@ -438,10 +467,12 @@ block queues       ``lm_wbuild``           2 of 2 x 1,452    flops
 probe starts       ``lm_wbuild``           2 x 16            flops
 column weights     ``lm_wbuild_energy``,   2 of 16 x 32      flops
                    ``lm_wbuild_post``
+diagonal queue     ``lm_wbuild_energy``    256 x 33          ``lm_ram_1r1w``
 =================  ======================  ================  ===============
 
-In the macro build the four RAMs take 16, 8, 40 and 64
-``fakeregfile_64x64`` macros.
+In the macro build the first four RAMs take 16, 8, 40 and 64
+``fakeregfile_64x64`` macros, and the diagonal queue takes two
+``fakeregfile_128x64``.
 
 Stream path
 -----------
@@ -867,6 +898,7 @@ matrix                  ``lm_gram``       ``lm_chol``          252    1         
 inverse                 ``lm_chol``       ``lm_wbuild``        252                 neighbours
 H store read            ``lm_wbuild``     ``lm_gram``          10                  across ``lm_chol``
 H store data            ``lm_gram``       ``lm_wbuild``        1,024               across ``lm_chol``
+unloaded diagonal       ``lm_gram``       ``lm_wbuild``        34     1            across ``lm_chol``
 build request           ``lm_wbuild``     ``lm_seq``           7                   across ``lm_gram`` and
                                                                                    ``lm_chol``
 build grant             ``lm_seq``        ``lm_wbuild``        1                   across ``lm_gram`` and
@@ -1100,6 +1132,8 @@ i_hbeat_* / o_hbeat_ready   --   ``lm_gram``: H beats from ``lm_dma``
 o_mat_valid/ready           --   ``lm_gram`` out, ``lm_chol`` in:
                                  ``first``, ``last``, ``info``, ``data``
 o_inv_valid/ready           --   ``lm_chol`` out, ``lm_wbuild`` in, same
+o_diag_valid/beat           --   ``lm_gram`` out, ``lm_wbuild`` in:
+                                 ``N_j`` and the block-last marker
 i_hrd_valid/slot/layer/     in   ``lm_gram`` H store read, ``o_hrd_data``
 half                             after ``HRD_LAT``
 o_bld_req/len, i_bld_grant  --   ``lm_wbuild`` build request and grant

@@ -1716,16 +1716,19 @@ Downlink column bits           The threshold of 7 bits of the built column
                                about 13 bits. Columns that held their
                                direction with 4 to 6 bits are now excluded
                                (17 of 48 in model_dl_faint_direction).
-Column weights in lm_wbuild    The spread test needs the unloaded Gram
-                               diagonal, which no unit passes to the weight
-                               build, so ``lm_wbuild_energy`` reads each
-                               downlink block's H words again and sums them
-                               with its own SFU and FMA. With the spread
-                               sums in post-processing this adds about
-                               148,000 cells to ``lm_wbuild``. Its H store
-                               reads have the lowest priority, and no test
-                               measures how long heavy uplink build and
-                               probe traffic can delay them.
+Column weights in lm_wbuild    The spread test takes ``N_j`` from ``lm_gram``
+                               on a bundle of its own, and
+                               ``lm_wbuild_energy`` keeps the values in a
+                               queue of 256 entries, sized by the H slots,
+                               that ``make test-wbuild_random`` keeps full.
+                               The pairing of a diagonal with its block rests
+                               on both units sending and popping exactly one
+                               per block, which assertions check by count and
+                               block-last marker. A diagonal that reached the
+                               wrong block in step would be found only by its
+                               values, in ``wbuild_random`` and the top-level
+                               downlink tests. ``lm_wbuild`` has not been
+                               synthesized with the queue.
 Uplink gains in the array      The array copies the staged layer gains into
                                the new weight set when the swap reaches the
                                depth of the rows and reports it with
