@@ -60,6 +60,15 @@ module tb_lm_wbuild;
     output int unsigned norm[K_MAX]
   );
 
+  import "DPI-C" function void tb_wb_model_weights(
+    input shortint h[H_SIZE],
+    input int m,
+    input int k,
+    input int s,
+    input int unsigned live_mask,
+    output int unsigned weight[K_MAX]
+  );
+
   // Clock, reset, cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -237,6 +246,7 @@ module tb_lm_wbuild;
   byte blk_base[MAX_BLOCKS][K_MAX];
   int unsigned blk_gain[MAX_BLOCKS][K_MAX];
   int unsigned blk_norm[MAX_BLOCKS][K_MAX];
+  int unsigned blk_weight[MAX_BLOCKS][K_MAX];
 
   // Progress of each block through the unit. A block that was started when its job was cancelled
   // is pending until the unit shows whether it was kept (an H read or a store write) or dropped.
@@ -551,6 +561,8 @@ module tb_lm_wbuild;
         blk_norm[b][j] = norm[j];
         if (j >= k || dead[j] || poison || failed != 0) blk_norm[b][j] = rnd() & 32'h7f7f_ffff;
       end
+      tb_wb_model_weights(h, m, k, s, poison || failed != 0 ? 0 : ((1 << k) - 1) & ~dead,
+                          blk_weight[b]);
     end
     blk_words[b] = words;
     blk_shift[b] = shift;
@@ -942,6 +954,27 @@ module tb_lm_wbuild;
       diag_valid <= 1'b0;
     end
     if (diag_block - feed_block > diag_queue_peak) diag_queue_peak = diag_block - feed_block;
+  end
+
+  // The column weights that post-processing takes must be those of its own block. A wrong
+  // block's weights would show in the records only where they move a spread across the bound.
+  int weight_queue[$];
+  int weights_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && inv_valid && inv_ready && inv_first && inv_info.cfg.dir == DIR_DL)
+      weight_queue.push_back(find_block(inv_info.job, inv_info.t, inv_info.f));
+    if (rst_n && u_dut.energy_take) begin
+      int b;
+      if (weight_queue.size() == 0) $fatal(1, "cycle %0d: column weights taken for no block", cycle);
+      b = weight_queue.pop_front();
+      for (int j = 0; j < K_MAX; j++) begin
+        if (u_dut.energy_w[j] !== blk_weight[b][j])
+          $fatal(1, "cycle %0d: block %0d column weight %0d is %h, expected %h", cycle, b, j,
+                 u_dut.energy_w[j], blk_weight[b][j]);
+      end
+      weights_checked++;
+    end
   end
 
   always @(posedge clk) begin
@@ -1522,7 +1555,11 @@ module tb_lm_wbuild;
         / real'(sideband_cycle.size() - 2);
     $display("cycles per 64x16 block: %0.1f (limit %0d), %0d builds, %0d cycles in all", per_block,
              THROUGHPUT_LIMIT, builds_done, cycle);
-    $display("diagonals of up to %0d blocks ahead of the G^-1 feed", diag_queue_peak);
+    $display("diagonals of up to %0d blocks ahead of the G^-1 feed, %0d blocks' weights checked",
+             diag_queue_peak, weights_checked);
+    if (weights_checked == 0 || weight_queue.size() != 0)
+      $fatal(1, "%0d blocks' column weights checked, %0d never taken", weights_checked,
+             weight_queue.size());
     if (diag_block != nblocks || diag_queue_peak < HSLOTS - 1)
       $fatal(1, "diagonals of %0d of %0d blocks sent, at most %0d ahead", diag_block, nblocks,
              diag_queue_peak);

@@ -48,6 +48,15 @@ void tb_wb_model_norm(const short *h, int m, int k, int s, unsigned *norm) {
   }
 }
 
+// Column weights w_j = N_j rsqrt(N_j) of the spread test, 0 where the layer is not live
+void tb_wb_model_weights(const short *h, int m, int k, int s, unsigned live_mask, unsigned *weight) {
+  unsigned norm[16];
+  tb_wb_model_norm(h, m, k, s, norm);
+  for (int j = 0; j < 16; ++j) {
+    weight[j] = (live_mask >> j) & 1u ? lm::fp_mul(norm[j], lm_rsqrt(norm[j])) : 0;
+  }
+}
+
 // The same block's filter rows t[layer][antenna], their shifts Z_k and the factors f_k
 void tb_wb_model_rows(const short *h, int m, int k, int dir, int alg, unsigned noise_var, unsigned reg_term,
                       int poison, short *rows, int *z, unsigned *factor) {
