@@ -61,8 +61,8 @@ sfu_accuracy           error of both SFU operations against the correctly
                        rounded value, at most 1 ulp
 gram_random,           hundreds of blocks of random M and K, dead layers,
 gram_macros            poisoned and cancelled blocks, garbage in reused
-                       slots, concurrent H store reads; 136 cycles per
-                       64x16 block
+                       slots, concurrent H store reads, every value of the
+                       unloaded diagonal; 136 cycles per 64x16 block
 chol_random,           random loaded Grams for every K, identity, dead
 chol_macros            layers, the four retry outcomes, poisoned and
                        cancelled blocks, back-pressure
@@ -73,7 +73,9 @@ wbuild_random          G^-1 from the model into words, sideband and records,
                        two retries, downlink copies under light RZF that
                        only the built-column or only the spread test
                        excludes, copies under ZF that one retry rescues,
-                       at most 240 cycles per 64x16 block
+                       the column weights of every downlink block with
+                       the diagonal queue as full as the slots allow, at
+                       most 240 cycles per 64x16 block
 wbpost_random          ``lm_wbuild_post`` on G^-1 from the model, 60 random
                        blocks with dead and nearly dependent layers, then 16
                        back to back: operand words and exponents, downlink
