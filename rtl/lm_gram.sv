@@ -5,7 +5,7 @@
 // arrive, so the dead mask and the normalization exponent are ready when the last beat has
 // landed. A filled block then streams its 136 upper-triangle entries in row order through the
 // MAC tree and the FP32 conversion, one per clock, while the next blocks fill. Its 16 diagonal
-// entries also pass a second conversion without the loading and go to lm_wbuild as N_j.
+// entries also pass a conversion without the loading and go to lm_wbuild as N_j.
 module lm_gram
   import lm_pkg::*;
 (

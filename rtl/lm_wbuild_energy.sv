@@ -73,7 +73,7 @@ module lm_wbuild_energy
   logic downlink;
   logic start_take;
 
-  assign downlink = i_start_info.cfg.dir == DIR_DL;
+  assign downlink   = i_start_info.cfg.dir == DIR_DL;
   assign start_take = i_start && downlink && (!busy_r || i_w_take);
 
   always_ff @(posedge i_clk) begin
@@ -234,8 +234,7 @@ module lm_wbuild_energy
   a_pop_last_of_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_pop |-> queue_head.last == (pop_index_r == LAST_INDEX))
-  else $error("lm_wbuild_energy: diagonal value %0d of a block with last %b", pop_index_r,
-              queue_head.last);
+  else $error("lm_wbuild_energy: diagonal %0d marked last %b", pop_index_r, queue_head.last);
 
   a_take_when_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_take |-> done_r)
