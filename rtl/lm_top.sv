@@ -1010,6 +1010,33 @@ module lm_top
         filt_tag.f,
         array_load_open_r ? "part of a load" : "another block"
     );
+
+  // Every block that reaches lm_wbuild finds its whole diagonal sent, and no more than the H
+  // slots allow are waiting
+  logic signed [HSLOT_W+2:0] diag_waiting_r;
+  logic diag_block_sent;
+  logic diag_block_used;
+
+  assign diag_block_sent = diag_valid && diag_beat.last;
+  assign diag_block_used = inv_valid && inv_ready && inv_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diag_waiting_r <= '0;
+    end else begin
+      diag_waiting_r <= diag_waiting_r + (HSLOT_W + 3)'(diag_block_sent)
+          - (HSLOT_W + 3)'(diag_block_used);
+    end
+  end
+
+  a_diag_ahead_of_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) diag_block_used |-> diag_waiting_r > 0)
+  else $error("lm_top: block reached lm_wbuild before its diagonal was sent");
+
+  a_diag_waiting_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      diag_waiting_r >= 0 && diag_waiting_r <= (HSLOT_W + 3)'(HSLOTS))
+  else $error("lm_top: %0d diagonals waiting", diag_waiting_r);
 `endif
 
 endmodule
