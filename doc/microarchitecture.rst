@@ -224,9 +224,10 @@ unloaded diagonal bundle. ``lm_wbuild_energy`` registers them into its
 queue. At the first G^-1 beat of any block it pops the block's 16 values,
 and for a downlink block it turns each into ``w_j = mul(N_j,
 rsqrt(N_j))`` with its own SFU and FMA, keeping 0 where the layer is not
-live. The weights of a block are ready about 60 cycles after its first
-beat, long before its 136 beats are in, and post-processing waits for
-them before it starts the block. ``lm_wbuild`` reads no H and squares no
+live. With its values queued, a block's weights are ready 56 cycles after
+its first beat (16 pops, ``SFU_LAT``, ``FMA_LAT`` and three registers),
+long before its 136 beats are in, and post-processing waits for them
+before it starts the block. ``lm_wbuild`` reads no H and squares no
 sample for the test.
 
 Each lane of ``lm_wbuild_post`` has a second FMA for the chain ``S_k =
