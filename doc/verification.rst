@@ -61,8 +61,8 @@ sfu_accuracy           error of both SFU operations against the correctly
                        rounded value, at most 1 ulp
 gram_random,           hundreds of blocks of random M and K, dead layers,
 gram_macros            poisoned and cancelled blocks, garbage in reused
-                       slots, concurrent H store reads; 136 cycles per
-                       64x16 block
+                       slots, concurrent H store reads, every value of the
+                       unloaded diagonal; 136 cycles per 64x16 block
 chol_random,           random loaded Grams for every K, identity, dead
 chol_macros            layers, the four retry outcomes, poisoned and
                        cancelled blocks, back-pressure
@@ -73,7 +73,9 @@ wbuild_random          G^-1 from the model into words, sideband and records,
                        two retries, downlink copies under light RZF that
                        only the built-column or only the spread test
                        excludes, copies under ZF that one retry rescues,
-                       at most 240 cycles per 64x16 block
+                       the column weights of every downlink block with
+                       the diagonal queue as full as the slots allow, at
+                       most 240 cycles per 64x16 block
 wbpost_random          ``lm_wbuild_post`` on G^-1 from the model, 60 random
                        blocks with dead and nearly dependent layers, then 16
                        back to back: operand words and exponents, downlink
@@ -1757,16 +1759,19 @@ Downlink column bits           The threshold of 7 bits of the built column
                                about 13 bits. Columns that held their
                                direction with 4 to 6 bits are now excluded
                                (17 of 48 in model_dl_faint_direction).
-Column weights in lm_wbuild    The spread test needs the unloaded Gram
-                               diagonal, which no unit passes to the weight
-                               build, so ``lm_wbuild_energy`` reads each
-                               downlink block's H words again and sums them
-                               with its own SFU and FMA. With the spread
-                               sums in post-processing this adds about
-                               148,000 cells to ``lm_wbuild``. Its H store
-                               reads have the lowest priority, and no test
-                               measures how long heavy uplink build and
-                               probe traffic can delay them.
+Column weights in lm_wbuild    The spread test takes ``N_j`` from ``lm_gram``
+                               on a bundle of its own, and
+                               ``lm_wbuild_energy`` keeps the values in a
+                               queue of 256 entries, sized by the H slots,
+                               that ``make test-wbuild_random`` keeps full.
+                               The pairing of a diagonal with its block rests
+                               on both units sending and popping exactly one
+                               per block, which assertions check by count and
+                               block-last marker. A diagonal that reached the
+                               wrong block in step would be found only by its
+                               values, in ``wbuild_random`` and the top-level
+                               downlink tests. ``lm_wbuild`` has not been
+                               synthesized with the queue.
 Uplink gains in the array      Loads carry their layer gains down the array
                                column, and the output stage copies the
                                staged gains into the new weight set when the
