@@ -8,7 +8,7 @@
 YOSYS ?= yosys
 PORTPATH_DIR := $(BUILD)/portpaths
 PORTPATH_UNITS := lm_regs_jobq lm_dma lm_seq lm_ingress lm_gram lm_chol lm_sfu lm_wbuild lm_wstore \
-  lm_array_row lm_array lm_egress
+  lm_array_row lm_array_group lm_array lm_egress
 
 .PHONY: portpaths $(addprefix portpaths-,$(PORTPATH_UNITS))
 portpaths:
