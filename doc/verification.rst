@@ -586,6 +586,13 @@ top_dlcol_ordinary     576 single-block downlink jobs, MMSE, RZF    downlink
                        column may be excluded, and the largest
                        squared spread and fewest built bits are
                        printed against their thresholds
+top_dlcol_own_diag     downlink 32x8 copies of layer 0 in a layer   downlink
+                       that changes with every block, ZF copies     column tests
+                       rescued by a retry and RZF copies that the   across aborts
+                       spread test excludes, among uplink jobs, two
+                       aborted downlink jobs and a short stream;
+                       fails unless 45 blocks would change their
+                       weak mask with the previous block's diagonal
 top_accuracy           384 uplink MMSE blocks at 64x16, loaded      accuracy
                        condition numbers 10^3 and 10^5, against a
                        float64 MMSE

@@ -3,6 +3,7 @@
 
 #include "cover.h"
 #include "lm_regs.h"
+#include "tests_diag.h"
 #include "tests_iface.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
@@ -1746,5 +1747,6 @@ const TestCase kTests[] = {
     {"top_other_input_drop", test_other_input_drop, 3000000},
     {"top_dlcol_faint_jobs", test_jobs_from_file, 2000000},
     {"top_dlcol_ordinary_jobs", test_jobs_from_file, 2000000},
+    {"top_dlcol_own_diag", test_dlcol_own_diag, 3000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);
