@@ -107,6 +107,8 @@ struct JobRun {
   bool overridden = false;
   bool ignore = false;
   StatusCode forced = kStatusOk;
+  bool end_known = false;  // the test says where an overridden job's stream ended
+  int64_t taken = 0;       // beats its stream took before a timeout, or JobModel::kWholeStream
 
   // Stream
   StreamEnd end = StreamEnd::kNone;
@@ -184,6 +186,8 @@ void JobModel::set_outcome(uint32_t job_index, StatusCode code) { outcome_[job_i
 
 void JobModel::ignore_outputs(uint32_t job_index) { ignore_.insert(job_index); }
 
+void JobModel::set_stream_end(uint32_t job_index, int64_t taken) { stream_end_[job_index] = taken; }
+
 Expected JobModel::run() const {
   Expected result;
   std::vector<JobRun> jobs(ring.desc_count);
@@ -197,6 +201,9 @@ Expected JobModel::run() const {
     auto forced = outcome_.find(job.index);
     job.overridden = forced != outcome_.end();
     if (job.overridden) job.forced = forced->second;
+    auto end = stream_end_.find(job.index);
+    job.end_known = job.overridden && end != stream_end_.end();
+    if (job.end_known) job.taken = end->second;
     job.ignore = job.overridden || ignore_.count(job.index);
 
     std::array<uint8_t, 64> raw{};
@@ -218,14 +225,16 @@ Expected JobModel::run() const {
     job.takes_stream = true;
   }
 
-  // Ingress: one job at a time in ring order, on the stream of its direction
+  // Ingress: one job at a time in ring order, on the stream of its direction. Each input keeps
+  // its own record of dropped beats, which the next job of its direction takes when it meets a
+  // start of job there, its own or a newer one.
   Counters global;
   std::deque<int> waiting;
   for (uint32_t i = 0; i < jobs.size(); ++i)
     if (jobs[i].takes_stream) waiting.push_back(static_cast<int>(i));
   int current = -1;
-  bool pending_drop = false;
-  bool drop_unsure = false;
+  bool pending_drop[2] = {false, false};
+  bool drop_unsure[2] = {false, false};
   size_t cursor[2] = {0, 0};
   const std::vector<Beat> *streams[2] = {&sant, &slyr};
 
@@ -265,13 +274,20 @@ Expected JobModel::run() const {
     job.end = StreamEnd::kShort;
   };
 
+  // A job whose outcome the test reports may have timed out before its start of job, leaving
+  // the record to the next job of its input, or after it, dropping the rest of its stream
+  auto take_record = [&](JobRun &job) {
+    int stream = job.desc.dir;
+    if (pending_drop[stream]) job.stream_flags |= kFlagDropped;
+    job.dropped_unsure = drop_unsure[stream];
+    pending_drop[stream] = false;
+    drop_unsure[stream] = job.overridden && !job.end_known;
+  };
+
   auto start_job = [&](int position) {
     JobRun &job = jobs[position];
     job.started = true;
-    if (pending_drop) job.stream_flags |= kFlagDropped;
-    job.dropped_unsure = drop_unsure;
-    pending_drop = false;
-    drop_unsure = false;
+    take_record(job);
     current = position;
   };
 
@@ -295,11 +311,18 @@ Expected JobModel::run() const {
                              ": tlast inside an RE, the RE is completed with zero lanes");
     if (beat.last || job.beat_in_re == per_re) finish_re(job, beat.last);
     if (job.end == StreamEnd::kComplete) current = -1;
+
+    // A timeout the test placed after this beat ends the stream, and the rest of it is dropped
+    if (job.end == StreamEnd::kNone && job.end_known && job.taken > 0 && static_cast<int64_t>(job.beats) == job.taken) {
+      if (job.beat_in_re > 0) finish_re(job, false);
+      job.end = StreamEnd::kShort;
+      current = -1;
+    }
   };
 
-  auto drop_beat = [&]() {
+  auto drop_beat = [&](int stream) {
     ++global.drop;
-    pending_drop = true;
+    pending_drop[stream] = true;
   };
 
   bool stalled = false;
@@ -308,6 +331,15 @@ Expected JobModel::run() const {
     if (position < 0) break;
     JobRun &job = jobs[position];
     int stream = job.desc.dir;
+
+    // A timeout before its start of job: the job leaves without meeting one, so the record stays
+    if (current < 0 && job.end_known && job.taken == 0) {
+      waiting.pop_front();
+      job.started = true;
+      job.end = StreamEnd::kMissing;
+      continue;
+    }
+
     if (cursor[stream] == streams[stream]->size()) {
       // A job reported aborted or timed out need not wait for the rest of its stream
       if (job.overridden) {
@@ -315,7 +347,7 @@ Expected JobModel::run() const {
         else waiting.pop_front();
         job.end = job.started ? StreamEnd::kShort : StreamEnd::kMissing;
         if (!job.started) job.started = true;
-        drop_unsure = true;
+        if (!job.end_known) drop_unsure[stream] = true;
         continue;
       }
       break;
@@ -326,24 +358,23 @@ Expected JobModel::run() const {
       if (current >= 0) {
         feed(jobs[current], beat);
       } else {
-        drop_beat();
+        drop_beat(stream);
       }
       continue;
     }
 
     if (current >= 0) {
       end_short(jobs[current]);
-      if (jobs[current].overridden) drop_unsure = true;
       current = -1;
     }
     if (waiting.empty()) {
-      drop_beat();
+      drop_beat(stream);
       continue;
     }
     uint8_t named = static_cast<uint8_t>(beat.user >> 8);
     uint8_t diff = static_cast<uint8_t>(named - jobs[waiting.front()].jobnum);
     if (diff >= 128) {
-      drop_beat();
+      drop_beat(stream);
       continue;
     }
     size_t found = waiting.size();
@@ -365,13 +396,24 @@ Expected JobModel::run() const {
       stalled = true;
       break;
     }
+    // Jobs of this input up to the named one end as missing, and the first takes the record. A
+    // job of the other direction in between is never ended here, so the start of job waits for it.
+    bool other_first = false;
     for (size_t w = 0; w < found; ++w) {
       JobRun &skipped = jobs[waiting.front()];
+      if (skipped.desc.dir != stream) {
+        other_first = true;
+        break;
+      }
       skipped.started = true;
       skipped.end = StreamEnd::kMissing;
       skipped.stream_flags |= kFlagMissing;
-      if (skipped.overridden) drop_unsure = true;
+      take_record(skipped);
       waiting.pop_front();
+    }
+    if (other_first) {
+      --cursor[stream];
+      continue;
     }
     int named_position = waiting.front();
     waiting.pop_front();
@@ -410,7 +452,6 @@ Expected JobModel::run() const {
   Counters unsure;
   const uint32_t cpl_entries = 1u << ring.cpl_size_log2;
   uint32_t completions = 0;
-  bool next_drop_unsure = false;
   for (JobRun &job : jobs) {
     JobSummary summary;
     summary.index = job.index;
@@ -583,12 +624,8 @@ Expected JobModel::run() const {
 
       flags |= job.stream_flags;
       if (job.ignore) care &= static_cast<uint16_t>(~kFlagOutSat);
-      if (job.dropped_unsure || next_drop_unsure) care &= static_cast<uint16_t>(~kFlagDropped);
-      next_drop_unsure = false;
-      if (job.overridden) {
-        next_drop_unsure = true;
-        job_unsure.drop += job.beats;
-      }
+      if (job.dropped_unsure) care &= static_cast<uint16_t>(~kFlagDropped);
+      if (job.overridden && !job.end_known) job_unsure.drop += job.beats;
     }
 
     if (job.overridden) {
@@ -603,7 +640,8 @@ Expected JobModel::run() const {
                      : job.state == JobState::kMalformed ? kStatusMalformed
                      : job.state == JobState::kDescErr   ? kStatusDescErr
                                                          : kStatusOk;
-    if (job.overridden) care = 0;
+    // A job whose stream end is known keeps DROPPED, which the record decides alone
+    if (job.overridden) care = job.end_known && job.takes_stream ? static_cast<uint16_t>(care & kFlagDropped) : 0;
     summary.flags = flags & care;
     summary.flags_care = care;
     if (job.state != JobState::kPending) {

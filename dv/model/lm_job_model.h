@@ -195,12 +195,19 @@ class JobModel {
   void set_outcome(uint32_t job_index, StatusCode code);
   // Leave a job's outputs uncompared without changing its status
   void ignore_outputs(uint32_t job_index);
+  // Where the stream of a job given an outcome ended, when the test knows it: a timeout after
+  // `taken` beats of its own stream, whose rest is then dropped (0 when the timeout came before
+  // its start of job), or kWholeStream for an abort alone, which leaves the stream to run. DROPPED
+  // and DROP_COUNT are then exact around the job instead of left open.
+  static constexpr int64_t kWholeStream = -1;
+  void set_stream_end(uint32_t job_index, int64_t taken);
 
   Expected run() const;
 
  private:
   std::map<uint32_t, StatusCode> outcome_;
   std::set<uint32_t> ignore_;
+  std::map<uint32_t, int64_t> stream_end_;
 };
 
 // Compare one output stream. Beats of ignored jobs are skipped on both sides by

@@ -410,7 +410,7 @@ int main(int argc, char **argv) {
 
     check(result.mlyr.size() == 10, "framing: 10 output REs, got " + std::to_string(result.mlyr.size()));
     check(result.counters_min.drop == 2 && result.counters_max.drop == 2, "framing: two dropped beats");
-    const uint16_t flags[4] = {kFlagShort, 0, kFlagMissing, kFlagDropped};
+    const uint16_t flags[4] = {kFlagShort, 0, kFlagMissing | kFlagDropped, 0};
     check(result.completions.size() == 4, "framing: four completions");
     for (size_t i = 0; i < result.completions.size() && i < 4; ++i) {
       const Completion &cpl = result.completions[i];
@@ -428,6 +428,102 @@ int main(int argc, char **argv) {
     check(result.mlyr[0].beat.user == ((254 << 8) | 1) && result.mlyr[2].beat.user == ((255 << 8) | 1) &&
               result.mlyr[6].beat.user == ((1 << 8) | 1),
           "framing: start of job on the first RE of each job");
+  }
+
+  // Dropped-beat records, one per input, across a change of direction and a timeout
+  {
+    JobModel records;
+    records.ring.desc_base = 0xa000;
+    records.ring.desc_size_log2 = 3;
+    records.ring.desc_count = 5;
+    records.ring.cpl_base = 0xb000;
+    records.ring.cpl_size_log2 = 3;
+    for (uint32_t i = 0; i < 5; ++i) {
+      int dir = i % 2 ? LM_DIR_DL : LM_DIR_UL;
+      JobSpec spec = {dir, LM_ALG_MMSE, 8, 1, 1, 1, dir == LM_DIR_UL && i == 0 ? 2 : 1, 1, 100, 0, 4,
+                      0x60000 + 0x1000 * i, 0x70000 + 0x1000 * i, 32, 0x200 + i};
+      write_descriptor(records.memory, 0xa000 + 64 * i, spec);
+      write_channel(records.memory, spec, rng, 3000);
+    }
+    auto antenna = [&](std::vector<Beat> &stream, bool last, int soj, int jobnum) {
+      stream.push_back(make_beat(128, rng, 1000, last, static_cast<uint16_t>((jobnum << 8) | soj)));
+    };
+    auto layer = [&](std::vector<Beat> &stream, bool last, int soj, int jobnum) {
+      stream.push_back(make_beat(64, rng, 1000, last, static_cast<uint16_t>((jobnum << 8) | soj)));
+    };
+    antenna(records.sant, false, 1, 250);  // stale, with a beat behind it
+    antenna(records.sant, true, 0, 0);
+    antenna(records.sant, true, 1, 0);
+    antenna(records.sant, true, 0, 0);
+    antenna(records.sant, true, 1, 2);
+    antenna(records.sant, true, 1, 0);  // stale, while the downlink job 3 may wait
+    antenna(records.sant, true, 1, 4);
+    layer(records.slyr, true, 1, 1);
+    layer(records.slyr, true, 1, 1);  // stale
+    layer(records.slyr, true, 1, 3);
+
+    auto word0 = [](const Completion &cpl) {
+      return static_cast<uint32_t>(cpl.bytes[0] | (cpl.bytes[1] << 8) | (cpl.bytes[2] << 16) | (cpl.bytes[3] << 24));
+    };
+    auto care0 = [](const Completion &cpl) {
+      return static_cast<uint32_t>(cpl.care[0] | (cpl.care[1] << 8) | (cpl.care[2] << 16) | (cpl.care[3] << 24));
+    };
+    Expected plain = records.run();
+    const uint16_t plain_flags[5] = {kFlagDropped, 0, 0, kFlagDropped, kFlagDropped};
+    check(plain.completions.size() == 5, "records: five completions");
+    for (size_t i = 0; i < plain.completions.size() && i < 5; ++i)
+      check(word0(plain.completions[i]) >> 16 == plain_flags[i] && care0(plain.completions[i]) >> 16 == 0xffff,
+            "records: flags of job " + std::to_string(i) + " are " + std::to_string(word0(plain.completions[i]) >> 16));
+    check(plain.counters_min.drop == 4 && plain.counters_max.drop == 4, "records: four dropped beats");
+
+    // Timeout of job 2 where the model cannot tell: DROPPED of job 4 is left open, job 3 stays exact
+    JobModel open = records;
+    open.set_outcome(2, kStatusTimeout);
+    Expected left = open.run();
+    check(left.completions.size() == 5 && !(care0(left.completions[4]) & (kFlagDropped << 16)) &&
+              (care0(left.completions[3]) & (kFlagDropped << 16)) && (word0(left.completions[3]) & (kFlagDropped << 16)),
+          "records: an unplaced timeout opens DROPPED of the next job of its input only");
+    check(left.counters_min.drop == 4 && left.counters_max.drop == 5, "records: an unplaced timeout widens DROP_COUNT");
+
+    // Timeout of job 2 before its start of job: its beat is dropped and it takes no record
+    JobModel early = records;
+    early.set_outcome(2, kStatusTimeout);
+    early.set_stream_end(2, 0);
+    Expected before = early.run();
+    check(before.completions.size() == 5 && care0(before.completions[2]) >> 16 == kFlagDropped &&
+              !(word0(before.completions[2]) & (kFlagDropped << 16)) && word0(before.completions[4]) >> 16 == kFlagDropped &&
+              care0(before.completions[4]) >> 16 == 0xffff,
+          "records: a job timed out before its start of job passes the record on");
+    check(before.counters_min.drop == 5 && before.counters_max.drop == 5, "records: five dropped beats");
+
+    // An abort alone leaves the stream and the records as they were
+    JobModel abort = records;
+    abort.set_outcome(0, kStatusAborted);
+    abort.set_stream_end(0, JobModel::kWholeStream);
+    Expected aborted = abort.run();
+    check(aborted.completions.size() == 5 && word0(aborted.completions[0]) >> 16 == kFlagDropped &&
+              care0(aborted.completions[0]) >> 16 == kFlagDropped && aborted.counters_min.drop == 4 &&
+              aborted.counters_max.drop == 4,
+          "records: an aborted job takes the record of its input");
+    for (size_t i = 1; i < aborted.completions.size(); ++i)
+      check(aborted.completions[i].bytes == plain.completions[i].bytes, "records: an abort alone changes no other job");
+
+    // A start of job that ends job 0 short waits while downlink job 1 takes its stream
+    JobModel cut = records;
+    cut.sant.clear();
+    antenna(cut.sant, true, 1, 0);
+    antenna(cut.sant, true, 1, 2);
+    antenna(cut.sant, true, 1, 4);
+    cut.slyr.clear();
+    layer(cut.slyr, true, 1, 1);
+    layer(cut.slyr, true, 1, 3);
+    Expected shortened = cut.run();
+    const uint16_t cut_flags[5] = {kFlagShort, 0, 0, 0, 0};
+    check(shortened.completions.size() == 5, "records: five completions after a short stream");
+    for (size_t i = 0; i < shortened.completions.size() && i < 5; ++i)
+      check(word0(shortened.completions[i]) >> 16 == cut_flags[i],
+            "records: after a short stream, flags of job " + std::to_string(i) + " are " +
+                std::to_string(word0(shortened.completions[i]) >> 16));
   }
 
   // Wide integers to FP32, nearest even
