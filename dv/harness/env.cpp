@@ -83,6 +83,7 @@ void Env::new_epoch() {
   first_output_[PORT_LAYER] = layer_sink.beats.size();
   record_writes_.clear();
   outcomes.clear();
+  stream_ends.clear();
   completion_writes.clear();
   driver.forget_state();
 }
@@ -105,6 +106,7 @@ void Env::next_batch() {
   labels_[1].clear();
   record_writes_.clear();
   outcomes.clear();
+  stream_ends.clear();
   completion_writes.clear();
   driver.completions.clear();
 }
@@ -255,6 +257,7 @@ lm::Expected Env::expected() {
   model.sant = accepted_[0];
   model.slyr = accepted_[1];
   for (const auto &outcome : outcomes) model.set_outcome(outcome.first, outcome.second);
+  for (const auto &end : stream_ends) model.set_stream_end(end.first, end.second);
 
   lm::Expected result = model.run();
   for (const std::string &note : result.notes) bench.note("reference: " + note);

@@ -69,6 +69,8 @@ class Env {
   // Reference of the current epoch
   lm::Expected expected();
   std::map<uint32_t, lm::StatusCode> outcomes;
+  // Where the stream of a job in outcomes ended, when the test knows it (see lm::JobModel::set_stream_end)
+  std::map<uint32_t, int64_t> stream_ends;
 
   // Completion writes as the memory took them, error responses included
   std::vector<AxiWrite> completion_writes;
