@@ -726,6 +726,12 @@ top_other_input_drop   five beats naming an ended job before a      stream hold,
                        and on the other input exactly one of the
                        uplink job and the downlink job behind it
                        (fails, known issue)
+top_drop_abort         loose beats on both inputs around an abort   DROPPED,
+                       mid-stream and one in the queue, timeouts    DROP_COUNT
+                       mid-stream and before a stream, with the
+                       direction changing at every job, each case
+                       led by either direction; every job's
+                       DROPPED and DROP_COUNT against the model
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's

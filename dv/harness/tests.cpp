@@ -3,6 +3,7 @@
 
 #include "cover.h"
 #include "lm_regs.h"
+#include "tests_drop.h"
 #include "tests_iface.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
@@ -1744,6 +1745,7 @@ const TestCase kTests[] = {
     {"top_cancel_h_read", test_cancel_h_read, 3000000},
     {"top_other_direction", test_other_direction, 3000000},
     {"top_other_input_drop", test_other_input_drop, 3000000},
+    {"top_drop_abort", test_drop_abort, 2000000},
     {"top_dlcol_faint_jobs", test_jobs_from_file, 2000000},
     {"top_dlcol_ordinary_jobs", test_jobs_from_file, 2000000},
 };

@@ -1,0 +1,365 @@
+// Top-level test of the dropped-beat records around an abort, a timeout and a change of direction
+#include "tests_drop.h"
+
+#include <cstddef>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "lm_regs.h"
+#include "tests.h"
+
+namespace {
+
+constexpr uint64_t kWait = 200000;
+constexpr uint32_t kWatchdog = 2500;
+
+// One input port with its own queue, so that both inputs can be offered at
+// once. It must be added after the harness's source, which stays idle and
+// drives tvalid low.
+class PortFeed : public Component {
+ public:
+  PortFeed(Env &env, StreamPort port) : env_(env), port_(port) { env.bench.add(this); }
+
+  void push(const std::vector<Beat> &beats) { queue_.insert(queue_.end(), beats.begin(), beats.end()); }
+  bool idle() const { return queue_.empty(); }
+  uint64_t accepted() const { return accepted_; }
+
+  void sample(Vlm_top &top) override {
+    fired_ = valid_ && (port_ == PORT_ANTENNA ? top.o_sant_tready : top.o_slyr_tready);
+    if (fired_) env_.bench.note_activity();
+  }
+
+  void drive(Vlm_top &top) override {
+    if (fired_) {
+      if (env_.source.on_accept) env_.source.on_accept(queue_.front());
+      queue_.pop_front();
+      ++accepted_;
+      valid_ = false;
+    }
+    if (!valid_ && !queue_.empty() && !env_.bench.in_reset()) {
+      const Beat &beat = queue_.front();
+      if (port_ == PORT_ANTENNA) {
+        for (int i = 0; i < kAntennaLanes; ++i) top.i_sant_tdata[i] = beat.lanes[static_cast<size_t>(i)];
+        top.i_sant_tlast = beat.last;
+        top.i_sant_tuser = beat.user;
+      } else {
+        for (int i = 0; i < kLayerLanes; ++i) top.i_slyr_tdata[i] = beat.lanes[static_cast<size_t>(i)];
+        top.i_slyr_tlast = beat.last;
+        top.i_slyr_tuser = beat.user;
+      }
+      valid_ = true;
+    }
+    if (!valid_) return;
+    if (port_ == PORT_ANTENNA)
+      top.i_sant_tvalid = 1;
+    else
+      top.i_slyr_tvalid = 1;
+  }
+
+ private:
+  Env &env_;
+  StreamPort port_;
+  std::deque<Beat> queue_;
+  bool valid_ = false;
+  bool fired_ = false;
+  uint64_t accepted_ = 0;
+};
+
+struct Feeds {
+  PortFeed antenna;
+  PortFeed layer;
+  explicit Feeds(Env &env) : antenna(env, PORT_ANTENNA), layer(env, PORT_LAYER) {}
+  PortFeed &of(int direction) { return direction == DIR_UPLINK ? antenna : layer; }
+};
+
+void run_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
+  uint64_t deadline = env.bench.cycle() + limit;
+  while (!done()) {
+    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
+    env.bench.tick();
+  }
+}
+
+// Beats that belong to no waiting job: random lanes, a start of job naming
+// `named` on the first when `start` is set, tlast on the last
+std::vector<Beat> loose_beats(Env &env, int direction, int named, int count, bool start) {
+  std::vector<Beat> beats(static_cast<size_t>(count));
+  int lanes = direction == DIR_UPLINK ? kAntennaLanes : kLayerLanes;
+  for (int i = 0; i < count; ++i) {
+    Beat &beat = beats[static_cast<size_t>(i)];
+    for (int n = 0; n < lanes; ++n) beat.lanes.push_back(static_cast<uint32_t>(env.bench.rng()()));
+    beat.last = i + 1 == count;
+    beat.user = user_word(start && i == 0 ? kUserStart : 0, named);
+  }
+  return beats;
+}
+
+std::vector<Beat> job_beats(const Job &job) { return stream_segment(job).beats; }
+
+std::vector<Beat> slice(const std::vector<Beat> &beats, size_t from, size_t to) {
+  return std::vector<Beat>(beats.begin() + static_cast<std::ptrdiff_t>(from), beats.begin() + static_cast<std::ptrdiff_t>(to));
+}
+
+// Offers beats on one input and waits until the block has taken them all
+void offer(Env &env, PortFeed &feed, const std::vector<Beat> &beats, const std::string &what) {
+  feed.push(beats);
+  run_until(env, kWait, what + " to be taken", [&] { return feed.idle(); });
+  env.bench.ticks(40);
+}
+
+const Completion *find_completion(Env &env, const Job &job) {
+  for (const Completion &completion : env.driver.completions)
+    if (completion.words[1] == static_cast<uint32_t>(job.ring_index)) return &completion;
+  return nullptr;
+}
+
+void wait_completion(Env &env, const Job &job, const std::string &what) {
+  uint64_t deadline = env.bench.cycle() + kWait;
+  while (!find_completion(env, job)) {
+    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for the completion of " + what);
+    env.bench.ticks(16);
+    env.driver.service();
+  }
+}
+
+void finish(Env &env, Feeds &feeds) {
+  run_until(env, kWait, "both inputs to drain", [&] { return feeds.antenna.idle() && feeds.layer.idle(); });
+  env.finish(kWait);
+}
+
+std::string status_text(uint32_t word) {
+  static const char *names[] = {"OK", "MALFORMED", "DESC_ERR", "ABORTED", "TIMEOUT"};
+  uint32_t code = LM_CPL_CODE(word);
+  return std::string(code < 5 ? names[code] : "?") + " flags " + flag_text(LM_CPL_FLAGS(word));
+}
+
+// What the rule gives each job, checked against the reference first, so
+// that a stimulus that no longer builds the case is reported as such
+struct Outcome {
+  const Job *job;
+  int code;
+  bool dropped;
+};
+
+void check_outcomes(Env &env, const lm::Expected &want, const std::vector<Outcome> &outcomes) {
+  for (const Outcome &outcome : outcomes) {
+    const Job &job = *outcome.job;
+    const lm::Completion *model = nullptr;
+    for (const lm::Completion &completion : want.completions)
+      if (completion.job_index == static_cast<uint32_t>(job.ring_index)) model = &completion;
+    if (!model) env.bench.fail("cover: the reference has no completion for job " + std::to_string(job.ring_index));
+    uint32_t word = model->bytes[0] | (model->bytes[1] << 8) | (model->bytes[2] << 16) |
+                    (static_cast<uint32_t>(model->bytes[3]) << 24);
+    bool care = model->care[2] & LM_FLAG_DROPPED;
+    bool flagged = LM_CPL_FLAGS(word) & LM_FLAG_DROPPED;
+    if (static_cast<int>(LM_CPL_CODE(word)) != outcome.code || !care || flagged != outcome.dropped)
+      env.bench.fail("cover: the reference gives job " + std::to_string(job.ring_index) + " " + status_text(word) +
+                     (care ? "" : " with DROPPED open") + ", the case is built for code " +
+                     std::to_string(outcome.code) + (outcome.dropped ? " with" : " without") + " DROPPED");
+
+    const Completion *got = find_completion(env, job);
+    if (!got) env.bench.fail("no completion for job " + std::to_string(job.ring_index));
+    uint32_t actual = got->words[0];
+    std::printf("job %3d %s %-9s %s\n", job.ring_index, job.config.direction == DIR_UPLINK ? "UL" : "DL",
+                outcome.dropped ? "DROPPED" : "clear", status_text(actual).c_str());
+    if (static_cast<int>(LM_CPL_CODE(actual)) != outcome.code ||
+        static_cast<bool>(LM_CPL_FLAGS(actual) & LM_FLAG_DROPPED) != outcome.dropped)
+      env.bench.fail("MISMATCH job " + std::to_string(job.ring_index) + " completed " + status_text(actual) +
+                     ", expected code " + std::to_string(outcome.code) + (outcome.dropped ? " with" : " without") +
+                     " DROPPED");
+  }
+}
+
+void check_drops(Env &env, const lm::Expected &want, uint64_t offered) {
+  uint32_t count = env.driver.read(LM_REG_DROP_COUNT);
+  std::printf("DROP_COUNT %u, %llu loose beats offered, reference %llu to %llu\n", count,
+              static_cast<unsigned long long>(offered), static_cast<unsigned long long>(want.counters_min.drop),
+              static_cast<unsigned long long>(want.counters_max.drop));
+  if (want.counters_min.drop != offered || want.counters_max.drop != offered)
+    env.bench.fail("cover: the reference drops " + std::to_string(want.counters_min.drop) + " to " +
+                   std::to_string(want.counters_max.drop) + " beats, the case offers " + std::to_string(offered));
+}
+
+JobConfig own_shape(int direction, int variant) {
+  if (direction == DIR_UPLINK)
+    return variant ? shape(DIR_UPLINK, ALG_ZF, 32, 4, 8, 16, 2, 2) : shape(DIR_UPLINK, ALG_MMSE, 64, 8, 8, 16, 2, 2);
+  return variant ? shape(DIR_DOWNLINK, ALG_MMSE, 16, 4, 8, 16, 2, 2) : shape(DIR_DOWNLINK, ALG_RZF, 32, 4, 8, 16, 2, 1);
+}
+
+// Abort with the watchdog off
+//
+// Jobs alternate between `direction` (0, 2, 4) and the other one (1, 3, 5).
+// Job 0 is aborted in the middle of its stream and job 3 in the queue, and
+// both still take their streams. Loose beats come on both inputs before,
+// during and after the abort.
+void abort_case(Env &env, Feeds &feeds, int direction) {
+  int other = 1 - direction;
+  env.reset(8);
+  env.start();
+  env.driver.poll(true);
+  std::vector<Job *> jobs;
+  for (int i = 0; i < 6; ++i) {
+    JobConfig config = own_shape(i % 2 ? other : direction, i / 2 % 2);
+    jobs.push_back(&env.make_job(config, {}, stream_options(config)));
+  }
+  for (Job *job : jobs) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  Job &first = *jobs[0];
+  uint64_t loose = 0;
+  auto drop = [&](int dir, int named, int count, bool start, const std::string &what) {
+    offer(env, feeds.of(dir), loose_beats(env, dir, named, count, start), what);
+    loose += static_cast<uint64_t>(count);
+  };
+
+  // An older job number and the beats behind it, ahead of job 0
+  drop(direction, first.job_number() - 3, 3, true, "loose beats ahead of job 0");
+
+  // Half of job 0, an older job number on the other input, then the abort
+  std::vector<Beat> stream = job_beats(first);
+  size_t half = stream.size() / 2 / static_cast<size_t>(first.config.beats_per_re()) *
+                static_cast<size_t>(first.config.beats_per_re());
+  offer(env, feeds.of(direction), slice(stream, 0, half), "the first half of job 0");
+  size_t computed = half / static_cast<size_t>(first.config.beats_per_re()) *
+                    static_cast<size_t>(first.config.out_beats_per_re());
+  run_until(env, kWait, "the outputs of the first half of job 0", [&] { return beats_of(env, first).size() >= computed; });
+  drop(other, first.job_number() - 4, 2, true, "loose beats on the other input during job 0");
+  env.driver.write(LM_REG_ABORT, LM_ABORT(first.job_number()));
+  env.outcomes[static_cast<uint32_t>(first.ring_index)] = lm::kStatusAborted;
+  env.stream_ends[static_cast<uint32_t>(first.ring_index)] = lm::JobModel::kWholeStream;
+  offer(env, feeds.of(direction), slice(stream, half, stream.size()), "the second half of job 0");
+
+  // A start of job naming the aborted job, while job 1 waits on the other input
+  drop(direction, first.job_number(), 2, true, "a start of job naming aborted job 0");
+  env.driver.write(LM_REG_ABORT, LM_ABORT(jobs[3]->job_number()));
+  env.outcomes[static_cast<uint32_t>(jobs[3]->ring_index)] = lm::kStatusAborted;
+  env.stream_ends[static_cast<uint32_t>(jobs[3]->ring_index)] = lm::JobModel::kWholeStream;
+  offer(env, feeds.of(other), job_beats(*jobs[1]), "the stream of job 1");
+
+  // Job 1's number again on its input while job 2 waits, then jobs 2 and 3
+  drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
+  offer(env, feeds.of(direction), job_beats(*jobs[2]), "the stream of job 2");
+  offer(env, feeds.of(other), job_beats(*jobs[3]), "the stream of aborted job 3");
+
+  // Beats without a start of job ahead of job 5 only
+  offer(env, feeds.of(direction), job_beats(*jobs[4]), "the stream of job 4");
+  drop(other, 0, 2, false, "beats without a start of job ahead of job 5");
+  offer(env, feeds.of(other), job_beats(*jobs[5]), "the stream of job 5");
+  finish(env, feeds);
+
+  lm::Expected want = env.check_all();
+  check_outcomes(env, want,
+                 {{jobs[0], LM_ST_ABORTED, true},
+                  {jobs[1], LM_ST_OK, true},
+                  {jobs[2], LM_ST_OK, true},
+                  {jobs[3], LM_ST_ABORTED, true},
+                  {jobs[4], LM_ST_OK, false},
+                  {jobs[5], LM_ST_OK, true}});
+  check_drops(env, want, loose);
+  CancelledOutputs mid = check_cancelled(env, first, false);
+  if (!mid.normal || !mid.cancelled)
+    env.bench.fail("cover: job 0 gave no computed beat before the abort or no aborted beat after it");
+  CancelledOutputs queued = check_cancelled(env, *jobs[3], false);
+  if (queued.normal) env.bench.fail("job 3, aborted in the queue, gave computed beats");
+}
+
+// Watchdog timeouts
+//
+// Job 0 times out in the middle of its stream and job 2 before its stream
+// starts. Job 3 is aborted in the queue and then times out before its
+// stream, so it completes ABORTED. The rest of job 0 and the whole streams
+// of jobs 2 and 3 come after their timeouts and are dropped.
+void timeout_case(Env &env, Feeds &feeds, int direction) {
+  int other = 1 - direction;
+  env.reset(8);
+  env.start();
+  env.driver.poll(true);
+  env.driver.write(LM_REG_WDOG_LIMIT, kWatchdog);
+  std::vector<Job *> jobs;
+  for (int i = 0; i < 6; ++i) {
+    JobConfig config = own_shape(i % 2 ? other : direction, (i + 1) / 2 % 2);
+    jobs.push_back(&env.make_job(config, {}, stream_options(config)));
+  }
+  for (Job *job : jobs) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  Job &first = *jobs[0];
+  uint64_t loose = 0;
+  auto drop = [&](int dir, int named, int count, bool start, const std::string &what) {
+    offer(env, feeds.of(dir), loose_beats(env, dir, named, count, start), what);
+    loose += static_cast<uint64_t>(count);
+  };
+  auto timed_out = [&](Job &job, lm::StatusCode code, int64_t taken) {
+    env.outcomes[static_cast<uint32_t>(job.ring_index)] = code;
+    env.stream_ends[static_cast<uint32_t>(job.ring_index)] = taken;
+  };
+
+  drop(direction, first.job_number() - 5, 3, true, "loose beats ahead of job 0");
+  env.driver.write(LM_REG_ABORT, LM_ABORT(jobs[3]->job_number()));
+
+  // Job 0 stops after five REs of its second symbol and times out
+  std::vector<Beat> stream = job_beats(first);
+  size_t taken = static_cast<size_t>((first.config.nsc + 5) * first.config.beats_per_re());
+  offer(env, feeds.of(direction), slice(stream, 0, taken), "the first part of job 0");
+  wait_completion(env, first, "job 0 by the watchdog");
+  timed_out(first, lm::kStatusTimeout, static_cast<int64_t>(taken));
+
+  // Its rest comes while job 1 waits on the other input
+  feeds.of(direction).push(slice(stream, taken, stream.size()));
+  loose += stream.size() - taken;
+  offer(env, feeds.of(other), job_beats(*jobs[1]), "the stream of job 1");
+  wait_completion(env, *jobs[2], "job 2 by the watchdog");
+  timed_out(*jobs[2], lm::kStatusTimeout, 0);
+
+  // Job 2's stream after its timeout, and an older number on the other input, while job 3 waits
+  std::vector<Beat> late = job_beats(*jobs[2]);
+  feeds.of(direction).push(late);
+  loose += late.size();
+  drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
+  wait_completion(env, *jobs[3], "aborted job 3 by the watchdog");
+  timed_out(*jobs[3], lm::kStatusAborted, 0);
+  std::vector<Beat> late_aborted = job_beats(*jobs[3]);
+  feeds.of(other).push(late_aborted);
+  loose += late_aborted.size();
+
+  feeds.of(direction).push(job_beats(*jobs[4]));
+  feeds.of(other).push(job_beats(*jobs[5]));
+  finish(env, feeds);
+
+  lm::Expected want = env.check_all();
+  check_outcomes(env, want,
+                 {{jobs[0], LM_ST_TIMEOUT, true},
+                  {jobs[1], LM_ST_OK, false},
+                  {jobs[2], LM_ST_TIMEOUT, false},
+                  {jobs[3], LM_ST_ABORTED, false},
+                  {jobs[4], LM_ST_OK, true},
+                  {jobs[5], LM_ST_OK, true}});
+  check_drops(env, want, loose);
+  size_t taken_res = taken / static_cast<size_t>(first.config.beats_per_re());
+  CancelledOutputs cut = check_cancelled(env, first, true);
+  if (cut.normal != taken_res * static_cast<size_t>(first.config.out_beats_per_re()))
+    env.bench.fail("job 0 gave " + std::to_string(cut.normal) + " computed beats for the " + std::to_string(taken_res) +
+                   " REs it took before the timeout");
+  for (int i : {2, 3})
+    if (!beats_of(env, *jobs[static_cast<size_t>(i)]).empty())
+      env.bench.fail("job " + std::to_string(i) + ", timed out before its stream, gave output beats");
+}
+
+}  // namespace
+
+void test_drop_abort(Env &env) {
+  env.memory.timing.read_latency_min = 4;
+  env.memory.timing.read_latency_max = 24;
+  env.layer_sink.ready = 0.9;
+  env.antenna_sink.ready = 0.9;
+  Feeds feeds(env);
+  for (int direction : {DIR_UPLINK, DIR_DOWNLINK}) {
+    std::printf("abort, %s job first\n", direction == DIR_UPLINK ? "uplink" : "downlink");
+    abort_case(env, feeds, direction);
+    std::printf("timeouts, %s job first\n", direction == DIR_UPLINK ? "uplink" : "downlink");
+    timeout_case(env, feeds, direction);
+  }
+}
