@@ -124,16 +124,37 @@ in the middle of an uplink RE (after     and comes out as one RE
 half 0)
 an excess RE with a clipped sample       it is flagged and counted as clipped
 beats dropped before a job's start       DROPPED is set for the next job of
-                                         that input whose stream starts, or
-                                         that a newer start of job ends as
-                                         missing, so beats dropped on the
-                                         other input while a job waits flag
-                                         the next job of the other direction
+                                         that input to meet a start of job,
+                                         as described below
 a job skipped by a newer job number      MISSING is set for it, not SHORT
 an RE of an aborted job                  lanes 0, tuser bit 3 with its own
                                          start-of-job, excess and clip bits,
                                          bit 2 clear
 =======================================  =====================================
+
+Each input keeps its own record of dropped beats, whatever the reason for
+the drop: no job waiting, no start of job yet since reset, the number of
+an ended job, or the rest of a stream that a timeout ended. The record is
+charged to the next job of that input's direction that meets a start of
+job on that input, either its own, which starts its stream, or a newer
+one, which ends it as missing. That job completes with DROPPED, and the
+record is cleared. A job of the other direction never takes it, so beats
+dropped on the other input while a job waits never flag the waiting job.
+
+A job that leaves without meeting a start of job on its input passes the
+record on to the next job of that input. This happens to a job whose
+descriptor was malformed or unreadable, and to a job that a watchdog
+timeout ends before its stream starts, also when it was aborted first.
+An aborted job whose stream does start takes the record like any other
+job, because an abort only zeroes its lanes. Reset clears both records.
+
+For example, take uplink job 4 and downlink job 5, with job 4's antenna
+stream late. Five beats of ended job 3 that arrive on the layer input
+while job 4 waits are dropped and counted. Job 4 completes without
+DROPPED and job 5 with it. If job 4 had instead been aborted in the queue
+and timed out before its stream arrived, that stream would be dropped as
+the beats of an ended job, and the next uplink job, not job 5, would get
+DROPPED.
 
 Registers
 ---------
@@ -391,7 +412,8 @@ Flag   Name            Set when
 3      PIVOT_FAIL      some block failed after two retries
 4      H_ERR           an H read returned an error response
 5      REC_ERR         a record write returned an error response
-6      DROPPED         beats were dropped before this job's start
+6      DROPPED         beats on this job's input were dropped ahead
+                       of it, see Jobs on the stream
 7      SHORT           a symbol or the whole stream ended early
 8      EXCESS          some symbol had excess REs
 9      CLIPPED         some input sample was clipped

@@ -128,6 +128,8 @@ module lm_ingress
   logic clip_r;
   logic pad_tlast_r;
   stat_flags_t flags_r;
+  logic ant_dropped_r;
+  logic lyr_dropped_r;
 
   // Decisions
   logic own_valid;
@@ -140,6 +142,10 @@ module lm_ingress
   logic own_newer;
   logic own_take;
   logic own_drop;
+  logic own_dropped;
+  logic claim_drops;
+  logic ant_drop;
+  logic lyr_drop;
   logic ant_other_take;
   logic lyr_other_take;
   logic ant_hold;
@@ -238,6 +244,7 @@ module lm_ingress
   end
 
   assign own_soj = own_user[TUSER_SOJ];
+  assign own_dropped = dir_r == DIR_UL ? ant_dropped_r : lyr_dropped_r;
   assign own_distance = own_user[TUSER_JOBNUM_LSB+:JOBNUM_W] - jobnum_r;
   assign own_equal = own_distance == '0;
   assign own_newer = own_distance != '0 && !own_distance[JOBNUM_W-1];
@@ -274,6 +281,7 @@ module lm_ingress
     skip = 1'b0;
     flags_add = '0;
     short_event = 1'b0;
+    claim_drops = 1'b0;
 
     case (state_r)
       ST_WAIT: begin
@@ -291,18 +299,19 @@ module lm_ingress
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
         end else if (own_valid && own_soj && own_equal) begin
-          data_beat = 1'b1;
-          state_nxt = fifo_ready ? ST_RUN : ST_SEEK;
+          data_beat   = 1'b1;
+          state_nxt   = fifo_ready ? ST_RUN : ST_SEEK;
+          claim_drops = fifo_ready;
         end else if (own_valid && own_soj && own_newer) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
           flags_add.missing = fifo_ready;
           short_event = 1'b1;
+          claim_drops = fifo_ready;
         end else if (own_valid) begin
           own_take = 1'b1;
           own_drop = 1'b1;
-          flags_add.dropped = 1'b1;
         end
       end
 
@@ -334,6 +343,11 @@ module lm_ingress
       end
     endcase
 
+    // Drops on this job's input since the last job of that input
+    if (claim_drops) begin
+      flags_add.dropped = own_dropped;
+    end
+
     // Input beat into the FIFO
     if (data_beat) begin
       push = 1'b1;
@@ -360,9 +374,9 @@ module lm_ingress
   // Other streams
   // A start of job that is not the current job's and not older waits for its job. In ST_WAIT the
   // direction is not known yet, so a start of job for the waiting job number waits on both streams.
-  // Beats are dropped in ST_WAIT only while the entry is not yet ready, and they count against the
-  // waiting job. The cycle in which a ready entry is loaded holds both streams, so the beats in
-  // front of a job's start of job are always dropped in its own ST_SEEK.
+  // Beats are dropped in ST_WAIT only while the entry is not yet ready. The cycle in which a ready
+  // entry is loaded holds both streams, so the beats in front of a job's start of job are always
+  // dropped in its own ST_SEEK.
   assign wait_drops = view_current
       && (job_state == JOB_EMPTY || job_state == JOB_FETCH || !view_ours);
 
@@ -386,6 +400,8 @@ module lm_ingress
   end
 
   assign own_accept = own_take && !own_drop;
+  assign ant_drop   = (own_drop && dir_r == DIR_UL) || ant_other_take;
+  assign lyr_drop   = (own_drop && dir_r == DIR_DL) || lyr_other_take;
   assign ant_take   = (own_take && dir_r == DIR_UL) || ant_other_take;
   assign lyr_take   = (own_take && dir_r == DIR_DL) || lyr_other_take;
 
@@ -445,6 +461,8 @@ module lm_ingress
       job_r <= '0;
       jobnum_r <= '0;
       flags_r <= '0;
+      ant_dropped_r <= 1'b0;
+      lyr_dropped_r <= 1'b0;
       half_r <= 1'b0;
       pad_tlast_r <= 1'b0;
       clip_r <= 1'b0;
@@ -458,8 +476,20 @@ module lm_ingress
     end else begin
       state_r <= state_nxt;
       flags_r <= flags_r | flags_add;
-      if (state_r == ST_WAIT && (ant_other_take || lyr_other_take)) begin
-        flags_r.dropped <= 1'b1;
+
+      // Dropped beats wait for the next job of their own input. A job that leaves without a start
+      // of job on its input (a timeout in ST_SEEK, a skipped entry) passes them on.
+      if (claim_drops && dir_r == DIR_UL) begin
+        ant_dropped_r <= 1'b0;
+      end
+      if (claim_drops && dir_r == DIR_DL) begin
+        lyr_dropped_r <= 1'b0;
+      end
+      if (ant_drop) begin
+        ant_dropped_r <= 1'b1;
+      end
+      if (lyr_drop) begin
+        lyr_dropped_r <= 1'b1;
       end
 
       // Shape of the next job
@@ -596,6 +626,37 @@ module lm_ingress
 
   a_view_from_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load || skip |-> view_ours);
+
+  // Dropped beats per input
+  a_dropped_at_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flags_add.dropped |-> claim_drops && state_r == ST_SEEK && own_valid && own_soj && !drop_r);
+
+  a_ant_drop_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ant_drop |=> ant_dropped_r);
+
+  a_lyr_drop_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lyr_drop |=> lyr_dropped_r);
+
+  a_ant_set_by_ant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ant_dropped_r && !ant_drop |=> !ant_dropped_r);
+
+  a_lyr_set_by_lyr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !lyr_dropped_r && !lyr_drop |=> !lyr_dropped_r);
+
+  a_ant_cleared_by_uplink :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ant_dropped_r && !(claim_drops && dir_r == DIR_UL) |=> ant_dropped_r);
+
+  a_lyr_cleared_by_downlink :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) |=> lyr_dropped_r);
+
+  a_claim_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_drops |=> !(dir_r == DIR_UL ? ant_dropped_r : lyr_dropped_r));
 
 `endif
 

@@ -26,6 +26,7 @@ module tb_lm_ingress;
     logic                  last;
     logic [USER_W-1:0]     user;
     int                    gate;
+    int                    after;
   } beat_t;
 
   typedef struct {
@@ -154,6 +155,7 @@ module tb_lm_ingress;
   int line_job;
   bit rate_mode;
   bit ring_mode;
+  bit other_mode;
 
   // Observed
   bit marker_seen[MAX_JOBS];
@@ -174,6 +176,7 @@ module tb_lm_ingress;
   int line_stalls;
   bit line_phase;
   int line_beats;
+  int cycle;
 
   // About one beat in eight holds a sample at an int16 limit, in any lane
   function automatic logic [ANT_DATA_W-1:0] draw_beat_data();
@@ -196,7 +199,8 @@ module tb_lm_ingress;
     if (soj) begin
       b.user[TUSER_JOBNUM_LSB+:JOBNUM_W] = JOBNUM_W'(jobnum);
     end
-    b.gate = -1;
+    b.gate  = -1;
+    b.after = 0;
     return b;
   endfunction
 
@@ -426,6 +430,82 @@ module tb_lm_ingress;
     end
   endtask
 
+  // Stale beats on the input that the waiting job does not read. Each job's stream is held back
+  // for a while, so the stale beats arrive while it waits, and they must flag the next job of
+  // their own input, not the waiting one. Then an uplink job that times out before its stream,
+  // whose stream is dropped while a downlink job waits, and a skipped downlink entry.
+  task automatic generate_other_jobs();
+    int first;
+    njobs = 10;
+    line_job = -1;
+    for (int i = 0; i < njobs; i++) begin
+      job_cfg_t c;
+      c = '0;
+      c.dir = i == 0 || i == 3 || i == 4 || i == 6 || i == 9 ? DIR_UL : DIR_DL;
+      c.alg = ALG_MMSE;
+      c.m = 7'd32;
+      c.k = 5'd4;
+      c.nb = 5'd4;
+      c.nt = 4'd2;
+      c.nsc = 12'd8;
+      c.nsym = 4'd2;
+      c.jobnum = JOBNUM_W'(i);
+      c.nfb = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
+      c.ntb = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
+      cfg[i] = c;
+      skip[i] = 1'b0;
+      abort[i] = 1'b0;
+      kind[i] = K_NORMAL;
+      drop_after[i] = -1;
+    end
+
+    // Five beats of an ended job on the layer input while uplink job 0 waits
+    for (int n = 0; n < 5; n++) begin
+      lyr_q.push_back(make_beat(n == 0, 250, 1'b0));
+    end
+    first = ant_q.size();
+    gen_stream(0, -1, ant_q);
+    ant_q[first].after = 300;
+    gen_stream(1, -1, lyr_q);
+
+    // Four on the antenna input while downlink job 2 waits, after job 1 has ended
+    first = lyr_q.size();
+    gen_stream(2, -1, lyr_q);
+    lyr_q[first].gate = 1;
+    lyr_q[first].after = 1200;
+    first = ant_q.size();
+    for (int n = 0; n < 4; n++) begin
+      ant_q.push_back(make_beat(n == 0, 251, 1'b0));
+    end
+    ant_q[first].gate = 1;
+    gen_stream(3, -1, ant_q);
+
+    // Job 4 is aborted and timed out in the queue, and its stream comes after its end marker
+    // while downlink job 5 waits, so it flags uplink job 6
+    kind[4] = K_DROP_SEEK;
+    drop_after[4] = 0;
+    first = ant_q.size();
+    gen_stream(4, -1, ant_q);
+    ant_q[first].gate = 4;
+    first = lyr_q.size();
+    gen_stream(5, -1, lyr_q);
+    lyr_q[first].gate = 4;
+    lyr_q[first].after = 2000;
+
+    // Layer beats of an ended job while uplink job 6 waits pass over skipped entry 7 to job 8
+    for (int n = 0; n < 3; n++) begin
+      lyr_q.push_back(make_beat(n == 0, 253, 1'b0));
+    end
+    lyr_q[$-2].gate = 5;
+    first = ant_q.size();
+    gen_stream(6, -1, ant_q);
+    ant_q[first].gate = 5;
+    ant_q[first].after = 2600;
+    skip[7] = 1'b1;
+    gen_stream(8, -1, lyr_q);
+    gen_stream(9, -1, ant_q);
+  endtask
+
   // Expected FIFO entries
   function automatic entry_t make_entry(input int i, input beat_t b, input bit half,
                                         input bit first, input bit last, input re_tag_t tag);
@@ -637,11 +717,9 @@ module tb_lm_ingress;
   task automatic build_expected();
     int pa;
     int pl;
-    int prev;
     bit open_drop[2];
     pa = 0;
     pl = 0;
-    prev = -1;
     open_drop[0] = 1'b0;
     open_drop[1] = 1'b0;
     for (int i = 0; i < njobs; i++) begin
@@ -659,24 +737,19 @@ module tb_lm_ingress;
       if (s == 0) model_job(i, ant_q, pa);
       else model_job(i, lyr_q, pl);
 
-      // The dropped flag is exact only when nothing else can drop the beats in front of the
-      // job's start of job: the previous job read the same stream and no timed-out job left
-      // beats behind.
-      if (i >= JOBS || open_drop[0] || open_drop[1]) begin
+      // A beat dropped on an input belongs to the next job of that input to meet a start of job,
+      // so the flag is exact unless a timed-out job of that input left beats behind. A job timed
+      // out in its seek meets none and leaves its drops to the next job of its input.
+      if (open_drop[s]) begin
         exp_drop_flag[i] = -1;
-      end else if (seek_drops[i] == 0) begin
-        exp_drop_flag[i] = 0;
-      end else if (prev < 0 || int'(cfg[prev].dir) == s) begin
-        exp_drop_flag[i] = 1;
       end else begin
-        exp_drop_flag[i] = -1;
+        exp_drop_flag[i] = seek_drops[i] == 0 ? 0 : 1;
       end
       if (kind[i] == K_DROP_RUN) begin
         open_drop[s] = 1'b1;
-      end else if (kind[i] != K_MISSING && kind[i] != K_DROP_SEEK) begin
+      end else if (kind[i] != K_DROP_SEEK) begin
         open_drop[s] = 1'b0;
       end
-      prev = i;
     end
   endtask
 
@@ -749,7 +822,7 @@ module tb_lm_ingress;
   int lyr_percent;
 
   function automatic bit gate_open(input beat_t b);
-    return b.gate < 0 || marker_seen[b.gate];
+    return (b.gate < 0 || marker_seen[b.gate]) && cycle >= b.after;
   endfunction
 
   // Checking of the FIFO head
@@ -828,7 +901,6 @@ module tb_lm_ingress;
   // Tags go into a queue that holds what the credits allow and no more. An issue names the queue
   // head, twice for a downlink beat at M > 32 (the first pass without pop), and its filter beat is
   // due exactly ISSUE_LAT cycles after the DUT sees the issue.
-  int cycle;
   beat_tag_t tag_q[$];
   issue_t pending_q[$];
   int issue_percent;
@@ -960,10 +1032,13 @@ module tb_lm_ingress;
     if ($value$plusargs("seed=%d", seed)) begin
       state = state ^ (32'(seed) * 32'h9e37_79b9);
     end
-    rate_mode = $test$plusargs("rate");
-    ring_mode = $test$plusargs("ring");
+    rate_mode  = $test$plusargs("rate");
+    ring_mode  = $test$plusargs("ring");
+    other_mode = $test$plusargs("other");
     if (rate_mode) begin
       generate_rate_jobs();
+    end else if (other_mode) begin
+      generate_other_jobs();
     end else begin
       generate_jobs();
     end
@@ -1258,6 +1333,11 @@ module tb_lm_ingress;
       $fatal(1, "tb_lm_ingress: %0d tags and %0d issues for %0d expected FIFO entries",
              tags_received, issues, total_entries);
     end
+    if (other_mode && (seen_flags[0].dropped || !seen_flags[1].dropped || seen_flags[2].dropped
+        || !seen_flags[3].dropped || seen_flags[4].dropped || seen_flags[5].dropped
+        || !seen_flags[6].dropped || !seen_flags[8].dropped || seen_flags[9].dropped)) begin
+      $fatal(1, "tb_lm_ingress: stale beats on the other input flagged the wrong jobs");
+    end
     if (ring_mode && old_entry_waits == 0) begin
       $fatal(1, "tb_lm_ingress: the walk never met an entry that still holds its old job");
     end
@@ -1269,18 +1349,26 @@ module tb_lm_ingress;
       int kinds[7];
       int pads;
       int cut;
+      int flagged;
+      int open_flags;
       pads = 0;
       cut  = 0;
+      flagged = 0;
+      open_flags = 0;
       for (int n = 0; n < 7; n++) kinds[n] = 0;
       for (int i = 0; i < njobs; i++) begin
         if (!skip[i]) kinds[int'(kind[i])]++;
         if (drop_pad_seen[i]) cut++;
+        if (!skip[i] && kind[i] != K_DROP_RUN && exp_drop_flag[i] == 1) flagged++;
+        if (!skip[i] && kind[i] != K_DROP_RUN && exp_drop_flag[i] < 0) open_flags++;
       end
       foreach (exp_pad_count[n]) pads += exp_pad_count[n];
       $display("tb_lm_ingress: %0d jobs, %0d beats in, %0d kept, %0d dropped, %0d clipped REs",
                njobs, ant_sent + lyr_sent, real_entries, drop_count, clip_count);
       $display("tb_lm_ingress: kinds %p, %0d zero beats expected, %0d timeouts mid-RE", kinds,
                pads, cut);
+      $display("tb_lm_ingress: DROPPED expected on %0d jobs, left open on %0d", flagged,
+               open_flags);
       $display("tb_lm_ingress: %0d issues, %0d first passes, %0d swaps, at most %0d tags held",
                issues, two_pass_beats, swaps, tag_q_peak);
       $display("tb_lm_ingress: %0d cycles with the walk at an entry that still holds its old job",

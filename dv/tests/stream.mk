@@ -29,6 +29,13 @@ ingress_rate_TOP := tb_lm_ingress
 ingress_rate_FILES := $(INGRESS_FILES)
 ingress_rate_ARGS := +seed=3 +rate +name=ingress_rate
 
+# Stale beats on the input that the waiting job does not read flag the next job of that input
+TESTS += ingress_other
+ingress_other_KIND := sv
+ingress_other_TOP := tb_lm_ingress
+ingress_other_FILES := $(INGRESS_FILES)
+ingress_other_ARGS := +seed=5 +other +name=ingress_other
+
 EGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_fifo.sv rtl/lm_egress.sv dv/tb/tb_lm_egress.sv
 
 TESTS += egress_random
