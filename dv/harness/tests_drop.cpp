@@ -183,6 +183,18 @@ void check_drops(Env &env, const lm::Expected &want, uint64_t offered) {
                    std::to_string(want.counters_max.drop) + " beats, the case offers " + std::to_string(offered));
 }
 
+// A reset with the output logs emptied, so that the job numbers used again
+// find only their own beats
+void restart(Env &env) {
+  for (StreamSink *sink : {&env.antenna_sink, &env.layer_sink}) {
+    sink->beats.clear();
+    sink->cycles.clear();
+  }
+  env.reset(8);
+  env.start();
+  env.driver.poll(true);
+}
+
 JobConfig own_shape(int direction, int variant) {
   if (direction == DIR_UPLINK)
     return variant ? shape(DIR_UPLINK, ALG_ZF, 32, 4, 8, 16, 2, 2) : shape(DIR_UPLINK, ALG_MMSE, 64, 8, 8, 16, 2, 2);
@@ -197,9 +209,7 @@ JobConfig own_shape(int direction, int variant) {
 // during and after the abort.
 void abort_case(Env &env, Feeds &feeds, int direction) {
   int other = 1 - direction;
-  env.reset(8);
-  env.start();
-  env.driver.poll(true);
+  restart(env);
   std::vector<Job *> jobs;
   for (int i = 0; i < 6; ++i) {
     JobConfig config = own_shape(i % 2 ? other : direction, i / 2 % 2);
@@ -274,9 +284,7 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
 // of jobs 2 and 3 come after their timeouts and are dropped.
 void timeout_case(Env &env, Feeds &feeds, int direction) {
   int other = 1 - direction;
-  env.reset(8);
-  env.start();
-  env.driver.poll(true);
+  restart(env);
   env.driver.write(LM_REG_WDOG_LIMIT, kWatchdog);
   std::vector<Job *> jobs;
   for (int i = 0; i < 6; ++i) {
