@@ -203,16 +203,18 @@ JobConfig own_shape(int direction, int variant) {
 
 // Abort with the watchdog off
 //
-// Jobs alternate between `direction` (0, 2, 4) and the other one (1, 3, 5).
-// Job 0 is aborted in the middle of its stream and job 3 in the queue, and
-// both still take their streams. Loose beats come on both inputs before,
-// during and after the abort.
+// Jobs 0 to 3 alternate between `direction` and the other one, jobs 4 and 5
+// take `direction` and jobs 6 and 7 the other one. Job 0 is aborted in the
+// middle of its stream and job 3 in the queue, and both still take their
+// streams. Job 5's start of job ends job 4 as missing. Loose beats come on
+// both inputs before, during and after the abort.
 void abort_case(Env &env, Feeds &feeds, int direction) {
   int other = 1 - direction;
   restart(env);
+  const int order[8] = {direction, other, direction, other, direction, direction, other, other};
   std::vector<Job *> jobs;
-  for (int i = 0; i < 6; ++i) {
-    JobConfig config = own_shape(i % 2 ? other : direction, i / 2 % 2);
+  for (int i = 0; i < 8; ++i) {
+    JobConfig config = own_shape(order[i], i / 2 % 2);
     jobs.push_back(&env.make_job(config, {}, stream_options(config)));
   }
   for (Job *job : jobs) env.submit(*job);
@@ -254,10 +256,14 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
   offer(env, feeds.of(direction), job_beats(*jobs[2]), "the stream of job 2");
   offer(env, feeds.of(other), job_beats(*jobs[3]), "the stream of aborted job 3");
 
-  // Beats without a start of job ahead of job 5 only
-  offer(env, feeds.of(direction), job_beats(*jobs[4]), "the stream of job 4");
-  drop(other, 0, 2, false, "beats without a start of job ahead of job 5");
-  offer(env, feeds.of(other), job_beats(*jobs[5]), "the stream of job 5");
+  // An older job number ahead of job 4, which job 5's start of job then ends as missing
+  drop(direction, first.job_number() - 2, 2, true, "loose beats ahead of job 4");
+  offer(env, feeds.of(direction), job_beats(*jobs[5]), "the stream of job 5");
+
+  // Beats without a start of job ahead of job 6 only
+  drop(other, 0, 2, false, "beats without a start of job ahead of job 6");
+  offer(env, feeds.of(other), job_beats(*jobs[6]), "the stream of job 6");
+  offer(env, feeds.of(other), job_beats(*jobs[7]), "the stream of job 7");
   finish(env, feeds);
 
   lm::Expected want = env.check_all();
@@ -266,9 +272,13 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
                   {jobs[1], LM_ST_OK, true},
                   {jobs[2], LM_ST_OK, true},
                   {jobs[3], LM_ST_ABORTED, true},
-                  {jobs[4], LM_ST_OK, false},
-                  {jobs[5], LM_ST_OK, true}});
+                  {jobs[4], LM_ST_OK, true},
+                  {jobs[5], LM_ST_OK, false},
+                  {jobs[6], LM_ST_OK, true},
+                  {jobs[7], LM_ST_OK, false}});
   check_drops(env, want, loose);
+  if (!(find_completion(env, *jobs[4])->words[0] & (LM_FLAG_MISSING << 16)))
+    env.bench.fail("MISMATCH job 4, passed by job 5's start of job, completed without MISSING");
   CancelledOutputs mid = check_cancelled(env, first, false);
   if (!mid.normal || !mid.cancelled)
     env.bench.fail("cover: job 0 gave no computed beat before the abort or no aborted beat after it");
