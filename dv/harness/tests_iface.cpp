@@ -1186,28 +1186,20 @@ void other_direction(Env &env, SideSource &antenna, SideSource &layer, int direc
     env.bench.fail(std::string("of ") + std::to_string(stale_beats) + " beats of an ended job on the " + port +
                    " input, " + std::to_string(std::min<uint64_t>(held, stale_beats)) + " were taken and " +
                    std::to_string(drops) + " dropped while the other direction's job waited");
-  // The stale beats were dropped before either job's stream started, so
-  // DROPPED belongs to exactly one of them. The reference gives it to the
-  // job of their own input, and takes the first job if the block does.
+  // The stale beats were dropped on the second job's input, whose record
+  // only the second job may take, so the first job must stay clear
   lm::Expected want = env.expected();
   if (stale_beats) {
     uint32_t first_word = completion_word(*completion_of(env, first));
     uint32_t second_word = completion_word(*completion_of(env, second));
     std::printf("after %d dropped stale beats: first job %s, second job %s\n", stale_beats, code_text(first_word).c_str(),
                 code_text(second_word).c_str());
-    bool on_first = LM_CPL_FLAGS(first_word) & LM_FLAG_DROPPED;
-    bool on_second = LM_CPL_FLAGS(second_word) & LM_FLAG_DROPPED;
-    if (!on_first && !on_second)
-      env.bench.fail("MISMATCH " + std::to_string(stale_beats) + " beats were dropped before the next start of job, "
-                     "and neither the first job (" + code_text(first_word) + ") nor the second (" +
-                     code_text(second_word) + ") has DROPPED");
-    if (on_first && on_second) env.bench.fail("MISMATCH both jobs have DROPPED for one run of dropped beats");
-    if (on_first)
-      for (lm::Completion &completion : want.completions) {
-        uint8_t bit = static_cast<uint8_t>(LM_FLAG_DROPPED);
-        if (completion.job_index == static_cast<uint32_t>(first.ring_index)) completion.bytes[2] |= bit;
-        if (completion.job_index == static_cast<uint32_t>(second.ring_index)) completion.bytes[2] &= static_cast<uint8_t>(~bit);
-      }
+    if (LM_CPL_FLAGS(first_word) & LM_FLAG_DROPPED)
+      env.bench.fail("MISMATCH the first job took DROPPED for " + std::to_string(stale_beats) +
+                     " beats dropped on the other input: " + code_text(first_word));
+    if (!(LM_CPL_FLAGS(second_word) & LM_FLAG_DROPPED))
+      env.bench.fail("MISMATCH " + std::to_string(stale_beats) + " beats were dropped on the " + port +
+                     " input ahead of the second job, which completed " + code_text(second_word));
   }
   env.check_completions(want);
   env.check_outputs(want);
