@@ -723,15 +723,16 @@ top_other_input_drop   five beats naming an ended job before a      stream hold,
                        job's start, on its own input and on the     DROPPED
                        other input while an uplink job waits; on
                        its own input the job must have DROPPED,
-                       and on the other input exactly one of the
-                       uplink job and the downlink job behind it
-                       (fails, known issue)
+                       and on the other input the downlink job
+                       behind the waiting uplink job must have it
+                       and the uplink job must not
 top_drop_abort         loose beats on both inputs around an abort   DROPPED,
                        mid-stream and one in the queue, timeouts    DROP_COUNT
-                       mid-stream and before a stream, with the
-                       direction changing at every job, each case
-                       led by either direction; every job's
-                       DROPPED and DROP_COUNT against the model
+                       mid-stream and before a stream and a job
+                       ended as missing, with the direction
+                       changing between jobs, each case led by
+                       either direction; every job's DROPPED and
+                       DROP_COUNT against the model
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's

@@ -256,8 +256,10 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
   offer(env, feeds.of(direction), job_beats(*jobs[2]), "the stream of job 2");
   offer(env, feeds.of(other), job_beats(*jobs[3]), "the stream of aborted job 3");
 
-  // An older job number ahead of job 4, which job 5's start of job then ends as missing
+  // An older job number ahead of job 4, which job 5's start of job then ends as missing, and
+  // one on the other input that neither of them may take
   drop(direction, first.job_number() - 2, 2, true, "loose beats ahead of job 4");
+  drop(other, first.job_number() - 6, 1, true, "an older job number on the other input while job 4 waits");
   offer(env, feeds.of(direction), job_beats(*jobs[5]), "the stream of job 5");
 
   // Beats without a start of job ahead of job 6 only
