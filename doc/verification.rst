@@ -765,9 +765,9 @@ top_other_input_drop   five beats naming an ended job before a      stream hold,
                        job's start, on its own input and on the     DROPPED
                        other input while an uplink job waits; on
                        its own input the job must have DROPPED,
-                       and on the other input exactly one of the
-                       uplink job and the downlink job behind it
-                       (fails, known issue)
+                       and on the other input the downlink job
+                       behind the waiting uplink job must have it
+                       and the uplink job must not
 top_column_stress      uplink 64x16 at line rate with later time    array column,
                        blocks and jobs of both directions built     PS-5
                        meanwhile (0 input stalls), two queues of
@@ -776,6 +776,13 @@ top_column_stress      uplink 64x16 at line rate with later time    array column
                        visits bound by their loads timed at 41
                        cycles on the downlink, with neighbouring
                        blocks three binades apart
+top_drop_abort         loose beats on both inputs around an abort   DROPPED,
+                       mid-stream and one in the queue, timeouts    DROP_COUNT
+                       mid-stream and before a stream and a job
+                       ended as missing, with the direction
+                       changing between jobs, each case led by
+                       either direction; every job's DROPPED and
+                       DROP_COUNT against the model
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
