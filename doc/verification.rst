@@ -139,6 +139,11 @@ ingress_ring           jobs of one or two REs, so the walk goes round the
                        entry that still held its old job
 ingress_rate           a full FIFO, then one issue per cycle; fails on any
                        cycle without a tag to issue
+ingress_other          stale beats on the other input while a job waits,
+                       an uplink job aborted and timed out in the queue
+                       whose stream is then dropped while a downlink job
+                       waits, and a skipped downlink entry that passes the
+                       layer record on; DROPPED checked exactly per input
 egress_random,         rounding and saturation against the model, lane
 egress_macros          zeroing, tuser and tlast, markers, one credit for
                        every entry; egress_macros also holds the output for
@@ -1834,17 +1839,17 @@ Result bundle                  The results from ``lm_array`` to ``lm_egress``
                                exponents and gains), a little over the 3,000
                                bits that the architecture names as the limit
                                for a bundle between blocks.
-DROPPED on the other input     Beats whose start of job names an ended job
-                               are dropped and counted on the input that the
-                               waiting job does not read, but no job gets
-                               DROPPED for them, which the interface chapter
-                               sets for the next job of that input
-                               (top_other_input_drop, a known failure). A
-                               fix that kept a dropped bit per input also
-                               flagged a job that follows an abort, where the
-                               reference model expects no flag
-                               (top_pack_shapes, seed 41), so it was taken
-                               out before landing.
+Dropped-beat records           Each input keeps its own record of dropped
+                               beats, charged to the next job of that input
+                               (interface chapter, section Jobs on the
+                               stream). top_robust has no aborts or
+                               timeouts, so the records across those are
+                               checked by top_drop_abort, top_pack_shapes,
+                               top_other_input_drop and the ingress tests
+                               only. Where a test does not tell the model
+                               where an aborted or timed-out job's stream
+                               ended (top_pack_shapes), DROPPED of the next
+                               job of that input is not checked.
 Logic between blocks           ``lm_top`` holds register stages on the job
                                events, the egress credit, the record response
                                and the time block full. The cancel and drop
