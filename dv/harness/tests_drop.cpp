@@ -327,8 +327,8 @@ void timeout_case(Env &env, Feeds &feeds, int direction) {
   wait_completion(env, first, "job 0 by the watchdog");
   timed_out(first, lm::kStatusTimeout, static_cast<int64_t>(taken));
 
-  // Its rest comes while job 1 waits on the other input
-  feeds.of(direction).push(slice(stream, taken, stream.size()));
+  // Its rest is dropped while job 1 waits on the other input
+  offer(env, feeds.of(direction), slice(stream, taken, stream.size()), "the rest of timed-out job 0");
   loose += stream.size() - taken;
   offer(env, feeds.of(other), job_beats(*jobs[1]), "the stream of job 1");
   wait_completion(env, *jobs[2], "job 2 by the watchdog");
@@ -336,7 +336,7 @@ void timeout_case(Env &env, Feeds &feeds, int direction) {
 
   // Job 2's stream after its timeout, and an older number on the other input, while job 3 waits
   std::vector<Beat> late = job_beats(*jobs[2]);
-  feeds.of(direction).push(late);
+  offer(env, feeds.of(direction), late, "the stream of timed-out job 2");
   loose += late.size();
   drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
   wait_completion(env, *jobs[3], "aborted job 3 by the watchdog");
