@@ -728,9 +728,10 @@ top_other_input_drop   five beats naming an ended job before a      stream hold,
                        and the uplink job must not
 top_drop_abort         loose beats on both inputs around an abort   DROPPED,
                        mid-stream and one in the queue, timeouts    DROP_COUNT
-                       mid-stream and before a stream and a job
-                       ended as missing, with the direction
-                       changing between jobs, each case led by
+                       mid-stream and before a stream, a job ended
+                       as missing and a stream ended short by the
+                       next job of its input while a job of the
+                       other direction waits, each case led by
                        either direction; every job's DROPPED and
                        DROP_COUNT against the model
 =====================  ===========================================  ==============

@@ -368,6 +368,39 @@ void timeout_case(Env &env, Feeds &feeds, int direction) {
       env.bench.fail("job " + std::to_string(i) + ", timed out before its stream, gave output beats");
 }
 
+// A start of job that ends a stream short while a job of the other
+// direction is next. Job 0 sends one of its two symbols and job 2's start
+// of job follows at once on the same input, while job 1 of the other
+// direction has not yet had its stream. Job 1 must still take its stream,
+// because a start of job on the other input never ends the waiting job.
+void short_case(Env &env, Feeds &feeds, int direction) {
+  int other = 1 - direction;
+  restart(env);
+  const int order[3] = {direction, other, direction};
+  std::vector<Job *> jobs;
+  for (int i = 0; i < 3; ++i) {
+    JobConfig config = own_shape(order[i], i % 2);
+    jobs.push_back(&env.make_job(config, {}, stream_options(config)));
+  }
+  for (Job *job : jobs) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+  Job &first = *jobs[0];
+  uint64_t loose = 0;
+  std::vector<Beat> stream = job_beats(first);
+  size_t symbol = static_cast<size_t>(first.config.nsc * first.config.beats_per_re());
+  offer(env, feeds.of(direction), loose_beats(env, direction, first.job_number() - 7, 1, true), "an older job number ahead of job 0");
+  loose += 1;
+  offer(env, feeds.of(direction), slice(stream, 0, symbol), "the first symbol of job 0");
+  feeds.of(direction).push(job_beats(*jobs[2]));
+  offer(env, feeds.of(other), job_beats(*jobs[1]), "the stream of job 1");
+  finish(env, feeds);
+
+  lm::Expected want = env.check_all();
+  check_outcomes(env, want, {{jobs[0], LM_ST_OK, true}, {jobs[1], LM_ST_OK, false}, {jobs[2], LM_ST_OK, false}});
+  check_drops(env, want, loose);
+}
+
 }  // namespace
 
 void test_drop_abort(Env &env) {
@@ -377,6 +410,8 @@ void test_drop_abort(Env &env) {
   env.antenna_sink.ready = 0.9;
   Feeds feeds(env);
   for (int direction : {DIR_UPLINK, DIR_DOWNLINK}) {
+    std::printf("short stream, %s job first\n", direction == DIR_UPLINK ? "uplink" : "downlink");
+    short_case(env, feeds, direction);
     std::printf("abort, %s job first\n", direction == DIR_UPLINK ? "uplink" : "downlink");
     abort_case(env, feeds, direction);
     std::printf("timeouts, %s job first\n", direction == DIR_UPLINK ? "uplink" : "downlink");
