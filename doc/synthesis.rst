@@ -272,14 +272,14 @@ later commits it is the largest resident size of a single process
 ============== ================= ======= ============= ======== ========
 Unit           Check             RTL     Result        Time     Peak
 ============== ================= ======= ============= ======== ========
-lm_seq         netlist vs RTL    6769dcb proved        3 s      0.2 GB
-lm_seq         routed vs netlist 6b60d4d proved        1 s      0.1 GB
-lm_dma         netlist vs RTL    b5141ea proved        9 s      0.4 GB
-lm_dma         routed vs netlist b5141ea proved        3 s      0.1 GB
-lm_regs_jobq   netlist vs RTL    6769dcb proved        21 s     0.9 GB
-lm_regs_jobq   routed vs netlist 6769dcb proved        6 s      0.2 GB
-lm_ingress     netlist vs RTL    c7fe3f8 proved        6 s      0.4 GB
-lm_ingress     routed vs netlist caf2b46 proved        2 s      0.1 GB
+lm_seq         netlist vs RTL    7854321 proved        51 s     0.2 GB
+lm_seq         routed vs netlist 7854321 proved        19 s     0.1 GB
+lm_dma         netlist vs RTL    7854321 proved        60 s     0.3 GB
+lm_dma         routed vs netlist 7854321 proved        29 s     0.1 GB
+lm_regs_jobq   netlist vs RTL    7854321 proved        349 s    0.9 GB
+lm_regs_jobq   routed vs netlist 7854321 proved        75 s     0.2 GB
+lm_ingress     netlist vs RTL    7854321 proved        136 s    0.4 GB
+lm_ingress     routed vs netlist 7854321 proved        24 s     0.1 GB
 lm_egress      netlist vs RTL    b5141ea proved        77 s     1.8 GB
 lm_egress      routed vs netlist b5141ea proved        9 s      0.5 GB
 lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
@@ -297,18 +297,19 @@ lm_array       netlist vs RTL    756230d proved        10 s     0.4 GB
 lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
-The rows of ``6769dcb``, and of ``c7fe3f8`` for ``lm_ingress``, were run
+The rows of ``7854321`` were run on a netlist synthesized from that
+commit and on the layout made from that netlist (section Layout). The
+machine then ran at a load of 12 to 28 on its 8 cores, with simulations
+and other layouts beside the checks, which accounts for most of the
+longer times against the earlier rows. The checks against the RTL of
+``lm_ingress`` and ``lm_regs_jobq`` read the RTL of ``dcc1db4``, which
+differs from ``7854321`` in these units only by a type and a constant
+added to ``lm_pkg``. The rows of ``6769dcb`` were run
 on that commit with the RTL of these units unmodified in the tree, and
-each netlist was synthesized again from it. The routed rows use the finished layouts that exist, and some were
-made from earlier RTL. The layout of ``lm_seq`` holds the netlist of
-``6b60d4d`` and that of ``lm_ingress`` the netlist of ``caf2b46``, each
-the same byte for byte as a synthesis of that commit. Their rows prove
-those layouts against their own netlists. The RTL of ``lm_ingress`` at
-``c7fe3f8`` is again that of ``caf2b46``, so its layout is of the present
-RTL, while ``lm_seq`` has changed since its layout. The layout of
-``lm_regs_jobq`` holds a netlist that is the same byte for byte as the
-one of ``6769dcb``, and so does the layout of ``lm_wstore`` in the table of
-section Layout, whose routed row was run after it finished.
+each netlist was synthesized again from it. The layout of ``lm_wstore``
+in the table of section Layout holds a netlist that is the same byte for
+byte as the one of ``6769dcb``, and its routed row was run after it
+finished.
 
 The rows of ``lm_wbuild`` and ``lm_top`` are still those of ``b5141ea``,
 although the RTL of both has changed since. The weight build (now with
