@@ -83,34 +83,67 @@ Unit results
 ------------
 
 Each row was measured by ``make synth SYNTH_TOP=<unit>`` with the
-constraints above, on the RTL with the job table read ports, registered
-unit outputs and the pipelined array. ``lm_sfu`` and ``lm_fp32_fma`` did
-not change and keep their earlier rows. ``lm_array`` was synthesized with
+constraints above, on the RTL of the commit in the last column.
+``b5abb21`` holds the queue of unloaded Gram diagonals from ``lm_gram``
+to ``lm_wbuild`` and the array column of four chained groups. The rows
+marked "earlier" were not run again and are those of the RTL with the job
+table read ports, registered unit outputs and the pipelined array.
+``lm_sfu`` and ``lm_fp32_fma`` did not change since. ``lm_array`` was synthesized with
 its 16 rows as blocks (``make synth SYNTH_TOP=lm_array
 SYNTH_BLOCKS=lm_array_row``), so its row counts the logic outside the rows
 and its area includes the 16 row blocks. Area is in µm² and includes the
 macros, whose count is given separately. Register counts are flip-flop bits
 after synthesis removed constant and duplicate bits.
 
-============== ========= ========== ====== ========== ========
-Unit           Cells     Registers  Macros Area       Slack
-============== ========= ========== ====== ========== ========
-lm_regs_jobq   50,402    11,881     0      7,268.2    +21 ps
-lm_dma         11,957    3,447      0      1,783.9    +143 ps
-lm_seq         4,418     979        0      601.4      +578 ps
-lm_gram        195,822   30,834     40     58,778.3   +1 ps
-lm_chol        383,463   67,293     48     65,525.3   +53 ps
-lm_sfu         22,117    3,814      0      2,999.6    +19 ps
-lm_fp32_fma    4,235     545        0      563.8      +2 ps
-lm_wbuild      756,870   123,985    128    141,224.6  +43 ps
-lm_wstore      34,200    2,917      216    599,422.8  +58 ps
-lm_array       142,401   44,189     0      356,795.3  +358 ps
-lm_array_row   124,273   16,863     0      17,713.8   +10 ps
-lm_ingress     16,538    4,431      18     7,342.8    +403 ps
-lm_egress      109,899   15,108     17     18,986.5   +39 ps
-============== ========= ========== ====== ========== ========
+============== ========= ========== ====== ========== ========== =======
+Unit           Cells     Registers  Macros Area       Slack      RTL
+============== ========= ========== ====== ========== ========== =======
+lm_regs_jobq   50,428    11,907     0      7,282.4    +10 ps     7854321
+lm_dma         11,957    3,447      0      1,783.9    +143 ps    7854321
+lm_seq         4,418     979        0      601.8      +564 ps    7854321
+lm_gram        196,232   31,045     40     58,769.1   **-18 ps** b5abb21
+lm_chol        383,463   67,293     48     65,525.3   +53 ps     earlier
+lm_sfu         22,117    3,814      0      2,999.6    +19 ps     earlier
+lm_fp32_fma    4,235     545        0      563.8      +2 ps      earlier
+lm_wbuild      880,639   147,710    128    159,823.3  +62 ps     b5abb21
+lm_wstore      34,249    2,942      216    599,436.2  +625 ps    7854321
+lm_array       142,401   44,189     0      356,795.3  +358 ps    earlier
+lm_array_row   124,273   16,863     0      17,713.8   +10 ps     earlier
+lm_ingress     16,538    4,431      18     7,342.8    +403 ps    7854321
+lm_egress      109,899   15,108     17     18,986.5   +39 ps     ad1202a
+============== ========= ========== ====== ========== ========== =======
 
-Against the rows before this change, the read ports and the registered
+The rows of ``7854321`` and ``ad1202a`` give the same cells as the
+earlier rows, except where the RTL changed in between. ``lm_wstore``
+gained its registered load request (49 cells), and ``lm_regs_jobq`` its
+registered watchdog activity (26 cells).
+
+The diagonal queue changes two units. ``lm_gram`` now sends each block's
+unloaded diagonal ``N_j`` as FP32 beats, and ``lm_wbuild`` takes them into
+a queue instead of reading H a second time to form them. The counts
+before and after, each from ``make synth SYNTH_TOP=<unit>``:
+
+============== ======= ========= ========== ========== ========
+Unit           RTL     Cells     Registers  Area       Slack
+============== ======= ========= ========== ========== ========
+lm_gram        7854321 195,822   30,834     58,778.3   +1 ps
+lm_gram        b5abb21 196,232   31,045     58,769.1   -18 ps
+lm_wbuild      7854321 906,308   152,629    163,225.7  +31 ps
+lm_wbuild      b5abb21 880,639   147,710    159,823.3  +62 ps
+============== ======= ========= ========== ========== ========
+
+``lm_gram`` gains 410 cells and 211 registers for the diagonal output.
+``lm_wbuild`` loses 25,669 cells and 4,919 registers. Its figure after
+also holds the array column's longer drain (``ARRAY_DRAIN_LAT`` from 6
+to 10, four more stages of the drain word's metadata in
+``lm_wbuild_build``), which was not synthesized apart, so the saving of
+the diagonal queue alone is somewhat larger. The ``lm_gram`` netlist of
+``b5abb21`` is the same file as that of ``dcc1db4``, the diagonal change
+alone. The miss of ``lm_gram`` is in the estimate only. Its latest path
+is now in the adder tree of the products (see below), not in the new
+diagonal logic.
+
+Against the rows before the job table change, the read ports and the registered
 outputs add about 9,000 cells to ``lm_regs_jobq`` and 650 registers to
 ``lm_seq`` (mostly its tag queue). The array's stages add about 36,900
 register bits outside the rows (counted on the elaborated RTL before and
@@ -131,17 +164,17 @@ Unit           Start and end                                Logic
 ============== ============================================ ====================================================
 lm_regs_jobq   ``cpl_next_r`` to ``wdog_count_r``           completion ring pointer into the watchdog counter
 lm_dma         ``i_cwr_valid`` to ``u_write.beat_r``        completion write request into the beat counter
-lm_seq         ``u_filt.u_tagq.rd_ptr_r`` to                tag queue head into the load request of the
-               ``u_filt.load_dir_r``                        filter side
-lm_gram        ``u_columns.read_row_r`` to                  column read select, then the 16 x 16 products
-               ``u_mac.re_im_r``
+lm_seq         ``u_filt.u_tagq.rd_ptr_r`` to                tag queue head into the shadow block register of
+               ``u_filt.shadow_block_r``                    the filter side
+lm_gram        ``u_mac.u_tree_im`` level 5 to level 6       one adder level of the imaginary product tree
 lm_chol        ``u_first_re.addend_r`` to                   add stage of an FMA (``rtl/lm_fp32_fma.sv``)
                ``u_first_re.magnitude_r``
 lm_sfu         ``u_fma.addend_r`` to ``u_fma.magnitude_r``  add stage of an FMA
 lm_fp32_fma    ``i_a`` to ``part_hi_r``                     operand zero test, then a 24 x 12 partial product
-lm_wbuild      ``u_scale.blk_r`` to ``u_scale.product_r``   block context into the scaling product
-lm_wstore      ``g_bank[0].u_ram.row_r`` to                 read select of the 54 macros of a bit into the
-               ``wload_data_r``                             load data register
+lm_wbuild      ``u_factor.u_fma.sign_c_2_r`` to             add stage of the factor's FMA
+               ``u_factor.u_fma.magnitude_r``
+lm_wstore      ``data_index_r`` to ``wload_data_r``         word select of the 54 macros of a bit into the
+                                                            load data register
 lm_array       ``bld_valid_r`` to ``op_half_r``             select of the shared operand bus into a half
                                                             stage
 lm_array_row   ``shift_first_r`` to ``res_r``               uplink alignment shift of a row sum
@@ -239,11 +272,12 @@ each 40-bit accumulator into two 20-bit halves with a registered carry
 between them and to read the drain one cycle later (``ARRAY_BLD_LAT``
 grows by one).
 
-The paths met by under 10 ps (``lm_gram``, ``lm_regs_jobq``,
-``lm_fp32_fma``) are not failures. Synthesis reports that a build for speed
-would keep 800 ps or more on each of them. If one of them fails after
-layout, the ``lm_gram`` select at ``rtl/lm_gram.sv:515`` is the first to
-look at, because its select has a fan-out of 2,048.
+The paths met by 10 ps or less (``lm_regs_jobq``, ``lm_fp32_fma``) are
+not failures. Synthesis trades the spare time for area, and reports that a
+build for speed would keep 800 ps or more on each of them. The 18 ps miss
+of ``lm_gram`` (0.7 % of the period) lies within the 3 % by which the
+layout usually parts from the estimate, so the layout decides (section
+Layout). A synthesis at higher effort is the next step if it misses there.
 
 Equivalence
 -----------
