@@ -491,19 +491,18 @@ lower core utilization: 20 % for ``lm_seq``, 30 % for ``lm_dma``,
 the others. The port paths of a unit layout carry wires to the edge that
 the same paths inside ``lm_top`` would not have.
 
-Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of this
-release. The rows of ``lm_seq``, ``lm_dma``, ``lm_gram``,
-``lm_regs_jobq``, ``lm_ingress``, ``lm_egress``, ``lm_chol`` and
-``lm_wstore`` were laid out with a ``port_clock`` latency for each corner (section Constraints). The
-other rows were laid out before that change, with one pair of latencies
-over both corners, and keep their figures.
+Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of the
+commit given in the second table. All rows but those of ``lm_wbuild`` and
+``lm_array_row`` were laid out with a ``port_clock`` latency for each
+corner (section Constraints). Those two were laid out before that change,
+with one pair of latencies over both corners, and keep their figures.
 Slacks are in ps. The reset columns give the worst path from ``i_rst_n``.
 
 ============== ======== ======= ======== ======= ============= =============
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
                                                  WC / BC       WC / BC
 ============== ======== ======= ======== ======= ============= =============
-lm_seq         +757.6   +35.7   +1423.7  +13.3   +1353 / +1624 +129 / +67
+lm_seq         +787.8   +42.5   +1413.6  +12.6   +1457 / +1674 +90 / +46
 lm_dma         +677.1   +29.6   +1491.7  +19.5   +1479 / +1674 +72 / +44
 lm_regs_jobq   +634.1   +16.5   +1281.6  +8.2    +975 / +1411  +187 / +95
 lm_ingress     +1156.1  +23.9   +1517.4  +6.2    +1364 / +1620 +49 / +27
@@ -515,29 +514,42 @@ lm_wstore      +148.0   +48.6   +907.1   +7.6    +370 / +1104  +396 / +218
 lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ======== ======= ======== ======= ============= =============
 
-============== ========= ====== ========== =========== ========== ======== ===========
-Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory
-============== ========= ====== ========== =========== ========== ======== ===========
-lm_seq         5,211     0      686        23 %        0          3 min    0.4 GB
-lm_dma         15,747    0      2,124      36 %        0          3 min    0.6 GB
-lm_regs_jobq   55,460    0      7,807      43 %        0          18 min   1.3 GB
-lm_ingress     22,208    18     8,108      33 %        0          3 min    0.9 GB
-lm_egress      129,877   17     20,789     33 %        0          8 min    3.0 GB
-lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB
-lm_chol        438,783   48     70,659     43 %        0          18 min   8.7 GB
-lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB
-lm_wstore      133,081   216    622,907    41 %        0          38 min   8.7 GB
-lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB
-============== ========= ====== ========== =========== ========== ======== ===========
+============== ========= ====== ========== =========== ========== ======== =========== =======
+Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory RTL
+============== ========= ====== ========== =========== ========== ======== =========== =======
+lm_seq         5,241     0      687        23 %        0          6 min    0.4 GB      7854321
+lm_dma         15,747    0      2,124      36 %        0          6 min    0.6 GB      7854321
+lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.3 GB      7854321
+lm_ingress     22,208    18     8,108      33 %        0          8 min    0.9 GB      7854321
+lm_egress      129,877   17     20,789     33 %        0          21 min   3.0 GB      ad1202a
+lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB      b5141ea
+lm_chol        438,783   48     70,659     43 %        0          18 min   8.7 GB      b5141ea
+lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB     b5141ea
+lm_wstore      133,081   216    622,907    41 %        0          38 min   8.7 GB      6769dcb
+lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB      c44adb9
+============== ========= ====== ========== =========== ========== ======== =========== =======
 
 Cells are counted without fillers and tap cells and include the buffers
 that the flow added. Area is the area of those cells and the macros, and
 utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow,
-with up to nine layouts and the coverage and mutation runs sharing the
-8 cores at a load of 15 to 35, and the peak is the largest resident size
-of one step (``/usr/bin/time -v``). ``make pnr-abstract`` took 2 to 26
-minutes per unit, nearly all of it in writing the two timing models.
+and the peak is the largest resident size of one step
+(``/usr/bin/time -v``). The rows of ``7854321`` and ``ad1202a`` ran with
+two threads (``PNR_CORES=2``) while simulations, syntheses and other
+layouts shared the 8 cores at a load of 12 to 28. The older rows ran
+with four threads beside up to nine layouts and the coverage and
+mutation runs at a load of 15 to 35. ``make pnr-abstract`` took 2 to 26
+minutes per unit on the older rows, nearly all of it in writing the two
+timing models, and 1 to 3 minutes on the rows of ``7854321`` and
+``ad1202a``.
+
+The layouts of ``lm_dma``, ``lm_regs_jobq``, ``lm_ingress`` and
+``lm_egress`` on the present RTL came out with exactly the figures of
+their earlier rows. ``lm_seq`` changed a little with its RTL (30 more
+cells). ``lm_wstore`` was not laid out again, because its RTL has not
+changed since ``6769dcb``. A layout of its netlist of ``7854321`` was
+stopped after 67 minutes in the timing repair after global routing, to
+leave the machine to the array, so its row stays that of ``6769dcb``.
 
 Eight units and the row meet both corners with no violation. One unit misses:
 
