@@ -310,12 +310,12 @@ lm_seq         netlist vs RTL    7854321 proved        51 s     0.2 GB
 lm_seq         routed vs netlist 7854321 proved        19 s     0.1 GB
 lm_dma         netlist vs RTL    7854321 proved        60 s     0.3 GB
 lm_dma         routed vs netlist 7854321 proved        29 s     0.1 GB
-lm_regs_jobq   netlist vs RTL    7854321 proved        349 s    0.9 GB
+lm_regs_jobq   netlist vs RTL    7854321 proved        349 s    1.0 GB
 lm_regs_jobq   routed vs netlist 7854321 proved        75 s     0.2 GB
 lm_ingress     netlist vs RTL    7854321 proved        136 s    0.4 GB
 lm_ingress     routed vs netlist 7854321 proved        24 s     0.1 GB
-lm_egress      netlist vs RTL    b5141ea proved        77 s     1.8 GB
-lm_egress      routed vs netlist b5141ea proved        9 s      0.5 GB
+lm_egress      netlist vs RTL    ad1202a proved        117 s    1.7 GB
+lm_egress      routed vs netlist ad1202a proved        13 s     0.3 GB
 lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
 lm_gram        routed vs netlist b5141ea proved        19 s     0.9 GB
 lm_chol        netlist vs RTL    b5141ea proved        405 s    6.2 GB
@@ -331,14 +331,17 @@ lm_array       netlist vs RTL    756230d proved        10 s     0.4 GB
 lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
-The rows of ``7854321`` were run on a netlist synthesized from that
-commit and on the layout made from that netlist (section Layout). The
+The rows of ``7854321`` and ``ad1202a`` were run on a netlist
+synthesized from that commit and on the layout made from that netlist
+(section Layout). The
 machine then ran at a load of 12 to 28 on its 8 cores, with simulations
 and other layouts beside the checks, which accounts for most of the
 longer times against the earlier rows. The checks against the RTL of
 ``lm_ingress`` and ``lm_regs_jobq`` read the RTL of ``dcc1db4``, which
 differs from ``7854321`` in these units only by a type and a constant
-added to ``lm_pkg``. The rows of ``6769dcb`` were run
+added to ``lm_pkg``, and the check of ``lm_egress`` read the RTL of
+``b5abb21``, which differs from ``ad1202a`` in that unit only by the
+array constants of ``lm_pkg``, which it does not use. The rows of ``6769dcb`` were run
 on that commit with the RTL of these units unmodified in the tree, and
 each netlist was synthesized again from it. The layout of ``lm_wstore``
 in the table of section Layout holds a netlist that is the same byte for
@@ -519,7 +522,7 @@ Unit           Cells     Macros Area (µm²) Utilization Violations Run time Pea
 ============== ========= ====== ========== =========== ========== ======== =========== =======
 lm_seq         5,241     0      687        23 %        0          6 min    0.4 GB      7854321
 lm_dma         15,747    0      2,124      36 %        0          6 min    0.6 GB      7854321
-lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.3 GB      7854321
+lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.4 GB      7854321
 lm_ingress     22,208    18     8,108      33 %        0          8 min    0.9 GB      7854321
 lm_egress      129,877   17     20,789     33 %        0          21 min   3.0 GB      ad1202a
 lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB      b5141ea
