@@ -139,6 +139,11 @@ ingress_ring           jobs of one or two REs, so the walk goes round the
                        entry that still held its old job
 ingress_rate           a full FIFO, then one issue per cycle; fails on any
                        cycle without a tag to issue
+ingress_other          stale beats on the other input while a job waits,
+                       an uplink job aborted and timed out in the queue
+                       whose stream is then dropped while a downlink job
+                       waits, and a skipped downlink entry that passes the
+                       layer record on; DROPPED checked exactly per input
 egress_random,         rounding and saturation against the model, lane
 egress_macros          zeroing, tuser and tlast, markers, one credit for
                        every entry; egress_macros also holds the output for
@@ -621,6 +626,13 @@ top_dlcol_ordinary     576 single-block downlink jobs, MMSE, RZF    downlink
                        column may be excluded, and the largest
                        squared spread and fewest built bits are
                        printed against their thresholds
+top_dlcol_own_diag     downlink 32x8 copies of layer 0 in a layer   downlink
+                       that changes with every block, ZF copies     column tests
+                       rescued by a retry and RZF copies that the   across aborts
+                       spread test excludes, among uplink jobs, two
+                       aborted downlink jobs and a short stream;
+                       fails unless 45 blocks would change their
+                       weak mask with the previous block's diagonal
 top_accuracy           384 uplink MMSE blocks at 64x16, loaded      accuracy
                        condition numbers 10^3 and 10^5, against a
                        float64 MMSE
@@ -758,9 +770,9 @@ top_other_input_drop   five beats naming an ended job before a      stream hold,
                        job's start, on its own input and on the     DROPPED
                        other input while an uplink job waits; on
                        its own input the job must have DROPPED,
-                       and on the other input exactly one of the
-                       uplink job and the downlink job behind it
-                       (fails, known issue)
+                       and on the other input the downlink job
+                       behind the waiting uplink job must have it
+                       and the uplink job must not
 top_column_stress      uplink 64x16 at line rate with later time    array column,
                        blocks and jobs of both directions built     PS-5
                        meanwhile (0 input stalls), two queues of
@@ -769,6 +781,13 @@ top_column_stress      uplink 64x16 at line rate with later time    array column
                        visits bound by their loads timed at 41
                        cycles on the downlink, with neighbouring
                        blocks three binades apart
+top_drop_abort         loose beats on both inputs around an abort   DROPPED,
+                       mid-stream and one in the queue, timeouts    DROP_COUNT
+                       mid-stream and before a stream and a job
+                       ended as missing, with the direction
+                       changing between jobs, each case led by
+                       either direction; every job's DROPPED and
+                       DROP_COUNT against the model
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
@@ -1820,17 +1839,17 @@ Result bundle                  The results from ``lm_array`` to ``lm_egress``
                                exponents and gains), a little over the 3,000
                                bits that the architecture names as the limit
                                for a bundle between blocks.
-DROPPED on the other input     Beats whose start of job names an ended job
-                               are dropped and counted on the input that the
-                               waiting job does not read, but no job gets
-                               DROPPED for them, which the interface chapter
-                               sets for the next job of that input
-                               (top_other_input_drop, a known failure). A
-                               fix that kept a dropped bit per input also
-                               flagged a job that follows an abort, where the
-                               reference model expects no flag
-                               (top_pack_shapes, seed 41), so it was taken
-                               out before landing.
+Dropped-beat records           Each input keeps its own record of dropped
+                               beats, charged to the next job of that input
+                               (interface chapter, section Jobs on the
+                               stream). top_robust has no aborts or
+                               timeouts, so the records across those are
+                               checked by top_drop_abort, top_pack_shapes,
+                               top_other_input_drop and the ingress tests
+                               only. Where a test does not tell the model
+                               where an aborted or timed-out job's stream
+                               ended (top_pack_shapes), DROPPED of the next
+                               job of that input is not checked.
 Logic between blocks           ``lm_top`` holds register stages on the job
                                events, the egress credit, the record response
                                and the time block full. The cancel and drop
