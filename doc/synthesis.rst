@@ -481,9 +481,9 @@ lm_regs_jobq   left: APB and the interrupt. Bottom: descriptors and completions.
                Right: job table, events and counters
 lm_gram        right: matrices and the H store reads. Left: the rest
 lm_chol        right: inverses. Left: the rest
-lm_wbuild      bottom: build steps and drains. Left: the rest
+lm_wbuild      top: build steps and drains. Left: the rest
 lm_wstore      right: load words and the swap pulse. Top: the rest
-lm_ingress     bottom: filter beats. Right: input streams. Left: the rest
+lm_ingress     right: input streams. Left: filter beats and the rest
 lm_egress      bottom: results. Right: output streams. Left: the rest
 lm_array_row   left: all inputs. Right: all outputs
 ============== ===================================================================
