@@ -85,7 +85,9 @@ Unit results
 Each row was measured by ``make synth SYNTH_TOP=<unit>`` with the
 constraints above, on the RTL of the commit in the last column.
 ``b5abb21`` holds the queue of unloaded Gram diagonals from ``lm_gram``
-to ``lm_wbuild`` and the array column of four chained groups. The rows
+to ``lm_wbuild`` and the array column of four chained groups, and
+``67a414f`` adds the dropped-beat records for each input of
+``lm_ingress``. The rows
 marked "earlier" were not run again and are those of the RTL with the job
 table read ports, registered unit outputs and the pipelined array.
 ``lm_sfu`` and ``lm_fp32_fma`` did not change since. ``lm_array`` was synthesized with
@@ -109,14 +111,15 @@ lm_wbuild      880,639   147,710    128    159,823.3  +62 ps     b5abb21
 lm_wstore      34,249    2,942      216    599,436.2  +625 ps    7854321
 lm_array       142,401   44,189     0      356,795.3  +358 ps    earlier
 lm_array_row   124,273   16,863     0      17,713.8   +10 ps     earlier
-lm_ingress     16,538    4,431      18     7,342.8    +403 ps    7854321
+lm_ingress     16,586    4,433      18     7,346.9    +252 ps    67a414f
 lm_egress      109,899   15,108     17     18,986.5   +39 ps     ad1202a
 ============== ========= ========== ====== ========== ========== =======
 
-The rows of ``7854321`` and ``ad1202a`` give the same cells as the
+The rows of ``7854321``, ``ad1202a`` and ``67a414f`` give the same cells as the
 earlier rows, except where the RTL changed in between. ``lm_wstore``
-gained its registered load request (49 cells), and ``lm_regs_jobq`` its
-registered watchdog activity (26 cells).
+gained its registered load request (49 cells), ``lm_regs_jobq`` its
+registered watchdog activity (26 cells) and ``lm_ingress`` its dropped-beat
+records for each input (48 cells, ``67a414f``).
 
 The diagonal queue changes two units. ``lm_gram`` now sends each block's
 unloaded diagonal ``N_j`` as FP32 beats, and ``lm_wbuild`` takes them into
@@ -312,8 +315,8 @@ lm_dma         netlist vs RTL    7854321 proved        60 s     0.3 GB
 lm_dma         routed vs netlist 7854321 proved        29 s     0.1 GB
 lm_regs_jobq   netlist vs RTL    7854321 proved        349 s    1.0 GB
 lm_regs_jobq   routed vs netlist 7854321 proved        75 s     0.2 GB
-lm_ingress     netlist vs RTL    7854321 proved        136 s    0.4 GB
-lm_ingress     routed vs netlist 7854321 proved        24 s     0.1 GB
+lm_ingress     netlist vs RTL    67a414f proved        11 s     0.4 GB
+lm_ingress     routed vs netlist 67a414f proved        4 s      0.1 GB
 lm_egress      netlist vs RTL    ad1202a proved        117 s    1.7 GB
 lm_egress      routed vs netlist ad1202a proved        13 s     0.3 GB
 lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
@@ -331,15 +334,15 @@ lm_array       netlist vs RTL    756230d proved        10 s     0.4 GB
 lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
-The rows of ``7854321`` and ``ad1202a`` were run on a netlist
+The rows of ``7854321``, ``ad1202a`` and ``67a414f`` were run on a netlist
 synthesized from that commit and on the layout made from that netlist
 (section Layout). The
 machine then ran at a load of 12 to 28 on its 8 cores, with simulations
 and other layouts beside the checks, which accounts for most of the
-longer times against the earlier rows. The checks against the RTL of
-``lm_ingress`` and ``lm_regs_jobq`` read the RTL of ``dcc1db4``, which
-differs from ``7854321`` in these units only by a type and a constant
-added to ``lm_pkg``, and the check of ``lm_egress`` read the RTL of
+longer times against the earlier rows. The check against the RTL of
+``lm_regs_jobq`` read the RTL of ``dcc1db4``, which differs from
+``7854321`` in that unit only by a type and a constant added to
+``lm_pkg``, and the check of ``lm_egress`` read the RTL of
 ``b5abb21``, which differs from ``ad1202a`` in that unit only by the
 array constants of ``lm_pkg``, which it does not use. The rows of ``6769dcb`` were run
 on that commit with the RTL of these units unmodified in the tree, and
@@ -508,7 +511,7 @@ Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
 lm_seq         +787.8   +42.5   +1413.6  +12.6   +1457 / +1674 +90 / +46
 lm_dma         +677.1   +29.6   +1491.7  +19.5   +1479 / +1674 +72 / +44
 lm_regs_jobq   +634.1   +16.5   +1281.6  +8.2    +975 / +1411  +187 / +95
-lm_ingress     +1156.1  +23.9   +1517.4  +6.2    +1364 / +1620 +49 / +27
+lm_ingress     +1197.3  +32.8   +1540.0  +5.0    +1291 / +1602 +100 / +54
 lm_egress      +217.3   +12.2   +1173.6  +4.0    +1102 / +1503 +95 / +47
 lm_gram        +346.2   +36.3   +1301.2  +7.3    +1239 / +1577 +60 / +31
 lm_chol        +217.0   +36.8   +1328.3  +7.9    +800 / +1338  +154 / +86
@@ -523,7 +526,7 @@ Unit           Cells     Macros Area (µm²) Utilization Violations Run time Pea
 lm_seq         5,241     0      687        23 %        0          6 min    0.4 GB      7854321
 lm_dma         15,747    0      2,124      36 %        0          6 min    0.6 GB      7854321
 lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.4 GB      7854321
-lm_ingress     22,208    18     8,108      33 %        0          8 min    0.9 GB      7854321
+lm_ingress     22,637    18     8,137      33 %        0          3 min    0.9 GB      67a414f
 lm_egress      129,877   17     20,789     33 %        0          21 min   3.0 GB      ad1202a
 lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB      b5141ea
 lm_chol        438,783   48     70,659     43 %        0          18 min   8.7 GB      b5141ea
@@ -537,18 +540,19 @@ that the flow added. Area is the area of those cells and the macros, and
 utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow,
 and the peak is the largest resident size of one step
-(``/usr/bin/time -v``). The rows of ``7854321`` and ``ad1202a`` ran with
-two threads (``PNR_CORES=2``) while simulations, syntheses and other
-layouts shared the 8 cores at a load of 12 to 28. The older rows ran
+(``/usr/bin/time -v``). The rows of ``7854321``, ``ad1202a`` and
+``67a414f`` ran with two threads (``PNR_CORES=2``) while simulations,
+syntheses and other layouts shared the 8 cores at a load of up to 28. The older rows ran
 with four threads beside up to nine layouts and the coverage and
 mutation runs at a load of 15 to 35. ``make pnr-abstract`` took 2 to 26
 minutes per unit on the older rows, nearly all of it in writing the two
-timing models, and 1 to 3 minutes on the rows of ``7854321`` and
-``ad1202a``.
+timing models, and 1 to 3 minutes on the newer rows.
 
-The layouts of ``lm_dma``, ``lm_regs_jobq``, ``lm_ingress`` and
-``lm_egress`` on the present RTL came out with exactly the figures of
-their earlier rows. ``lm_seq`` changed a little with its RTL (30 more
+The layouts of ``lm_dma``, ``lm_regs_jobq`` and ``lm_egress`` on the
+present RTL came out with exactly the figures of their earlier rows, and
+so did ``lm_ingress`` on ``7854321`` before its dropped-beat records
+were added. On ``67a414f`` it has 429 more cells, and its filter beats
+leave on the left edge. ``lm_seq`` changed a little with its RTL (30 more
 cells). ``lm_wstore`` was not laid out again, because its RTL has not
 changed since ``6769dcb``. A layout of its netlist of ``7854321`` was
 stopped after 67 minutes in the timing repair after global routing, to
