@@ -53,6 +53,8 @@ module lm_chol
   blk_info_t                   push_info;
   logic      [        K_W-1:0] push_layers;
   logic                        push_zero;
+  logic                        zero_done;
+  logic      [   RETIRE_W-1:0] zero_retire;
   logic      [ KEPT_SLOTS-1:0] kept_release;
   logic      [ KEPT_SLOTS-1:0] kept_full;
   kept_cfg_t                   kept_cfg     [KEPT_SLOTS];
@@ -104,6 +106,8 @@ module lm_chol
       .o_push_info   (push_info),
       .o_push_layers (push_layers),
       .o_push_zero   (push_zero),
+      .o_zero_done   (zero_done),
+      .o_zero_retire (zero_retire),
       .i_kept_release(kept_release),
       .o_kept_full   (kept_full),
       .o_kept_cfg    (kept_cfg),
@@ -286,6 +290,8 @@ module lm_chol
       .i_push_info   (push_info),
       .i_push_layers (push_layers),
       .i_push_zero   (push_zero),
+      .i_zero_done   (zero_done),
+      .i_zero_retire (zero_retire),
       .o_room        (retire_room),
       .o_tail        (retire_tail),
       .i_done        (done),
@@ -329,6 +335,29 @@ module lm_chol
       o_inv_last
   ))
   else $error("o_inv beat changed while stalled");
+
+  // Every block, a zero block included, leaves after its last input beat
+  logic [7:0] blocks_in_r;
+  logic [7:0] blocks_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocks_in_r  <= '0;
+      blocks_out_r <= '0;
+    end else begin
+      if (i_mat_valid && o_mat_ready && i_mat_last) begin
+        blocks_in_r <= blocks_in_r + 1'b1;
+      end
+      if (o_inv_valid && i_inv_ready && o_inv_first) begin
+        blocks_out_r <= blocks_out_r + 1'b1;
+      end
+    end
+  end
+
+  a_block_out_after_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_inv_valid && o_inv_first |-> blocks_in_r != blocks_out_r)
+  else $error("block %0d leaves before its last input beat", blocks_out_r);
 `endif
 
 endmodule

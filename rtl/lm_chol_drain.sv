@@ -1,9 +1,10 @@
 // Retire queue and output of the decomposition engine
 //
 // Every matrix holds a retire entry from its first beat until it leaves, in entry order. Computed
-// matrices fill in their outcome when their last step is written. The head leaves once it is
-// done: 136 beats in row order, read from the output buffer lane by lane, with zeros for a zero
-// or failed block and for positions at or beyond K. A small FIFO takes the back-pressure.
+// matrices fill in their outcome when their last step is written, and zero blocks are done after
+// their last beat. The head leaves once it is done: 136 beats in row order, read from the output
+// buffer lane by lane, with zeros for a zero or failed block and for positions at or beyond K. A
+// small FIFO takes the back-pressure.
 module lm_chol_drain
   import lm_pkg::*;
   import lm_chol_pkg::*;
@@ -16,6 +17,8 @@ module lm_chol_drain
     input  blk_info_t                i_push_info,
     input  logic      [     K_W-1:0] i_push_layers,
     input  logic                     i_push_zero,
+    input  logic                     i_zero_done,
+    input  logic      [RETIRE_W-1:0] i_zero_retire,
     output logic                     o_room,
     output logic      [RETIRE_W-1:0] o_tail,
 
@@ -78,7 +81,6 @@ module lm_chol_drain
     end else begin
       if (i_push_valid) begin
         tail_r <= tail_r + 1'b1;
-        done_r[tail_r] <= i_push_zero;
       end
       if (pop) begin
         head_r <= head_r + 1'b1;
@@ -94,6 +96,9 @@ module lm_chol_drain
       end
       if (i_fail.valid) begin
         done_r[i_fail.retire] <= 1'b1;
+      end
+      if (i_zero_done) begin
+        done_r[i_zero_retire] <= 1'b1;
       end
     end
   end
@@ -298,6 +303,11 @@ module lm_chol_drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done.valid |-> !done_r[i_done.retire] && !zero_r[i_done.retire])
   else $error("outcome for retire entry %0d that is not waiting", i_done.retire);
+
+  a_zero_for_waiting_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_zero_done |-> count_r != '0 && !done_r[i_zero_retire] && zero_r[i_zero_retire])
+  else $error("zero release for retire entry %0d that is not a waiting zero block", i_zero_retire);
 
   a_failure_for_waiting_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,8 @@
 // Beats arrive in row order. At the first beat of a matrix we take K from its token and decide
 // whether it is computed: a cancelled job or K = 0 gives a zero block that takes no kept slot.
 // A computed matrix goes into the next of the kept slots, each beat into the lane that owns its
-// position, and the slot is marked full after its last beat. Every matrix gets a retire entry.
+// position, and the slot is marked full after its last beat. Every matrix gets a retire entry at
+// its first beat, and a zero block's entry is released at its last beat.
 module lm_chol_intake
   import lm_pkg::*;
   import lm_chol_pkg::*;
@@ -29,6 +30,8 @@ module lm_chol_intake
     output blk_info_t                o_push_info,
     output logic      [     K_W-1:0] o_push_layers,
     output logic                     o_push_zero,
+    output logic                     o_zero_done,
+    output logic      [RETIRE_W-1:0] o_zero_retire,
 
     // Kept slots
     input  logic      [KEPT_SLOTS-1:0] i_kept_release,
@@ -48,6 +51,7 @@ module lm_chol_intake
   logic      [    KIDX_W-1:0] col_r;
   logic      [    KEPT_W-1:0] current_r;
   logic                       zero_r;
+  logic      [  RETIRE_W-1:0] retire_r;
   logic      [    KEPT_W-1:0] next_kept_r;
   logic      [KEPT_SLOTS-1:0] busy_r;
   logic      [KEPT_SLOTS-1:0] full_r;
@@ -79,6 +83,13 @@ module lm_chol_intake
   assign o_push_layers = layers;
   assign o_push_zero = zero;
 
+  // Zero block release
+  // A zero block could leave at once, but we hold it until its last beat has entered. Then every
+  // block leaves after its whole input, and lm_wbuild never starts a block whose unloaded diagonal
+  // from lm_gram is still on its way.
+  assign o_zero_done = last && zero_now;
+  assign o_zero_retire = retire_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_matrix_r <= 1'b0;
@@ -102,6 +113,7 @@ module lm_chol_intake
       end
       if (first) begin
         zero_r <= zero;
+        retire_r <= i_retire_tail;
         current_r <= next_kept_r;
         if (!zero) begin
           next_kept_r <= next_kept_r + 1'b1;

@@ -103,6 +103,8 @@ module tb_lm_chol;
   tri_t      mat_expect          [MAX_MATRICES];
   int        mat_k               [MAX_MATRICES];
   bit        mat_cancel          [MAX_MATRICES];
+  bit        mat_idle            [MAX_MATRICES];
+  longint    mat_in_at           [MAX_MATRICES];
   blk_info_t mat_token           [MAX_MATRICES];
   int        mat_retries         [MAX_MATRICES];
   bit        mat_failed          [MAX_MATRICES];
@@ -154,6 +156,8 @@ module tb_lm_chol;
     mat_a[count] = a;
     mat_k[count] = k;
     mat_cancel[count] = cancel;
+    mat_idle[count] = 1'b0;
+    mat_in_at[count] = -1;
     mat_case[count] = kind;
     mat_want[count] = want;
     if (cancel || k == 0) begin
@@ -257,7 +261,9 @@ module tb_lm_chol;
     add_matrix(a, k, 0, 1'b1, 1'b0, CASE_POISON, -1);
   endfunction
 
-  function automatic void add_cancel(input int k);
+  // A zero block sent with idle set waits until every earlier matrix is out, so nothing ahead of it
+  // holds it back and only its own last beat can.
+  function automatic void add_cancel(input int k, input bit idle = 1'b0);
     h_block_t h;
     tri_t a;
     int s;
@@ -265,9 +271,11 @@ module tb_lm_chol;
     random_h(h, 5000);
     lm_model_gram(h, ANTENNAS, k, 0, 100, 100, 0, a, s, dead);
     add_matrix(a, k, dead, 1'b0, k != 0, k == 0 ? CASE_EMPTY : CASE_CANCEL, 0);
+    mat_idle[count-1] = idle;
   endfunction
 
   // Input driver
+  int received;
   int drive_matrix;
   int drive_beat;
 
@@ -281,6 +289,7 @@ module tb_lm_chol;
     end else if (mat_valid && mat_ready) begin
       pending = 1'b0;
       if (drive_beat == TRI - 1) begin
+        mat_in_at[drive_matrix] = cycle;
         drive_beat = 0;
         drive_matrix++;
       end else begin
@@ -293,7 +302,8 @@ module tb_lm_chol;
       mat_last  <= 1'bx;
       mat_data  <= 'x;
       if (rst_n && drive_matrix < count &&
-          !(gaps && drive_matrix < count - STEADY_MATRICES && $urandom % 8 == 0)) begin
+          !(gaps && drive_matrix < count - STEADY_MATRICES && $urandom % 8 == 0) &&
+          !(mat_idle[drive_matrix] && drive_beat == 0 && received < drive_matrix)) begin
         if (drive_beat == 0) begin
           job_cancel[mat_token[drive_matrix].job] <= mat_cancel[drive_matrix];
         end
@@ -318,7 +328,6 @@ module tb_lm_chol;
   end
 
   // Output monitor
-  int received;
   int beat;
   int reports;
   int stat_expected;
@@ -326,6 +335,8 @@ module tb_lm_chol;
   int stat_next;
   int retry_pulses;
   int fail_pulses;
+  int zero_lead;
+  int lead;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -352,6 +363,12 @@ module tb_lm_chol;
           errors++;
         end
         stat_next++;
+      end
+      // Cycles from a zero block's last input beat to its first output beat
+      if (inv_valid && beat == 0 && received < count &&
+          (mat_cancel[received] || mat_k[received] == 0)) begin
+        lead = mat_in_at[received] < 0 ? 0 : int'(cycle - mat_in_at[received]);
+        if (zero_lead < 0 || lead < zero_lead) zero_lead = lead;
       end
       if (inv_valid && inv_ready) begin
         if (received >= count) begin
@@ -490,6 +507,7 @@ module tb_lm_chol;
     stat_next = 0;
     retry_pulses = 0;
     fail_pulses = 0;
+    zero_lead = -1;
     expect_retry_pulses = 0;
     expect_fail_pulses = 0;
     cycle = 0;
@@ -522,6 +540,8 @@ module tb_lm_chol;
       add_cancel(16);
       add_cancel(3);
       add_cancel(0);
+      add_cancel(16, 1'b1);
+      add_cancel(0, 1'b1);
       for (int i = 0; i < 40; i++) add_random(int'(rand_range(1, 16)));
       add_retry(16, 2, 2);
       add_retry(16, 0, 3);
@@ -576,6 +596,14 @@ module tb_lm_chol;
       if (mat_retries[i] != 0 || mat_failed[i]) stat_expected++;
     end
     $display("chol: %0d issues off the chain met a waiting group of another context", contended);
+    if (!check_budget) begin
+      $display("chol: a zero block's first beat leaves at least %0d cycles after its last beat",
+               zero_lead);
+      if (zero_lead <= 0) begin
+        $error("zero block left before its last beat");
+        errors++;
+      end
+    end
     if (contended == 0) begin
       $error("issue order check never saw two contexts waiting");
       errors++;
