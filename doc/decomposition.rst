@@ -211,3 +211,14 @@ A poisoned block runs once without pivot checks, whatever its values. A
 block whose job is cancelled at its first beat, or whose job has K = 0,
 takes no kept slot and no context, and leaves in order as zeros with its
 token unchanged.
+
+Such a zero block takes its retire entry at its first beat like any other
+block, but the entry is marked done only when the block's last beat has
+entered. It could leave earlier, because it needs none of its values, but
+then its first inverse beat could reach ``lm_wbuild`` while ``lm_gram`` is
+still sending the block's unloaded diagonal. Holding it keeps the rule that
+every block leaves ``lm_chol`` after its whole input, which the diagonal
+pairing in the microarchitecture chapter depends on. An assertion at the
+ports of ``lm_chol`` checks that no block's first output beat comes before
+its last input beat. A cancelled job's blocks are delayed by at most the
+length of one matrix, and the values that leave do not change.
