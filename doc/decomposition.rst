@@ -220,5 +220,6 @@ still sending the block's unloaded diagonal. Holding it keeps the rule that
 every block leaves ``lm_chol`` after its whole input, which the diagonal
 pairing in the microarchitecture chapter depends on. An assertion at the
 ports of ``lm_chol`` checks that no block's first output beat comes before
-its last input beat. A cancelled job's blocks are delayed by at most the
-length of one matrix, and the values that leave do not change.
+its last input beat. A cancelled job's blocks now leave after their whole
+matrix has arrived instead of after its first beat, and the values that
+leave do not change.

@@ -154,17 +154,18 @@ block, because each start resets the pop count of the queue. This is
 ordered by two rules rather than by matching path lengths. ``lm_gram``
 sends a block's last diagonal value before the matrix's last beat leaves,
 and ``lm_chol`` sends no block's first inverse beat before the matrix's
-last beat has entered, a cancelled or K = 0 block included (section Order,
-retries and special blocks of the decomposition chapter). Both rules are asserted in
-their units, and ``lm_top`` asserts that every block reaching
-``lm_wbuild`` finds its diagonal sent. The margin is 5 cycles. If the
-matrix's last beat leaves ``lm_gram`` in cycle ``L``, the last diagonal
-value leaves by ``L - 1``, passes the register at ``lm_wbuild``'s input
-and can be popped from ``L + 1``. A zero block that is at the head of an
-idle ``lm_chol`` presents its first inverse beat in ``L + 6`` at the
-earliest (input register, retire entry, drain start, buffer read, output
-FIFO and output register), which ``make test-chol_random`` measures. A
-computed block takes far longer.
+last beat has entered, a cancelled or K = 0 block included (section
+Order, retries and special blocks of the decomposition chapter). Both
+rules are asserted in their units, and ``lm_top`` asserts that every
+block reaching ``lm_wbuild`` finds its diagonal sent.
+
+The margin is 5 cycles. If the matrix's last beat leaves ``lm_gram`` in
+cycle ``L``, the last diagonal value leaves by ``L - 1``, passes the
+register at ``lm_wbuild``'s input and is in the queue from ``L + 1``. A
+zero block at the head of an idle ``lm_chol`` presents its first inverse
+beat in ``L + 6`` at the earliest (input register, retire entry, drain
+start, buffer read, output FIFO and output register), which ``make
+test-chol_random`` measures. A computed block takes far longer.
 
 Every block between the two units holds an H slot, which ``lm_wbuild``
 releases only after the block's first inverse beat, so at most
