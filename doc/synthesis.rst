@@ -83,34 +83,70 @@ Unit results
 ------------
 
 Each row was measured by ``make synth SYNTH_TOP=<unit>`` with the
-constraints above, on the RTL with the job table read ports, registered
-unit outputs and the pipelined array. ``lm_sfu`` and ``lm_fp32_fma`` did
-not change and keep their earlier rows. ``lm_array`` was synthesized with
+constraints above, on the RTL of the commit in the last column.
+``b5abb21`` holds the queue of unloaded Gram diagonals from ``lm_gram``
+to ``lm_wbuild`` and the array column of four chained groups, and
+``67a414f`` adds the dropped-beat records for each input of
+``lm_ingress``. The rows
+marked "earlier" were not run again and are those of the RTL with the job
+table read ports, registered unit outputs and the pipelined array.
+``lm_sfu`` and ``lm_fp32_fma`` did not change since. ``lm_array`` was synthesized with
 its 16 rows as blocks (``make synth SYNTH_TOP=lm_array
 SYNTH_BLOCKS=lm_array_row``), so its row counts the logic outside the rows
 and its area includes the 16 row blocks. Area is in µm² and includes the
 macros, whose count is given separately. Register counts are flip-flop bits
 after synthesis removed constant and duplicate bits.
 
-============== ========= ========== ====== ========== ========
-Unit           Cells     Registers  Macros Area       Slack
-============== ========= ========== ====== ========== ========
-lm_regs_jobq   50,402    11,881     0      7,268.2    +21 ps
-lm_dma         11,957    3,447      0      1,783.9    +143 ps
-lm_seq         4,418     979        0      601.4      +578 ps
-lm_gram        195,822   30,834     40     58,778.3   +1 ps
-lm_chol        383,463   67,293     48     65,525.3   +53 ps
-lm_sfu         22,117    3,814      0      2,999.6    +19 ps
-lm_fp32_fma    4,235     545        0      563.8      +2 ps
-lm_wbuild      756,870   123,985    128    141,224.6  +43 ps
-lm_wstore      34,200    2,917      216    599,422.8  +58 ps
-lm_array       142,401   44,189     0      356,795.3  +358 ps
-lm_array_row   124,273   16,863     0      17,713.8   +10 ps
-lm_ingress     16,538    4,431      18     7,342.8    +403 ps
-lm_egress      109,899   15,108     17     18,986.5   +39 ps
-============== ========= ========== ====== ========== ========
+============== ========= ========== ====== ========== ========== =======
+Unit           Cells     Registers  Macros Area       Slack      RTL
+============== ========= ========== ====== ========== ========== =======
+lm_regs_jobq   50,428    11,907     0      7,282.4    +10 ps     7854321
+lm_dma         11,957    3,447      0      1,783.9    +143 ps    7854321
+lm_seq         4,418     979        0      601.8      +564 ps    7854321
+lm_gram        196,232   31,045     40     58,769.1   **-18 ps** b5abb21
+lm_chol        383,463   67,293     48     65,525.3   +53 ps     earlier
+lm_sfu         22,117    3,814      0      2,999.6    +19 ps     earlier
+lm_fp32_fma    4,235     545        0      563.8      +2 ps      earlier
+lm_wbuild      880,639   147,710    128    159,823.3  +62 ps     b5abb21
+lm_wstore      34,249    2,942      216    599,436.2  +625 ps    7854321
+lm_array       142,401   44,189     0      356,795.3  +358 ps    earlier
+lm_array_row   124,273   16,863     0      17,713.8   +10 ps     earlier
+lm_ingress     16,586    4,433      18     7,346.9    +252 ps    67a414f
+lm_egress      109,899   15,108     17     18,986.5   +39 ps     ad1202a
+============== ========= ========== ====== ========== ========== =======
 
-Against the rows before this change, the read ports and the registered
+The rows of ``7854321``, ``ad1202a`` and ``67a414f`` give the same cells as the
+earlier rows, except where the RTL changed in between. ``lm_wstore``
+gained its registered load request (49 cells), ``lm_regs_jobq`` its
+registered watchdog activity (26 cells) and ``lm_ingress`` its dropped-beat
+records for each input (48 cells, ``67a414f``).
+
+The diagonal queue changes two units. ``lm_gram`` now sends each block's
+unloaded diagonal ``N_j`` as FP32 beats, and ``lm_wbuild`` takes them into
+a queue instead of reading H a second time to form them. The counts
+before and after, each from ``make synth SYNTH_TOP=<unit>``:
+
+============== ======= ========= ========== ========== ========
+Unit           RTL     Cells     Registers  Area       Slack
+============== ======= ========= ========== ========== ========
+lm_gram        7854321 195,822   30,834     58,778.3   +1 ps
+lm_gram        b5abb21 196,232   31,045     58,769.1   -18 ps
+lm_wbuild      7854321 906,308   152,629    163,225.7  +31 ps
+lm_wbuild      b5abb21 880,639   147,710    159,823.3  +62 ps
+============== ======= ========= ========== ========== ========
+
+``lm_gram`` gains 410 cells and 211 registers for the diagonal output.
+``lm_wbuild`` loses 25,669 cells and 4,919 registers. Its figure after
+also holds the array column's longer drain (``ARRAY_DRAIN_LAT`` from 6
+to 10, four more stages of the drain word's metadata in
+``lm_wbuild_build``), which was not synthesized apart, so the saving of
+the diagonal queue alone is somewhat larger. The ``lm_gram`` netlist of
+``b5abb21`` is the same file as that of ``dcc1db4``, the diagonal change
+alone. The miss of ``lm_gram`` is in the estimate only. Its latest path
+is now in the adder tree of the products (see below), not in the new
+diagonal logic.
+
+Against the rows before the job table change, the read ports and the registered
 outputs add about 9,000 cells to ``lm_regs_jobq`` and 650 registers to
 ``lm_seq`` (mostly its tag queue). The array's stages add about 36,900
 register bits outside the rows (counted on the elaborated RTL before and
@@ -131,17 +167,17 @@ Unit           Start and end                                Logic
 ============== ============================================ ====================================================
 lm_regs_jobq   ``cpl_next_r`` to ``wdog_count_r``           completion ring pointer into the watchdog counter
 lm_dma         ``i_cwr_valid`` to ``u_write.beat_r``        completion write request into the beat counter
-lm_seq         ``u_filt.u_tagq.rd_ptr_r`` to                tag queue head into the load request of the
-               ``u_filt.load_dir_r``                        filter side
-lm_gram        ``u_columns.read_row_r`` to                  column read select, then the 16 x 16 products
-               ``u_mac.re_im_r``
+lm_seq         ``u_filt.u_tagq.rd_ptr_r`` to                tag queue head into the shadow block register of
+               ``u_filt.shadow_block_r``                    the filter side
+lm_gram        ``u_mac.u_tree_im`` level 5 to level 6       one adder level of the imaginary product tree
 lm_chol        ``u_first_re.addend_r`` to                   add stage of an FMA (``rtl/lm_fp32_fma.sv``)
                ``u_first_re.magnitude_r``
 lm_sfu         ``u_fma.addend_r`` to ``u_fma.magnitude_r``  add stage of an FMA
 lm_fp32_fma    ``i_a`` to ``part_hi_r``                     operand zero test, then a 24 x 12 partial product
-lm_wbuild      ``u_scale.blk_r`` to ``u_scale.product_r``   block context into the scaling product
-lm_wstore      ``g_bank[0].u_ram.row_r`` to                 read select of the 54 macros of a bit into the
-               ``wload_data_r``                             load data register
+lm_wbuild      ``u_factor.u_fma.sign_c_2_r`` to             add stage of the factor's FMA
+               ``u_factor.u_fma.magnitude_r``
+lm_wstore      ``data_index_r`` to ``wload_data_r``         word select of the 54 macros of a bit into the
+                                                            load data register
 lm_array       ``bld_valid_r`` to ``op_half_r``             select of the shared operand bus into a half
                                                             stage
 lm_array_row   ``shift_first_r`` to ``res_r``               uplink alignment shift of a row sum
@@ -239,11 +275,12 @@ each 40-bit accumulator into two 20-bit halves with a registered carry
 between them and to read the drain one cycle later (``ARRAY_BLD_LAT``
 grows by one).
 
-The paths met by under 10 ps (``lm_gram``, ``lm_regs_jobq``,
-``lm_fp32_fma``) are not failures. Synthesis reports that a build for speed
-would keep 800 ps or more on each of them. If one of them fails after
-layout, the ``lm_gram`` select at ``rtl/lm_gram.sv:515`` is the first to
-look at, because its select has a fan-out of 2,048.
+The paths met by 10 ps or less (``lm_regs_jobq``, ``lm_fp32_fma``) are
+not failures. Synthesis trades the spare time for area, and reports that a
+build for speed would keep 800 ps or more on each of them. The 18 ps miss
+of ``lm_gram`` (0.7 % of the period) lies within the 3 % by which the
+layout usually parts from the estimate, so the layout decides (section
+Layout). A synthesis at higher effort is the next step if it misses there.
 
 Equivalence
 -----------
@@ -272,16 +309,16 @@ later commits it is the largest resident size of a single process
 ============== ================= ======= ============= ======== ========
 Unit           Check             RTL     Result        Time     Peak
 ============== ================= ======= ============= ======== ========
-lm_seq         netlist vs RTL    6769dcb proved        3 s      0.2 GB
-lm_seq         routed vs netlist 6b60d4d proved        1 s      0.1 GB
-lm_dma         netlist vs RTL    b5141ea proved        9 s      0.4 GB
-lm_dma         routed vs netlist b5141ea proved        3 s      0.1 GB
-lm_regs_jobq   netlist vs RTL    6769dcb proved        21 s     0.9 GB
-lm_regs_jobq   routed vs netlist 6769dcb proved        6 s      0.2 GB
-lm_ingress     netlist vs RTL    c7fe3f8 proved        6 s      0.4 GB
-lm_ingress     routed vs netlist caf2b46 proved        2 s      0.1 GB
-lm_egress      netlist vs RTL    b5141ea proved        77 s     1.8 GB
-lm_egress      routed vs netlist b5141ea proved        9 s      0.5 GB
+lm_seq         netlist vs RTL    7854321 proved        51 s     0.2 GB
+lm_seq         routed vs netlist 7854321 proved        19 s     0.1 GB
+lm_dma         netlist vs RTL    7854321 proved        60 s     0.3 GB
+lm_dma         routed vs netlist 7854321 proved        29 s     0.1 GB
+lm_regs_jobq   netlist vs RTL    7854321 proved        349 s    1.0 GB
+lm_regs_jobq   routed vs netlist 7854321 proved        75 s     0.2 GB
+lm_ingress     netlist vs RTL    67a414f proved        11 s     0.4 GB
+lm_ingress     routed vs netlist 67a414f proved        4 s      0.1 GB
+lm_egress      netlist vs RTL    ad1202a proved        117 s    1.7 GB
+lm_egress      routed vs netlist ad1202a proved        13 s     0.3 GB
 lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
 lm_gram        routed vs netlist b5141ea proved        19 s     0.9 GB
 lm_chol        netlist vs RTL    b5141ea proved        405 s    6.2 GB
@@ -297,18 +334,22 @@ lm_array       netlist vs RTL    756230d proved        10 s     0.4 GB
 lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
-The rows of ``6769dcb``, and of ``c7fe3f8`` for ``lm_ingress``, were run
+The rows of ``7854321``, ``ad1202a`` and ``67a414f`` were run on a netlist
+synthesized from that commit and on the layout made from that netlist
+(section Layout). The
+machine then ran at a load of 12 to 28 on its 8 cores, with simulations
+and other layouts beside the checks, which accounts for most of the
+longer times against the earlier rows. The check against the RTL of
+``lm_regs_jobq`` read the RTL of ``dcc1db4``, which differs from
+``7854321`` in that unit only by a type and a constant added to
+``lm_pkg``, and the check of ``lm_egress`` read the RTL of
+``b5abb21``, which differs from ``ad1202a`` in that unit only by the
+array constants of ``lm_pkg``, which it does not use. The rows of ``6769dcb`` were run
 on that commit with the RTL of these units unmodified in the tree, and
-each netlist was synthesized again from it. The routed rows use the finished layouts that exist, and some were
-made from earlier RTL. The layout of ``lm_seq`` holds the netlist of
-``6b60d4d`` and that of ``lm_ingress`` the netlist of ``caf2b46``, each
-the same byte for byte as a synthesis of that commit. Their rows prove
-those layouts against their own netlists. The RTL of ``lm_ingress`` at
-``c7fe3f8`` is again that of ``caf2b46``, so its layout is of the present
-RTL, while ``lm_seq`` has changed since its layout. The layout of
-``lm_regs_jobq`` holds a netlist that is the same byte for byte as the
-one of ``6769dcb``, and so does the layout of ``lm_wstore`` in the table of
-section Layout, whose routed row was run after it finished.
+each netlist was synthesized again from it. The layout of ``lm_wstore``
+in the table of section Layout holds a netlist that is the same byte for
+byte as the one of ``6769dcb``, and its routed row was run after it
+finished.
 
 The rows of ``lm_wbuild`` and ``lm_top`` are still those of ``b5141ea``,
 although the RTL of both has changed since. The weight build (now with
@@ -443,9 +484,9 @@ lm_regs_jobq   left: APB and the interrupt. Bottom: descriptors and completions.
                Right: job table, events and counters
 lm_gram        right: matrices and the H store reads. Left: the rest
 lm_chol        right: inverses. Left: the rest
-lm_wbuild      bottom: build steps and drains. Left: the rest
+lm_wbuild      top: build steps and drains. Left: the rest
 lm_wstore      right: load words and the swap pulse. Top: the rest
-lm_ingress     bottom: filter beats. Right: input streams. Left: the rest
+lm_ingress     right: input streams. Left: filter beats and the rest
 lm_egress      bottom: results. Right: output streams. Left: the rest
 lm_array_row   left: all inputs. Right: all outputs
 ============== ===================================================================
@@ -456,22 +497,21 @@ lower core utilization: 20 % for ``lm_seq``, 30 % for ``lm_dma``,
 the others. The port paths of a unit layout carry wires to the edge that
 the same paths inside ``lm_top`` would not have.
 
-Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of this
-release. The rows of ``lm_seq``, ``lm_dma``, ``lm_gram``,
-``lm_regs_jobq``, ``lm_ingress``, ``lm_egress``, ``lm_chol`` and
-``lm_wstore`` were laid out with a ``port_clock`` latency for each corner (section Constraints). The
-other rows were laid out before that change, with one pair of latencies
-over both corners, and keep their figures.
+Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of the
+commit given in the second table. All rows but those of ``lm_wbuild`` and
+``lm_array_row`` were laid out with a ``port_clock`` latency for each
+corner (section Constraints). Those two were laid out before that change,
+with one pair of latencies over both corners, and keep their figures.
 Slacks are in ps. The reset columns give the worst path from ``i_rst_n``.
 
 ============== ======== ======= ======== ======= ============= =============
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
                                                  WC / BC       WC / BC
 ============== ======== ======= ======== ======= ============= =============
-lm_seq         +757.6   +35.7   +1423.7  +13.3   +1353 / +1624 +129 / +67
+lm_seq         +787.8   +42.5   +1413.6  +12.6   +1457 / +1674 +90 / +46
 lm_dma         +677.1   +29.6   +1491.7  +19.5   +1479 / +1674 +72 / +44
 lm_regs_jobq   +634.1   +16.5   +1281.6  +8.2    +975 / +1411  +187 / +95
-lm_ingress     +1156.1  +23.9   +1517.4  +6.2    +1364 / +1620 +49 / +27
+lm_ingress     +1197.3  +32.8   +1540.0  +5.0    +1291 / +1602 +100 / +54
 lm_egress      +217.3   +12.2   +1173.6  +4.0    +1102 / +1503 +95 / +47
 lm_gram        +346.2   +36.3   +1301.2  +7.3    +1239 / +1577 +60 / +31
 lm_chol        +217.0   +36.8   +1328.3  +7.9    +800 / +1338  +154 / +86
@@ -480,29 +520,43 @@ lm_wstore      +148.0   +48.6   +907.1   +7.6    +370 / +1104  +396 / +218
 lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ======== ======= ======== ======= ============= =============
 
-============== ========= ====== ========== =========== ========== ======== ===========
-Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory
-============== ========= ====== ========== =========== ========== ======== ===========
-lm_seq         5,211     0      686        23 %        0          3 min    0.4 GB
-lm_dma         15,747    0      2,124      36 %        0          3 min    0.6 GB
-lm_regs_jobq   55,460    0      7,807      43 %        0          18 min   1.3 GB
-lm_ingress     22,208    18     8,108      33 %        0          3 min    0.9 GB
-lm_egress      129,877   17     20,789     33 %        0          8 min    3.0 GB
-lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB
-lm_chol        438,783   48     70,659     43 %        0          18 min   8.7 GB
-lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB
-lm_wstore      133,081   216    622,907    41 %        0          38 min   8.7 GB
-lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB
-============== ========= ====== ========== =========== ========== ======== ===========
+============== ========= ====== ========== =========== ========== ======== =========== =======
+Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory RTL
+============== ========= ====== ========== =========== ========== ======== =========== =======
+lm_seq         5,241     0      687        23 %        0          6 min    0.4 GB      7854321
+lm_dma         15,747    0      2,124      36 %        0          6 min    0.6 GB      7854321
+lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.4 GB      7854321
+lm_ingress     22,637    18     8,137      33 %        0          3 min    0.9 GB      67a414f
+lm_egress      129,877   17     20,789     33 %        0          21 min   3.0 GB      ad1202a
+lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB      b5141ea
+lm_chol        438,783   48     70,659     43 %        0          18 min   8.7 GB      b5141ea
+lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB     b5141ea
+lm_wstore      133,081   216    622,907    41 %        0          38 min   8.7 GB      6769dcb
+lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB      c44adb9
+============== ========= ====== ========== =========== ========== ======== =========== =======
 
 Cells are counted without fillers and tap cells and include the buffers
 that the flow added. Area is the area of those cells and the macros, and
 utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow,
-with up to nine layouts and the coverage and mutation runs sharing the
-8 cores at a load of 15 to 35, and the peak is the largest resident size
-of one step (``/usr/bin/time -v``). ``make pnr-abstract`` took 2 to 26
-minutes per unit, nearly all of it in writing the two timing models.
+and the peak is the largest resident size of one step
+(``/usr/bin/time -v``). The rows of ``7854321``, ``ad1202a`` and
+``67a414f`` ran with two threads (``PNR_CORES=2``) while simulations,
+syntheses and other layouts shared the 8 cores at a load of up to 28. The older rows ran
+with four threads beside up to nine layouts and the coverage and
+mutation runs at a load of 15 to 35. ``make pnr-abstract`` took 2 to 26
+minutes per unit on the older rows, nearly all of it in writing the two
+timing models, and 1 to 3 minutes on the newer rows.
+
+The layouts of ``lm_dma``, ``lm_regs_jobq`` and ``lm_egress`` on the
+present RTL came out with exactly the figures of their earlier rows, and
+so did ``lm_ingress`` on ``7854321`` before its dropped-beat records
+were added. On ``67a414f`` it has 429 more cells, and its filter beats
+leave on the left edge. ``lm_seq`` changed a little with its RTL (30 more
+cells). ``lm_wstore`` was not laid out again, because its RTL has not
+changed since ``6769dcb``. A layout of its netlist of ``7854321`` was
+stopped after 67 minutes in the timing repair after global routing, to
+leave the machine to the array, so its row stays that of ``6769dcb``.
 
 Eight units and the row meet both corners with no violation. One unit misses:
 

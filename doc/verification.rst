@@ -61,8 +61,8 @@ sfu_accuracy           error of both SFU operations against the correctly
                        rounded value, at most 1 ulp
 gram_random,           hundreds of blocks of random M and K, dead layers,
 gram_macros            poisoned and cancelled blocks, garbage in reused
-                       slots, concurrent H store reads; 136 cycles per
-                       64x16 block
+                       slots, concurrent H store reads, every value of the
+                       unloaded diagonal; 136 cycles per 64x16 block
 chol_random,           random loaded Grams for every K, identity, dead
 chol_macros            layers, the four retry outcomes, poisoned and
                        cancelled blocks, back-pressure
@@ -73,7 +73,9 @@ wbuild_random          G^-1 from the model into words, sideband and records,
                        two retries, downlink copies under light RZF that
                        only the built-column or only the spread test
                        excludes, copies under ZF that one retry rescues,
-                       at most 240 cycles per 64x16 block
+                       the column weights of every downlink block with
+                       the diagonal queue as full as the slots allow, at
+                       most 240 cycles per 64x16 block
 wbpost_random          ``lm_wbuild_post`` on G^-1 from the model, 60 random
                        blocks with dead and nearly dependent layers, then 16
                        back to back: operand words and exponents, downlink
@@ -137,6 +139,11 @@ ingress_ring           jobs of one or two REs, so the walk goes round the
                        entry that still held its old job
 ingress_rate           a full FIFO, then one issue per cycle; fails on any
                        cycle without a tag to issue
+ingress_other          stale beats on the other input while a job waits,
+                       an uplink job aborted and timed out in the queue
+                       whose stream is then dropped while a downlink job
+                       waits, and a skipped downlink entry that passes the
+                       layer record on; DROPPED checked exactly per input
 egress_random,         rounding and saturation against the model, lane
 egress_macros          zeroing, tuser and tlast, markers, one credit for
                        every entry; egress_macros also holds the output for
@@ -619,6 +626,13 @@ top_dlcol_ordinary     576 single-block downlink jobs, MMSE, RZF    downlink
                        column may be excluded, and the largest
                        squared spread and fewest built bits are
                        printed against their thresholds
+top_dlcol_own_diag     downlink 32x8 copies of layer 0 in a layer   downlink
+                       that changes with every block, ZF copies     column tests
+                       rescued by a retry and RZF copies that the   across aborts
+                       spread test excludes, among uplink jobs, two
+                       aborted downlink jobs and a short stream;
+                       fails unless 45 blocks would change their
+                       weak mask with the previous block's diagonal
 top_accuracy           384 uplink MMSE blocks at 64x16, loaded      accuracy
                        condition numbers 10^3 and 10^5, against a
                        float64 MMSE
@@ -756,9 +770,25 @@ top_other_input_drop   five beats naming an ended job before a      stream hold,
                        job's start, on its own input and on the     DROPPED
                        other input while an uplink job waits; on
                        its own input the job must have DROPPED,
-                       and on the other input exactly one of the
-                       uplink job and the downlink job behind it
-                       (fails, known issue)
+                       and on the other input the downlink job
+                       behind the waiting uplink job must have it
+                       and the uplink job must not
+top_column_stress      uplink 64x16 at line rate with later time    array column,
+                       blocks and jobs of both directions built     PS-5
+                       meanwhile (0 input stalls), two queues of
+                       12 jobs alternating direction at full rate
+                       with M = 8 to 64 and K = 1 to 16, and
+                       visits bound by their loads timed at 41
+                       cycles on the downlink, with neighbouring
+                       blocks three binades apart
+top_drop_abort         loose beats on both inputs around an abort   DROPPED,
+                       mid-stream and one in the queue, timeouts    DROP_COUNT
+                       mid-stream and before a stream, a job ended
+                       as missing and a stream ended short by the
+                       next job of its input while a job of the
+                       other direction waits, each case led by
+                       either direction; every job's DROPPED and
+                       DROP_COUNT against the model
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
@@ -1749,16 +1779,19 @@ Downlink column bits           The threshold of 7 bits of the built column
                                about 13 bits. Columns that held their
                                direction with 4 to 6 bits are now excluded
                                (17 of 48 in model_dl_faint_direction).
-Column weights in lm_wbuild    The spread test needs the unloaded Gram
-                               diagonal, which no unit passes to the weight
-                               build, so ``lm_wbuild_energy`` reads each
-                               downlink block's H words again and sums them
-                               with its own SFU and FMA. With the spread
-                               sums in post-processing this adds about
-                               148,000 cells to ``lm_wbuild``. Its H store
-                               reads have the lowest priority, and no test
-                               measures how long heavy uplink build and
-                               probe traffic can delay them.
+Column weights in lm_wbuild    The spread test takes ``N_j`` from ``lm_gram``
+                               on a bundle of its own, and
+                               ``lm_wbuild_energy`` keeps the values in a
+                               queue of 256 entries, sized by the H slots,
+                               that ``make test-wbuild_random`` keeps full.
+                               The pairing of a diagonal with its block rests
+                               on both units sending and popping exactly one
+                               per block, which assertions check by count and
+                               block-last marker. A diagonal that reached the
+                               wrong block in step would be found only by its
+                               values, in ``wbuild_random`` and the top-level
+                               downlink tests. ``lm_wbuild`` has not been
+                               synthesized with the queue.
 Uplink gains in the array      Loads carry their layer gains down the array
                                column, and the output stage copies the
                                staged gains into the new weight set when the
@@ -1807,17 +1840,17 @@ Result bundle                  The results from ``lm_array`` to ``lm_egress``
                                exponents and gains), a little over the 3,000
                                bits that the architecture names as the limit
                                for a bundle between blocks.
-DROPPED on the other input     Beats whose start of job names an ended job
-                               are dropped and counted on the input that the
-                               waiting job does not read, but no job gets
-                               DROPPED for them, which the interface chapter
-                               sets for the next job of that input
-                               (top_other_input_drop, a known failure). A
-                               fix that kept a dropped bit per input also
-                               flagged a job that follows an abort, where the
-                               reference model expects no flag
-                               (top_pack_shapes, seed 41), so it was taken
-                               out before landing.
+Dropped-beat records           Each input keeps its own record of dropped
+                               beats, charged to the next job of that input
+                               (interface chapter, section Jobs on the
+                               stream). top_robust has no aborts or
+                               timeouts, so the records across those are
+                               checked by top_drop_abort, top_pack_shapes,
+                               top_other_input_drop and the ingress tests
+                               only. Where a test does not tell the model
+                               where an aborted or timed-out job's stream
+                               ended (top_pack_shapes), DROPPED of the next
+                               job of that input is not checked.
 Logic between blocks           ``lm_top`` holds register stages on the job
                                events, the egress credit, the record response
                                and the time block full. The cancel and drop

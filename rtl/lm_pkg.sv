@@ -73,7 +73,7 @@ package lm_pkg;
   localparam int ARRAY_IN_LAT = 1;  // input stage in front of the first group
   localparam int ARRAY_ROW_LAT = 8;  // group stage to the row result register
   localparam int ARRAY_OUT_LAT = 1;  // output stage behind the last group
-  localparam int ARRAY_BLD_LAT = 4;  // group stage of a step to its accumulator write, inclusive
+  localparam int ARRAY_BLD_LAT = 4;  // group stage of a step to the first read of its result
   localparam int ARRAY_FILT_LAT = ARRAY_IN_LAT + ARRAY_GROUPS + ARRAY_ROW_LAT + ARRAY_OUT_LAT;
   localparam int ARRAY_DRAIN_LAT = ARRAY_IN_LAT + 2 * ARRAY_GROUPS + 1;
   // Last build step to its first drain request, and last drain request to the next pass pair's
@@ -354,6 +354,15 @@ package lm_pkg;
     logic [FP_W-1:0] im;
     logic [FP_W-1:0] re;
   } cplx_fp_t;
+
+  // Unloaded Gram diagonal from lm_gram to lm_wbuild, one N_j per beat and K_MAX beats per block.
+  // Every block between the two units holds an H slot, so HSLOTS blocks fill the queue.
+  localparam int DIAG_QUEUE_DEPTH = HSLOTS * K_MAX;
+
+  typedef struct packed {
+    logic            last;
+    logic [FP_W-1:0] norm;
+  } diag_beat_t;
 
   // Upper-triangle position of (row, column), row <= column, in row order
   function automatic logic [TRI_W-1:0] tri_index(input logic [KIDX_W-1:0] row,

@@ -180,6 +180,10 @@ module lm_top
   logic                                    chol_retry_inc;
   logic                                    chol_fail_inc;
 
+  // Unloaded Gram diagonal
+  logic                                    diag_valid;
+  diag_beat_t                              diag_beat;
+
   // H store read
   logic                                    hrd_valid;
   logic        [   HSLOT_W-1:0]            hrd_slot;
@@ -678,6 +682,8 @@ module lm_top
       .o_mat_last   (mat_last),
       .o_mat_info   (mat_info),
       .o_mat_data   (mat_data),
+      .o_diag_valid (diag_valid),
+      .o_diag_beat  (diag_beat),
       .i_hrd_valid  (hrd_valid),
       .i_hrd_slot   (hrd_slot),
       .i_hrd_layer  (hrd_layer),
@@ -721,6 +727,8 @@ module lm_top
       .i_inv_last        (inv_last),
       .i_inv_info        (inv_info),
       .i_inv_data        (inv_data),
+      .i_diag_valid      (diag_valid),
+      .i_diag_beat       (diag_beat),
       .o_bld_req         (bld_req),
       .o_bld_len         (bld_len),
       .i_bld_grant       (bld_grant),
@@ -1002,6 +1010,33 @@ module lm_top
         filt_tag.f,
         array_load_open_r ? "part of a load" : "another block"
     );
+
+  // Every block that reaches lm_wbuild finds its whole diagonal sent, and no more than the H
+  // slots allow are waiting
+  logic signed [HSLOT_W+2:0] diag_waiting_r;
+  logic diag_block_sent;
+  logic diag_block_used;
+
+  assign diag_block_sent = diag_valid && diag_beat.last;
+  assign diag_block_used = inv_valid && inv_ready && inv_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diag_waiting_r <= '0;
+    end else begin
+      diag_waiting_r <= diag_waiting_r + (HSLOT_W + 3)'(diag_block_sent)
+          - (HSLOT_W + 3)'(diag_block_used);
+    end
+  end
+
+  a_diag_ahead_of_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) diag_block_used |-> diag_waiting_r > 0)
+  else $error("lm_top: block reached lm_wbuild before its diagonal was sent");
+
+  a_diag_waiting_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      diag_waiting_r >= 0 && diag_waiting_r <= (HSLOT_W + 3)'(HSLOTS))
+  else $error("lm_top: %0d diagonals waiting", diag_waiting_r);
 `endif
 
 endmodule

@@ -3,6 +3,9 @@
 
 #include "cover.h"
 #include "lm_regs.h"
+#include "tests_column.h"
+#include "tests_diag.h"
+#include "tests_drop.h"
 #include "tests_iface.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
@@ -1744,7 +1747,10 @@ const TestCase kTests[] = {
     {"top_cancel_h_read", test_cancel_h_read, 3000000},
     {"top_other_direction", test_other_direction, 3000000},
     {"top_other_input_drop", test_other_input_drop, 3000000},
+    {"top_drop_abort", test_drop_abort, 2000000},
     {"top_dlcol_faint_jobs", test_jobs_from_file, 2000000},
     {"top_dlcol_ordinary_jobs", test_jobs_from_file, 2000000},
+    {"top_column_stress", test_column_stress, 3000000},
+    {"top_dlcol_own_diag", test_dlcol_own_diag, 3000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);
