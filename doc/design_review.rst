@@ -483,8 +483,12 @@ wrong sum in the plan's text.
        every group in the same cycle), the planted faults of the Unit
        tests section, wbuild_random (171.2 cycles per 64x16 block against
        240), top_precode_207 (45,990 cycles against 54,000), ``make
-       portpaths``. ``make pnr PNR_UNIT=lm_array`` and ``PNR_UNIT=lm_top``
-       were not run on this change.
+       portpaths``, top_column_stress. The first layout of the group on this
+       change (``make pnr PNR_UNIT=lm_array_group``) stopped in global
+       routing with 345,623 tracks of overflow, most of it vertical
+       across the group where the 8,023 chain wires pass, so ``make pnr
+       PNR_UNIT=lm_array`` and ``PNR_UNIT=lm_top`` were not run (synthesis
+       chapter, section Array row and array).
    * - AC-2
      - low
      - The plan counted the load-bound visit as 3 + 4 + 2 + 32 + 1, which
