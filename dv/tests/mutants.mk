@@ -2,13 +2,17 @@
 
 # The rows of the units enabled in CI against their own tests, then the equivalence proofs of the
 # rows that survive by design
-.PHONY: mutants mutants-equiv mutants-top
+.PHONY: mutants mutants-equiv mutants-sweep mutants-top
 mutants:
 	$(PYTHON) dv/scripts/mutants.py run --work $(BUILD)/mutants --jobs $(JOBS)
 	$(MAKE) --no-print-directory mutants-equiv
 
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv/prove.py --work $(BUILD)/equiv --jobs $(JOBS)
+
+# The exhaustive sweep of m047, a top-level row, kept out of mutants-equiv for its run time
+mutants-sweep:
+	$(PYTHON) dv/mutants/equiv/prove.py m047 --work $(BUILD)/equiv --jobs $(JOBS)
 
 # The rows against the top-level tests, run by hand. Each row rebuilds the harness from its copy at
 # a lower C++ optimization level, which halves the build and costs little run time.

@@ -1,16 +1,62 @@
 #!/usr/bin/env python3
-"""Equivalence proof of a mutation row: eqy between rtl/ and a copy of it with the row applied."""
+"""Equivalence proof of a mutation row: eqy between rtl/ and a copy of it with the row applied, or a sweep."""
 
 import argparse
 import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv/scripts"))
 import mutants  # noqa: E402
+
+
+# Rows proved by an exhaustive sweep of the unit in Verilator: the harness, its sources and the input count
+SWEEPS = {
+    "m047": ("m047_sweep", ["rtl/lm_pkg.sv", "rtl/lm_fp32_fma.sv", "rtl/lm_sfu_table.sv", "rtl/lm_sfu.sv"], 1 << 32),
+}
+
+
+def sweep(ident, row, work, jobs):
+    """Build the sweep harness from rtl/ and run the whole input range split over jobs parts."""
+    name, sources, count = SWEEPS[ident]
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = mutants.locate(lines, int(row["line"]), row["old"])
+    if index is None:
+        print(f"{ident}: line not found in {row['file']}")
+        return False
+    work.mkdir(parents=True)
+    here = Path(__file__).resolve().parent
+    build = [mutants.VERILATOR, "--cc", "--exe", "--build", "-j", str(jobs), "--x-assign", "fast", "--x-initial", "fast",
+             "--top-module", name, "--Mdir", str(work / "obj"), "-o", "sweep", "-CFLAGS", "-O2",
+             *[str(ROOT / source) for source in sources], str(here / f"{name}.sv"), str(here / f"{name}.cpp")]
+    with open(work / "build.log", "w") as handle:
+        if subprocess.run(build, cwd=work, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
+            print(f"{ident}: the sweep harness did not build, log {(work / 'build.log').relative_to(ROOT)}")
+            return False
+
+    # Each part must end on its summary line with exit 0
+    start = time.time()
+    bounds = [count * part // jobs for part in range(jobs + 1)]
+    parts = []
+    for part in range(jobs):
+        log = open(work / f"part{part}.log", "w")
+        parts.append((subprocess.Popen([str(work / "obj/sweep"), hex(bounds[part]), hex(bounds[part + 1])], cwd=work,
+                                       stdout=log, stderr=subprocess.STDOUT), log))
+    passed = True
+    for part, (process, log) in enumerate(parts):
+        code = process.wait()
+        log.close()
+        text = (work / f"part{part}.log").read_text().splitlines()
+        summary = text[-1] if text else "no output"
+        passed = passed and code == 0 and summary.startswith("x 0x")
+        print(f"{ident} part {part}: exit {code}, {summary}")
+    minutes = (time.time() - start) / 60
+    print(f"{ident}: {'PASS' if passed else 'FAIL'} (sweep of {count} inputs in {minutes:.0f} minutes, line {index + 1})")
+    return passed
 
 
 def main():
@@ -27,6 +73,15 @@ def main():
         sys.exit("prove: no row names an eqy proof")
     failing = 0
     for ident in ids:
+        if ident in SWEEPS:
+            harness = f"dv/mutants/equiv/{SWEEPS[ident][0]}.sv"
+            if ident not in rows or harness not in rows[ident]["status"]:
+                sys.exit(f"prove: no row {ident} or its status does not name {harness}")
+            work = ROOT / args.work / ident
+            if work.exists():
+                shutil.rmtree(work)
+            failing += not sweep(ident, rows[ident], work, args.jobs)
+            continue
         config = Path(__file__).resolve().parent / f"{ident}.eqy"
         if ident not in rows or not config.exists():
             sys.exit(f"prove: no row {ident} or no {config.name}")
