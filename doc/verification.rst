@@ -1483,12 +1483,38 @@ uncommitted changes to ``lm_ingress`` and ``lm_seq_filt`` were still in
 progress, the unmutated copy failed top_pack_shapes on a ``DROPPED``
 flag, so no row could be judged there.
 
-m047 passed all 21 top-level tests and is equivalent to the design, by the
-argument in its row. ``halve()`` in lm_sfu flushes y only when its biased
-exponent is at most 1, but it is applied only to y0 and y1 of the inverse
-square root, which approximate x^-1/2, whose seed exponent stays between
-62 and 191 for every FP32 x, so the flush branch is never taken. lm_sfu
-has not changed since the row was drawn.
+m047 passes every top-level test, and an exhaustive sweep of lm_sfu checks
+that it cannot change a result. ``halve()`` halves y by its exponent and
+flushes it to a signed zero when the biased exponent is at most 1, and the
+row changes only the value returned on that flush branch. FMA 3 and FMA 6
+take ``halve()`` of y0 and y1 only for the inverse square root. lm_sfu
+keeps no state but its pipeline, and every value an FMA takes belongs to
+the same input as its valid bit, so what those FMAs see depends on the
+operation and x of one input alone.
+
+``dv/mutants/equiv/m047_sweep.sv`` runs lm_sfu in Verilator with every
+FP32 x as an inverse square root, one a cycle, and counts the valid inputs
+of FMA 3 and FMA 6 whose y0 or y1 has a biased exponent of at most 1.
+Outside that branch it checks that the FMA takes the watched value with
+its exponent one lower, and it checks that the results leave in order
+with their own x in the tag, so no input can be skipped. ``make
+mutants-sweep JOBS=3`` runs the 2^32 values in three parts and fails
+unless every part ends on its summary line with exit 0. It is kept out of
+``make mutants-equiv`` because of its run time. A side-by-side run of
+lm_sfu and the mutated copy over both operations would be the more direct
+check, but it measured 4.7 us an input against 1.3 us for the sweep, or
+about 11 CPU hours for the 2^33 inputs. To check that the sweep can fail,
+we ran it on a copy whose inverse square root seed exponent was 69 lower.
+It found the branch taken on y0 and on y1 for 33,554,432 of the
+41,943,040 values of x from 0x77000000 to 0x797fffff.
+
+The sweep was started on the RTL of commit ``815eaf7``, and lm_sfu,
+lm_fp32_fma and lm_sfu_table have not changed since. After 36 minutes its
+three parts had passed more than 1.87 billion of the 4.29 billion values
+of x without taking the flush branch and were still running. Until it ends the row rests on the
+argument that drew it. y0 and y1 approximate x^-1/2, which stays between
+2^-64 and 2^64 for every FP32 x, and y0 is the seed, whose biased
+exponent stays between 62 and 191.
 
 m052 lets a negative pivot pass against a positive threshold, which
 happens only when rounding takes a pivot below zero. On the present RTL it
