@@ -1342,46 +1342,52 @@ proved equivalent with eqy (see below). The proofs then passed under ``make muta
 row is waived.
 
 When the ingress took the shared skid buffer for its input slices, its seven rows moved two lines
-down, and they were re-anchored in the table to the same text. The last run of ``make mutants
-JOBS=2`` was on 21 December 2026, on the RTL of commit b5141ea (the reset of the array row's
-rounding-bit index). Every row was found on its recorded line. 26 rows were killed and the four
-equivalent rows survived, and their four proofs passed, so the target passed. The rows took 2
-minutes and the whole target 20 minutes on the shared machine. The table gives the lines of that
-run.
+down, and they were re-anchored in the table to the same text. The rows of lm_ingress moved again
+with the per-input records of dropped beats, and m027 with the Gram diagonal, and they were
+re-anchored the same way. m003 left as line gone, because beats dropped in the seek now go to the
+record of their input and its line was rewritten. A fifth draw (seed 20261224, ``--class-count
+control 1 --every-unit`` and an ``--exclude`` for the files of the other control units) took its
+place with m056 (lm_ingress 357, ``&&`` to ``||``), and the table was committed before it ran.
+
+The last run of ``make mutants JOBS=2`` was on 21 December 2026, on the RTL of commit 42f09bc (the
+merge of the per-input drop records) with m056 in the table. Every row was found on its recorded
+line. 26 rows were killed, m056 among them, and the four equivalent rows survived. Their four
+proofs passed, so the target passed. The rows took 2 minutes and the whole target 16 minutes on the
+shared machine. The table gives the lines of that run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
 ====  =========  ========  ==============================================  ==========
-m001  wstore     control   lm_wstore 219, ``==`` to ``!=``                 killed
-m002  ingress    control   lm_ingress 227, ``==`` to ``!=``                killed
-m003  ingress    control   lm_ingress 305, ``1'b1`` to ``1'b0``            killed
+m001  wstore     control   lm_wstore 228, ``==`` to ``!=``                 killed
+m002  ingress    control   lm_ingress 233, ``==`` to ``!=``                killed
 m004  regs_jobq  control   lm_regs_jobq_decode 236, ``1'b1`` to ``1'b0``   killed
 m005  seq        control   lm_seq_fetch 237, ``+`` to ``-``                killed
-m006  ingress    control   lm_ingress 310, ``&&`` to ``||``                killed
-m007  ingress    control   lm_ingress 381, ``&&`` to ``||``                killed
-m009  seq        control   lm_seq_filt 417, ``1'b1`` to ``1'b0``           killed
-m010  ingress    control   lm_ingress 540, ``<`` to ``<=``                 killed
+m006  ingress    control   lm_ingress 319, ``&&`` to ``||``                killed
+m007  ingress    control   lm_ingress 395, ``&&`` to ``||``                killed
+m009  seq        control   lm_seq_filt 421, ``1'b1`` to ``1'b0``           killed
+m010  ingress    control   lm_ingress 570, ``<`` to ``<=``                 killed
 m011  regs_jobq  control   lm_regs_jobq_counters 41, ``1'b0`` to ``1'b1``  killed
-m013  ingress    control   lm_ingress 484, ``1'b0`` to ``1'b1``            killed
-m014  ingress    control   lm_ingress 266, ``1'b1`` to ``1'b0``            equivalent
+m013  ingress    control   lm_ingress 514, ``1'b0`` to ``1'b1``            killed
+m014  ingress    control   lm_ingress 273, ``1'b1`` to ``1'b0``            equivalent
 m015  regs_jobq  control   lm_regs_jobq_apb 233, ``1'b1`` to ``1'b0``      killed
 m031  egress     control   lm_egress 444, ``1'b0`` to ``1'b1``             killed
 m053  dma        control   lm_dma_write 165, ``+`` to ``-``                equivalent
+m056  ingress    control   lm_ingress 357, ``&&`` to ``||``                killed
 m016  gram       datapath  lm_gram_energy 67, ``+`` to ``-``               killed
 m017  gram       datapath  lm_gram_fill 180, ``1'b1`` to ``1'b0``          killed
 m019  gram       datapath  lm_gram_fill 168, ``<`` to ``<=``               equivalent
 m020  chol       datapath  lm_chol_intake 107, ``+`` to ``-``              killed
-m021  wbuild     datapath  lm_wbuild_post 248, ``<`` to ``<=``             killed
+m021  wbuild     datapath  lm_wbuild_post 325, ``<`` to ``<=``             killed
 m023  fp32_fma   datapath  lm_fp32_fma 122, ``<`` to ``<=``                equivalent
 m024  chol       datapath  lm_chol_sched 108, ``&&`` to ``||``             killed
 m025  fp32_fma   datapath  lm_fp32_fma 68, ``==`` to ``!=``                killed
 m026  chol       datapath  lm_chol_sched 323, ``+`` to ``-``               killed
-m027  gram       datapath  lm_gram 347, ``+`` to ``-``                     killed
+m027  gram       datapath  lm_gram 353, ``+`` to ``-``                     killed
 m029  chol       datapath  lm_chol_drain 90, ``-`` to ``+``                killed
 m030  chol       datapath  lm_chol_sched 196, ``1'b0`` to ``1'b1``         killed
 m032  array      datapath  lm_array_row 204, ``+`` to ``-``                killed
 m054  gram       datapath  lm_gram_fill 162, ``&&`` to ``||``              killed
-m055  wbuild     datapath  lm_wbuild_post 106, ``1'b1`` to ``1'b0``        killed
+m055  wbuild     datapath  lm_wbuild_post 117, ``1'b1`` to ``1'b0``        killed
 ====  =========  ========  ==============================================  ==========
 
 Most kills are a mismatch against the model or a watchdog in the testbench. m016 and m054 are
@@ -1452,17 +1458,17 @@ m033   dma        lm_dma_write 133, ``&&`` to     killed    top_ul_small
                   ``||``
 m034   egress     lm_egress 446, ``1'b0`` to      killed    top_ul_64x16
                   ``1'b1``
-m035   ingress    lm_ingress 474, ``||`` to       killed    top_faults
+m035   ingress    lm_ingress 504, ``||`` to       killed    top_faults
                   ``&&``
-m036   regs_jobq  lm_regs_jobq 375, ``&&`` to     killed    top_ul_small
+m036   regs_jobq  lm_regs_jobq 434, ``&&`` to     killed    top_ul_small
                   ``||``
-m039   ingress    lm_ingress 519, ``1'b1`` to     killed    top_ul_small
+m039   ingress    lm_ingress 549, ``1'b1`` to     killed    top_ul_small
                   ``1'b0``
-m040   regs_jobq  lm_regs_jobq 438, ``1'b1`` to   killed    top_ul_small
+m040   regs_jobq  lm_regs_jobq 497, ``1'b1`` to   killed    top_ul_small
                   ``1'b0``
 m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small
                   to ``<=``
-m042   ingress    lm_ingress 269, ``1'b0`` to     killed    top_regs,
+m042   ingress    lm_ingress 276, ``1'b0`` to     killed    top_regs,
                   ``1'b1``                                  top_ul_small
 m043   array      lm_array_cell 133, ``+`` to     killed    top_ul_small,
                   ``-``                                     top_ul_64x16
@@ -1470,10 +1476,10 @@ m044   chol       lm_chol_drain 155, ``==`` to    killed    top_ul_small
                   ``!=``
 m045   fp32_fma   lm_fp32_fma 201, ``-`` to       killed    top_ul_small,
                   ``+``                                     top_ul_64x16
-m046   gram       lm_gram 417, ``||`` to ``&&``   killed    top_faults
+m046   gram       lm_gram 424, ``||`` to ``&&``   killed    top_faults
 m047   sfu        lm_sfu 57, ``1'b0`` to          survived  none (equivalent)
                   ``1'b1``
-m048   gram       lm_gram 336, ``1'b1`` to        killed    top_ul_small,
+m048   gram       lm_gram 342, ``1'b1`` to        killed    top_ul_small,
                   ``1'b0``                                  top_ul_64x16
 m049   array      lm_array_row 130, ``||`` to     killed    top_ul_small
                   ``&&``
