@@ -1508,7 +1508,7 @@ uncommitted changes to ``lm_ingress`` and ``lm_seq_filt`` were still in
 progress, the unmutated copy failed top_pack_shapes on a ``DROPPED``
 flag, so no row could be judged there.
 
-m047 passes every top-level test, and an exhaustive sweep of lm_sfu checks
+m047 passes every top-level test, and an exhaustive sweep of lm_sfu shows
 that it cannot change a result. ``halve()`` halves y by its exponent and
 flushes it to a signed zero when the biased exponent is at most 1, and the
 row changes only the value returned on that flush branch. FMA 3 and FMA 6
@@ -1533,13 +1533,14 @@ we ran it on a copy whose inverse square root seed exponent was 69 lower.
 It found the branch taken on y0 and on y1 for 33,554,432 of the
 41,943,040 values of x from 0x77000000 to 0x797fffff.
 
-The sweep was started on the RTL of commit ``815eaf7``, and lm_sfu,
-lm_fp32_fma and lm_sfu_table have not changed since. After 36 minutes its
-three parts had passed more than 1.87 billion of the 4.29 billion values
-of x without taking the flush branch and were still running. Until it ends the row rests on the
-argument that drew it. y0 and y1 approximate x^-1/2, which stays between
-2^-64 and 2^64 for every FP32 x, and y0 is the seed, whose biased
-exponent stays between 62 and 191.
+The sweep ran on 21 December 2026 on the RTL of commit ``815eaf7``, and
+lm_sfu, lm_fp32_fma and lm_sfu_table have not changed since. Each of the
+three parts compared all of its 1,431,655,765 or 1,431,655,766 results in
+order, FMA 3 and FMA 6 took ``halve()`` once for every x, and the flush
+branch was never taken on y0 or on y1. The run took 63 minutes on the
+shared machine. The outcome agrees with the argument that drew the row.
+y0 is the seed, whose biased exponent stays between 62 and 191, and y1
+approximates x^-1/2, which stays between 2^-64 and 2^64.
 
 m052 lets a negative pivot pass against a positive threshold, which
 happens only when rounding takes a pivot below zero. On the present RTL it
