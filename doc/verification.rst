@@ -1533,8 +1533,9 @@ we ran it on a copy whose inverse square root seed exponent was 69 lower.
 It found the branch taken on y0 and on y1 for 33,554,432 of the
 41,943,040 values of x from 0x77000000 to 0x797fffff.
 
-The sweep ran on 21 December 2026 on the RTL of commit ``815eaf7``, and
-lm_sfu, lm_fp32_fma and lm_sfu_table have not changed since. Each of the
+The sweep ran on 21 December 2026 on the RTL of commit ``815eaf7``.
+lm_sfu, lm_fp32_fma and lm_sfu_table have not changed since, and lm_pkg
+only in the array's constants and the diagonal beat. Each of the
 three parts compared all of its 1,431,655,765 or 1,431,655,766 results in
 order, FMA 3 and FMA 6 took ``halve()`` once for every x, and the flush
 branch was never taken on y0 or on y1. The run took 63 minutes on the
