@@ -1350,11 +1350,13 @@ record of their input and its line was rewritten. A fifth draw (seed 20261224, `
 control 1 --every-unit`` and an ``--exclude`` for the files of the other control units) took its
 place with m056 (lm_ingress 357, ``&&`` to ``||``), and the table was committed before it ran.
 
-The last run of ``make mutants JOBS=2`` was on 21 December 2026, on the RTL of commit 42f09bc (the
-merge of the per-input drop records) with m056 in the table. Every row was found on its recorded
+The rows of lm_chol moved when zero blocks were made to leave lm_chol only after their last matrix
+beat, and were re-anchored too. The last run of ``make mutants JOBS=2`` was on 21 December 2026, on
+the RTL of commit 391fab6 (that change) with m056 in the table. Every row was found on its recorded
 line. 26 rows were killed, m056 among them, and the four equivalent rows survived. Their four
 proofs passed, so the target passed. The rows took 2 minutes and the whole target 16 minutes on the
-shared machine. The table gives the lines of that run.
+shared machine. The same run on the RTL before the change, commit 42f09bc, gave the same outcomes.
+The table gives the lines of the last run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
@@ -1377,14 +1379,14 @@ m056  ingress    control   lm_ingress 357, ``&&`` to ``||``                kille
 m016  gram       datapath  lm_gram_energy 67, ``+`` to ``-``               killed
 m017  gram       datapath  lm_gram_fill 180, ``1'b1`` to ``1'b0``          killed
 m019  gram       datapath  lm_gram_fill 168, ``<`` to ``<=``               equivalent
-m020  chol       datapath  lm_chol_intake 107, ``+`` to ``-``              killed
+m020  chol       datapath  lm_chol_intake 119, ``+`` to ``-``              killed
 m021  wbuild     datapath  lm_wbuild_post 325, ``<`` to ``<=``             killed
 m023  fp32_fma   datapath  lm_fp32_fma 122, ``<`` to ``<=``                equivalent
 m024  chol       datapath  lm_chol_sched 108, ``&&`` to ``||``             killed
 m025  fp32_fma   datapath  lm_fp32_fma 68, ``==`` to ``!=``                killed
 m026  chol       datapath  lm_chol_sched 323, ``+`` to ``-``               killed
 m027  gram       datapath  lm_gram 353, ``+`` to ``-``                     killed
-m029  chol       datapath  lm_chol_drain 90, ``-`` to ``+``                killed
+m029  chol       datapath  lm_chol_drain 92, ``-`` to ``+``                killed
 m030  chol       datapath  lm_chol_sched 196, ``1'b0`` to ``1'b1``         killed
 m032  array      datapath  lm_array_row 204, ``+`` to ``-``                killed
 m054  gram       datapath  lm_gram_fill 162, ``&&`` to ``||``              killed
@@ -1473,7 +1475,7 @@ m042   ingress    lm_ingress 276, ``1'b0`` to     killed    top_regs,
                   ``1'b1``                                  top_ul_small
 m043   array      lm_array_cell 133, ``+`` to     killed    top_ul_small,
                   ``-``                                     top_ul_64x16
-m044   chol       lm_chol_drain 155, ``==`` to    killed    top_ul_small
+m044   chol       lm_chol_drain 160, ``==`` to    killed    top_ul_small
                   ``!=``
 m045   fp32_fma   lm_fp32_fma 201, ``-`` to       killed    top_ul_small,
                   ``+``                                     top_ul_64x16
@@ -1484,7 +1486,7 @@ m048   gram       lm_gram 342, ``1'b1`` to        killed    top_ul_small,
                   ``1'b0``                                  top_ul_64x16
 m049   array      lm_array_row 130, ``||`` to     killed    top_ul_small
                   ``&&``
-m050   chol       lm_chol 246, ``&&`` to ``||``   killed    top_regs,
+m050   chol       lm_chol 250, ``&&`` to ``||``   killed    top_regs,
                                                             top_ul_small
 m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small,
                                                             top_ul_64x16
