@@ -1802,11 +1802,17 @@ Coverage                       The array cells, the FMA cores and the Gram
                                only, because the top's build with their
                                counters does not finish. Robustness shards 1
                                to 7 are not counted.
-Top-level mutation rows        m047 survives every top-level test and is
-                               counted as equivalent by argument, without a
-                               proof. Of the top-level tests only those of
-                               the Top-level rows section are in the test
-                               list of ``make mutants-top``.
+Top-level mutation rows        Of the top-level tests only the 33 of the
+                               Top-level rows section are in the test list
+                               of ``make mutants-top``. The other 23, among
+                               them the interface tests, top_dlcol_faint,
+                               top_dlcol_ordinary and robustness shards 1
+                               to 7, were never run against the rows.
+Sweep of m047                  The sweep covers the inverse square root
+                               only. That the reciprocal never takes the
+                               result of ``halve()`` and that lm_sfu keeps no
+                               state but its pipeline was read from the RTL
+                               and is not checked by the sweep.
 Downlink column bits           The threshold of 7 bits of the built column
                                rests on the error of the accumulators
                                measured over the faint and retried copies of
