@@ -1422,55 +1422,54 @@ to shorten the build, and runs the 16 tests of the top-level test list
 (top_regs to top_sizes_100) in their order, then the seven structure tests
 (top_pack_shapes to top_swap_reset), the script tests top_num_ul,
 top_num_store, top_num_dl, top_dl_direction, top_accuracy and top_gain,
-which run the same harness and compare every job bit for bit, and last
-top_robust_shard0, 30 tests in all. The other seven shards repeat the
+which run the same harness and compare every job bit for bit, the tests
+of the array column, the Gram diagonal and the dropped-beat records
+(top_column_stress, top_dlcol_own_diag and top_drop_abort), and last
+top_robust_shard0, 33 tests in all. The other seven shards repeat the
 jobs of the first with other seeds and are left out, and so are the
 other top-level tests. ``--top-tests`` runs a subset of them. Make starts
 no further test after the first failure, so a killed row usually costs a
-build and a few short tests. The unmutated copy runs first and must pass every test. It is not
-in CI because every row needs its own build of the top.
+build and a few short tests. The unmutated copy runs first and must pass
+every test. It is not in CI because every row needs its own build of the
+top.
 
-Since the run before, m037 and m038 were removed (``head_known`` in
+m037 and m038 were removed when their lines went (``head_known`` in
 lm_seq_filt now also checks the cancel register, and ``read_busy_r`` is
 gone from lm_wstore), and the lines of the other rows moved several times.
 They were re-anchored each time to the nearest line that holds the same
 text, and we checked that each is still the same statement. The text of
-m039 also stands on line 451, in the reset branch of lm_ingress, and the
-row is the one on line 519 that starts the next job. The line of m052 left
+m039 also stands on line 469, in the reset branch of lm_ingress, and the
+row is the one on line 549 that starts the next job. The line of m052 left
 the five-line window when the pivot check gained its attempt count and
 the first-attempt floor. The same branch, which sets ``at_least`` to 0 for
 a negative pivot against a positive threshold, now stands on line 169, and
 the row was re-anchored to it. No row was redrawn.
 
-The rows were last run on 21 December 2026, on the RTL of commit b5141ea,
-with ``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=1
-MUTANT_TEST_JOBS=1``. The unmutated copy passed all 21 tests. After seven
-rows the free memory of the machine fell below 1 GB while both rows
-compiled their harness, so the run was stopped, and the other eleven rows
-ran one at a time with ``dv/scripts/mutants.py run --top --ids`` at one
-compile job and two tests at a time. Their unmutated copy passed all 21
-tests again. Every row was found on its recorded line. 17 of the 18 rows
-were killed and m047 survived, as in the run before, and stays in the
-table as equivalent. A row that ran two tests at a time can fail both of
-them, and the table gives each failing test:
+The rows were last run on 21 December 2026, on the RTL of commit
+``391fab6`` (the late release of zero blocks from lm_chol), with ``make
+mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``.
+The unmutated copy passed all 33 tests. Every row was found on its
+recorded line. 17 rows were killed, and m047 passed all 33 tests and is
+equivalent (below). A row that ran two tests at a time can fail both of them, and the table
+gives each failing test:
 
 =====  =========  ==============================  ========  ==================
 Row    Unit       Line and fault                  Outcome   Failing tests
 =====  =========  ==============================  ========  ==================
 m033   dma        lm_dma_write 133, ``&&`` to     killed    top_ul_small
                   ``||``
-m034   egress     lm_egress 446, ``1'b0`` to      killed    top_ul_64x16
-                  ``1'b1``
+m034   egress     lm_egress 446, ``1'b0`` to      killed    top_ul_64x16,
+                  ``1'b1``                                  top_dl_64x16
 m035   ingress    lm_ingress 504, ``||`` to       killed    top_faults
                   ``&&``
-m036   regs_jobq  lm_regs_jobq 434, ``&&`` to     killed    top_ul_small
-                  ``||``
+m036   regs_jobq  lm_regs_jobq 434, ``&&`` to     killed    top_ul_small,
+                  ``||``                                    top_ul_64x16
 m039   ingress    lm_ingress 549, ``1'b1`` to     killed    top_ul_small
                   ``1'b0``
-m040   regs_jobq  lm_regs_jobq 497, ``1'b1`` to   killed    top_ul_small
-                  ``1'b0``
-m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small
-                  to ``<=``
+m040   regs_jobq  lm_regs_jobq 497, ``1'b1`` to   killed    top_ul_small,
+                  ``1'b0``                                  top_ul_64x16
+m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small,
+                  to ``<=``                                 top_ul_64x16
 m042   ingress    lm_ingress 276, ``1'b0`` to     killed    top_regs,
                   ``1'b1``                                  top_ul_small
 m043   array      lm_array_cell 133, ``+`` to     killed    top_ul_small,
@@ -1491,25 +1490,21 @@ m050   chol       lm_chol 250, ``&&`` to ``||``   killed    top_regs,
 m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small,
                                                             top_ul_64x16
 m052   chol       lm_chol_pivot 169, ``1'b0`` to  killed    top_faults
-                  ``1'b1``, re-anchored from 126
+                  ``1'b1``
 =====  =========  ==============================  ========  ==================
 
-The stopped run took 35 minutes and the second run 59, on the shared
-machine. An unmutated copy took 6 to 12 minutes, a killed row 3 to 6 and
-the surviving m047 8, mostly in the harness build at one compile job.
+The run took 36 minutes on the shared machine, 8 of them for the
+unmutated copy. A killed row took 2 to 4 minutes and m047 about 8.
 
-With the list of 30 tests the rows were run once more on 21 December
-2026, on an export of commit ``2dc605f`` without the uncommitted changes
-of the working tree, with ``make mutants-top MUTANT_ROWS=2
-MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``. The unmutated copy passed all
-30 tests. Of the 17 rows m033 to m051, 16 were killed by the same tests
-as in the run before (m034 also by top_dl_64x16), and m047 passed all 30
-tests and stays equivalent. The run was stopped about 25 minutes after
-it started, while m052 had passed 14 tests and was running the rest, so
-m052 has no outcome in this run. On the working tree of the same time, whose
-uncommitted changes to ``lm_ingress`` and ``lm_seq_filt`` were still in
-progress, the unmutated copy failed top_pack_shapes on a ``DROPPED``
-flag, so no row could be judged there.
+An earlier run on commit ``42f09bc`` was stopped at its unmutated copy,
+which failed top_abort_switch on the assertion in lm_top that a block
+reaches lm_wbuild only after its diagonal. A cancelled block could leave
+lm_chol before its diagonal was complete, which ``391fab6`` fixed. With
+top_abort_switch left out (``--top-tests`` with the other 32 tests) the
+unmutated copy passed, the same 17 rows were killed, and m047 passed all
+32. Runs before that, on ``b5141ea`` with 21 tests and on ``2dc605f``
+with 30, gave the same outcomes, except that m052 was not reached in the
+second.
 
 m047 passes every top-level test, and an exhaustive sweep of lm_sfu shows
 that it cannot change a result. ``halve()`` halves y by its exponent and
