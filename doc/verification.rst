@@ -1343,46 +1343,54 @@ proved equivalent with eqy (see below). The proofs then passed under ``make muta
 row is waived.
 
 When the ingress took the shared skid buffer for its input slices, its seven rows moved two lines
-down, and they were re-anchored in the table to the same text. The last run of ``make mutants
-JOBS=2`` was on 21 December 2026, on the RTL of commit b5141ea (the reset of the array row's
-rounding-bit index). Every row was found on its recorded line. 26 rows were killed and the four
-equivalent rows survived, and their four proofs passed, so the target passed. The rows took 2
-minutes and the whole target 20 minutes on the shared machine. The table gives the lines of that
-run.
+down, and they were re-anchored in the table to the same text. The rows of lm_ingress moved again
+with the per-input records of dropped beats, and m027 with the Gram diagonal, and they were
+re-anchored the same way. m003 left as line gone, because beats dropped in the seek now go to the
+record of their input and its line was rewritten. A fifth draw (seed 20261224, ``--class-count
+control 1 --every-unit`` and an ``--exclude`` for the files of the other control units) took its
+place with m056 (lm_ingress 357, ``&&`` to ``||``), and the table was committed before it ran.
+
+The rows of lm_chol moved when zero blocks were made to leave lm_chol only after their last matrix
+beat, and were re-anchored too. The last run of ``make mutants JOBS=2`` was on 21 December 2026, on
+the RTL of commit 391fab6 (that change) with m056 in the table. Every row was found on its recorded
+line. 26 rows were killed, m056 among them, and the four equivalent rows survived. Their four
+proofs passed, so the target passed. The rows took 2 minutes and the whole target 16 minutes on the
+shared machine. The same run on the RTL before the change, commit 42f09bc, gave the same outcomes.
+The table gives the lines of the last run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
 ====  =========  ========  ==============================================  ==========
-m001  wstore     control   lm_wstore 219, ``==`` to ``!=``                 killed
-m002  ingress    control   lm_ingress 227, ``==`` to ``!=``                killed
-m003  ingress    control   lm_ingress 305, ``1'b1`` to ``1'b0``            killed
+m001  wstore     control   lm_wstore 228, ``==`` to ``!=``                 killed
+m002  ingress    control   lm_ingress 233, ``==`` to ``!=``                killed
 m004  regs_jobq  control   lm_regs_jobq_decode 236, ``1'b1`` to ``1'b0``   killed
 m005  seq        control   lm_seq_fetch 237, ``+`` to ``-``                killed
-m006  ingress    control   lm_ingress 310, ``&&`` to ``||``                killed
-m007  ingress    control   lm_ingress 381, ``&&`` to ``||``                killed
-m009  seq        control   lm_seq_filt 417, ``1'b1`` to ``1'b0``           killed
-m010  ingress    control   lm_ingress 540, ``<`` to ``<=``                 killed
+m006  ingress    control   lm_ingress 319, ``&&`` to ``||``                killed
+m007  ingress    control   lm_ingress 395, ``&&`` to ``||``                killed
+m009  seq        control   lm_seq_filt 421, ``1'b1`` to ``1'b0``           killed
+m010  ingress    control   lm_ingress 570, ``<`` to ``<=``                 killed
 m011  regs_jobq  control   lm_regs_jobq_counters 41, ``1'b0`` to ``1'b1``  killed
-m013  ingress    control   lm_ingress 484, ``1'b0`` to ``1'b1``            killed
-m014  ingress    control   lm_ingress 266, ``1'b1`` to ``1'b0``            equivalent
+m013  ingress    control   lm_ingress 514, ``1'b0`` to ``1'b1``            killed
+m014  ingress    control   lm_ingress 273, ``1'b1`` to ``1'b0``            equivalent
 m015  regs_jobq  control   lm_regs_jobq_apb 233, ``1'b1`` to ``1'b0``      killed
 m031  egress     control   lm_egress 444, ``1'b0`` to ``1'b1``             killed
 m053  dma        control   lm_dma_write 165, ``+`` to ``-``                equivalent
+m056  ingress    control   lm_ingress 357, ``&&`` to ``||``                killed
 m016  gram       datapath  lm_gram_energy 67, ``+`` to ``-``               killed
 m017  gram       datapath  lm_gram_fill 180, ``1'b1`` to ``1'b0``          killed
 m019  gram       datapath  lm_gram_fill 168, ``<`` to ``<=``               equivalent
-m020  chol       datapath  lm_chol_intake 107, ``+`` to ``-``              killed
-m021  wbuild     datapath  lm_wbuild_post 248, ``<`` to ``<=``             killed
+m020  chol       datapath  lm_chol_intake 119, ``+`` to ``-``              killed
+m021  wbuild     datapath  lm_wbuild_post 325, ``<`` to ``<=``             killed
 m023  fp32_fma   datapath  lm_fp32_fma 122, ``<`` to ``<=``                equivalent
 m024  chol       datapath  lm_chol_sched 108, ``&&`` to ``||``             killed
 m025  fp32_fma   datapath  lm_fp32_fma 68, ``==`` to ``!=``                killed
 m026  chol       datapath  lm_chol_sched 323, ``+`` to ``-``               killed
-m027  gram       datapath  lm_gram 347, ``+`` to ``-``                     killed
-m029  chol       datapath  lm_chol_drain 90, ``-`` to ``+``                killed
+m027  gram       datapath  lm_gram 353, ``+`` to ``-``                     killed
+m029  chol       datapath  lm_chol_drain 92, ``-`` to ``+``                killed
 m030  chol       datapath  lm_chol_sched 196, ``1'b0`` to ``1'b1``         killed
 m032  array      datapath  lm_array_row 204, ``+`` to ``-``                killed
 m054  gram       datapath  lm_gram_fill 162, ``&&`` to ``||``              killed
-m055  wbuild     datapath  lm_wbuild_post 106, ``1'b1`` to ``1'b0``        killed
+m055  wbuild     datapath  lm_wbuild_post 117, ``1'b1`` to ``1'b0``        killed
 ====  =========  ========  ==============================================  ==========
 
 Most kills are a mismatch against the model or a watchdog in the testbench. m016 and m054 are
@@ -1414,101 +1422,124 @@ to shorten the build, and runs the 16 tests of the top-level test list
 (top_regs to top_sizes_100) in their order, then the seven structure tests
 (top_pack_shapes to top_swap_reset), the script tests top_num_ul,
 top_num_store, top_num_dl, top_dl_direction, top_accuracy and top_gain,
-which run the same harness and compare every job bit for bit, and last
-top_robust_shard0, 30 tests in all. The other seven shards repeat the
+which run the same harness and compare every job bit for bit, the tests
+of the array column, the Gram diagonal and the dropped-beat records
+(top_column_stress, top_dlcol_own_diag and top_drop_abort), and last
+top_robust_shard0, 33 tests in all. The other seven shards repeat the
 jobs of the first with other seeds and are left out, and so are the
 other top-level tests. ``--top-tests`` runs a subset of them. Make starts
 no further test after the first failure, so a killed row usually costs a
-build and a few short tests. The unmutated copy runs first and must pass every test. It is not
-in CI because every row needs its own build of the top.
+build and a few short tests. The unmutated copy runs first and must pass
+every test. It is not in CI because every row needs its own build of the
+top.
 
-Since the run before, m037 and m038 were removed (``head_known`` in
+m037 and m038 were removed when their lines went (``head_known`` in
 lm_seq_filt now also checks the cancel register, and ``read_busy_r`` is
 gone from lm_wstore), and the lines of the other rows moved several times.
 They were re-anchored each time to the nearest line that holds the same
 text, and we checked that each is still the same statement. The text of
-m039 also stands on line 451, in the reset branch of lm_ingress, and the
-row is the one on line 519 that starts the next job. The line of m052 left
+m039 also stands on line 469, in the reset branch of lm_ingress, and the
+row is the one on line 549 that starts the next job. The line of m052 left
 the five-line window when the pivot check gained its attempt count and
 the first-attempt floor. The same branch, which sets ``at_least`` to 0 for
 a negative pivot against a positive threshold, now stands on line 169, and
 the row was re-anchored to it. No row was redrawn.
 
-The rows were last run on 21 December 2026, on the RTL of commit b5141ea,
-with ``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=1
-MUTANT_TEST_JOBS=1``. The unmutated copy passed all 21 tests. After seven
-rows the free memory of the machine fell below 1 GB while both rows
-compiled their harness, so the run was stopped, and the other eleven rows
-ran one at a time with ``dv/scripts/mutants.py run --top --ids`` at one
-compile job and two tests at a time. Their unmutated copy passed all 21
-tests again. Every row was found on its recorded line. 17 of the 18 rows
-were killed and m047 survived, as in the run before, and stays in the
-table as equivalent. A row that ran two tests at a time can fail both of
-them, and the table gives each failing test:
+The rows were last run on 21 December 2026, on the RTL of commit
+``391fab6`` (the late release of zero blocks from lm_chol), with ``make
+mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``.
+The unmutated copy passed all 33 tests. Every row was found on its
+recorded line. 17 rows were killed, and m047 passed all 33 tests and is
+equivalent (below). A row that ran two tests at a time can fail both of them, and the table
+gives each failing test:
 
 =====  =========  ==============================  ========  ==================
 Row    Unit       Line and fault                  Outcome   Failing tests
 =====  =========  ==============================  ========  ==================
 m033   dma        lm_dma_write 133, ``&&`` to     killed    top_ul_small
                   ``||``
-m034   egress     lm_egress 446, ``1'b0`` to      killed    top_ul_64x16
-                  ``1'b1``
-m035   ingress    lm_ingress 474, ``||`` to       killed    top_faults
+m034   egress     lm_egress 446, ``1'b0`` to      killed    top_ul_64x16,
+                  ``1'b1``                                  top_dl_64x16
+m035   ingress    lm_ingress 504, ``||`` to       killed    top_faults
                   ``&&``
-m036   regs_jobq  lm_regs_jobq 375, ``&&`` to     killed    top_ul_small
-                  ``||``
-m039   ingress    lm_ingress 519, ``1'b1`` to     killed    top_ul_small
+m036   regs_jobq  lm_regs_jobq 434, ``&&`` to     killed    top_ul_small,
+                  ``||``                                    top_ul_64x16
+m039   ingress    lm_ingress 549, ``1'b1`` to     killed    top_ul_small
                   ``1'b0``
-m040   regs_jobq  lm_regs_jobq 438, ``1'b1`` to   killed    top_ul_small
-                  ``1'b0``
-m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small
-                  to ``<=``
-m042   ingress    lm_ingress 269, ``1'b0`` to     killed    top_regs,
+m040   regs_jobq  lm_regs_jobq 497, ``1'b1`` to   killed    top_ul_small,
+                  ``1'b0``                                  top_ul_64x16
+m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small,
+                  to ``<=``                                 top_ul_64x16
+m042   ingress    lm_ingress 276, ``1'b0`` to     killed    top_regs,
                   ``1'b1``                                  top_ul_small
 m043   array      lm_array_cell 133, ``+`` to     killed    top_ul_small,
                   ``-``                                     top_ul_64x16
-m044   chol       lm_chol_drain 155, ``==`` to    killed    top_ul_small
+m044   chol       lm_chol_drain 160, ``==`` to    killed    top_ul_small
                   ``!=``
 m045   fp32_fma   lm_fp32_fma 201, ``-`` to       killed    top_ul_small,
                   ``+``                                     top_ul_64x16
-m046   gram       lm_gram 417, ``||`` to ``&&``   killed    top_faults
+m046   gram       lm_gram 424, ``||`` to ``&&``   killed    top_faults
 m047   sfu        lm_sfu 57, ``1'b0`` to          survived  none (equivalent)
                   ``1'b1``
-m048   gram       lm_gram 336, ``1'b1`` to        killed    top_ul_small,
+m048   gram       lm_gram 342, ``1'b1`` to        killed    top_ul_small,
                   ``1'b0``                                  top_ul_64x16
 m049   array      lm_array_row 130, ``||`` to     killed    top_ul_small
                   ``&&``
-m050   chol       lm_chol 246, ``&&`` to ``||``   killed    top_regs,
+m050   chol       lm_chol 250, ``&&`` to ``||``   killed    top_regs,
                                                             top_ul_small
 m051   sfu        lm_sfu 111, ``-`` to ``+``      killed    top_ul_small,
                                                             top_ul_64x16
 m052   chol       lm_chol_pivot 169, ``1'b0`` to  killed    top_faults
-                  ``1'b1``, re-anchored from 126
+                  ``1'b1``
 =====  =========  ==============================  ========  ==================
 
-The stopped run took 35 minutes and the second run 59, on the shared
-machine. An unmutated copy took 6 to 12 minutes, a killed row 3 to 6 and
-the surviving m047 8, mostly in the harness build at one compile job.
+The run took 36 minutes on the shared machine, 8 of them for the
+unmutated copy. A killed row took 2 to 4 minutes and m047 about 8.
 
-With the list of 30 tests the rows were run once more on 21 December
-2026, on an export of commit ``2dc605f`` without the uncommitted changes
-of the working tree, with ``make mutants-top MUTANT_ROWS=2
-MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``. The unmutated copy passed all
-30 tests. Of the 17 rows m033 to m051, 16 were killed by the same tests
-as in the run before (m034 also by top_dl_64x16), and m047 passed all 30
-tests and stays equivalent. The run was stopped about 25 minutes after
-it started, while m052 had passed 14 tests and was running the rest, so
-m052 has no outcome in this run. On the working tree of the same time, whose
-uncommitted changes to ``lm_ingress`` and ``lm_seq_filt`` were still in
-progress, the unmutated copy failed top_pack_shapes on a ``DROPPED``
-flag, so no row could be judged there.
+An earlier run on commit ``42f09bc`` was stopped at its unmutated copy,
+which failed top_abort_switch on the assertion in lm_top that a block
+reaches lm_wbuild only after its diagonal. A cancelled block could leave
+lm_chol before its diagonal was complete, which ``391fab6`` fixed. With
+top_abort_switch left out (``--top-tests`` with the other 32 tests) the
+unmutated copy passed, the same 17 rows were killed, and m047 passed all
+32. Runs before that, on ``b5141ea`` with 21 tests and on ``2dc605f``
+with 30, gave the same outcomes, except that m052 was not reached in the
+second.
 
-m047 passed all 21 top-level tests and is equivalent to the design, by the
-argument in its row. ``halve()`` in lm_sfu flushes y only when its biased
-exponent is at most 1, but it is applied only to y0 and y1 of the inverse
-square root, which approximate x^-1/2, whose seed exponent stays between
-62 and 191 for every FP32 x, so the flush branch is never taken. lm_sfu
-has not changed since the row was drawn.
+m047 passes every top-level test, and an exhaustive sweep of lm_sfu shows
+that it cannot change a result. ``halve()`` halves y by its exponent and
+flushes it to a signed zero when the biased exponent is at most 1, and the
+row changes only the value returned on that flush branch. FMA 3 and FMA 6
+take ``halve()`` of y0 and y1 only for the inverse square root. lm_sfu
+keeps no state but its pipeline, and every value an FMA takes belongs to
+the same input as its valid bit, so what those FMAs see depends on the
+operation and x of one input alone.
+
+``dv/mutants/equiv/m047_sweep.sv`` runs lm_sfu in Verilator with every
+FP32 x as an inverse square root, one a cycle, and counts the valid inputs
+of FMA 3 and FMA 6 whose y0 or y1 has a biased exponent of at most 1.
+Outside that branch it checks that the FMA takes the watched value with
+its exponent one lower, and it checks that the results leave in order
+with their own x in the tag, so no input can be skipped. ``make
+mutants-sweep JOBS=3`` runs the 2^32 values in three parts and fails
+unless every part ends on its summary line with exit 0. It is kept out of
+``make mutants-equiv`` because of its run time. A side-by-side run of
+lm_sfu and the mutated copy over both operations would be the more direct
+check, but it measured 4.7 us an input against 1.3 us for the sweep, or
+about 11 CPU hours for the 2^33 inputs. To check that the sweep can fail,
+we ran it on a copy whose inverse square root seed exponent was 69 lower.
+It found the branch taken on y0 and on y1 for 33,554,432 of the
+41,943,040 values of x from 0x77000000 to 0x797fffff.
+
+The sweep ran on 21 December 2026 on the RTL of commit ``815eaf7``.
+lm_sfu, lm_fp32_fma and lm_sfu_table have not changed since, and lm_pkg
+only in the array's constants and the diagonal beat. Each of the
+three parts compared all of its 1,431,655,765 or 1,431,655,766 results in
+order, FMA 3 and FMA 6 took ``halve()`` once for every x, and the flush
+branch was never taken on y0 or on y1. The run took 63 minutes on the
+shared machine. The outcome agrees with the argument that drew the row.
+y0 is the seed, whose biased exponent stays between 62 and 191, and y1
+approximates x^-1/2, which stays between 2^-64 and 2^64.
 
 m052 lets a negative pivot pass against a positive threshold, which
 happens only when rounding takes a pivot below zero. On the present RTL it
@@ -1766,11 +1797,17 @@ Coverage                       The array cells, the FMA cores and the Gram
                                only, because the top's build with their
                                counters does not finish. Robustness shards 1
                                to 7 are not counted.
-Top-level mutation rows        m047 survives every top-level test and is
-                               counted as equivalent by argument, without a
-                               proof. Of the top-level tests only those of
-                               the Top-level rows section are in the test
-                               list of ``make mutants-top``.
+Top-level mutation rows        Of the top-level tests only the 33 of the
+                               Top-level rows section are in the test list
+                               of ``make mutants-top``. The other 23, among
+                               them the interface tests, top_dlcol_faint,
+                               top_dlcol_ordinary and robustness shards 1
+                               to 7, were never run against the rows.
+Sweep of m047                  The sweep covers the inverse square root
+                               only. That the reciprocal never takes the
+                               result of ``halve()`` and that lm_sfu keeps no
+                               state but its pipeline was read from the RTL
+                               and is not checked by the sweep.
 Downlink column bits           The threshold of 7 bits of the built column
                                rests on the error of the accumulators
                                measured over the faint and retried copies of

@@ -2,13 +2,17 @@
 
 # The rows of the units enabled in CI against their own tests, then the equivalence proofs of the
 # rows that survive by design
-.PHONY: mutants mutants-equiv mutants-top
+.PHONY: mutants mutants-equiv mutants-sweep mutants-top
 mutants:
 	$(PYTHON) dv/scripts/mutants.py run --work $(BUILD)/mutants --jobs $(JOBS)
 	$(MAKE) --no-print-directory mutants-equiv
 
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv/prove.py --work $(BUILD)/equiv --jobs $(JOBS)
+
+# The exhaustive sweep of m047, a top-level row, kept out of mutants-equiv for its run time
+mutants-sweep:
+	$(PYTHON) dv/mutants/equiv/prove.py m047 --work $(BUILD)/equiv --jobs $(JOBS)
 
 # The rows against the top-level tests, run by hand. Each row rebuilds the harness from its copy at
 # a lower C++ optimization level, which halves the build and costs little run time.
@@ -24,10 +28,10 @@ mutants-files-%:
 	@echo '$($*_TOP);$(call test_files,$*)'
 
 # The top-level tests of a copy, in the order of the test list so the short ones come first, then the
-# structure tests, the script tests that run the harness and one robustness shard. Make stops starting
-# tests after the first failure.
+# structure tests, the script tests that run the harness, the column, diagonal and drop tests and one
+# robustness shard. Make stops starting tests after the first failure.
 MUTANT_TOP_TESTS ?= $(TOP_TESTS) $(STRUCTURE_TESTS) top_num_ul top_num_store top_num_dl top_dl_direction \
-  top_accuracy top_gain top_robust_shard0
+  top_accuracy top_gain top_column_stress top_dlcol_own_diag top_drop_abort top_robust_shard0
 .PHONY: mutants-top-tests mutants-top-run
 mutants-top-tests:
 	@echo '$(MUTANT_TOP_TESTS)'
