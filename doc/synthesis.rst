@@ -558,6 +558,22 @@ changed since ``6769dcb``. A layout of its netlist of ``7854321`` was
 stopped after 67 minutes in the timing repair after global routing, to
 leave the machine to the array, so its row stays that of ``6769dcb``.
 
+Three rows still hold layouts of earlier RTL. ``lm_wbuild`` and
+``lm_gram`` changed with the diagonal queue (``b5abb21``) and ``lm_chol``
+with the cancelled zero block, which now leaves only after its last input
+beat (``391fab6``). ``make pnr PNR_UNIT=lm_wbuild`` on the netlist of
+``b5abb21``, with the build and drain pins on the top edge, met setup
+after global routing (+157 ps at the slow corner, placement parasitics)
+with 28,264 hold buffers, and left 34,138 tracks of overflow on 20,046
+gcell edges for the detailed router, four times the overflow of its
+earlier layout. Its steps peaked at 12.6 GB in global placement, 15.2 GB
+at the clock tree and 15.8 GB in global routing, against 10.9 GB for the
+whole earlier layout. It was still in detailed routing when these
+figures were taken, after 65 minutes. The layout of ``lm_gram`` on
+``b5abb21`` was stopped at its clock tree step, and its check against the
+RTL after 7 minutes, each to keep the memory for ``lm_wbuild``, and
+``lm_chol`` was not laid out again.
+
 Eight units and the row meet both corners with no violation. One unit misses:
 
 * ``lm_wbuild`` misses hold at the fast corner by 69.0 ps on its outputs
