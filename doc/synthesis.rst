@@ -563,11 +563,11 @@ Three rows still hold layouts of earlier RTL. ``lm_wbuild`` and
 with the cancelled zero block, which now leaves only after its last input
 beat (``391fab6``). ``make pnr PNR_UNIT=lm_wbuild`` on the netlist of
 ``b5abb21``, with the build and drain pins on the top edge, met setup
-after global routing (+157 ps at the slow corner, placement parasitics)
-with 28,264 hold buffers, and left 34,138 tracks of overflow on 20,046
+after the repair that follows global routing (+157 ps in the repair's own
+timing) with 28,264 hold buffers, and left 34,138 tracks of overflow on 20,046
 gcell edges for the detailed router, four times the overflow of its
-earlier layout. Its steps peaked at 12.6 GB in global placement, 15.2 GB
-at the clock tree and 15.8 GB in global routing, against 10.9 GB for the
+earlier layout. Its steps peaked at 12.9 GB in global placement, 15.6 GB
+at the clock tree and 16.2 GB in global routing, against 10.9 GB for the
 whole earlier layout. It was still in detailed routing when these
 figures were taken, after 65 minutes. The layout of ``lm_gram`` on
 ``b5abb21`` was stopped at its clock tree step, and its check against the
