@@ -351,13 +351,16 @@ in the table of section Layout holds a netlist that is the same byte for
 byte as the one of ``6769dcb``, and its routed row was run after it
 finished.
 
-The rows of ``lm_wbuild`` and ``lm_top`` are still those of ``b5141ea``,
-although the RTL of both has changed since. The weight build (now with
-``lm_wbuild_energy``) was not checked again, because its check needed
-13.3 GB on the earlier RTL, and beside the running layouts the free
-memory varied between about 15 and 19 GB, which is not a safe 18 GB. The top was not checked again, because its
-check needs the abstracts of all its unit blocks laid out from the
-present RTL, and those layouts do not exist yet.
+The rows of ``lm_gram``, ``lm_chol``, ``lm_wbuild`` and ``lm_top`` are
+still those of ``b5141ea``, although the RTL of all four has changed
+since. The check of the weight build needed 13.3 GB on the earlier RTL
+and must follow its new layout, which held up to 16.2 GB and had not
+finished when these figures were taken. The check of ``lm_gram`` on
+``b5abb21`` was stopped after 7 minutes at 3.3 GB, when the free memory
+beside that layout fell to 2.1 GB, and ``lm_chol`` on ``391fab6`` was not
+run. The top was not checked again, because its check needs the
+abstracts of all its unit blocks laid out from the present RTL, and
+those layouts do not exist yet.
 
 ``lm_array_group``, changed in ``756230d``, has no row. Its flat check
 (503,036 cells) is a large run that must wait for the running layouts,
