@@ -354,8 +354,8 @@ finished.
 The rows of ``lm_gram``, ``lm_chol``, ``lm_wbuild`` and ``lm_top`` are
 still those of ``b5141ea``, although the RTL of all four has changed
 since. The check of the weight build needed 13.3 GB on the earlier RTL
-and must follow its new layout, which held up to 16.2 GB and had not
-finished when these figures were taken. The check of ``lm_gram`` on
+and must follow its new layout, which held up to about 19.8 GB and had
+not finished when these figures were taken. The check of ``lm_gram`` on
 ``b5abb21`` was stopped after 7 minutes at 3.3 GB, when the free memory
 beside that layout fell to 2.1 GB, and ``lm_chol`` on ``391fab6`` was not
 run. The top was not checked again, because its check needs the
@@ -572,7 +572,11 @@ gcell edges for the detailed router, four times the overflow of its
 earlier layout. Its steps peaked at 12.9 GB in global placement, 15.6 GB
 at the clock tree and 16.2 GB in global routing, against 10.9 GB for the
 whole earlier layout. It was still in detailed routing when these
-figures were taken, after 65 minutes. The layout of ``lm_gram`` on
+figures were taken, 70 minutes after the start, with 37,742 violations
+open in the router's fourth iteration and about 19.8 GB held. The
+earlier layout cleared its overflow in 17 minutes of detailed routing, so
+this one may not finish cleanly. The first thing to try is the bottom
+edge again for the build and drain pins, or a lower utilization. The layout of ``lm_gram`` on
 ``b5abb21`` was stopped at its clock tree step, and its check against the
 RTL after 7 minutes, each to keep the memory for ``lm_wbuild``, and
 ``lm_chol`` was not laid out again.
