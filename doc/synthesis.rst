@@ -351,13 +351,16 @@ in the table of section Layout holds a netlist that is the same byte for
 byte as the one of ``6769dcb``, and its routed row was run after it
 finished.
 
-The rows of ``lm_wbuild`` and ``lm_top`` are still those of ``b5141ea``,
-although the RTL of both has changed since. The weight build (now with
-``lm_wbuild_energy``) was not checked again, because its check needed
-13.3 GB on the earlier RTL, and beside the running layouts the free
-memory varied between about 15 and 19 GB, which is not a safe 18 GB. The top was not checked again, because its
-check needs the abstracts of all its unit blocks laid out from the
-present RTL, and those layouts do not exist yet.
+The rows of ``lm_gram``, ``lm_chol``, ``lm_wbuild`` and ``lm_top`` are
+still those of ``b5141ea``, although the RTL of all four has changed
+since. The check of the weight build needed 13.3 GB on the earlier RTL
+and must follow its new layout, which held up to about 19.8 GB and had
+not finished when these figures were taken. The check of ``lm_gram`` on
+``b5abb21`` was stopped after 7 minutes at 3.3 GB, when the free memory
+beside that layout fell to 2.1 GB, and ``lm_chol`` on ``391fab6`` was not
+run. The top was not checked again, because its check needs the
+abstracts of all its unit blocks laid out from the present RTL, and
+those layouts do not exist yet.
 
 ``lm_array_group``, changed in ``756230d``, has no row. Its flat check
 (503,036 cells) is a large run that must wait for the running layouts,
@@ -557,6 +560,26 @@ cells). ``lm_wstore`` was not laid out again, because its RTL has not
 changed since ``6769dcb``. A layout of its netlist of ``7854321`` was
 stopped after 67 minutes in the timing repair after global routing, to
 leave the machine to the array, so its row stays that of ``6769dcb``.
+
+Three rows still hold layouts of earlier RTL. ``lm_wbuild`` and
+``lm_gram`` changed with the diagonal queue (``b5abb21``) and ``lm_chol``
+with the cancelled zero block, which now leaves only after its last input
+beat (``391fab6``). ``make pnr PNR_UNIT=lm_wbuild`` on the netlist of
+``b5abb21``, with the build and drain pins on the top edge, met setup
+after the repair that follows global routing (+157 ps in the repair's own
+timing) with 28,264 hold buffers, and left 34,138 tracks of overflow on 20,046
+gcell edges for the detailed router, four times the overflow of its
+earlier layout. Its steps peaked at 12.9 GB in global placement, 15.6 GB
+at the clock tree and 16.2 GB in global routing, against 10.9 GB for the
+whole earlier layout. It was still in detailed routing when these
+figures were taken, 70 minutes after the start, with 37,742 violations
+open in the router's fourth iteration and about 19.8 GB held. The
+earlier layout cleared its overflow in 17 minutes of detailed routing, so
+this one may not finish cleanly. The first thing to try is the bottom
+edge again for the build and drain pins, or a lower utilization. The layout of ``lm_gram`` on
+``b5abb21`` was stopped at its clock tree step, and its check against the
+RTL after 7 minutes, each to keep the memory for ``lm_wbuild``, and
+``lm_chol`` was not laid out again.
 
 Eight units and the row meet both corners with no violation. One unit misses:
 
