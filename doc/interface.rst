@@ -146,7 +146,11 @@ record on to the next job of that input. This happens to a job whose
 descriptor was malformed or unreadable, and to a job that a watchdog
 timeout ends before its stream starts, also when it was aborted first.
 An aborted job whose stream does start takes the record like any other
-job, because an abort only zeroes its lanes. Reset clears both records.
+job, because an abort only zeroes its lanes. Cancelling a job's weight
+path, after an abort, a timeout or a short stream, touches neither record,
+and a change of direction between jobs moves or clears nothing, so a
+record waits for the next job of its own direction. Reset clears both
+records.
 
 For example, take uplink job 4 and downlink job 5, with job 4's antenna
 stream late. Five beats of ended job 3 that arrive on the layer input
