@@ -629,10 +629,11 @@ top_dlcol_ordinary     576 single-block downlink jobs, MMSE, RZF    downlink
 top_dlcol_own_diag     downlink 32x8 copies of layer 0 in a layer   downlink
                        that changes with every block, ZF copies     column tests
                        rescued by a retry and RZF copies that the   across aborts
-                       spread test excludes, among uplink jobs, two
-                       aborted downlink jobs and a short stream;
-                       fails unless 45 blocks would change their
-                       weak mask with the previous block's diagonal
+                       spread test excludes, among uplink jobs,
+                       two aborted downlink jobs and a short
+                       stream; fails unless 45 blocks would change
+                       their weak mask with the previous block's
+                       diagonal
 top_accuracy           384 uplink MMSE blocks at 64x16, loaded      accuracy
                        condition numbers 10^3 and 10^5, against a
                        float64 MMSE
@@ -1827,8 +1828,12 @@ Column weights in lm_wbuild    The spread test takes ``N_j`` from ``lm_gram``
                                block-last marker. A diagonal that reached the
                                wrong block in step would be found only by its
                                values, in ``wbuild_random`` and the top-level
-                               downlink tests. ``lm_wbuild`` has not been
-                               synthesized with the queue.
+                               downlink tests. A cancelled block leaves
+                               ``lm_chol`` only after its last matrix beat,
+                               so every block reaches ``lm_wbuild`` after
+                               its diagonal (decomposition chapter), which
+                               ``a_diag_ahead_of_block`` in ``lm_top``
+                               checks in simulation.
 Uplink gains in the array      Loads carry their layer gains down the array
                                column, and the output stage copies the
                                staged gains into the new weight set when the
@@ -1852,26 +1857,29 @@ Uplink gains in the array      Loads carry their layer gains down the array
                                their swap by 5 cycles or more, so such a
                                fault passes there (see the planted faults
                                under Unit tests).
-Layout                         ``lm_seq``, ``lm_dma``, ``lm_regs_jobq``,
-                               ``lm_ingress``, ``lm_egress``, ``lm_gram``,
-                               ``lm_chol``, ``lm_wstore`` and
-                               ``lm_array_group`` meet both corners with no
-                               routing violation, laid out with the port
-                               clock of each corner (synthesis chapter,
-                               section Layout). ``lm_seq`` was laid out
-                               before its last change. ``lm_wbuild`` was not
-                               laid out after the downlink column tests.
-                               ``lm_array`` with its
-                               four group blocks stopped in global routing in
-                               two attempts (4.0 million tracks of overflow
-                               at best), so the whole top was not laid out on
-                               this RTL.
-Whole-top synthesis            The estimate of ``make synth SYNTH_TOP=lm_top``
-                               on the present RTL misses the clock by 23 ps on
-                               the accumulator loop of one array cell. The row
-                               meets the clock by 3 ps in its own synthesis
-                               and by 139.9 ps after its layout, which is how
-                               the top is built.
+Layout                         On this RTL ``lm_seq``, ``lm_dma``,
+                               ``lm_regs_jobq``, ``lm_ingress`` and
+                               ``lm_egress`` meet both corners with no
+                               routing violation (synthesis chapter, section
+                               Layout). ``lm_wstore`` has not changed since
+                               its last layout, which met both corners.
+                               ``lm_gram`` (the diagonal output) and
+                               ``lm_chol`` (the late release of zero blocks)
+                               changed in this version and were not laid out
+                               again. ``lm_wbuild``, with its build and
+                               drain pins turned towards the column, had
+                               not finished detailed routing when the
+                               figures were taken. The first layout of
+                               ``lm_array_group`` for the column stopped in
+                               global routing with 345,623 tracks of
+                               overflow, and its second attempt was not run,
+                               so ``lm_array`` and the whole top were not
+                               laid out on this RTL.
+Whole-top synthesis            ``make synth SYNTH_TOP=lm_top`` was not run
+                               on this RTL. On the RTL before the array
+                               column its estimate missed the clock by 23 ps
+                               on the accumulator loop of one array cell,
+                               which met the clock in the row's own layout.
 Result bundle                  The results from ``lm_array`` to ``lm_egress``
                                are 3,102 bits wide (32 lanes of accumulators,
                                exponents and gains), a little over the 3,000
@@ -1899,7 +1907,22 @@ Logic between blocks           ``lm_top`` holds register stages on the job
                                chapter gives (section Bundles between units).
                                top_watchdog bounds the timeout from below
                                only, and top_watchdog_cycle and
-                               top_watchdog_late check its exact cycle.
+                               top_watchdog_late check its exact cycle. In
+                               the top's floorplan around the array column
+                               (``syn/top_place.tcl``) several bundles run
+                               1.1 mm to 2.6 mm between their blocks: the
+                               views, events and activity of ``lm_ingress``,
+                               ``lm_egress`` and ``lm_wbuild`` to
+                               ``lm_regs_jobq``, the beat tags, level and
+                               issues between ``lm_ingress`` and ``lm_seq``,
+                               the build request, grant, slot release and
+                               block done between ``lm_wbuild`` and
+                               ``lm_seq``, the egress credit, the inverse,
+                               the H store read and data and the record
+                               writes. The stages in ``lm_top`` were sized
+                               for at most 1.9 mm and several of these have
+                               none, so the stages or the floorplan must
+                               change before the top is laid out.
 Sequencer credit return        The interface and Microarchitecture chapters do
                                not say how soon a returned egress credit lets
                                a waiting head issue. The seq tests allow 3
@@ -1918,14 +1941,14 @@ Probe read latency             The probe's own tests run at both ``HRD_LAT``
                                first block and passed wbprobe_random, and a
                                copy one cycle later than its ``READ_LAT``
                                failed both.
-Gate-level run of the top      One small uplink and one small downlink job
-                               are replayed from X on the top's netlist with
-                               its units and rows as blocks, joined with each
-                               block's own netlist (``make gatesim-top``). Both
-                               pass with the synthesized and with the routed
-                               block netlists. The routed top, timing and the
-                               other top-level tests were not run at gate
-                               level.
+Gate-level run of the top      ``make gatesim-top`` joins the top's netlist
+                               with blocks to each block's own netlist, so it
+                               needs every unit and the array synthesized as
+                               blocks, and it was not run on this RTL. On an
+                               earlier RTL one small uplink and one small
+                               downlink job passed from X with the
+                               synthesized and with the routed block
+                               netlists.
 Interface rules at the top     The last row of the table of two requests in
                                one cycle, a status event for a job whose
                                completion record is issued in that cycle or
