@@ -571,11 +571,14 @@ timing) with 28,264 hold buffers, and left 34,138 tracks of overflow on 20,046
 gcell edges for the detailed router, four times the overflow of its
 earlier layout. Its steps peaked at 12.9 GB in global placement, 15.6 GB
 at the clock tree and 16.2 GB in global routing, against 10.9 GB for the
-whole earlier layout. It was still in detailed routing when these
-figures were taken, 70 minutes after the start, with 37,742 violations
-open in the router's fourth iteration and about 19.8 GB held. The
-earlier layout cleared its overflow in 17 minutes of detailed routing, so
-this one may not finish cleanly. The first thing to try is the bottom
+whole earlier layout. Its detailed routing did not finish. The run
+ended 70 minutes after the start, with 37,742 violations open in the
+router's fourth iteration and about 19.8 GB held, when the process that
+ran it was stopped. Detailed routing was then started again from the
+result of global routing and stopped by us after 17 minutes, for lack of
+time, with 37,268 violations before the router's fifth iteration at
+20 GB. The earlier layout cleared its overflow in 17 minutes of detailed
+routing, so this one is not converging at that pace. The first thing to try is the bottom
 edge again for the build and drain pins, or a lower utilization. The layout of ``lm_gram`` on
 ``b5abb21`` was stopped at its clock tree step, and its check against the
 RTL after 7 minutes, each to keep the memory for ``lm_wbuild``, and
