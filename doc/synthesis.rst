@@ -575,7 +575,7 @@ whole earlier layout. Its detailed routing did not finish. The run
 ended 70 minutes after the start, with 37,742 violations open in the
 router's fourth iteration and about 19.8 GB held, when the process that
 ran it was stopped. Detailed routing was then started again from the
-result of global routing and stopped by us after 17 minutes, for lack of
+result of global routing and stopped after 17 minutes, for lack of
 time, with 37,268 violations before the router's fifth iteration at
 20 GB. The earlier layout cleared its overflow in 17 minutes of detailed
 routing, so this one is not converging at that pace. The first thing to try is the bottom
