@@ -319,11 +319,11 @@ lm_ingress     netlist vs RTL    67a414f proved        11 s     0.4 GB
 lm_ingress     routed vs netlist 67a414f proved        4 s      0.1 GB
 lm_egress      netlist vs RTL    ad1202a proved        117 s    1.7 GB
 lm_egress      routed vs netlist ad1202a proved        13 s     0.3 GB
-lm_gram        netlist vs RTL    b5141ea proved        366 s    4.2 GB
-lm_gram        routed vs netlist b5141ea proved        19 s     0.9 GB
-lm_chol        netlist vs RTL    b5141ea proved        405 s    6.2 GB
-lm_chol        routed vs netlist b5141ea proved        37 s     1.4 GB
-lm_wbuild      netlist vs RTL    b5141ea proved        948 s    13.3 GB
+lm_gram        netlist vs RTL    bd32f53 proved        103 s    4.5 GB
+lm_gram        routed vs netlist bd32f53 proved        10 s     0.7 GB
+lm_chol        netlist vs RTL    bd32f53 proved        150 s    6.7 GB
+lm_chol        routed vs netlist bd32f53 proved        16 s     0.8 GB
+lm_wbuild      netlist vs RTL    bd32f53 proved        506 s    15.6 GB
 lm_wbuild      routed vs netlist b5141ea proved        51 s     2.6 GB
 lm_wstore      netlist vs RTL    6769dcb proved        21 s     1.2 GB
 lm_wstore      routed vs netlist 6769dcb proved        4 s      0.4 GB
@@ -334,10 +334,15 @@ lm_array       netlist vs RTL    756230d proved        10 s     0.4 GB
 lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
-The rows of ``7854321``, ``ad1202a`` and ``67a414f`` were run on a netlist
-synthesized from that commit and on the layout made from that netlist
-(section Layout). The
-machine then ran at a load of 12 to 28 on its 8 cores, with simulations
+The rows of ``7854321``, ``ad1202a``, ``67a414f`` and ``bd32f53`` were run
+on a netlist synthesized from that commit and on the layout made from that
+netlist (section Layout). The rows of ``bd32f53`` ran with the default
+thread count, without ``nice``, beside the two layouts of that commit and
+little else, and the netlist of ``lm_wbuild`` in its row is that of
+``b5abb21``, whose RTL of that unit is the same. Its routed netlist was
+not checked, because its layout on this RTL did not finish. For the other
+three the machine ran at a load of 12 to 28 on
+its 8 cores, with simulations
 and other layouts beside the checks, which accounts for most of the
 longer times against the earlier rows. The check against the RTL of
 ``lm_regs_jobq`` read the RTL of ``dcc1db4``, which differs from
@@ -516,8 +521,8 @@ lm_dma         +677.1   +29.6   +1491.7  +19.5   +1479 / +1674 +72 / +44
 lm_regs_jobq   +634.1   +16.5   +1281.6  +8.2    +975 / +1411  +187 / +95
 lm_ingress     +1197.3  +32.8   +1540.0  +5.0    +1291 / +1602 +100 / +54
 lm_egress      +217.3   +12.2   +1173.6  +4.0    +1102 / +1503 +95 / +47
-lm_gram        +346.2   +36.3   +1301.2  +7.3    +1239 / +1577 +60 / +31
-lm_chol        +217.0   +36.8   +1328.3  +7.9    +800 / +1338  +154 / +86
+lm_gram        +357.6   +37.9   +1210.8  +6.9    +1077 / +1472 +293 / +148
+lm_chol        +281.3   +43.2   +1278.1  +12.9   +738 / +1278  +82 / +55
 lm_wbuild      +107.8   +15.0   +845.0   -69.0   +292 / +879   +106 / +140
 lm_wstore      +148.0   +48.6   +907.1   +7.6    +370 / +1104  +396 / +218
 lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
@@ -531,8 +536,8 @@ lm_dma         15,747    0      2,124      36 %        0          6 min    0.6 G
 lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.4 GB      7854321
 lm_ingress     22,637    18     8,137      33 %        0          3 min    0.9 GB      67a414f
 lm_egress      129,877   17     20,789     33 %        0          21 min   3.0 GB      ad1202a
-lm_gram        220,120   40     61,824     42 %        0          27 min   5.5 GB      b5141ea
-lm_chol        438,783   48     70,659     43 %        0          18 min   8.7 GB      b5141ea
+lm_gram        220,863   40     61,766     42 %        0          9 min    5.6 GB      bd32f53
+lm_chol        441,061   48     70,813     43 %        0          13 min   8.7 GB      bd32f53
 lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB     b5141ea
 lm_wstore      133,081   216    622,907    41 %        0          38 min   8.7 GB      6769dcb
 lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB      c44adb9
@@ -561,10 +566,14 @@ changed since ``6769dcb``. A layout of its netlist of ``7854321`` was
 stopped after 67 minutes in the timing repair after global routing, to
 leave the machine to the array, so its row stays that of ``6769dcb``.
 
-Three rows still hold layouts of earlier RTL. ``lm_wbuild`` and
-``lm_gram`` changed with the diagonal queue (``b5abb21``) and ``lm_chol``
-with the cancelled zero block, which now leaves only after its last input
-beat (``391fab6``). ``make pnr PNR_UNIT=lm_wbuild`` on the netlist of
+``lm_gram`` (the diagonal output) and ``lm_chol`` (the cancelled zero
+block, which now leaves only after its last input beat) were laid out
+again on ``bd32f53``, whose RTL is that of this version, with four
+threads on a machine that the two layouts shared with little else. Both
+meet both corners with no violation, and ``lm_gram`` clears in its layout
+the 18 ps by which its synthesis estimate misses. One row still holds a
+layout of earlier RTL. ``lm_wbuild`` changed with the diagonal queue
+(``b5abb21``). ``make pnr PNR_UNIT=lm_wbuild`` on the netlist of
 ``b5abb21``, with the build and drain pins on the top edge, met setup
 after the repair that follows global routing (+157 ps in the repair's own
 timing) with 28,264 hold buffers, and left 34,138 tracks of overflow on 20,046
@@ -579,12 +588,10 @@ result of global routing and stopped after 17 minutes, for lack of
 time, with 37,268 violations before the router's fifth iteration at
 20 GB. The earlier layout cleared its overflow in 17 minutes of detailed
 routing, so this one is not converging at that pace. The first thing to try is the bottom
-edge again for the build and drain pins, or a lower utilization. The layout of ``lm_gram`` on
-``b5abb21`` was stopped at its clock tree step, and its check against the
-RTL after 7 minutes, each to keep the memory for ``lm_wbuild``, and
-``lm_chol`` was not laid out again.
+edge again for the build and drain pins, or a lower utilization.
 
-Eight units and the row meet both corners with no violation. One unit misses:
+Eight units and the row meet both corners with no violation in the rows
+above. One unit misses, in its layout of earlier RTL:
 
 * ``lm_wbuild`` misses hold at the fast corner by 69.0 ps on its outputs
   ``o_wr_data`` to the store, the mismatch of corners described below.

@@ -1858,18 +1858,17 @@ Uplink gains in the array      Loads carry their layer gains down the array
                                fault passes there (see the planted faults
                                under Unit tests).
 Layout                         On this RTL ``lm_seq``, ``lm_dma``,
-                               ``lm_regs_jobq``, ``lm_ingress`` and
-                               ``lm_egress`` meet both corners with no
-                               routing violation (synthesis chapter, section
-                               Layout). ``lm_wstore`` has not changed since
-                               its last layout, which met both corners.
-                               ``lm_gram`` (the diagonal output) and
-                               ``lm_chol`` (the late release of zero blocks)
-                               changed in this version and were not laid out
-                               again. ``lm_wbuild``, with its build and
-                               drain pins turned towards the column, had
-                               not finished detailed routing when the
-                               figures were taken. The first layout of
+                               ``lm_regs_jobq``, ``lm_ingress``,
+                               ``lm_egress``, ``lm_gram`` and ``lm_chol``
+                               meet both corners with no routing violation
+                               (synthesis chapter, section Layout).
+                               ``lm_wstore`` has not changed since its last
+                               layout, which met both corners.
+                               ``lm_wbuild``, with its build and drain pins
+                               turned towards the column, did not finish
+                               detailed routing (37,268 violations after
+                               four iterations when it was stopped). The
+                               first layout of
                                ``lm_array_group`` for the column stopped in
                                global routing with 345,623 tracks of
                                overflow, and its second attempt was not run,
