@@ -11,13 +11,11 @@
 
 #include "lm_regs.h"
 #include "tests.h"
+#include "tests_verify.h"
 
 namespace {
 
 constexpr uint64_t kHangCycles = 150000;
-
-// Swap to swap of a visit bound by its load, 37 + S with S = 4
-constexpr int kLoadBoundVisit = 41;
 
 // Uplink line rate in cycles per RE
 constexpr double kLineRatePeriod = 3.8;
@@ -53,19 +51,6 @@ void tick_until(Env &env, const std::string &what, const std::function<bool()> &
   while (!done()) {
     if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
     env.bench.tick();
-  }
-}
-
-void wait_time_blocks(Env &env, const Job &job, uint32_t count) {
-  uint64_t deadline = env.bench.cycle() + kHangCycles;
-  for (;;) {
-    uint32_t progress = env.driver.read(LM_REG_PROGRESS);
-    if ((progress & LM_PROGRESS_VALID) && LM_PROGRESS_JOB(progress) == static_cast<uint32_t>(job.job_number()) &&
-        LM_PROGRESS_TBS(progress) >= count)
-      return;
-    if (env.bench.cycle() > deadline)
-      env.bench.fail(std::to_string(count) + " time blocks of job " + std::to_string(job.ring_index) +
-                     " not ready, PROGRESS " + hex(progress, 8));
   }
 }
 
@@ -127,16 +112,8 @@ void line_rate_phase(Env &env) {
 
 // Visits bound by their loads, in both directions
 
-struct VisitResult {
+struct VisitResult : VisitTiming {
   std::string name;
-  int visits = 0;
-  int shortest = INT32_MAX;
-  int longest = 0;
-  int crossings = 0;
-  int wrong_visits = 0;
-  int wrong_gaps = 0;
-  int not_waiting = 0;
-  std::string first_wrong;
 };
 
 VisitResult run_visits(Env &env, const JobConfig &config, std::vector<uint64_t> &accepted) {
@@ -173,44 +150,8 @@ VisitResult run_visits(Env &env, const JobConfig &config, std::vector<uint64_t> 
   uint64_t latency = UINT64_MAX;
   for (size_t r = 0; r < res; ++r) latency = std::min(latency, leave[r] - arrive[r]);
 
-  // Block f of a symbol holds subcarriers f nb up to the band edge
-  std::vector<size_t> starts;
-  for (int symbol = 0; symbol < config.nsym; ++symbol)
-    for (int sc = 0; sc < config.nsc; sc += config.nb) starts.push_back(static_cast<size_t>(symbol * config.nsc + sc));
-  starts.push_back(res);
-  result.visits = static_cast<int>(starts.size()) - 1;
-  uint64_t per_re = static_cast<uint64_t>(array_beats(config));
-  for (size_t v = 0; v + 1 < starts.size(); ++v) {
-    size_t first = starts[v];
-    size_t next = starts[v + 1];
-    for (size_t r = first + 1; r < next; ++r) {
-      if (leave[r] - leave[r - 1] == per_re) continue;
-      ++result.wrong_gaps;
-      if (result.first_wrong.empty())
-        result.first_wrong = "RE " + std::to_string(r) + " left " + std::to_string(leave[r] - leave[r - 1]) +
-                             " cycles after RE " + std::to_string(r - 1) + " of its visit, expected " +
-                             std::to_string(per_re);
-    }
-    if (next == res) continue;
-
-    // Timed only when the next visit's first RE waited for its weights
-    if (leave[next] - arrive[next] <= latency) {
-      ++result.not_waiting;
-      continue;
-    }
-    if (first / static_cast<size_t>(config.nsc * config.nt) != next / static_cast<size_t>(config.nsc * config.nt))
-      ++result.crossings;
-    int length = static_cast<int>(leave[next] - leave[first]);
-    result.shortest = std::min(result.shortest, length);
-    result.longest = std::max(result.longest, length);
-    if (length != kLoadBoundVisit) {
-      ++result.wrong_visits;
-      if (result.first_wrong.empty())
-        result.first_wrong = "visit " + std::to_string(v) + " (REs " + std::to_string(first) + " to " +
-                             std::to_string(next - 1) + ") took " + std::to_string(length) + " cycles, expected " +
-                             std::to_string(kLoadBoundVisit);
-    }
-  }
+  static_cast<VisitTiming &>(result) =
+      time_visits(config, arrive, leave, static_cast<uint64_t>(array_beats(config)), latency);
   std::printf("visits %s: %d visits of %d to %d cycles (expected %d), %d to the next bank, %d wrong, %d wrong gaps, "
               "%d not timed, latency %llu\n",
               result.name.c_str(), result.visits, result.shortest, result.longest, kLoadBoundVisit, result.crossings,

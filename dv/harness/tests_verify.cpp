@@ -14,28 +14,11 @@ namespace {
 
 constexpr uint64_t kHangCycles = 150000;
 
-void wait_time_blocks(Env &env, const Job &job, uint32_t count) {
-  uint64_t deadline = env.bench.cycle() + kHangCycles;
-  for (;;) {
-    uint32_t progress = env.driver.read(LM_REG_PROGRESS);
-    if ((progress & LM_PROGRESS_VALID) && LM_PROGRESS_JOB(progress) == static_cast<uint32_t>(job.job_number()) &&
-        LM_PROGRESS_TBS(progress) >= count)
-      return;
-    if (env.bench.cycle() > deadline)
-      env.bench.fail(std::to_string(count) + " time blocks of job " + std::to_string(job.ring_index) +
-                     " not ready, PROGRESS " + hex(progress, 8));
-  }
-}
-
 // Narrow frequency blocks with the input backed up
 
 constexpr int kNarrowSubcarriers = 48;
 constexpr int kNarrowSymbols = 4;
 constexpr int kNarrowTimeBlock = 2;
-
-// A visit bound by its load runs from its swap decision to the next one, 41
-// cycles (microarchitecture chapter, Loads and swaps and Array budget)
-constexpr int kLoadBoundVisit = 41;
 
 struct NarrowShape {
   int m;
@@ -43,17 +26,9 @@ struct NarrowShape {
   int nb;
 };
 
-struct NarrowResult {
+struct NarrowResult : VisitTiming {
   NarrowShape shape;
   int per_re = 1;
-  int visits = 0;
-  int shortest = 0;
-  int longest = 0;
-  int crossings = 0;
-  int wrong_visits = 0;
-  int wrong_gaps = 0;
-  int not_waiting = 0;
-  std::string first_wrong;
   uint64_t latency = 0;
   uint64_t first_latency = 0;
   uint64_t input_stalls = 0;
@@ -101,43 +76,8 @@ NarrowResult run_narrow(Env &env, const NarrowShape &narrow, std::vector<uint64_
   for (size_t r = 0; r < res; ++r) result.latency = std::min(result.latency, leave[r] - arrive[r]);
   result.first_latency = leave[0] - arrive[0];
 
-  // Visits in stream order: block f of a symbol holds subcarriers f nb up to the band edge
-  std::vector<size_t> starts;
-  for (int symbol = 0; symbol < config.nsym; ++symbol)
-    for (int sc = 0; sc < config.nsc; sc += config.nb) starts.push_back(static_cast<size_t>(symbol * config.nsc + sc));
-  starts.push_back(res);
-  result.visits = static_cast<int>(starts.size()) - 1;
-  result.shortest = INT32_MAX;
-  for (size_t v = 0; v + 1 < starts.size(); ++v) {
-    size_t first = starts[v];
-    size_t next = starts[v + 1];
-
-    // Inside a visit the filter takes one beat per cycle
-    for (size_t r = first + 1; r < next; ++r) {
-      if (leave[r] - leave[r - 1] == static_cast<uint64_t>(result.per_re)) continue;
-      ++result.wrong_gaps;
-      if (result.first_wrong.empty())
-        result.first_wrong = "RE " + std::to_string(r) + " left " + std::to_string(leave[r] - leave[r - 1]) +
-                             " cycles after RE " + std::to_string(r - 1) + " of its visit, expected " +
-                             std::to_string(result.per_re);
-    }
-    if (next == res) continue;
-
-    // The visit is timed by the next one's first RE, which must have waited for its weights
-    if (leave[next] - arrive[next] <= result.latency) ++result.not_waiting;
-    if (first / static_cast<size_t>(config.nsc * config.nt) != next / static_cast<size_t>(config.nsc * config.nt))
-      ++result.crossings;
-    int length = static_cast<int>(leave[next] - leave[first]);
-    result.shortest = std::min(result.shortest, length);
-    result.longest = std::max(result.longest, length);
-    if (length != kLoadBoundVisit) {
-      ++result.wrong_visits;
-      if (result.first_wrong.empty())
-        result.first_wrong = "visit " + std::to_string(v) + " (REs " + std::to_string(first) + " to " +
-                             std::to_string(next - 1) + ") took " + std::to_string(length) + " cycles, expected " +
-                             std::to_string(kLoadBoundVisit);
-    }
-  }
+  static_cast<VisitTiming &>(result) =
+      time_visits(config, arrive, leave, static_cast<uint64_t>(result.per_re), result.latency);
   std::printf("narrow M %d K %d nb %d: %d visits of %d to %d cycles (expected %d), %d to the next bank, %d wrong, "
               "%d wrong gaps inside a visit, %llu input stall cycles, latency %llu, first RE %llu\n",
               narrow.m, narrow.k, narrow.nb, result.visits, result.shortest, result.longest, kLoadBoundVisit,
@@ -148,6 +88,63 @@ NarrowResult run_narrow(Env &env, const NarrowShape &narrow, std::vector<uint64_
 }
 
 }  // namespace
+
+void wait_time_blocks(Env &env, const Job &job, uint32_t count) {
+  uint64_t deadline = env.bench.cycle() + kHangCycles;
+  for (;;) {
+    uint32_t progress = env.driver.read(LM_REG_PROGRESS);
+    if ((progress & LM_PROGRESS_VALID) && LM_PROGRESS_JOB(progress) == static_cast<uint32_t>(job.job_number()) &&
+        LM_PROGRESS_TBS(progress) >= count)
+      return;
+    if (env.bench.cycle() > deadline)
+      env.bench.fail(std::to_string(count) + " time blocks of job " + std::to_string(job.ring_index) +
+                     " not ready, PROGRESS " + hex(progress, 8));
+  }
+}
+
+VisitTiming time_visits(const JobConfig &config, const std::vector<uint64_t> &arrive,
+                        const std::vector<uint64_t> &leave, uint64_t per_re, uint64_t latency) {
+  VisitTiming timing;
+  size_t res = leave.size();
+  std::vector<size_t> starts;
+  for (int symbol = 0; symbol < config.nsym; ++symbol)
+    for (int sc = 0; sc < config.nsc; sc += config.nb) starts.push_back(static_cast<size_t>(symbol * config.nsc + sc));
+  starts.push_back(res);
+  timing.visits = static_cast<int>(starts.size()) - 1;
+  for (size_t v = 0; v + 1 < starts.size(); ++v) {
+    size_t first = starts[v];
+    size_t next = starts[v + 1];
+
+    // Inside a visit the filter takes one beat per cycle
+    for (size_t r = first + 1; r < next; ++r) {
+      if (leave[r] - leave[r - 1] == per_re) continue;
+      ++timing.wrong_gaps;
+      if (timing.first_wrong.empty())
+        timing.first_wrong = "RE " + std::to_string(r) + " left " + std::to_string(leave[r] - leave[r - 1]) +
+                             " cycles after RE " + std::to_string(r - 1) + " of its visit, expected " +
+                             std::to_string(per_re);
+    }
+    if (next == res) continue;
+
+    if (leave[next] - arrive[next] <= latency) {
+      ++timing.not_waiting;
+      continue;
+    }
+    if (first / static_cast<size_t>(config.nsc * config.nt) != next / static_cast<size_t>(config.nsc * config.nt))
+      ++timing.crossings;
+    int length = static_cast<int>(leave[next] - leave[first]);
+    timing.shortest = std::min(timing.shortest, length);
+    timing.longest = std::max(timing.longest, length);
+    if (length != kLoadBoundVisit) {
+      ++timing.wrong_visits;
+      if (timing.first_wrong.empty())
+        timing.first_wrong = "visit " + std::to_string(v) + " (REs " + std::to_string(first) + " to " +
+                             std::to_string(next - 1) + ") took " + std::to_string(length) + " cycles, expected " +
+                             std::to_string(kLoadBoundVisit);
+    }
+  }
+  return timing;
+}
 
 // Uplink jobs of two time blocks with 1 to 16 subcarriers per frequency
 // block, offered back to back once both banks are full. Every visit filters
