@@ -187,6 +187,21 @@ StreamOptions stream_options(const JobConfig &config) {
   return options;
 }
 
+void expect_status(Env &env, const lm::Expected &want, const Job &job, int code, uint32_t flags,
+                   uint32_t forbidden) {
+  for (const lm::Completion &completion : want.completions) {
+    if (completion.job_index != static_cast<uint32_t>(job.ring_index)) continue;
+    uint32_t word = completion.bytes[0] | (completion.bytes[1] << 8) | (completion.bytes[2] << 16) |
+                    (static_cast<uint32_t>(completion.bytes[3]) << 24);
+    if (static_cast<int>((word >> 8) & 0xf) != code || ((word >> 16) & flags) != flags || ((word >> 16) & forbidden))
+      env.bench.fail("cover: job " + std::to_string(job.ring_index) + " (" + job.label + ") has code " +
+                     std::to_string((word >> 8) & 0xf) + " flags " + flag_text(word >> 16) + ", built for code " +
+                     std::to_string(code) + " flags " + flag_text(flags));
+    return;
+  }
+  env.bench.fail("cover: no completion expected for job " + std::to_string(job.ring_index));
+}
+
 namespace {
 
 void busy_traffic(Env &env, double sink_ready) {
@@ -225,21 +240,6 @@ void run_batch(Env &env, const std::vector<Job *> &batch, double idle) {
 
 // The reference must give the job the status it was built for, so that a
 // change of the stimulus cannot lose the case unnoticed
-void expect_status(Env &env, const lm::Expected &want, const Job &job, int code, uint32_t flags,
-                   uint32_t forbidden = 0) {
-  for (const lm::Completion &completion : want.completions) {
-    if (completion.job_index != static_cast<uint32_t>(job.ring_index)) continue;
-    uint32_t word = completion.bytes[0] | (completion.bytes[1] << 8) | (completion.bytes[2] << 16) |
-                    (static_cast<uint32_t>(completion.bytes[3]) << 24);
-    if (static_cast<int>((word >> 8) & 0xf) != code || ((word >> 16) & flags) != flags || ((word >> 16) & forbidden))
-      env.bench.fail("cover: job " + std::to_string(job.ring_index) + " (" + job.label + ") has code " +
-                     std::to_string((word >> 8) & 0xf) + " flags " + flag_text(word >> 16) + ", built for code " +
-                     std::to_string(code) + " flags " + flag_text(flags));
-    return;
-  }
-  env.bench.fail("cover: no completion expected for job " + std::to_string(job.ring_index));
-}
-
 void print_statuses(Env &env) {
   for (const Completion &completion : env.driver.completions) {
     uint32_t word = completion.words[0];

@@ -31,6 +31,11 @@ struct CancelledOutputs {
 
 CancelledOutputs check_cancelled(Env &env, const Job &job, bool may_stop_early);
 
+// The reference must give the job the status it was built for, with every flag of flags and none
+// of forbidden, so a changed stimulus cannot lose its case
+void expect_status(Env &env, const lm::Expected &want, const Job &job, int code, uint32_t flags,
+                   uint32_t forbidden = 0);
+
 // Runs the jobs of a file that a check script wrote
 void test_jobs_from_file(Env &env);
 

@@ -237,21 +237,6 @@ void abort_job(Env &env, const Job &job, const char *when) {
   env.outcomes[static_cast<uint32_t>(job.ring_index)] = lm::kStatusAborted;
 }
 
-// The reference must give the job the status it was built for, so a changed stimulus cannot lose the case
-void check_status(Env &env, const lm::Expected &want, const Job &job, int code, uint32_t flags, uint32_t forbidden) {
-  for (const lm::Completion &completion : want.completions) {
-    if (completion.job_index != static_cast<uint32_t>(job.ring_index)) continue;
-    uint32_t word;
-    std::memcpy(&word, completion.bytes.data(), 4);
-    if (static_cast<int>((word >> 8) & 0xf) != code || ((word >> 16) & flags) != flags || ((word >> 16) & forbidden))
-      env.bench.fail("cover: job " + std::to_string(job.ring_index) + " (" + job.label + ") has code " +
-                     std::to_string((word >> 8) & 0xf) + " flags " + flag_text(word >> 16) + ", built for code " +
-                     std::to_string(code) + " flags " + flag_text(flags));
-    return;
-  }
-  env.bench.fail("cover: no completion expected for job " + std::to_string(job.ring_index));
-}
-
 void next_epoch(Env &env) {
   env.next_batch();
   env.driver.write(LM_REG_COUNTER_CLEAR, 1);
@@ -277,10 +262,10 @@ void test_dlcol_own_diag(Env &env) {
   submit(env, {&up, &rescued, &narrow_up, &spread, &rescued_after, &spread_after});
   env.finish(kWaitLimit);
   lm::Expected want = env.check_all();
-  check_status(env, want, up, lm::kStatusOk, 0, kLive);
-  check_status(env, want, rescued, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
-  check_status(env, want, spread, lm::kStatusOk, LM_FLAG_WEAK, kLive);
-  check_status(env, want, rescued_after, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
+  expect_status(env, want, up, lm::kStatusOk, 0, kLive);
+  expect_status(env, want, rescued, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
+  expect_status(env, want, spread, lm::kStatusOk, LM_FLAG_WEAK, kLive);
+  expect_status(env, want, rescued_after, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
   sensitivity.add(rescued, nullptr);
   sensitivity.add(spread, nullptr);
   sensitivity.add(rescued_after, &spread);
@@ -308,9 +293,9 @@ void test_dlcol_own_diag(Env &env) {
   env.source.pause_after(UINT64_MAX);
   env.finish(kWaitLimit);
   want = env.check_all();
-  check_status(env, want, cut, lm::kStatusAborted, 0, 0);
-  check_status(env, want, behind, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
-  check_status(env, want, spread_behind, lm::kStatusOk, LM_FLAG_WEAK, kLive);
+  expect_status(env, want, cut, lm::kStatusAborted, 0, 0);
+  expect_status(env, want, behind, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
+  expect_status(env, want, spread_behind, lm::kStatusOk, LM_FLAG_WEAK, kLive);
   CancelledOutputs cut_outputs = check_cancelled(env, cut, false);
   if (!cut_outputs.normal || !cut_outputs.cancelled)
     env.bench.fail("cover: the aborted job gave no computed beat before the abort or no aborted beat after it");
@@ -332,9 +317,9 @@ void test_dlcol_own_diag(Env &env) {
   abort_job(env, early, "before its first time block is built");
   env.finish(kWaitLimit);
   want = env.check_all();
-  check_status(env, want, early, lm::kStatusAborted, 0, 0);
-  check_status(env, want, after_early, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
-  check_status(env, want, spread_early, lm::kStatusOk, LM_FLAG_WEAK, kLive);
+  expect_status(env, want, early, lm::kStatusAborted, 0, 0);
+  expect_status(env, want, after_early, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
+  expect_status(env, want, spread_early, lm::kStatusOk, LM_FLAG_WEAK, kLive);
   check_cancelled(env, early, true);
   sensitivity.add(after_early, nullptr);
   sensitivity.add(spread_early, &after_early);
@@ -358,9 +343,9 @@ void test_dlcol_own_diag(Env &env) {
   submit(env, {&after_short, &spread_short});
   env.finish(kWaitLimit);
   want = env.check_all();
-  check_status(env, want, cut_short, lm::kStatusOk, LM_FLAG_SHORT | LM_FLAG_RETRIED, LM_FLAG_MISSING | LM_FLAG_WEAK);
-  check_status(env, want, after_short, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
-  check_status(env, want, spread_short, lm::kStatusOk, LM_FLAG_WEAK, kLive);
+  expect_status(env, want, cut_short, lm::kStatusOk, LM_FLAG_SHORT | LM_FLAG_RETRIED, LM_FLAG_MISSING | LM_FLAG_WEAK);
+  expect_status(env, want, after_short, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
+  expect_status(env, want, spread_short, lm::kStatusOk, LM_FLAG_WEAK, kLive);
   sensitivity.add(after_short, nullptr);
   sensitivity.add(spread_short, &after_short);
 
