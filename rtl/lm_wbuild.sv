@@ -3,11 +3,11 @@
 // lm_wbuild_post turns each block's G^-1 into the hi and lo build operands, which it leaves in a
 // two-block operand store, and on the downlink forms the spread of each column from the weights
 // that lm_wbuild_energy forms from lm_gram's unloaded diagonal. lm_wbuild_build runs the array
-// passes of each antenna half and drains
-// the raw accumulators into the hold RAM. lm_wbuild_measure rounds them to the filter rows and
-// measures them (through lm_wbuild_probe on the uplink), lm_wbuild_factor turns the sums into
-// per-layer factors, and lm_wbuild_scale writes the store words, the sideband and the
-// record, which lm_wbuild_exit sends on. Every stage works on a different block.
+// passes of each antenna half and drains the raw accumulators into the hold RAM.
+// lm_wbuild_measure rounds them to the filter rows and measures them (through lm_wbuild_probe on
+// the uplink), lm_wbuild_factor turns the sums into per-layer factors, and lm_wbuild_scale writes
+// the store words, the sideband and the record, which lm_wbuild_exit sends on. Every stage works
+// on a different block.
 module lm_wbuild
   import lm_pkg::*;
   import lm_wbuild_pkg::*;
