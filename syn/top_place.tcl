@@ -15,6 +15,10 @@ proc lm_snap { value step } {
   return [expr { ceil($value / $step - 1e-6) * $step }]
 }
 
+proc lm_snap_down { value step } {
+  return [expr { floor($value / $step + 1e-6) * $step }]
+}
+
 proc lm_master_size { master_name } {
   set master [[ord::get_db] findMaster $master_name]
   if { $master eq "NULL" || ![$master isBlock] } {
@@ -71,15 +75,32 @@ foreach {key master_name} {
   lassign [lm_master_size $master_name] width($key) height($key)
 }
 
-# Array column and its neighbours
-# The column's input end is its lower edge. The weight build stands centred below it, the store to
-# the left and the ingress to the right of its input stage, and the egress above its output end.
+# Weight path row
+# The Gram and Cholesky blocks stand in the bottom row under the store, lm_chol's right edge under
+# the store's right edge, so that their outputs flow right into the weight build.
 set x0 [lm_snap $edge_margin $step_x]
 set y0 [lm_snap $edge_margin $step_y]
-lm_place_unit lm_wstore $x0 $y0
+set chol_x [lm_snap_down [expr { $x0 + $width(store) - $width(chol) }] $step_x]
+set gram_x [lm_snap_down [expr { $chol_x - $channel - $width(gram) }] $step_x]
+if { $gram_x < $x0 } {
+  error "top_place: lm_gram runs past the die edge"
+}
+lm_place_unit lm_gram $gram_x $y0
+lm_place_unit lm_chol $chol_x $y0
 
-set array_x [expr { $x0 + $width(store) + $channel + max(0.0, ($width(build) - $width(array)) / 2) }]
-set build_x [expr { $array_x + ($width(array) - $width(build)) / 2 }]
+# Store above the row
+set store_y [expr { $y0 + max($height(gram), $height(chol)) + $channel }]
+lassign [lm_place_unit lm_wstore $x0 $store_y] store_x store_y
+
+# Array column and its neighbours
+# The column's input end is its lower edge, beside the store's right edge. The weight build stands
+# below it, right of a narrow column for the job control, the ingress to the right of the input
+# stage and the egress above the output end.
+set array_x [expr { $x0 + $width(store) + $channel }]
+set control_x [lm_snap $array_x $step_x]
+set control_w [expr { max($width(seq), $width(regs), $width(dma)) }]
+set build_x [expr { max($array_x + ($width(array) - $width(build)) / 2,
+  $control_x + $control_w + $channel) }]
 lassign [lm_place_unit lm_wbuild $build_x $y0] build_x build_y
 set array_y [expr { $build_y + $height(build) + $channel }]
 lassign [lm_place_unit lm_array $array_x $array_y] array_x array_y
@@ -90,20 +111,35 @@ lm_place_unit lm_ingress [expr { $array_right + $channel }] $array_y
 lm_place_unit lm_egress [expr { $array_x + ($width(array) - $width(egress)) / 2 }] \
   [expr { $array_top + $channel }]
 
-# Job control and the weight path above the store
-# DMA and sequencer stand at the left with the registers above them, then gram and chol, whose
-# inverses face the array's side.
-set y1 [expr { $y0 + $height(store) + $channel }]
-set x $x0
-lm_place_unit lm_dma $x $y1
-lm_place_unit lm_seq [expr { $x + $width(dma) + $channel }] $y1
-lm_place_unit lm_regs_jobq $x [expr { $y1 + max($height(dma), $height(seq)) + $channel }]
-set x [expr { $x + max($width(regs), $width(dma) + $channel + $width(seq)) + $channel }]
-lm_place_unit lm_gram $x $y1
-set x [expr { $x + $width(gram) + $channel }]
-lm_place_unit lm_chol $x $y1
-if { $x + $width(chol) + $channel > $array_x } {
-  error "top_place: lm_chol runs into the array column"
+# Job control column
+# The sequencer sits at the top, under the array's corner and nearest the ingress, the register
+# block below it and the DMA at the die edge.
+set seq_y [lm_snap_down [expr { $array_y - $channel - $height(seq) }] $step_y]
+set regs_y [lm_snap_down [expr { $seq_y - $channel - $height(regs) }] $step_y]
+if { $y0 + $height(dma) + $channel > $regs_y } {
+  error "top_place: the job control column does not fit below the array"
+}
+lm_place_unit lm_seq $control_x $seq_y
+lm_place_unit lm_regs_jobq $control_x $regs_y
+lm_place_unit lm_dma $control_x $y0
+
+# No two blocks may come closer than the halos
+set placed {}
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    lappend placed $inst
+  }
+}
+set halo [expr { round(2.0 * $dbu) }]
+for { set i 0 } { $i < [llength $placed] } { incr i } {
+  set a [[lindex $placed $i] getBBox]
+  for { set j [expr { $i + 1 }] } { $j < [llength $placed] } { incr j } {
+    set b [[lindex $placed $j] getBBox]
+    if { [$a xMin] < [$b xMax] + 2 * $halo && [$b xMin] < [$a xMax] + 2 * $halo
+         && [$a yMin] < [$b yMax] + 2 * $halo && [$b yMin] < [$a yMax] + 2 * $halo } {
+      error "top_place: [[lindex $placed $i] getName] and [[lindex $placed $j] getName] overlap"
+    }
+  }
 }
 
 # Every block must lie inside the core, and the log gives how far they reach

@@ -2,9 +2,11 @@
 
 # Die
 # The blocks take about 3.6 mm2. The array column stands on the weight build, with the store to
-# their left, the ingress beside the column's input end and the egress above its output end. The
-# job control and the weight path stand in one row above the store. Channels are 30 um between
-# blocks, and every block keeps 20 um from the die edge.
+# its left. The Gram and Cholesky blocks stand in the bottom row under the store, and a narrow
+# column between them and the weight build holds the DMA, the register block and the sequencer,
+# the last under the array's lower left corner. The ingress stands beside the column's input end
+# and the egress above its output end. Channels are 30 um between blocks, and every block keeps
+# 20 um from the die edge.
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 2388.096 2643.84
 export CORE_AREA = 2.16 2.16 2385.936 2641.68
@@ -30,6 +32,6 @@ export MAX_ROUTING_LAYER = M9
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
-# The top's own ports leave at the die edges beside their units: APB, AXI and the interrupt on
-# the left by the register block and the DMA, the streams on the right by ingress and egress
-export LM_PIN_EDGES = top:i_clk,i_rst_n left:i_p*,o_prdata,o_pready,o_pslverr,o_irq,o_axi_*,i_axi_* right:*
+# The top's own ports leave at the die edges beside their units: APB, AXI and the interrupt at the
+# bottom below the DMA and the register block, the streams on the right by ingress and egress
+export LM_PIN_EDGES = top:i_clk,i_rst_n bottom:i_p*,o_prdata,o_pready,o_pslverr,o_irq,o_axi_*,i_axi_* right:*
