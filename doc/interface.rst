@@ -265,22 +265,22 @@ Progress        Registers on the way                                    Cycles
 ==============  ======================================================  ======
 RE sent out     report (loaded with the output register), 2 stages      3
                 between the units, watchdog input
-RE taken in     input slice, report (loaded when framing takes the      5
-                beat), 2 stages between the units, watchdog input
+RE taken in     input slice, report (loaded when framing takes the      4
+                beat), 1 stage between the units, watchdog input
 ==============  ======================================================  ======
 
 The cycles are counted from the first cycle in which the RE is on the
 output port, or from the transfer at the input port. An RE taken in waits
-longer while the FIFO is full. A block leaving the weight build passes 2
-registers after its report and a matrix entering the decomposition 1.
+longer while the FIFO is full. A block leaving the weight build and a
+matrix entering the decomposition each pass 1 register after the report.
 
 A job whose last progress is an RE sent out therefore times out
 WDOG_LIMIT + 3 cycles after that RE, and one whose last progress is an
-RE taken in, WDOG_LIMIT + 5 cycles after it. A report that arrives in the
+RE taken in, WDOG_LIMIT + 4 cycles after it. A report that arrives in the
 cycle of the timeout still restarts the count. For example, with
 WDOG_LIMIT = 1003 and the last output RE in cycle 0, the timeout falls in
-cycle 1006, so an RE taken in by cycle 1001 keeps the job running and
-one taken in at cycle 1002 comes too late. Between two REs on the same
+cycle 1006, so an RE taken in by cycle 1002 keeps the job running and
+one taken in at cycle 1003 comes too late. Between two REs on the same
 side the delays cancel, so the stages do not change how long the input
 may pause without a timeout.
 

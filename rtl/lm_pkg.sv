@@ -99,13 +99,13 @@ package lm_pkg;
   localparam int EGRESS_CREDITS = 32;  // results that lm_seq may have in flight to lm_egress
   localparam int SWAP_SEQ_W = 3;  // swaps counted modulo 8 between lm_seq, lm_array and lm_wstore
 
-  // Register stages in lm_top on the job events that cross the top band to lm_regs_jobq
-  localparam int INGRESS_EVENT_STAGES = 2;  // about 1.9 mm
-  localparam int EGRESS_EVENT_STAGES = 2;  // about 1.6 mm
-  localparam int WBUILD_EVENT_STAGES = 1;  // about 1 mm
-  localparam int CREDIT_STAGES = 2;  // egress credit to lm_seq, about 1.6 mm
-  localparam int RECORD_DONE_STAGES = 1;  // record write response to lm_wbuild, about 1 mm
-  localparam int TB_FULL_STAGES = 1;  // time block full from the store's top edge, up to 1.2 mm
+  // Register stages in lm_top on the narrow bundles between blocks, one per about 1 mm
+  localparam int INGRESS_EVENT_STAGES = 1;  // job events to lm_regs_jobq, about 0.9 mm
+  localparam int EGRESS_EVENT_STAGES = 2;  // job events to lm_regs_jobq, about 2 mm
+  localparam int WBUILD_EVENT_STAGES = 0;  // job events to lm_regs_jobq, neighbours
+  localparam int CREDIT_STAGES = 2;  // egress credit to lm_seq, about 2 mm
+  localparam int RECORD_DONE_STAGES = 0;  // record write response to lm_wbuild, neighbours
+  localparam int TB_FULL_STAGES = 1;  // time block full from the store's pins along its 1.2 mm edge
 
   // Buses
   localparam int APB_ADDR_W = 12;

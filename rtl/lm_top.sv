@@ -289,10 +289,10 @@ module lm_top
   logic                                    egress_activity_valid;
   logic        [     JOB_W-1:0]            egress_activity_job;
 
-  // Job events across the top band
-  // The events of lm_ingress, lm_egress and lm_wbuild run 1 to 1.9 mm to lm_regs_jobq, so they pass
-  // register stages here. All events of one unit take the same stages and reach lm_regs_jobq in the
-  // order they left. Status events of lm_gram and lm_chol and the matrix handshake are closer.
+  // Job events to the register block
+  // The events of lm_egress run about 2 mm to lm_regs_jobq and those of lm_ingress about 0.9 mm, so
+  // they pass register stages here. All events of one unit take the same pipe and reach
+  // lm_regs_jobq in the order they left. lm_wbuild, lm_gram and lm_chol are its neighbours.
   localparam int FLAGS_W = $bits(stat_flags_t);
   localparam int INGRESS_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 2;
   localparam int EGRESS_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 1 + JOB_W + K_MAX + 6;

@@ -754,7 +754,7 @@ void test_watchdog_late(Env &env) {
   // the output delay after it. An RE taken in q cycles after it is reported
   // q plus the input delay after it, and a report in the timeout's own cycle
   // still restarts the count, so the last q that saves the job is
-  // WDOG_LIMIT - 2. Beats taken in before the timeout come out as REs of the
+  // WDOG_LIMIT - 1. Beats taken in before the timeout come out as REs of the
   // timed-out job, and beats after it are dropped.
   const uint32_t resume_limit = 1003;
   env.driver.write(LM_REG_WDOG_LIMIT, resume_limit);

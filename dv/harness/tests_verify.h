@@ -11,7 +11,7 @@
 // Cycles from an RE at the port to its report at the watchdog: from the first cycle an RE is
 // on the output port, and from the transfer of an RE at the input port
 constexpr uint64_t kWatchdogRestartDelay = 3;
-constexpr uint64_t kWatchdogInputDelay = 5;
+constexpr uint64_t kWatchdogInputDelay = 4;
 
 // A visit bound by its load runs from its swap decision to the next one, 41
 // cycles (microarchitecture chapter, Loads and swaps and Array budget)
