@@ -912,21 +912,33 @@ bundle is listed with it. Widths are the ``$bits`` of the package types
 and of the port declarations.
 
 The top's floorplan (``syn/top_place.tcl``) is built around the array
-column. ``lm_wstore`` stands in the lower left, about 1.2 mm a side.
-``lm_array`` (about 0.9 mm wide and 1.7 mm high) stands to its right with
-its input end down, on top of ``lm_wbuild``, which is centred below it.
-``lm_ingress`` stands beside the input stage on the right and
-``lm_egress`` above the output end. The store's right edge faces the
-array's left edge along the input stage, so every wide bundle of the
-array crosses one channel. The job control and the weight path stand in
-one row above the store, from the left ``lm_dma`` with ``lm_regs_jobq``
-above it, ``lm_seq``, ``lm_gram`` and ``lm_chol``. Each unit puts the
-pins of a partner on the edge that faces it, as ``LM_PIN_EDGES`` in
-``syn/unit_<unit>.mk`` sets them. The Floorplan column says whether the
-two ends are neighbours, and otherwise gives the gap between the two
-blocks' nearest edges on this floorplan, measured with the abstract
-sizes of the last layouts. A bundle also runs along the edges to its
-pins, so its wires are longer than the gap.
+column, and everything that talks to the column's input end is packed
+around that end. ``lm_array`` (about 0.9 mm wide and 1.7 mm high) stands
+with its input end down on top of ``lm_wbuild``, which sits 21 um right
+of the column's centre. ``lm_gram`` and ``lm_chol`` stand in the bottom
+row at the left, and ``lm_wstore`` (about 1.2 mm a side) stands on them,
+its right edge facing the array's left edge along the input stage. A
+narrow column between ``lm_chol`` and ``lm_wbuild`` holds ``lm_dma`` at
+the die edge, ``lm_regs_jobq`` above it and ``lm_seq`` at the top, under
+the array's lower left corner. ``lm_ingress`` stands beside the input
+stage on the right and ``lm_egress`` above the output end. The weight
+path then flows from left to right along the bottom, from ``lm_gram``
+through ``lm_chol`` and the job control into the left edge of
+``lm_wbuild``, and the sequencer is within 0.9 mm of the ingress, the
+weight build and the store. The die is about 2.4 mm by 2.6 mm.
+
+Each unit puts the pins of a partner on the edge that faces it, as
+``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk`` sets them. On this floorplan
+the store's write, bank and time block full pins belong on its bottom
+edge, above ``lm_gram`` and ``lm_chol``, and the store must be laid out
+again with them there. Every other unit keeps its pin edges. The
+Floorplan column says whether the two ends are neighbours, and otherwise
+gives the gap between the two blocks' nearest edges, measured with the
+abstract sizes of the last layouts. A bundle also runs along the edges
+to its pins, so its wires are longer than the gap. For example the block
+token leaves the right edge of ``lm_seq`` and enters the left edge of
+``lm_gram``, so its wires cross ``lm_chol`` and ``lm_gram`` and run about
+1.1 mm, where the gap is 0.6 mm.
 
 Job table and job events:
 
@@ -939,41 +951,41 @@ head view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75            
                         and back
 next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75               neighbours
                         and back
-ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75               2.6 mm
+ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75               0.9 mm
                         and back
-egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75               2.3 mm
+egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75               2.0 mm, no stage (see below)
                         and back
 retire                  ``lm_regs_jobq``  ``lm_seq``           6                   neighbours
-cancel                  ``lm_regs_jobq``  ``lm_seq``,          32                  ``lm_seq`` and ``lm_gram``
-                                          ``lm_gram``,                             neighbours, ``lm_chol``
-                                          ``lm_chol``,                             0.5 mm, ``lm_wbuild`` 2.1 mm,
-                                          ``lm_wbuild``,                           ``lm_ingress`` 2.6 mm
-                                          ``lm_ingress``
-drop                    ``lm_regs_jobq``  ``lm_ingress``       32                  2.6 mm
-status event            each of           ``lm_regs_jobq``     23                  ``lm_gram`` neighbours,
-                        ``lm_gram``,                                  0            ``lm_chol`` 0.5 mm,
-                        ``lm_chol``,                                  0            ``lm_wbuild`` 2.1 mm,
-                        ``lm_wbuild``,                                1            ``lm_ingress`` 2.6 mm,
-                        ``lm_ingress``,                               2            ``lm_egress`` 2.3 mm
+cancel                  ``lm_regs_jobq``  ``lm_seq``,          32                  ``lm_seq``, ``lm_chol`` and
+                                          ``lm_gram``,                             ``lm_wbuild`` neighbours,
+                                          ``lm_chol``,                             ``lm_gram`` 0.5 mm across
+                                          ``lm_wbuild``,                           ``lm_chol``, ``lm_ingress``
+                                          ``lm_ingress``                           0.9 mm
+drop                    ``lm_regs_jobq``  ``lm_ingress``       32                  0.9 mm
+status event            each of           ``lm_regs_jobq``     23                  ``lm_gram`` 0.5 mm across
+                        ``lm_gram``,                                  0            ``lm_chol``, ``lm_chol`` and
+                        ``lm_chol``,                                  0            ``lm_wbuild`` neighbours,
+                        ``lm_wbuild``,                                0            ``lm_ingress`` 0.9 mm,
+                        ``lm_ingress``,                               1            ``lm_egress`` 2.0 mm
                         ``lm_egress``                                 2
-weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6            1      2.1 mm
-stream done             ``lm_egress``     ``lm_regs_jobq``     6            2      2.3 mm
+weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6                   neighbours
+stream done             ``lm_egress``     ``lm_regs_jobq``     6            2      2.0 mm
 short stream            ``lm_seq``        ``lm_regs_jobq``     6                   neighbours
-time block full         ``lm_wstore``     ``lm_regs_jobq``     10           1      across ``lm_dma``, from the
-                                                                                   store's pins along its 1.2 mm
-                                                                                   top edge
-RE activity             ``lm_ingress``    ``lm_regs_jobq``     6      1     2      2.6 mm
-result activity         ``lm_egress``     ``lm_regs_jobq``     6      1     2      2.3 mm
-block activity          ``lm_wbuild``     ``lm_regs_jobq``     6      1     1      2.1 mm
-matrix activity         ``lm_gram``,      ``lm_regs_jobq``     8      1            ``lm_gram`` neighbours,
-                        ``lm_chol``                                                ``lm_chol`` 0.5 mm
-counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        2, 0,  ``lm_chol`` 0.5 mm,
-                        ``lm_chol``,                           22           2      ``lm_ingress`` 2.6 mm,
-                        ``lm_egress``                                              ``lm_egress`` 2.3 mm
-descriptor request      ``lm_regs_jobq``  ``lm_dma``           46                  neighbours
-descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264                 neighbours
-completion write        ``lm_regs_jobq``  ``lm_dma``           297                 neighbours
-completion response     ``lm_dma``        ``lm_regs_jobq``     2                   neighbours
+time block full         ``lm_wstore``     ``lm_regs_jobq``     10           1      neighbours, from the store's
+                                                                                   pins along its 1.2 mm
+                                                                                   bottom edge
+RE activity             ``lm_ingress``    ``lm_regs_jobq``     6      1     1      0.9 mm
+result activity         ``lm_egress``     ``lm_regs_jobq``     6      1     2      2.0 mm
+block activity          ``lm_wbuild``     ``lm_regs_jobq``     6      1            neighbours
+matrix activity         ``lm_gram``,      ``lm_regs_jobq``     8      1            ``lm_gram`` 0.5 mm,
+                        ``lm_chol``                                                ``lm_chol`` neighbours
+counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        1, 0,  ``lm_chol`` neighbours,
+                        ``lm_chol``,                           22           2      ``lm_ingress`` 0.9 mm,
+                        ``lm_egress``                                              ``lm_egress`` 2.0 mm
+descriptor request      ``lm_regs_jobq``  ``lm_dma``           46                  0.3 mm
+descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264                 0.3 mm
+completion write        ``lm_regs_jobq``  ``lm_dma``           297                 0.3 mm
+completion response     ``lm_dma``        ``lm_regs_jobq``     2                   0.3 mm
 ======================  ================  ===================  =====  ====  =====  ==============================
 
 Weight path:
@@ -981,28 +993,27 @@ Weight path:
 ======================  ================  ===================  =====  ====  =====  ==============================
 Bundle                  From              To                   Bits   Sink  Top    Floorplan
 ======================  ================  ===================  =====  ====  =====  ==============================
-H request               ``lm_seq``        ``lm_dma``           58                  neighbours
-H beats                 ``lm_dma``        ``lm_gram``          270    1            across ``lm_seq``
-block token             ``lm_seq``        ``lm_gram``          186    1            neighbours
+H request               ``lm_seq``        ``lm_dma``           58                  0.5 mm, past ``lm_regs_jobq``
+H beats                 ``lm_dma``        ``lm_gram``          270    1            0.5 mm, across ``lm_chol``
+block token             ``lm_seq``        ``lm_gram``          186    1            0.6 mm, across ``lm_chol``
 matrix                  ``lm_gram``       ``lm_chol``          252    1            neighbours
-inverse                 ``lm_chol``       ``lm_wbuild``        252                 1.1 mm
-H store read            ``lm_wbuild``     ``lm_gram``          10                  1.5 mm, across ``lm_chol``
-H store data            ``lm_gram``       ``lm_wbuild``        1,024               1.5 mm, across ``lm_chol``
-unloaded diagonal       ``lm_gram``       ``lm_wbuild``        34     1            1.5 mm, across ``lm_chol``
-build request           ``lm_wbuild``     ``lm_seq``           7                   1.9 mm
-build grant             ``lm_seq``        ``lm_wbuild``        1                   1.9 mm
-slot release            ``lm_wbuild``     ``lm_seq``           5                   1.9 mm
-block done              ``lm_wbuild``     ``lm_seq``           186                 1.9 mm
+inverse                 ``lm_chol``       ``lm_wbuild``        252                 0.2 mm, across the job
+                                                                                   control column
+H store read            ``lm_wbuild``     ``lm_gram``          10                  0.6 mm, across ``lm_chol``
+H store data            ``lm_gram``       ``lm_wbuild``        1,024               0.6 mm, across ``lm_chol``
+unloaded diagonal       ``lm_gram``       ``lm_wbuild``        34     1            0.6 mm, across ``lm_chol``
+build request           ``lm_wbuild``     ``lm_seq``           7                   0.1 mm
+build grant             ``lm_seq``        ``lm_wbuild``        1                   0.1 mm
+slot release            ``lm_wbuild``     ``lm_seq``           5                   0.1 mm
+block done              ``lm_wbuild``     ``lm_seq``           186                 0.1 mm
 build steps             ``lm_wbuild``     ``lm_array``         1,540  2            neighbours
 drain request           ``lm_wbuild``     ``lm_array``         6      5            neighbours
 drain words             ``lm_array``      ``lm_wbuild``        2,561  1            neighbours
-weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1            0.2 mm, round the store's
-                                                                                   upper right corner to its pins
-                                                                                   along its 1.2 mm top edge
-record writes           ``lm_wbuild``     ``lm_dma``           1,070               2.0 mm, across ``lm_gram`` and
-                                                                                   ``lm_chol``
-record response         ``lm_dma``        ``lm_wbuild``        7            1      2.0 mm, across ``lm_gram`` and
-                                                                                   ``lm_chol``
+weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1            0.2 mm, past the job control
+                                                                                   column to the store's pins
+                                                                                   along its 1.2 mm bottom edge
+record writes           ``lm_wbuild``     ``lm_dma``           1,070               0.1 mm
+record response         ``lm_dma``        ``lm_wbuild``        7                   0.1 mm
 ======================  ================  ===================  =====  ====  =====  ==============================
 
 Weight store and stream path:
@@ -1015,12 +1026,12 @@ bank commands           ``lm_seq``        ``lm_wstore``        24               
 load status             ``lm_wstore``     ``lm_seq``           3                   neighbours
 load words              ``lm_wstore``     ``lm_array``         1,063  2            neighbours
 swap done               ``lm_array``      ``lm_wstore``        1                   neighbours
-beat tags               ``lm_ingress``    ``lm_seq``           30                  2.5 mm
-FIFO level              ``lm_ingress``    ``lm_seq``           8                   2.5 mm
-issues                  ``lm_seq``        ``lm_ingress``       9                   2.5 mm
+beat tags               ``lm_ingress``    ``lm_seq``           30                  0.9 mm
+FIFO level              ``lm_ingress``    ``lm_seq``           8                   0.9 mm
+issues                  ``lm_seq``        ``lm_ingress``       9                   0.9 mm
 filter beats            ``lm_ingress``    ``lm_array``         1,056  2            neighbours
 results                 ``lm_array``      ``lm_egress``        3,102  1            neighbours
-egress credit           ``lm_egress``     ``lm_seq``           1            2      2.4 mm
+egress credit           ``lm_egress``     ``lm_seq``           1            2      2.0 mm
 ======================  ================  ===================  =====  ====  =====  ==============================
 
 The bank commands are
@@ -1064,7 +1075,7 @@ filter beats      1,056  left edge of ``lm_ingress``          right edge of the 
 results           3,102  top edge of the array, at its        bottom edge of ``lm_egress``
                          output stage
 H store data      1,024  right edge of ``lm_gram``            left edge of ``lm_wbuild``
-weight writes     1,049  left edge of ``lm_wbuild``           top edge of ``lm_wstore``
+weight writes     1,049  left edge of ``lm_wbuild``           bottom edge of ``lm_wstore``
 record writes     1,070  left edge of ``lm_wbuild``           right edge of ``lm_dma``
 group chain       5,460  output edge of a group, or the       input edge of the next group, or
                          input stage                          the output stage
@@ -1072,58 +1083,59 @@ drain chain       2,566  input edge of a group                output edge of the
 ================  =====  ===================================  ===================================
 
 Every input of the array passes the input stage at the column's input
-end, and only the results reach its output end. Three wide bundles do
-not join neighbours: the H store data run about 1.5 mm from ``lm_gram``
-past ``lm_chol`` and down to ``lm_wbuild``, the weight writes leave
-``lm_wbuild`` beside the store's right edge for its write pins, which
-spread along its whole top edge, and the record writes run about 2 mm
-past ``lm_gram`` and ``lm_chol`` to ``lm_dma``. On this floorplan the
-narrow bundles between the job row and the units at the array (the
-views, events and activity of ``lm_ingress``, ``lm_egress`` and
-``lm_wbuild``, the beat tags and issues, the build handshake and the
-egress credits) run 1.9 to 2.6 mm, longer than the register stages in
-the package were sized for.
+end, and only the results reach its output end. Two wide bundles do not
+join neighbours, though both stay short. The H store data run about
+0.6 mm from the right edge of ``lm_gram`` across ``lm_chol`` and the job
+control column to ``lm_wbuild``. The weight writes leave the left edge of
+``lm_wbuild`` for the store's write pins, which spread along its whole
+bottom edge above ``lm_gram`` and ``lm_chol``. The record writes cross
+only the channel between ``lm_dma`` and ``lm_wbuild``.
 
 The watchdog counts four kinds of activity: an RE taken in by
 ``lm_ingress``, a result sent by ``lm_egress``, a block leaving
 ``lm_wbuild`` and the first beat of a matrix taken by ``lm_chol`` from
 ``lm_gram``. ``lm_regs_jobq`` registers all four at its input and
-decodes them there against the oldest job. The first three also pass the
-top's stages, and each of those units sends its status events, done
-events and counter increments through the same stages as its activity
-(``INGRESS_EVENT_STAGES``, ``EGRESS_EVENT_STAGES`` and
-``WBUILD_EVENT_STAGES`` in the package), so they reach ``lm_regs_jobq``
-in the order they left. The time block full passes ``TB_FULL_STAGES``,
-the egress credits ``CREDIT_STAGES`` and the record write responses
-``RECORD_DONE_STAGES``. A credit in a stage is one that has not come back
-yet, so the stages lengthen only the credit round trip, which stays well
-inside ``EGRESS_CREDITS``. Each bundle passes its stages in an
-``lm_pipe`` of its own (``u_ingress_event_pipe`` and so on), a chain of
-reset registers with nothing between them.
+decodes them there against the oldest job. Each of the first three units
+sends its status events, done events and counter increments through the
+same pipe as its activity (``INGRESS_EVENT_STAGES``,
+``EGRESS_EVENT_STAGES`` and ``WBUILD_EVENT_STAGES`` in the package), so
+they reach ``lm_regs_jobq`` in the order they left. The time block full
+passes ``TB_FULL_STAGES``, the egress credits ``CREDIT_STAGES`` and the
+record write responses ``RECORD_DONE_STAGES``. We size each count at one
+stage per about 1 mm of gap, so ``lm_egress`` gets 2 on its events and
+credits, ``lm_ingress`` 1 on its events, and ``lm_wbuild`` and the record
+responses none, because they join neighbours. The time block full keeps 1,
+because the store's pins spread along its 1.2 mm edge. A credit in a
+stage is one that has not come back yet, so the stages lengthen only the
+credit round trip, which stays well inside ``EGRESS_CREDITS``. Each
+bundle passes its stages in an ``lm_pipe`` of its own
+(``u_ingress_event_pipe`` and so on), a chain of reset registers with
+nothing between them, which is a plain wire when its count is 0. A
+change of the event counts moves the watchdog's timeout cycles in the
+interface chapter.
 
-The other narrow bundles of about 1 mm or more have no stage, for these
-reasons:
+One narrow bundle of more than about 1 mm has no stage. The egress view
+runs about 2 mm, because ``lm_regs_jobq`` must stay with the job control
+at the input end. The view is a read port that answers one cycle after
+its tag, and ``lm_egress`` takes the answer in its second register at
+exactly that cycle, so a stage in ``lm_top`` would break it. The bundle
+needs a change in ``lm_egress`` before it can be staged, for example a
+view of the current job held in its own register and checked against
+the tag, as ``lm_ingress`` does.
+
+The narrow bundles of about 0.9 mm between the job control and
+``lm_ingress`` have no stage either, for these reasons:
 
 * ``cancel`` and ``drop`` are levels that ``lm_regs_jobq`` clears when it
   frees an entry, in the cycle that it sends the retire pulse to
   ``lm_seq``. With a stage, a unit would still see a freed entry's cancel
   after ``lm_seq`` may reuse the tag. The cancel bits reach five units and
   are the only bundle with such a fan-out.
-* The views are read ports that answer one cycle after their tags.
-  ``lm_egress`` takes the answer in its second register at exactly that
-  cycle. ``lm_ingress`` checks each answer against its tag, so it could
-  take stages, but that was not tried.
-* The beat tags, the FIFO level and the issues between ``lm_ingress`` and
-  ``lm_seq`` close the tag queue's loop, whose depth ``TAGQ_DEPTH`` covers
-  the present round trip, and the issue path sets ``ISSUE_LAT`` and with
-  it ``BUILD_SKEW``.
-* The build grant's path sets ``BLD_GRANT_LAT`` and with it
-  ``BUILD_SKEW``. The build request and the slot release travel beside
-  the block done (186 bits) to ``lm_seq``. They were left without a
-  stage, because a stage on them alone would change their order with the
-  block done, and ``lm_seq`` was not checked for that.
-* The H store read is answered ``HRD_LAT`` cycles later by data that
-  ``lm_wbuild`` takes at a fixed step.
+* ``lm_ingress`` checks each view answer against its tag, so its view
+  could take stages, but that was not tried.
+* The beat tags, the FIFO level and the issues close the tag queue's
+  loop, whose depth ``TAGQ_DEPTH`` covers the present round trip, and the
+  issue path sets ``ISSUE_LAT`` and with it ``BUILD_SKEW``.
 
 Unit ports
 ----------
