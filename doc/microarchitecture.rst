@@ -914,7 +914,7 @@ and of the port declarations.
 The top's floorplan (``syn/top_place.tcl``) is built around the array
 column, and everything that talks to the column's input end is packed
 around that end. ``lm_array`` (about 0.9 mm wide and 1.7 mm high) stands
-with its input end down on top of ``lm_wbuild``, which sits 21 um right
+with its input end down on top of ``lm_wbuild``, which sits 21 µm right
 of the column's centre. ``lm_gram`` and ``lm_chol`` stand in the bottom
 row at the left, and ``lm_wstore`` (about 1.2 mm a side) stands on them,
 its right edge facing the array's left edge along the input stage. A
