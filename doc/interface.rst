@@ -300,7 +300,8 @@ PROGRESS describes the oldest job whose completion has not been started.
 Bit 9 is set once the first time block (t = 0) of that job is in a full
 bank, and bits [19:16] count the time blocks of that job that have turned
 full so far, saturating at 15. The
-register reads 0 while no job is in the queue.
+register reads 0 while every job in the queue has started its completion,
+so also while the queue is empty.
 
 When two requests meet in one cycle, the outcome is:
 
@@ -377,11 +378,13 @@ written as one beat. Completions are written in ring order, oldest queue
 entry first. A job whose descriptor was malformed or unreadable completes
 as soon as it is the oldest. Any other job completes once its weight path
 has finished (every block built and every record write acknowledged) and
-its stream has finished, in whichever order those two arrive. When the
-ring is full (CPL_HEAD - CPL_TAIL equals its size) the block waits, and a
-job that waits for room does not time out. CPL_HEAD advances and the queue
-entry is freed when the write response returns, also for an error
-response, which sets IRQ_STATUS.ERROR.
+its stream has finished, in whichever order those two arrive. A record
+takes its place in the ring when its write is issued, so the ring is full
+when the records issued, counting those still waiting for their write
+response, run the size of the ring ahead of CPL_TAIL. The block then
+waits, and a job that waits for room does not time out. CPL_HEAD advances
+and the queue entry is freed when the write response returns, also for an
+error response, which sets IRQ_STATUS.ERROR.
 
 =======  ==========  ================================================
 Word     Bits        Field
@@ -395,14 +398,16 @@ Word     Bits        Field
 =======  ==========  ================================================
 
 The flags are the OR of every status event that the units reported for
-the job before its record was issued.
+the job before its record was issued. The cookie of a DESC_ERR completion
+is whatever the failed read returned and must be ignored.
 
 =====  ==========  ====================================================
 Code   Name        Meaning
 =====  ==========  ====================================================
 0      OK          the job ran, see the flags
 1      MALFORMED   the descriptor broke a rule above, nothing ran
-2      DESC_ERR    the descriptor read returned an error response
+2      DESC_ERR    the descriptor read returned an error response,
+                   whatever its fields
 3      ABORTED     the job was aborted by software
 4      TIMEOUT     the watchdog ended the job
 =====  ==========  ====================================================
