@@ -8,8 +8,8 @@ must equal the RTL's. Where the recipe names an order of operations, that
 order is binding. The schedule that the hardware uses is free as long as
 every position sees its operations in this order.
 
-The thresholds and constants live in ``rtl/lm_pkg.sv`` and are repeated
-here.
+The thresholds and constants live in ``rtl/lm_pkg.sv``, those of the
+weight build in ``rtl/lm_wbuild_pkg.sv``, and are repeated here.
 
 Formats
 -------
