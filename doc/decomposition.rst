@@ -160,9 +160,9 @@ Event                 Cycle    Note
 
 A context therefore holds a matrix for 857 cycles, and four contexts
 retire a matrix every 214.25 cycles, with the lanes issuing in 75 % of the
-cycles. This meets the budget of 240 cycles per matrix. On the RTL the
-testbench measures 214.7 to 215.6 cycles per matrix over a run of 48
-matrices at K = 16, and it fails the throughput test above 240.
+cycles. This meets the budget of 240 cycles per matrix. On the RTL
+``make test-chol_throughput`` measures 214.75 cycles per matrix in steady
+state over 48 matrices at K = 16, and the test fails above 240.
 
 Storage
 -------
@@ -220,6 +220,5 @@ still sending the block's unloaded diagonal. Holding it keeps the rule that
 every block leaves ``lm_chol`` after its whole input, which the diagonal
 pairing in the microarchitecture chapter depends on. An assertion at the
 ports of ``lm_chol`` checks that no block's first output beat comes before
-its last input beat. A cancelled job's blocks now leave after their whole
-matrix has arrived instead of after its first beat, and the values that
-leave do not change.
+its last input beat. A cancelled job's blocks therefore leave only once
+their whole matrix has arrived, as zeros like any other zero block.
