@@ -65,7 +65,7 @@ acknowledged, which is after every walker has passed it. In the next
 cycle, the first in which the entry is empty, ``lm_regs_jobq`` pulses
 ``o_retire_valid`` with the tag in ``o_retire_job``. From that cycle on a
 read of the tag may show the next occupant. The fetch walk clears the
-state it keeps per tag on this pulse, so it no longer scans the states of
+state it keeps per tag on this pulse, so it need not scan the states of
 all 32 entries.
 
 The fetch walk reads a job's entry when it starts the job and fills the
@@ -171,9 +171,9 @@ Every block between the two units holds an H slot, which ``lm_wbuild``
 releases only after the block's first inverse beat, so at most
 ``HSLOTS`` (16) diagonals wait at any time. The queue in
 ``lm_wbuild_energy`` therefore has ``DIAG_QUEUE_DEPTH = HSLOTS x K_MAX``
-(256) entries and never needs a ready. On the floorplan the bundle runs
-about 530 µm from the right edge of ``lm_gram`` over ``lm_chol`` to the
-left edge of ``lm_wbuild``, so ``lm_top`` gives it no register stage.
+(256) entries and never needs a ready. The bundle has no register stage
+in ``lm_top``, and each stage added there would take one cycle off the
+margin above.
 
 Every handshake of the weight path has a ready that leaves a flop. A
 unit either puts a register slice on the interface or sets its ready a
@@ -272,20 +272,17 @@ the block and the factor feed to ``lm_wbuild_factor``.
 Synthesized on its own at the slow corner with ``make synth``,
 ``lm_wbuild_post`` has 159,353 cells in 25,563 µm² against 80,431 cells
 in 14,931 µm² without the chain, and meets the 2,778 ps clock with 40 ps
-to spare, its latest path inside a chain FMA. ``lm_wbuild_energy`` has
-54,549 cells in 8,120 µm², of which its SFU is about 22,000, and meets the
-clock with 115 ps to spare. The whole of ``lm_wbuild`` synthesizes to
-906,308 cells in 163,226 µm², up from the 758,265 cells of the netlist
-that the equivalence check last proved, and meets the clock with 31 ps to
-spare. These two figures are of the version that read H again for the
-weights. The present ``lm_wbuild_energy`` and ``lm_wbuild`` have not
-been synthesized yet.
+to spare, its latest path inside a chain FMA. The whole of ``lm_wbuild``
+with the diagonal queue synthesizes to 880,639 cells in 159,823 µm² and
+meets the clock with 62 ps to spare (synthesis chapter, section Unit
+results). ``lm_wbuild_energy`` with the queue was not synthesized on its
+own.
 
 Build
 ~~~~~
 
 The build prefetches the first operands, asks ``lm_seq`` for the array and
-drives the passes as described under Weight path. It no longer waits for
+drives the passes as described under Weight path. It does not wait for
 the weight store bank, because the store words are written by the scaling
 stage much later. Its H store reads are merged with the probe's and then
 registered, so both see the data ``HRD_TRIP`` (``HRD_LAT + 1``) cycles
@@ -441,7 +438,7 @@ H slot release and cancel
 
 Every block releases its H slot exactly once. A built downlink block
 releases it when the last step of its last half is loaded into the array,
-as before, and a block that skips the array releases it at once. A built
+and a block that skips the array releases it at once. A built
 uplink block releases it when its last probe sum goes to the factor stage,
 because the probe has read every H word of the block by then. The build
 and the measurement share the release port, and a release that meets one
@@ -465,7 +462,7 @@ writing.
 Throughput and memories
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-wbuild_random`` measures 168.0 cycles per 64 x 16 block in
+``make test-wbuild_random`` measures 171.2 cycles per 64 x 16 block in
 steady state, against the requirement of one block per 240 cycles. The
 pace is set by the hold slots. A 64 x 16 uplink block holds its slot from
 its first drain through its second half, the probe, the factors and the
@@ -484,7 +481,7 @@ hold RAM           ``lm_wbuild_hold``      64 x 2,560        ``lm_ram_1r1w``
 probe H copy       ``lm_wbuild_probe``     4 of 16 x 1,024   ``lm_ram_1r1w``
 row queue          ``lm_wbuild_measure``   4 x 1,024         flops
 factor feed queue  ``lm_wbuild_measure``   2 x 1,834         flops
-block queues       ``lm_wbuild``           2 of 2 x 1,452    flops
+block queues       ``lm_wbuild``           2 of 2 x 1,587    flops
 probe starts       ``lm_wbuild``           2 x 16            flops
 column weights     ``lm_wbuild_energy``,   2 of 16 x 32      flops
                    ``lm_wbuild_post``
@@ -645,9 +642,9 @@ The pulse does not wait for the swap to reach the rows. Loads and swaps
 travel down the array column on the same chain, one register per group,
 so a load word that enters the array after a swap reaches every group
 after it, and writes the set that the swap freed only when every beat
-that read that set has passed (see Array column). A pulse from the input
-stage would therefore be safe. We keep S at 4, the delay that
-``lm_wstore``, ``lm_seq`` and the budget below were built on.
+that read that set has passed (see Array column). A shorter delay would
+therefore be safe as well. We keep S at 4, the delay that ``lm_wstore``,
+``lm_seq`` and the budget below were built on.
 
 The rows hold two weight sets with their exponents and read the active
 set with the operands, so the exponents travel down the pipeline with the
@@ -870,15 +867,13 @@ that the store has read ahead, and the first load from the next bank
 waits for a swap, so the store's request register adds nothing to this
 count.
 
-``make test-top_narrow_blocks`` measured 41 cycles for every visit bound
-by its load at 64x16 and 32x4 with 1 to 16 subcarriers per block, the
-visit into the second bank included. While the close of a bank still
-waited for every load to end, that visit took 42 cycles whenever it
-filtered 3 or more beats. With 1 or 2 beats the last RE of the bank had
-issued, and the bank had closed, by the cycle in which the load from the
-next bank started. A run with the store as it was before the request register
-left only the first RE of each job one cycle earlier (after 68 cycles
-instead of 69), as the first block of a job is a load that no swap hides.
+``make test-top_narrow_blocks`` measures 41 cycles for every one of its
+1,328 visits bound by their load, at 64x16 and 32x4 with 1 to 16
+subcarriers per block, the visit into the second bank included. That
+visit would take 42 cycles if the close of a bank waited for the next
+bank's first load (see Loads and swaps). In the same test the shortest
+passage of an RE from the input port to the output port is 70 cycles,
+and the first RE of every job takes no longer.
 
 Bank states
 -----------
@@ -1265,8 +1260,8 @@ o_res_*                     out  valid, dir, half, last, tag, ``data``
                                  (16 layer lanes of ``GAIN_W``, uplink)
 i_wload_*                   in   valid, dir, index, data, ``exp`` (2
                                  lanes), ``gain``
-o_swap_done                 out  a swap has passed and its gains are
-                                 active
+o_swap_done                 out  pulse ``ARRAY_SWAP_DONE_LAT`` cycles
+                                 after a swap beat entered
 i_bld_*                     in   as driven by ``lm_wbuild``
 i_drain_*, o_drain_*        --   mode 0: row ``index``; mode 1: columns
                                  ``2 index`` (lanes 0 to 15) and
