@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who worked concrete
-cases through it: ordinary operation, limits, errors and mode changes, and
-the budgets. Each finding below was shown with a failing case and the plan
+The plan was reviewed before design work by working concrete cases
+through it: ordinary operation, limits, errors and mode changes, and the
+budgets. Each finding below was shown with a failing case and the plan
 was fixed. A second set of cases, found later by reading the plan against
 the requirements, is listed with the prefix SR, and the cases found when
 the physical structure was read against the RTL with the prefix PS. The
@@ -112,14 +112,15 @@ First review
        cycles per matrix and misses the downlink budget.
      - L^-1 and X^H X run as a wavefront behind the pivots, with a stated
        schedule for K = 16.
-     - chol_throughput (215 cycles per matrix), top_precode_207 (46,077 cycles)
+     - chol_throughput (214.75 cycles per matrix), top_precode_207 (45,990 cycles against 54,000)
    * - DR-13
      - medium
      - The Gram column buffer needed two reads per cycle and was too large
        for registers.
      - Row-order Gram with column a held in a register, one read per
        cycle from a one-read-one-write buffer.
-     - gram_random (136 cycles per block), doc/synthesis.rst (macros of lm_gram)
+     - gram_random (136 cycles per block), synthesis chapter, section Unit
+       results (macros of lm_gram)
 
 Second review
 -------------
@@ -219,16 +220,16 @@ waiting for its bank, full probe-start, factor-feed and hold queues,
 out-of-order H slot releases between uplink and downlink blocks, the
 ranges of ``x_k``, ``sh``, ``F`` and the value exponent over 3,000 random
 and extreme model blocks, the bounds of the probe's 44-bit sums, the
-240-cycle weight build (167.0 cycles measured by ``make
-test-wbuild_random``), the H store port per 64x16 block, the precoding of
-207 blocks (45,915 cycles against 54,000, ``make test-top_precode_207``)
-and the line-rate uplink slot (0 stall cycles, ``make
-test-top_linerate_slot``), both run on the RTL with the measured factors.
+240-cycle weight build, the H store port per 64x16 block, the precoding
+of 207 blocks against 54,000 cycles and the line-rate uplink slot. On the
+present RTL ``make test-wbuild_random`` measures 171.2 cycles per 64x16
+block, ``make test-top_precode_207`` 45,990 cycles for the precoding and
+``make test-top_linerate_slot`` 0 stall cycles on the slot.
 
 Physical structure
 ------------------
 
-The units are laid out as blocks, so every unit output now leaves a flop,
+The units are laid out as blocks, so every unit output leaves a flop,
 no input reaches an output in the same cycle, and the array distributes
 and gathers through registered stages. These registers use up margins of
 0 to 6 cycles that the RTL relied on. PS-1 to PS-5 were found by
@@ -285,15 +286,19 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        set is still active and overwrites word 0 and the staged gain of
        the block about to be used. Layer 0 then takes the next block's
        weights and gain at every visit.
-     - The array returns a registered swap-done pulse once the swap and
-       the gain copy have passed, and the weight store holds word 0 of
-       each load until it has counted the swaps that the load names. A
-       block load grows to 36 + S cycles (40 in the RTL), which the
-       array budget in the Microarchitecture chapter accounts for.
-     - array_narrow, wstore_normal, wstore_rules, the formal proof of
-       lm_wstore, top_grant_spacing, top_grant_spacing_dl,
-       top_issue_tags, top_swap_reset, ``a_load_after_swap_done``,
-       ``a_swap_whole_set`` and ``a_swap_whole_load``
+     - The array returns a registered swap-done pulse
+       ``ARRAY_SWAP_DONE_LAT`` (S = 4) cycles after the swap beat enters
+       it, and the weight store holds word 0 of each load until it has
+       counted the swaps that the load names. In the array column (AC-1)
+       a load word follows its swap down the same chain, so no group
+       writes a set that its beats still read. A load-bound visit takes
+       37 + S = 41 cycles (PS-11), which the array budget in the
+       Microarchitecture chapter accounts for.
+     - array_narrow, array_order (``a_load_after_reads``), wstore_normal,
+       wstore_rules, the formal proof of lm_wstore, top_grant_spacing,
+       top_grant_spacing_dl, top_issue_tags, top_swap_reset,
+       ``a_load_after_swap_done``, ``a_swap_whole_set`` and
+       ``a_swap_whole_load``
    * - PS-4
      - high
      - Egress raised its room flag while reserved + 16 <= 32, which
@@ -318,7 +323,10 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        same per-group stages as the build steps, every group returns
        through the same depth, and the package takes the build and drain
        latencies from those depths. Each group checks that no drain
-       reads it during a build.
+       reads it during a build. In the array column (AC-1) the request
+       follows the steps out to the last group and the word returns on the
+       drain chain, so the offset is ``ARRAY_DRAIN_OFFSET`` (3) and the
+       latency ``ARRAY_DRAIN_LAT`` (10).
      - array_tight, top_grant_spacing, top_grant_spacing_dl,
        ``a_drain_after_build``
    * - PS-6
@@ -331,15 +339,17 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        channel widened from 150 to 250 µm.
      - The group of four rows is the array's hard block, with its drain
        select inside, and one layout serves all four groups (its index is
-       a port). A group returns one 2,560-bit drain word and the results
-       of its four rows, and no row's accumulators leave it.
+       a port). No row's accumulators leave a group. The groups first
+       stood in two columns of two and each returned one 2,560-bit drain
+       word and the results of its four rows. The column of AC-1 replaced
+       that array.
      - array_tight (earliest drains in both orders beside filter beats,
-       ``a_drain_lane_owner``), the top-level tests bit-exact. ``make pnr
-       PNR_UNIT=lm_array_group`` meets both corners. ``make pnr
-       PNR_UNIT=lm_array`` with the four groups as blocks stopped in
-       global routing in two attempts (4.0 million tracks of overflow at
-       best, between the groups of a column), so the whole top was not
-       laid out again. Listed as a known issue.
+       ``a_drain_lane_free``), the top-level tests bit-exact. The group of
+       the two-column array met both corners in ``make pnr
+       PNR_UNIT=lm_array_group``, and ``make pnr PNR_UNIT=lm_array`` with
+       four groups as blocks stopped in global routing in two attempts
+       (4.0 million tracks of overflow at best, between the groups of a
+       column). The layouts of the column are under AC-1.
    * - PS-7
      - medium
      - The watchdog activity is decoded in ``lm_top`` from unit outputs,
@@ -352,7 +362,8 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        ``lm_egress`` and ``lm_wbuild`` through 2, 2 and 1 register stages
        (PS-10). A timeout comes up to 3 cycles later, as the interface
        chapter states.
-     - top_watchdog, regs_jobq_basic, regs_jobq_sva, top_faults,
+     - top_watchdog, top_watchdog_cycle and top_watchdog_late (the
+       timeout cycles), regs_jobq_basic, regs_jobq_sva, top_faults,
        top_abort_switch, top_robust_shard0. ``make pnr
        PNR_UNIT=lm_top`` was not run on this change.
    * - PS-8
@@ -425,13 +436,14 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        swap outstanding (37 cycles from its decision to the swap, one for
        the register), and counts the array budget again: 1,035 x 41 +
        414 x 33 = 56,097 of 62,700 cycles.
-     - top_narrow_blocks (41 cycles per visit, but 42 at the first
-       symbol wrap in 29 of 32 jobs, with or without the register),
+     - top_narrow_blocks (41 cycles for every one of its 1,328 visits
+       bound by their load, the visit into the next bank included, once a
+       bank closes without waiting for the next bank's first load),
        top_linerate_slot with 0 stall cycles, wstore_normal
 
 The job table read ports showed no fault of this kind. An entry is freed
 only after both the stream and the weight path of its job are done, so
-every read finds its job still in the table, and the fetch walk now
+every read finds its job still in the table, and the fetch walk
 learns of freed entries from the retire pulse instead of scanning all 32
 job states (top_pack_shapes, regs_jobq_basic).
 
@@ -443,11 +455,11 @@ routing twice, in the gaps between the groups of a column and in the
 middle channel, where the gather took 13,056 wires from the groups and
 sent 5,663 to the edge. The plan replaced the distribution and the drain
 of the array by a systolic column of identical group blocks with one
-register per group. One reviewer read the change against the whole plan
-and the budgets and found the order of beats, swaps, loads and drains
-sound at every group, the swap-done pulse safe at the chain entry, and
-the 41-cycle visit and both budgets unchanged. It found one fault, and a
-wrong sum in the plan's text.
+register per group. The change was read against the whole plan and the
+budgets, which showed the order of beats, swaps, loads and drains sound
+at every group, the swap-done pulse safe at the chain entry, and the
+41-cycle visit and both budgets unchanged. The reading found one fault,
+and a wrong sum in the plan's text.
 
 .. list-table::
    :header-rows: 1
@@ -493,7 +505,7 @@ wrong sum in the plan's text.
      - low
      - The plan counted the load-bound visit as 3 + 4 + 2 + 32 + 1, which
        is 42, while the loop gives 41.
-     - The plan now gives 37 + S with S = 4, as the Microarchitecture
+     - The plan gives 37 + S with S = 4, as the Microarchitecture
        chapter derives it, and S is the package constant
        ``ARRAY_SWAP_DONE_LAT``.
      - top_narrow_blocks against the derived count (41 cycles for every
