@@ -359,12 +359,16 @@ Word     Bits       Field
 =======  =========  =================================================
 
 Other words and bits are ignored. A descriptor is malformed, and its job
-runs nothing and takes no stream, when any of these holds: algorithm 3;
-M not a multiple of 8 in 8 to 64; K outside 1 to 16 or above M; nb outside
-1 to 16; nt outside 1 to 14; nsym outside 1 to 14; nsc zero; more than 207
-frequency blocks (``ceil(nsc/nb) > 207``); H base not a multiple of 32; H
-stride not a multiple of 32 or below ``4 K M`` bytes; record base not a
-multiple of 128.
+runs nothing and takes no stream, when any of these holds:
+
+* algorithm 3,
+* M not a multiple of 8 in 8 to 64,
+* K outside 1 to 16 or above M,
+* nb outside 1 to 16, nt outside 1 to 14 or nsym outside 1 to 14,
+* nsc zero, or more than 207 frequency blocks (``ceil(nsc/nb) > 207``),
+* H base not a multiple of 32, or H stride not a multiple of 32 or below
+  ``4 K M`` bytes,
+* record base not a multiple of 128.
 
 H for block ``(t, f)`` is at ``H_base + (t nfb + f) stride``, layer-major,
 layer ``j`` occupying ``M/8`` beats of 32 bytes with antenna ``8b + n`` in
