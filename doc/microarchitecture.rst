@@ -9,10 +9,10 @@ filter in the bank that is being filled. The stream path (``lm_ingress``,
 ``lm_regs_jobq`` holds the jobs, and ``lm_seq`` keeps both halves busy and
 in order. Types and fixed latencies are in ``rtl/lm_pkg.sv``.
 
-Every unit is laid out as a block of its own, and the array's rows are
-blocks inside ``lm_array``. Every output of a unit leaves a flop, no path
-runs from an input port of a unit to one of its output ports, and every
-loop between units is closed by credits or a handshake. Where two streams
+Every unit is laid out as a block of its own, and the array's groups of
+four rows are blocks inside ``lm_array``. Every output of a unit leaves a
+flop, no path runs from an input port of a unit to one of its output
+ports, and every loop between units is closed by credits or a handshake. Where two streams
 must meet in a fixed cycle relation, the relation is checked where they
 meet and the skew between their paths is a named package constant.
 
