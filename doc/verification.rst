@@ -860,10 +860,12 @@ top_sizes           pass    42,078       11.1      ZF residual on 2 blocks,
                                                    20 probe REs
 top_faults          pass    9,329        2.5       9 unfaulted jobs identical
                                                    to the fault-free run
-top_precode_207     pass    52,950       12.5      45,900 cycles to the first
-                                                   time block (limit 54,000)
-top_linerate_slot   pass    221,925      65        46,200 REs in 175,559
-                                                   cycles, 0 stall cycles
+top_precode_207     pass    54,703       8.7       present RTL, 45,990 cycles
+                                                   to the first time block
+                                                   (limit 54,000)
+top_linerate_slot   pass    222,207      35        present RTL, 46,200 REs in
+                                                   175,559 cycles, 0 stall
+                                                   cycles
 top_abort_switch    pass    15,113       3.9       4 followers identical to a
                                                    fault-free run
 top_watchdog        pass    33,110       4.9       present RTL, completion
@@ -892,7 +894,7 @@ top_accuracy        pass    242,523      128       worst layer -68.3 dB at
                                                    10^3, -45.2 dB at 10^5
 top_gain            pass    47,714       19        58 carried gains, ties and
                                                    both rails in 154 jobs
-top_narrow_blocks   pass    210,820      33        present RTL, 1,328 visits
+top_narrow_blocks   pass    210,870      32        present RTL, 1,328 visits
                                                    of 41 cycles, the 32 into
                                                    the second bank included
 top_apb_strobes     pass    5,667        1.1       present RTL, 208 partial
