@@ -292,7 +292,8 @@ module lm_top
   // Job events to the register block
   // The events of lm_egress run about 2 mm to lm_regs_jobq and those of lm_ingress about 0.9 mm, so
   // they pass register stages here. All events of one unit take the same pipe and reach
-  // lm_regs_jobq in the order they left. lm_wbuild, lm_gram and lm_chol are its neighbours.
+  // lm_regs_jobq in the order they left. lm_wbuild and lm_chol are its neighbours, and lm_gram
+  // stands 0.5 mm away.
   localparam int FLAGS_W = $bits(stat_flags_t);
   localparam int INGRESS_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 2;
   localparam int EGRESS_EVENT_W = 1 + JOB_W + 1 + JOB_W + FLAGS_W + 1 + JOB_W + K_MAX + 6;
