@@ -776,6 +776,22 @@ Assertion                Rule
                          lane is zero when no drain passes.
 =======================  =====================================================
 
+The reset follows the beats along the column. ``lm_array`` gives each
+group its reset from a register of its own (``rst_wave_r``), so the
+port's reset wire reaches across the column only to those flops, and each
+group's own reset tree starts beside the group. When ``i_rst_n`` falls,
+every group is in reset from the next cycle on, one cycle after the input
+stage. When it rises, the input stage leaves reset at once and group g
+``g + 1`` cycles later, which is the cycle in which the first beat, step,
+load or drain request taken after reset can reach it. The drain register
+at group 0 leaves reset one cycle after the input stage and the output
+stage five cycles after it, each with the group that feeds it, so no
+result or drain word from before the reset leaves the array. Because every
+group is in reset before the first one leaves it, a drain word that a
+later group sent just before its reset cannot reach a group that has
+already left reset, whatever the length of the reset. ``a_group_in_reset``
+asserts that no valid input reaches a group while its reset holds.
+
 ``lm_array`` stops at elaboration if the package latencies do not match
 its stages or if the drain offset or build gap is too short for any
 group. The group stage registers carry keep attributes, because each

@@ -232,6 +232,22 @@ module lm_array
   assign res[0] = '0;
   assign res_exp[0] = '0;
 
+  // Reset wave
+  // Each group takes its reset from a register of its own, so the group's reset tree starts at a
+  // nearby flop and only the port's wire to that flop crosses the column. The reset reaches every
+  // group a cycle after the input stage, and the release follows the beats one group per cycle, so
+  // each group leaves reset in the cycle in which the first beat after reset can reach it. The drain
+  // output and the output stage stay in reset until the group that feeds them has left it.
+  logic [GROUPS:0] rst_wave_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rst_wave_r <= '0;
+    end else begin
+      rst_wave_r <= {rst_wave_r[GROUPS-1:0], 1'b1};
+    end
+  end
+
   // The request turns round at the last group, which reads its rows first
   assign drain_valid[GROUPS] = request_valid[GROUPS];
   assign drain[GROUPS] = request[GROUPS];
@@ -241,7 +257,7 @@ module lm_array
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     lm_array_group u_group (
         .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
+        .i_rst_n        (rst_wave_r[g]),
         .i_group        (ARRAY_GROUP_W'(g)),
         .i_filt_valid   (filt_valid[g]),
         .i_filt_dir     (beat[g].dir),
@@ -308,7 +324,7 @@ module lm_array
   logic drain_out_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !rst_wave_r[0]) begin
       drain_out_valid_r <= 1'b0;
     end else begin
       drain_out_valid_r <= drain_valid[0];
@@ -320,7 +336,7 @@ module lm_array
 
   // Beat line of the output stage, from the last group's chain stage to its results
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !rst_wave_r[GROUPS]) begin
       out_stage_r <= '0;
     end else begin
       out_stage_r <= {out_stage_r[BEAT_STAGES-1:1], filt_valid[GROUPS]};
@@ -349,7 +365,7 @@ module lm_array
   // this stage in the order they reached the rows, a load writes a staging copy by row, and a swap
   // copies it into the new active set, so the set that earlier beats still use stays intact.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !rst_wave_r[GROUPS]) begin
       out_active_r <= 1'b0;
     end else begin
       out_active_r <= active[GROUPS];
@@ -368,7 +384,7 @@ module lm_array
   // Output stage
   // Uplink rows give layers 0 to 15, downlink rows give two antennas each.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !rst_wave_r[GROUPS]) begin
       res_valid_r <= 1'b0;
     end else begin
       res_valid_r <= out_stage_r[BEAT_STAGES] && (out_beat_r[BEAT_STAGES].dir == DIR_DL
@@ -484,6 +500,14 @@ module lm_array
         $fatal(1, "lm_array: drain offset or build gap too short for group %0d", g);
       end
     end
+  end
+
+  // Nothing reaches a group while its reset holds
+  for (genvar g = 0; g < GROUPS; g++) begin : g_wave_check
+    a_group_in_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !rst_wave_r[g] |-> !(filt_valid[g] || bld_valid[g] || load_valid[g] || request_valid[g]))
+    else $error("lm_array: group %0d takes a valid input in its reset", g);
   end
 
   // Filter and build share the operand bus and the multipliers
