@@ -15,6 +15,12 @@ export CORE_AREA = 2.16 2.16 887.76 1674.0
 export MACRO_PLACEMENT_TCL = $(LM_ROOT)/syn/array_place.tcl
 export MACRO_PLACE_HALO = 2 2
 
+# Global placement starts each cell in the channel of its own stage (syn/array_seed.tcl), not in the
+# middle of the die among the groups. The registers of the output stage are named here, with the last
+# stage of the reset wave, and every other register belongs to the input stage.
+export PRE_GLOBAL_PLACE_TCL = $(LM_ROOT)/syn/array_seed.tcl
+export LM_ARRAY_OUTPUT_REGS = gain_r staged_gain_r res_* out_* rst_wave_r?4?*
+
 # The block folder holds the abstract of a group and no GDS, so the merged GDS leaves the group
 # cells empty like those of the RAM macros
 export GDS_ALLOW_EMPTY = fake.*|lm_array_group
