@@ -238,7 +238,16 @@ module lm_array
   // group a cycle after the input stage, and the release follows the beats one group per cycle, so
   // each group leaves reset in the cycle in which the first beat after reset can reach it. The drain
   // output and the output stage stay in reset until the group that feeds them has left it.
+  // Simulation starts the wave in reset, where the first clock edge under i_rst_n would leave it,
+  // because the groups' checks hold off only while their own reset is low and would otherwise
+  // look at the random state before that edge
+`ifdef SYNTHESIS
   logic [GROUPS:0] rst_wave_r;
+`else
+  /* verilator lint_off PROCASSINIT */
+  logic [GROUPS:0] rst_wave_r = '0;
+  /* verilator lint_on PROCASSINIT */
+`endif
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
