@@ -330,7 +330,10 @@ lm_wstore      routed vs netlist 6769dcb proved        4 s      0.4 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   netlist vs RTL    c44adb9 proved        245 s    2.2 GB
 lm_array_row   routed vs netlist c44adb9 proved        9 s      0.3 GB
-lm_array       netlist vs RTL    756230d proved        10 s     0.4 GB
+lm_array_group routed vs netlist 216aca8 proved        19 s     1.3 GB
+lm_array       netlist vs RTL    216aca8 proved        4 s      0.3 GB
+lm_array       routed vs netlist 216aca8 proved        2 s      0.2 GB
+lm_array       netlist vs RTL    841a3b1 proved        4 s      0.3 GB
 lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
 ============== ================= ======= ============= ======== ========
 
@@ -367,30 +370,30 @@ run. The top was not checked again, because its check needs the
 abstracts of all its unit blocks laid out from the present RTL, and
 those layouts do not exist yet.
 
-``lm_array_group``, changed in ``756230d``, has no row. Its flat check
-(503,036 cells) is a large run that must wait for the running layouts,
-and they held the machine until too late for it to finish, so neither
-its check against the RTL nor a check of its layout was run. The logic
-inside the groups is therefore not proved on the present RTL, and the
-check of ``lm_array`` covers only the logic around them.
+The rows of ``216aca8`` and ``841a3b1`` ran with the default thread count
+and without ``nice``, beside the layouts. The routed group is proved
+against its netlist, but the flat check of ``lm_array_group`` against its
+RTL (515,492 cells) was not run. It needs most of the machine, which the
+other units' layouts held until the end of the session. The logic inside
+the groups is therefore not proved on the present RTL, and the checks of
+``lm_array`` cover only the logic around them.
 
 ``lm_sfu`` and ``lm_fp32_fma`` have no rows of their own, because the flat
 checks of ``lm_chol`` and ``lm_wbuild`` contain them. On ``b5141ea``,
 ``lm_array`` had no row either, because its logic between the rows was
 checked as part of the ``lm_top`` netlist, which kept the rows as blocks.
 
-Since ``756230d`` the array is built from four copies of
-``lm_array_group``, and its row above is checked with the groups as
-blocks. ``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group``,
-with the group's abstract as ``BLOCK_DIR``, gave 59,851 cells (22,093
-registers) around the four group cells in 6 s. ``make equiv
-EQ_UNIT=lm_array EQ_BLOCKS=lm_array_group`` with the same ``BLOCK_DIR``
-proved it, comparing the four groups at their pins. The 5,483 pins of
-the abstract matched the port bits of the committed module. The abstract
-was written from a layout of the group made before ``756230d`` was
-committed. The RTL of ``lm_array`` is the same at ``756230d`` and at the
-later commits on which the synthesis (``79c705b``) and the check
-(``16f8fe9``) ran.
+The array is built from four copies of ``lm_array_group``, and its rows
+above are checked with the groups as blocks. ``make synth
+SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group``, with the abstract of
+the routed group of ``216aca8`` as ``BLOCK_DIR``, gave the netlists
+(section Array row and array), and ``make equiv EQ_UNIT=lm_array
+EQ_BLOCKS=lm_array_group`` and ``make equiv-pnr`` with the same
+``BLOCK_DIR`` proved them, comparing the four groups at their pins. The
+16,050 port pins of the abstract matched the port bits of the module. The
+routed row is that of the array's first layout, on ``216aca8``. The
+reset wave of ``4412c74`` and ``841a3b1`` was checked against a new
+netlist only, because it was not laid out.
 
 The array and the top are too large to check flat (2 and 3.5 million
 cells), so we check them in pieces, the same way they are laid out
@@ -832,78 +835,155 @@ clock tree and its input has hold margin at the port. The stub array
 missed hold by 56 ps on paths from its input ports into the input stage,
 which the real layout must repair.
 
-``make synth SYNTH_TOP=lm_array_group`` gives 515,492 cells (70,920
-registers, 73,597 µm²) in 2.4 minutes at 3.0 GB. Its estimate meets the
-clock with 8 ps to spare, on a path inside row 3 (``ul6_r`` of row 0 to
-``lane0_im_r``).
+On ``216aca8``, ``make synth SYNTH_TOP=lm_array_group`` gives 515,492
+cells (70,920 registers, 73,597 µm²) in 2.4 minutes at 3.0 GB. Its
+estimate meets the clock with 8 ps to spare, on a path from ``ul6_r`` of
+row 0 to ``lane0_im_r`` of row 3.
 
-The first layout, ``make pnr PNR_UNIT=lm_array_group`` on a group of
-604.8 µm by 302.4 µm (the old group turned on its side), stopped in
-global routing after 39 minutes:
+The first layout of the group, on 604.8 µm by 302.4 µm (the old group
+turned on its side), stopped in global routing after 39 minutes with
+345,623 tracks of overflow after 30 repair iterations and 38 % of the die
+above capacity. The overflow was mostly vertical and lay in the middle of
+the group, where M3 and M5 used 76 % and 78 % of their tracks against
+50 % to 61 % on the other layers. The chain explains most of it. Its
+8,023 wires cross the group from the bottom edge to the top, which took
+over a third of the vertical tracks before any row wire, and the result
+chain and the row operands, then in order of place, crossed a quarter of
+the group between their input and output pins.
 
-=========================== ========= =========== ================================================
-Step                        Time      Peak memory Result
-=========================== ========= =========== ================================================
-Floorplan, supply, pins     4.6 min   4.8 GB      8,023 pairs on 11,808 free M5 tracks, the pins
-                                                  placed in 144 s
-Global placement            5.0 min   5.0 GB      Overflow 0.100
-Repair after placement      4.9 min   7.2 GB      31,131 slew violations, 52,004 buffers on 33,092
-                                                  nets
-Detailed placement          3.4 min   6.6 GB
-Clock tree and repair       9.2 min   10.3 GB     2,848 clock buffers, 47,505 buffers for setup
-                                                  and 774 for hold, worst setup slack +112 ps
-                                                  (placement parasitics), design area 82,271 µm²
-                                                  (46 %)
-Global routing              10.9 min  7.4 GB      Overflow of 1.19 million tracks on the first
-                                                  routes and 345,623 after 30 repair iterations,
-                                                  38 % of the die above capacity and 144 % at the
-                                                  worst place, and the router stopped with
-                                                  congestion
-=========================== ========= =========== ================================================
+The second layout widens the group to 864 µm by 388.8 µm, which gives the
+vertical layers 43 % more tracks and the horizontal ones 29 % more, and
+interleaves the shifted chains by place. ``make pnr
+PNR_UNIT=lm_array_group`` laid out the netlist of ``216aca8`` in 34
+minutes with a peak of 15.0 GB:
 
-The overflow is mostly vertical and lies in the middle of the group.
-After the repair iterations M3 and M5 used 76 % and 78 % of their
-tracks, against 50 % to 61 % on M2, M4 and M6, and in the 20,000 worst
-gcell edges of the congestion report 54,000 tracks of overflow were
-vertical, almost all of them between 240 µm and 420 µm across, and 43,000 horizontal,
-with 7,000 of them along the bottom edge, where the inputs fan out. The
-cells stood evenly at 50 % to 60 % of the area, but for a thinner strip
-along the left and right edges. The chain explains most of it: 8,023
-wires cross the group from its bottom edge to its top, which takes over a
-third of the vertical tracks across the group on M3 and M5 before any
-row wire. The old group took its 2,217 inputs on the left edge and sent
-its 3,264 outputs from the right, so its wires ran mostly horizontally,
-on M2, M4 and M6, and its global routing left 15,397 tracks of overflow,
-which the detailed router cleared. The first layout also had the result chain and
-the row operands in order of place, so every one of their 3,328 bits
-crossed a quarter of the group between its input and output pins.
+========================== ========= =========== ================================================
+Step                       Time      Peak memory Result
+========================== ========= =========== ================================================
+Floorplan, supply, pins    3.1 min   4.8 GB      8,023 pairs on 16,872 free M5 tracks, the pins
+                                                 placed in 161 s
+Global placement           1.5 min   5.2 GB      Overflow 0.098
+Repair after placement     0.8 min   7.2 GB      35,123 slew violations, 54,563 buffers on 32,953
+                                                 nets
+Detailed placement         0.6 min   6.7 GB
+Clock tree and repair      3.4 min   10.9 GB     2,987 clock buffers in 14 levels, skew 14 ps,
+                                                 43,489 buffers for setup and 177 for hold, worst
+                                                 setup slack +144 ps (placement parasitics)
+Global routing and repair  15.0 min  10.7 GB     Overflow of 709,675 tracks on the first routes and
+                                                 23,931 after 16 repair iterations, M3 and M5 at
+                                                 47 % of their tracks, 10.6 % of the die above
+                                                 capacity and 113 % at the worst place. The repair
+                                                 on the routes took the worst setup slack from
+                                                 -289 ps to +49 ps and added 11,270 hold buffers.
+Detailed routing           5.4 min   15.0 GB     115,233 violations after the first routes, none
+                                                 at the end
+Fill, merge and reports    2.7 min   8.8 GB
+========================== ========= =========== ================================================
 
-The second attempt is prepared and was not run, because the machine's
-one slot for a large layout was held by the other units' layouts and
-checks until after the session's last start time. It widens the group to
-864 µm by 388.8 µm, which gives the vertical layers 43 % more tracks and
-the horizontal ones 29 % more, and interleaves the shifted chains by
-place. The column then is 889.92 µm by 1,676.16 µm. The group's cells
-(82,271 µm² after the clock tree of the first layout) then fill about a
-quarter of its core, so the wider group costs area. The alternative is to turn the group so that the chain
-crosses it horizontally, on three layers instead of two, with the groups
-abutting in a row. ``syn/column_pins.tcl`` and ``syn/array_place.tcl``
-take that too (``LM_CHAIN_EDGES``, ``LM_CHAIN_LAYER`` and ``LM_SIDE_EDGE``
-of the group, ``LM_ARRAY_AXIS=row`` of the array). On a group 388.8 µm
-wide and 864 µm high the pairs have 29,564 free tracks on M4 and M6 of
-the left and right edges, against 16,872 on M5 of an 864 µm bottom edge.
-The stub ran this way as well: the group routed with no violation (its
-fast-corner hold missed by 16 ps on a port path) and the row of four in ``lm_array`` (1,676.16 µm by 889.92 µm) in 6 minutes
-at 2.9 GB with no violation and no open, and the chain between groups
-met hold by +174 ps at the slow corner. The top would then need a
-floorplan with the array lying down, its input end at the left. In both
-stub arrays the hold repair left misses on the paths from the input ports
-into the input stage (-56 ps and -121 ps at the slow corner), whose flops
-got the clock late behind the tree that balances the groups.
+``syn/pnr_report.py`` found the routed group meeting both corners:
 
-There is no abstract of the group on this RTL, so ``lm_array`` was
-neither synthesized with its groups as blocks nor laid out, and neither
-the group nor the array was checked for equivalence on this RTL.
+====== ====== ============ ============
+Corner Check  Worst slack  Reset slack
+====== ====== ============ ============
+WC     setup  +102.6 ps    +441.0 ps
+WC     hold   +32.7 ps     +201.8 ps
+BC     setup  +1,017.0 ps  +1,102.0 ps
+BC     hold   +2.5 ps      +116.0 ps
+====== ====== ============ ============
+
+The detailed router left no violation and the antenna check none. The
+group holds 633,266 cells without fill and taps, in 85,026 µm² (26 % of
+its core). The worst setup path is the carry chain of one MAC cell
+(``sum_re_r`` to ``acc_r``), and the worst hold path at the fast corner
+leaves the group on the operand chain (``op_r[1023]`` to
+``o_op_data[1023]``) against the port's 20 ps hold budget. ``make
+pnr-abstract PNR_UNIT=lm_array_group`` then wrote the group's abstract
+(16,052 pins) in 1.4 minutes at 7.1 GB.
+
+With that abstract, ``make synth SYNTH_TOP=lm_array
+SYNTH_BLOCKS=lm_array_group`` gave 20,927 cells (6,765 registers) around
+the four group cells in 4 s. The first layout of the array, ``make pnr
+PNR_UNIT=lm_array PNR_BLOCKS=lm_array_group`` on the netlist of
+``216aca8`` (889.92 µm by 1,676.16 µm), took 5.3 minutes with a peak of
+3.8 GB. Every net routed with no violation, but the array missed timing:
+
+====== ====== ============ ============
+Corner Check  Worst slack  Reset slack
+====== ====== ============ ============
+WC     setup  -1,018.9 ps  -528.5 ps
+WC     hold   +8.7 ps      +113.8 ps
+BC     setup  +535.8 ps    +535.8 ps
+BC     hold   -68.5 ps     +55.4 ps
+====== ====== ============ ============
+
+There were three causes. First, the global placer starts every cell in
+the middle of the die, which lies inside the groups, and pushes the cells
+out sideways into the channels. It left most of the output stage's gain
+and beat registers in the 17.28 µm and 8.64 µm channels beside the groups
+(486 of the 512 ``gain_r`` bits, for example), up to 700 µm below the
+output channel. The worst path, from ``out_stage_r[8]`` to
+``res_gain_r[232]``, crossed the die twice through 3.6 ns of buffers.
+Second, ``i_rst_n`` ran from the port straight to all four groups, 22
+buffers (945 ps) up the left channel to group 3, whose timing model asks
+for the reset 810 ps before its clock pin for the group's own reset tree.
+Third, the clock tree, which balances the flops of both stages against
+the groups' own insertion delay over the whole column, came out 46 levels
+deep with 1.64 ns to 2.28 ns of latency and 634 ps of skew. The hold
+repair then stopped at its buffer limit (17,492 buffers for 4,246
+endpoints) and left the miss on the result ports. Global routing started
+at 96,924 tracks of overflow and ended at 64, which the detailed router
+cleared.
+
+The second layout of the array kept the stage cells in their channels
+with placement fences. A first try was stopped after global placement
+with 9.5 million µm of wire, because the flow's port buffers, added after
+the fences, started outside them, so the ports were left unbuffered. The
+layout was then stopped in global routing, where the first routes had
+11.1 million tracks of overflow. After its clock tree (skew 672 ps) the
+worst setup slack was -12.9 ns and the worst hold slack -1.78 ns, on the
+result chain into group 3. We did not find the cause, and no third layout
+of the array was run in this session.
+
+Two changes for the next layout are committed but not laid out.
+``52d57f4`` replaces the fences by a start of global placement
+(``syn/array_seed.tcl``). Each register starts in the channel of its
+stage (the output stage's registers are named by ``LM_ARRAY_OUTPUT_REGS``
+in ``syn/unit_lm_array.mk``) and every other cell with the register,
+group or port that it drives, and the placer keeps that start. In a
+placement trial on the first layout's floorplan every output stage
+register stayed in the output channel and eight cells stood beside the
+groups instead of 1,930. In a trial of the flow's global placement on the
+netlist of ``4412c74`` the wire length came to 1.97 million µm against
+2.15 million in the first layout. ``4412c74`` gives each group its
+reset from a register of its own (section Array column of the
+microarchitecture), so only the port's wire to that register crosses the
+column. It leaves the ports and the group unchanged. ``make synth
+SYNTH_TOP=lm_array`` on it gives 20,907 cells (6,770 registers), and its
+estimate meets the clock with 89 ps to spare. The abstract of the array
+in the block folder is that of the first layout, which has the same pins
+and outline, so it serves the top's floorplan and checks but carries the
+timing of that layout. Neither change shortens the array's clock tree, so
+the hold miss on the result ports may stay.
+
+The turned group would be the next floorplan if the column fails again.
+There the chain crosses the group horizontally on M4 and M6, and the
+groups abut in a row (``LM_CHAIN_EDGES``, ``LM_CHAIN_LAYER`` and
+``LM_SIDE_EDGE`` of the group, ``LM_ARRAY_AXIS=row`` of the array, which
+``syn/column_pins.tcl``, ``syn/array_place.tcl`` and
+``syn/array_seed.tcl`` take). On a group 388.8 µm wide and 864 µm high
+the pairs have 29,564 free tracks on the left and right edges against
+16,872 on the bottom edge. The stub ran this way with no routing
+violation, and the top would then need a floorplan with the array lying
+down.
+
+Not done:
+
+* A layout of ``lm_array`` on ``841a3b1`` with ``syn/array_seed.tcl``, so
+  the array has no layout that meets timing.
+* ``make equiv EQ_UNIT=lm_array_group``, the flat check of the group
+  against its RTL. It needs most of the machine, which the other units'
+  layouts held until the end of the session, so the logic inside the
+  groups is not proved on this RTL.
 
 Before the column, the groups stood in two columns of two, each turning
 its results and drain words to a middle channel that held the gather and
