@@ -11,5 +11,6 @@ export GPL_TIMING_DRIVEN = 0
 export POST_CTS_TCL = $(LM_ROOT)/syn/pnr_hold.tcl
 export LM_HOLD_BUFFER_PERCENT = 50
 
-# Pins by partner. Loads go right to the array, writes and bank traffic come from above.
-export LM_PIN_EDGES = right:o_wload_*,i_swap_done top:*
+# Pins by partner. Loads go right to the array, writes and bank traffic come from the weight
+# build, the sequencer and the Gram and Cholesky blocks below.
+export LM_PIN_EDGES = right:o_wload_*,i_swap_done bottom:*
