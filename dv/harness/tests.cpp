@@ -6,6 +6,7 @@
 #include "tests_column.h"
 #include "tests_diag.h"
 #include "tests_drop.h"
+#include "tests_events.h"
 #include "tests_iface.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
@@ -1748,6 +1749,7 @@ const TestCase kTests[] = {
     {"top_other_direction", test_other_direction, 3000000},
     {"top_other_input_drop", test_other_input_drop, 3000000},
     {"top_drop_abort", test_drop_abort, 2000000},
+    {"top_robust_events", test_robust_events, 20000000},
     {"top_dlcol_faint_jobs", test_jobs_from_file, 2000000},
     {"top_dlcol_ordinary_jobs", test_jobs_from_file, 2000000},
     {"top_column_stress", test_column_stress, 3000000},
