@@ -186,6 +186,41 @@ class ReadWatch : public Component {
   size_t returned_ = 0;
 };
 
+// The first cycle each output beat was valid on its port, in the order the sinks took them
+class OutputWatch : public Component {
+ public:
+  explicit OutputWatch(Env &env) : env_(env) { env.bench.add(this); }
+
+  std::vector<uint64_t> first_valid[2];
+
+  void clear() {
+    first_valid[0].clear();
+    first_valid[1].clear();
+  }
+
+  void sample(Vlm_top &top) override {
+    if (!top.i_rst_n) return;
+    watch(PORT_ANTENNA, top.o_mant_tvalid, top.i_mant_tready);
+    watch(PORT_LAYER, top.o_mlyr_tvalid, top.i_mlyr_tready);
+  }
+  void drive(Vlm_top &) override {}
+
+ private:
+  void watch(int port, bool valid, bool ready) {
+    if (valid && !pending_[port]) {
+      pending_[port] = true;
+      since_[port] = env_.bench.cycle();
+    }
+    if (valid && ready) {
+      first_valid[port].push_back(since_[port]);
+      pending_[port] = false;
+    }
+  }
+  Env &env_;
+  bool pending_[2] = {false, false};
+  uint64_t since_[2] = {0, 0};
+};
+
 // Holds both outputs off now and then, well inside the watchdog limit
 class OutputHolds : public Component {
  public:
@@ -235,6 +270,7 @@ struct Totals {
   uint64_t stages_fetch_under_way = 0;
   uint64_t stages_h_under_way = 0;
   uint64_t stages_after_h = 0;
+  uint64_t stages_built = 0;
   uint64_t stale_beats = 0;
   uint64_t ignored_aborts = 0;
   uint64_t dropped_flags = 0;
@@ -252,7 +288,7 @@ class EventRun {
  public:
   explicit EventRun(Env &env)
       : env_(env), bench_(env.bench), antenna_(env, PORT_ANTENNA), layer_(env, PORT_LAYER), watch_(env),
-        holds_(env) {}
+        outputs_(env), holds_(env) {}
 
   void batch(int size);
   int held_ring();
@@ -285,6 +321,7 @@ class EventRun {
   Feed antenna_;
   Feed layer_;
   ReadWatch watch_;
+  OutputWatch outputs_;
   OutputHolds holds_;
   std::vector<Plan> plans_;
   bool serve_ = true;
@@ -342,6 +379,13 @@ void EventRun::finish() {
 // Shapes and events
 
 JobConfig random_shape(Bench &bench, int direction) {
+  // Now and then a long job, whose later time blocks wait for a bank
+  if (bench.chance(0.12)) {
+    int m = bench.chance(0.5) ? 64 : 32;
+    int nb = bench.uniform(8, 16);
+    return shape(direction, bench.uniform(0, 2), m, bench.uniform(8, 16), nb, bench.uniform(nb, 4 * nb),
+                 bench.uniform(6, 14), bench.uniform(1, 4));
+  }
   int m = 8 * bench.uniform(1, 8);
   int k = bench.uniform(1, std::min(16, m));
   int nb = bench.uniform(1, 16);
@@ -369,6 +413,7 @@ void EventRun::draw(int size) {
   plans_.assign(static_cast<size_t>(size), Plan{});
   for (Plan &plan : plans_) {
     plan.event = draw_event(bench_);
+    if (!limit_ && timed_out(plan.event)) plan.event = EV_NONE;
     plan.direction = bench_.uniform(0, 1);
   }
   for (size_t i = 0; i + 1 < plans_.size(); ++i) {
@@ -562,7 +607,8 @@ void EventRun::run(Plan &plan) {
         uint64_t mark = own.pushed() + cut;
         own.push(beats, 0, cut, tag);
         wait_for(kHang, "the first part of paused job " + std::to_string(index), [&] { return own.taken() >= mark; });
-        int pause = bench_.uniform(static_cast<int>(limit_ / 2), static_cast<int>(limit_) - 150);
+        int pause = limit_ ? bench_.uniform(static_cast<int>(limit_ / 2), static_cast<int>(limit_) - 150)
+                           : bench_.uniform(5000, 9000);
         for (int i = 0; i < pause; ++i) step();
         own.push(beats, cut, beats.size(), tag);
         ++totals.pauses;
@@ -603,9 +649,12 @@ void EventRun::run(Plan &plan) {
       plan.delay = bench_.uniform(0, 1) ? bench_.uniform(0, 40) : bench_.uniform(40, 1500);
       for (int i = 0; i < plan.delay; ++i) step();
       bool fetching = watch_.outstanding(low, high);
+      uint32_t progress = env_.driver.read(LM_REG_PROGRESS);
       abort(plan);
-      plan.stage = fetching ? "H reads under way" : "H reads returned";
-      ++(fetching ? totals.stages_h_under_way : totals.stages_after_h);
+      bool built = LM_PROGRESS_JOB(progress) == static_cast<uint32_t>(current.job_number()) &&
+                   (progress & LM_PROGRESS_FIRST_TB);
+      plan.stage = built ? "a time block built" : fetching ? "H reads under way" : "H reads returned";
+      ++(built ? totals.stages_built : fetching ? totals.stages_h_under_way : totals.stages_after_h);
       outcome(lm::kStatusAborted, lm::JobModel::kWholeStream);
       own.push(beats, tag);
       open_[plan.direction] = false;
@@ -685,6 +734,7 @@ void EventRun::batch(int size) {
   env_.next_batch();
   env_.memory.faults.clear();
   watch_.clear();
+  outputs_.clear();
   env_.driver.write(LM_REG_COUNTER_CLEAR, 1);
   env_.driver.irq_seen = 0;
   antenna_.last_taken.clear();
@@ -699,9 +749,13 @@ void EventRun::batch(int size) {
   env_.memory.timing.b_valid = 0.5 + 0.05 * bench_.uniform(0, 10);
   holds_.ready = 0.3 + 0.07 * bench_.uniform(0, 10);
   antenna_.gap = layer_.gap = 0.05 * bench_.uniform(0, 4);
-  limit_ = static_cast<uint32_t>(bench_.uniform(2500, 4500));
-  holds_.longest = bench_.chance(0.5) ? static_cast<int>(limit_ / 3) : 0;
+  // One batch in five runs with the watchdog off, and its pauses outlast any limit of the others
+  limit_ = bench_.chance(0.2) ? 0u : static_cast<uint32_t>(bench_.uniform(2500, 4500));
+  holds_.longest = bench_.chance(0.5) ? (limit_ ? static_cast<int>(limit_ / 3) : 1200) : 0;
   env_.driver.write(LM_REG_WDOG_LIMIT, limit_);
+  int coalesce = bench_.chance(0.5) ? 1 : bench_.uniform(2, 4);
+  env_.driver.write(LM_REG_IRQ_COAL_COUNT, static_cast<uint32_t>(coalesce));
+  env_.driver.write(LM_REG_IRQ_COAL_TIMER, coalesce > 1 ? static_cast<uint32_t>(bench_.uniform(100, 1500)) : 0u);
 
   uint32_t first_index = posted_;
   first_number_ = static_cast<int>(first_index & 0xff);
@@ -881,16 +935,39 @@ void EventRun::check() {
       if (slot >= env_.completion_writes.size()) bench_.fail("no completion write for job " + std::to_string(done.ring_index));
       uint64_t written = env_.completion_writes[slot].cycle;
       const Feed &own = plan.direction == DIR_UPLINK ? antenna_ : layer_;
-      uint64_t last = own.last_taken.count(plan.job) ? own.last_taken.at(plan.job) : 0;
-      const StreamSink &sink = plan.direction == DIR_UPLINK ? env_.layer_sink : env_.antenna_sink;
-      for (size_t b = 0; b < sink.beats.size(); ++b)
-        if ((sink.beats[b].user >> 8) == static_cast<uint16_t>(done.job_number())) last = std::max(last, sink.cycles[b]);
-      // The weight build of a later time block restarts the count too
+      uint64_t last_in = own.last_taken.count(plan.job) ? own.last_taken.at(plan.job) : 0;
+      // An RE counts from the first cycle it is on the port, and one that the
+      // cut left open comes out at the timeout, so it does not count
+      int port = plan.direction == DIR_UPLINK ? PORT_LAYER : PORT_ANTENNA;
+      const StreamSink &sink = port == PORT_LAYER ? env_.layer_sink : env_.antenna_sink;
+      const std::vector<uint64_t> &valid_from = outputs_.first_valid[port];
+      if (valid_from.size() != sink.beats.size()) bench_.fail("the output watch lost count of the beats on the sink");
+      size_t whole = plan.cut / static_cast<size_t>(done.config.beats_per_re()) * per_out;
+      // The lower bound takes the first beat of the last RE on the port, the upper one the last beat taken
+      uint64_t last_out = 0, last_taken = 0;
+      size_t seen = 0;
+      for (size_t b = 0; b < sink.beats.size(); ++b) {
+        if ((sink.beats[b].user >> 8) != static_cast<uint16_t>(done.job_number()) || seen >= whole) continue;
+        if (seen % per_out == 0) last_out = std::max(last_out, valid_from[b]);
+        last_taken = std::max(last_taken, sink.cycles[b]);
+        ++seen;
+      }
+      uint64_t last = std::max(last_in, last_out);
       uint64_t before = slot ? env_.completion_writes[slot - 1].cycle : 0;
       uint64_t low = done.config.h_base;
       uint64_t high = low + static_cast<uint64_t>(done.config.h_stride) * static_cast<uint64_t>(done.config.blocks());
-      uint64_t built = watch_.last_done(low, high) + 2000;
-      if (written < last + limit_ || written > std::max({last, before, built}) + limit_ + 600)
+      uint64_t h_done = watch_.last_done(low, high);
+      std::printf("job %d: last RE in at %llu, out at %llu, last H read back at %llu, completion before it written "
+                  "at %llu, its own at %llu, limit %u\n", done.ring_index, static_cast<unsigned long long>(last_in),
+                  static_cast<unsigned long long>(last_out), static_cast<unsigned long long>(h_done),
+                  static_cast<unsigned long long>(before), static_cast<unsigned long long>(written), limit_);
+      // The completion write may then wait for ring room, which software hands back late under coalescing
+      const int slots = 1 << kCompletionLog2;
+      uint64_t room = slot >= static_cast<size_t>(slots) ? env_.driver.completions[slot - static_cast<size_t>(slots)].cycle : 0;
+      // Later blocks of the job may still enter the decomposition or leave the build, and the
+      // cancelled weight path drains before the completion, so the bound above is loose
+      uint64_t latest = std::max({last_in, last_taken, before, h_done, room}) + 2 * limit_ + 3000;
+      if (written < last + limit_ || written > latest)
         bench_.fail("MISMATCH job " + std::to_string(done.ring_index) + " timed out with its completion " +
                     std::to_string(static_cast<int64_t>(written - last)) + " cycles after its last RE, limit " +
                     std::to_string(limit_));
@@ -937,8 +1014,11 @@ int EventRun::held_ring() {
   env_.next_batch();
   env_.memory.faults.clear();
   watch_.clear();
+  outputs_.clear();
   env_.driver.write(LM_REG_COUNTER_CLEAR, 1);
   env_.driver.irq_seen = 0;
+  limit_ = static_cast<uint32_t>(bench_.uniform(2500, 4500));
+  env_.driver.write(LM_REG_WDOG_LIMIT, limit_);
   uint32_t first_index = posted_;
   first_number_ = static_cast<int>(first_index & 0xff);
   const int slots = 1 << kCompletionLog2;
@@ -1011,7 +1091,7 @@ int EventRun::held_ring() {
 }  // namespace
 
 void test_robust_events(Env &env) {
-  const int count = env.job_count > 0 ? env.job_count : 200;
+  const int count = env.job_count > 0 ? env.job_count : 400;
   const uint64_t first_seed = env.bench.seed();
   env.bench.set_cycle_limit(static_cast<uint64_t>(count) * 60000u + 2000000u);
   env.reset(10);
@@ -1045,10 +1125,12 @@ void test_robust_events(Env &env) {
   const char *const code_names[5] = {"OK", "MALFORMED", "DESC_ERR", "ABORTED", "TIMEOUT"};
   for (int code = 0; code < 5; ++code)
     std::printf("code %-10s %6llu jobs\n", code_names[code], static_cast<unsigned long long>(totals.codes[code]));
-  std::printf("aborts: %llu during a descriptor read, %llu during H reads, %llu after them; %llu ignored aborts\n",
+  std::printf("aborts: %llu during a descriptor read, %llu during H reads, %llu after them, %llu with a time block "
+              "built; %llu ignored aborts\n",
               static_cast<unsigned long long>(totals.stages_fetch_under_way),
               static_cast<unsigned long long>(totals.stages_h_under_way),
               static_cast<unsigned long long>(totals.stages_after_h),
+              static_cast<unsigned long long>(totals.stages_built),
               static_cast<unsigned long long>(totals.ignored_aborts));
   std::printf("aborts after the whole stream: %llu took effect, %llu found the job finished; %llu pauses of up to %llu "
               "cycles\n", static_cast<unsigned long long>(totals.late_aborted),
