@@ -1,13 +1,4 @@
 // Randomized top-level test of aborts, timeouts, cut streams and stale beats
-//
-// Batches of jobs of random shape, direction and algorithm, each job with one
-// event drawn for it, run with the watchdog on, random memory timing and held
-// outputs. Each batch reseeds the random stream with the test's seed plus its
-// number, so a failing batch is named by its seed. Every job that no event
-// touches is compared with the model in full. A job whose outcome depends on
-// timing gets its status code from the event, its DROPPED flag and the drop
-// count from where the test knows its stream ended, and its outputs from the
-// rule for a cancelled job.
 #include "tests_events.h"
 
 #include <algorithm>
