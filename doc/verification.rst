@@ -790,6 +790,15 @@ top_drop_abort         loose beats on both inputs around an abort   DROPPED,
                        other direction waits, each case led by
                        either direction; every job's DROPPED and
                        DROP_COUNT against the model
+top_robust_events      400 random jobs of both directions, each     aborts,
+                       drawing one event: an abort in the queue,    timeouts,
+                       at its descriptor read, in the weight        cut streams,
+                       path, mid-stream or after its stream, a      stale beats
+                       timeout mid-stream or before its stream,
+                       a stream cut short or missing, or a bad
+                       descriptor; stale beats on both inputs,
+                       held outputs and a held completion ring
+                       (section Events among random jobs)
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's

@@ -1000,7 +1000,8 @@ void EventRun::check_registers(uint32_t tail, const lm::Expected &) {
 // Software stops taking completions, so the ring fills and the last jobs
 // finish their work and wait for room. An abort of each of them, and of one
 // whose completion is written, must be ignored, and the wait must outlast
-// the watchdog limit without a timeout.
+// the watchdog limit without a timeout. A job behind them whose stream stops
+// is not the oldest, so it times out only once the ring is released.
 int EventRun::held_ring() {
   env_.next_batch();
   env_.memory.faults.clear();
@@ -1020,11 +1021,24 @@ int EventRun::held_ring() {
     plan.event = EV_NONE;
     make(plan);
   }
+  Plan stalled;
+  stalled.direction = bench_.uniform(0, 1);
+  stalled.event = EV_TIMEOUT_MID;
+  stalled.closer = true;
+  make(stalled);
+  plans_.push_back(stalled);
   serve_ = false;
   submit_from(0);
   wait_for(20000, "the descriptors to be fetched",
            [&] { return (env_.driver.read(LM_REG_DESC_HEAD) & 0xffff) == (posted_ & 0xffff); });
-  for (Plan &plan : plans_) feed(plan.direction).push(stream_segment(job(plan)).beats, static_cast<long>(plan.job));
+  for (int i = 0; i < count; ++i)
+    feed(plans_[static_cast<size_t>(i)].direction).push(stream_segment(job(plans_[static_cast<size_t>(i)])).beats,
+                                                       static_cast<long>(plans_[static_cast<size_t>(i)].job));
+  Plan &cut = plans_.back();
+  std::vector<Beat> cut_beats = stream_segment(job(cut)).beats;
+  size_t per_re = static_cast<size_t>(job(cut).config.beats_per_re());
+  cut.cut = per_re * static_cast<size_t>(bench_.uniform(1, static_cast<int>(cut_beats.size() / per_re) - 1));
+  feed(cut.direction).push(cut_beats, 0, cut.cut, static_cast<long>(cut.job));
 
   // Every waiting job's outputs out and its records written
   auto finished = [&](const Plan &plan) {
@@ -1041,7 +1055,7 @@ int EventRun::held_ring() {
   };
   wait_for(kHang, "the held ring to fill", [&] {
     if (!antenna_.idle() || !layer_.idle()) return false;
-    for (size_t i = static_cast<size_t>(slots); i < plans_.size(); ++i)
+    for (size_t i = static_cast<size_t>(slots); i < static_cast<size_t>(count); ++i)
       if (!finished(plans_[i])) return false;
     return (env_.driver.read(LM_REG_CPL_HEAD) & 0xffff) == ((first_index + static_cast<uint32_t>(slots)) & 0xffff);
   });
@@ -1051,12 +1065,13 @@ int EventRun::held_ring() {
   uint32_t progress = env_.driver.read(LM_REG_PROGRESS);
   uint32_t waiting = static_cast<uint32_t>(count - slots);
   const Job &oldest = job(plans_[static_cast<size_t>(slots)]);
-  if (LM_STATUS_JOBS(status) != waiting || (status & LM_STATUS_IDLE))
-    bench_.fail("MISMATCH STATUS " + hex(status, 8) + " with " + std::to_string(waiting) + " jobs waiting for ring room");
+  if (LM_STATUS_JOBS(status) != waiting + 1 || (status & LM_STATUS_IDLE))
+    bench_.fail("MISMATCH STATUS " + hex(status, 8) + " with " + std::to_string(waiting) +
+                " jobs waiting for ring room and one behind them");
   if (LM_PROGRESS_JOB(progress) != static_cast<uint32_t>(oldest.job_number()) || !(progress & LM_PROGRESS_VALID))
     bench_.fail("MISMATCH PROGRESS " + hex(progress, 8) + " does not name job " + std::to_string(oldest.job_number()) +
                 ", the oldest waiting for ring room");
-  for (size_t i = static_cast<size_t>(slots) - 1; i < plans_.size(); ++i) {
+  for (size_t i = static_cast<size_t>(slots) - 1; i < static_cast<size_t>(count); ++i) {
     abort(plans_[i]);
     if (i >= static_cast<size_t>(slots)) plans_[i].event = EV_ABORT_DONE;
   }
@@ -1066,23 +1081,38 @@ int EventRun::held_ring() {
     bench_.fail("MISMATCH CPL_HEAD " + std::to_string(head) + " moved past a full ring");
   ++totals.holds_ring;
   serve_ = true;
+  uint64_t released = bench_.cycle();
+  wait_completion(job(cut), "the stalled job behind the held ring to time out");
+  env_.outcomes[static_cast<uint32_t>(job(cut).ring_index)] = lm::kStatusTimeout;
+  env_.stream_ends[static_cast<uint32_t>(job(cut).ring_index)] = static_cast<int64_t>(cut.cut);
   finish();
   lm::Expected want = env_.check_all();
-  for (const Plan &plan : plans_) {
+  for (int i = 0; i < count; ++i) {
+    const Plan &plan = plans_[static_cast<size_t>(i)];
     expect_status(env_, want, job(plan), lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
     ++totals.events[plan.event];
     ++totals.codes[lm::kStatusOk];
   }
+  ++totals.events[EV_TIMEOUT_MID];
+  ++totals.codes[lm::kStatusTimeout];
+  CancelledOutputs out = check_cut(cut);
+  if (out.normal != cut.cut / per_re * static_cast<size_t>(job(cut).config.out_beats_per_re()))
+    bench_.fail("MISMATCH job " + std::to_string(job(cut).ring_index) + " behind the held ring gave " +
+                std::to_string(out.normal) + " computed beats for the REs it took");
+  uint64_t written = env_.completion_writes.back().cycle;
+  if (written < released + limit_)
+    bench_.fail("MISMATCH job " + std::to_string(job(cut).ring_index) + " behind the held ring timed out " +
+                std::to_string(written - released) + " cycles after the ring was released, limit " + std::to_string(limit_));
   std::printf("held ring: %d jobs, %u waited for room for more than %u cycles and ignored their aborts\n", count,
               waiting, limit_ + 500);
   check_registers(posted_, want);
-  return count;
+  return count + 1;
 }
 
 }  // namespace
 
 void test_robust_events(Env &env) {
-  const int count = env.job_count > 0 ? env.job_count : 400;
+  const int count = env.job_count > 0 ? env.job_count : 800;
   const uint64_t first_seed = env.bench.seed();
   env.bench.set_cycle_limit(static_cast<uint64_t>(count) * 60000u + 2000000u);
   env.reset(10);
@@ -1100,7 +1130,8 @@ void test_robust_events(Env &env) {
       std::fflush(stdout);
       made += run.held_ring();
     } else {
-      int size = std::min(env.bench.uniform(4, 9), std::max(count - made - 2, 1));
+      int drawn = env.bench.chance(0.15) ? env.bench.uniform(10, 20) : env.bench.uniform(4, 9);
+      int size = std::min(drawn, std::max(count - made - 2, 1));
       std::printf("batch %d seed %llu: %d jobs and 2 closing jobs from job %d\n", batches,
                   static_cast<unsigned long long>(seed), size, made);
       std::fflush(stdout);
