@@ -1750,6 +1750,7 @@ const TestCase kTests[] = {
     {"top_other_input_drop", test_other_input_drop, 3000000},
     {"top_drop_abort", test_drop_abort, 2000000},
     {"top_robust_events", test_robust_events, 20000000},
+    {"top_abort_first_re", test_abort_first_re, 3000000},
     {"top_dlcol_faint_jobs", test_jobs_from_file, 2000000},
     {"top_dlcol_ordinary_jobs", test_jobs_from_file, 2000000},
     {"top_column_stress", test_column_stress, 3000000},

@@ -507,6 +507,7 @@ void EventRun::submit_from(size_t first) {
 
 void EventRun::abort(Plan &plan) {
   env_.driver.write(LM_REG_ABORT, LM_ABORT(job(plan).job_number()));
+  std::printf("[%llu] ABORT of job %d\n", static_cast<unsigned long long>(bench_.cycle()), job(plan).ring_index);
 }
 
 // ABORT as soon as the job's descriptor read is issued, then wait for the rest of the fetch
@@ -570,6 +571,7 @@ void EventRun::run(Plan &plan) {
 
   Job &current = job(plan);
   uint32_t index = static_cast<uint32_t>(current.ring_index);
+  std::printf("[%llu] job %u: %s\n", static_cast<unsigned long long>(bench_.cycle()), index, kEventNames[plan.event]);
   Feed &own = feed(plan.direction);
   std::vector<Beat> beats = current.symbols.empty() ? std::vector<Beat>() : stream_segment(current).beats;
   long tag = static_cast<long>(plan.job);
@@ -752,6 +754,10 @@ void EventRun::batch(int size) {
   first_number_ = static_cast<int>(first_index & 0xff);
   draw(size);
   for (Plan &plan : plans_) make(plan);
+  for (const Plan &plan : plans_)
+    std::printf("plan: job %u %s%s%s%s, %s\n", first_index + static_cast<uint32_t>(&plan - plans_.data()),
+                kEventNames[plan.event], plan.fetch_abort ? ", abort at fetch" : "", plan.h_fault ? ", H error" : "",
+                plan.pause ? ", paused" : "", job(plan).label.c_str());
   submitted_ = 0;
   if (!plans_[0].fetch_abort) submit_from(0);
   wait_for(20000, "the descriptors to be fetched",
@@ -1110,6 +1116,54 @@ int EventRun::held_ring() {
 }
 
 }  // namespace
+
+// An abort swept cycle by cycle across the first RE of a job whose weights
+// are built before its stream, with the cut before or inside that RE. A job
+// of the other direction follows each time and must match the model.
+void test_abort_first_re(Env &env) {
+  env.reset(10);
+  env.start(6, kCompletionLog2);
+  int cases = 0;
+  for (int cut = 1; cut <= 3; ++cut) {
+    for (int delay = 0; delay <= 24; ++delay) {
+      env.next_batch();
+      uint64_t mark = env.allocation_mark();
+      JobConfig first = shape(DIR_UPLINK, ALG_MMSE, 48, 4, 6, 10, 1, 4);
+      JobConfig after = shape(DIR_DOWNLINK, ALG_RZF, 16, 4, 8, 8, 2, 1);
+      Job &aborted = env.make_job(first, {}, stream_options(first));
+      Job &follower = env.make_job(after, {}, stream_options(after));
+      aborted.zf_probes = false;
+      env.submit(aborted);
+      env.submit(follower);
+      env.driver.doorbell();
+      env.driver.wait_fetched();
+      uint64_t deadline = env.bench.cycle() + 50000;
+      while (!(env.driver.read(LM_REG_PROGRESS) & LM_PROGRESS_FIRST_TB))
+        if (env.bench.cycle() > deadline) env.bench.fail("the first time block of the aborted job was never built");
+      uint64_t taken = env.source.accepted() + static_cast<uint64_t>(cut);
+      env.source.pause_after(taken);
+      env.stream(aborted);
+      while (env.source.accepted() < taken) env.bench.tick();
+      uint64_t at = env.bench.cycle();
+      env.bench.ticks(static_cast<uint64_t>(delay));
+      env.driver.write(LM_REG_ABORT, LM_ABORT(aborted.job_number()));
+      std::printf("cut %d beats, abort %llu cycles after the last was taken\n", cut,
+                  static_cast<unsigned long long>(env.bench.cycle() - at));
+      std::fflush(stdout);
+      env.outcomes[static_cast<uint32_t>(aborted.ring_index)] = lm::kStatusAborted;
+      env.stream_ends[static_cast<uint32_t>(aborted.ring_index)] = lm::JobModel::kWholeStream;
+      env.source.pause_after(UINT64_MAX);
+      env.stream(follower);
+      env.finish(kHang);
+      env.check_all();
+      check_cancelled(env, aborted, false);
+      env.rewind(mark);
+      ++cases;
+    }
+  }
+  std::printf("%d aborts around the first RE\n", cases);
+}
+
 
 void test_robust_events(Env &env) {
   const int count = env.job_count > 0 ? env.job_count : 800;

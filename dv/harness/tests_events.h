@@ -5,5 +5,6 @@
 #include "env.h"
 
 void test_robust_events(Env &env);
+void test_abort_first_re(Env &env);
 
 #endif
