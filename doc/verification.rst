@@ -790,7 +790,7 @@ top_drop_abort         loose beats on both inputs around an abort   DROPPED,
                        other direction waits, each case led by
                        either direction; every job's DROPPED and
                        DROP_COUNT against the model
-top_robust_events      400 random jobs of both directions, each     aborts,
+top_robust_events      800 random jobs of both directions, each     aborts,
                        drawing one event: an abort in the queue,    timeouts,
                        at its descriptor read, in the weight        cut streams,
                        path, mid-stream or after its stream, a      stale beats
@@ -799,6 +799,11 @@ top_robust_events      400 random jobs of both directions, each     aborts,
                        descriptor; stale beats on both inputs,
                        held outputs and a held completion ring
                        (section Events among random jobs)
+top_abort_first_re     ABORT swept cycle by cycle over 0 to 24      abort at the
+                       cycles after the first 1, 2 or 3 beats of    first RE
+                       an uplink 48x4 job whose weights are
+                       built, a downlink job behind it each time;
+                       listed as a known issue
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
@@ -920,6 +925,9 @@ top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
                                                    after the last output RE
                                                    saves the job at a limit
                                                    of 1,003
+top_robust_events   pass    1,174,509    173       800 jobs, 189 ABORTED and
+                                                   72 TIMEOUT, see Events
+                                                   among random jobs
 regs_header         pass                           170 comparisons, no
                                                    mismatch
 ==================  ======  ===========  ========  ===========================
@@ -979,6 +987,69 @@ model's record, whether the block retries or not. Of the 10,000 jobs,
 the model's, and all 4,971 unfaulted jobs were identical to a fault-free
 run. The shards took 1,189 s of CPU in all and at most 168 s of wall
 time. On 2 cores they take about 8 minutes.
+
+Events among random jobs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_robust_events`` runs random jobs of both directions and all three
+algorithms, up to 64x16 and 14 symbols, in batches of 4 to 20 jobs and two
+closing jobs, one of each direction, that take the dropped-beat records the
+batch leaves. Each job draws one event: an abort in the queue, at its
+descriptor read, in the weight path or mid-stream, an abort once its whole
+stream is in, a watchdog timeout mid-stream or before its stream (also after
+an abort), a stream cut short by the next job's start of job or missing
+altogether, a malformed or unreadable descriptor, a pause in its stream
+shorter than the limit, or nothing. Cuts may fall inside an uplink RE.
+Between jobs, beats that name an ended job or carry no start of job arrive
+on either input, and ABORT is written for job numbers that are not in the
+queue. Memory timing, output back-pressure and holds of up to a third of
+the limit, the watchdog limit (off in one batch of five, whose pauses then
+run to 9,000 cycles) and interrupt coalescing are drawn for each batch.
+Every fourth batch stops taking completions until the four-entry ring is
+full and the jobs behind it have finished, aborts those jobs, which must
+keep status OK, and holds them past the limit, while a job behind them
+with a stopped stream must time out only a whole limit after the ring is
+released. Batch b reseeds with the seed plus b, and the test prints each
+batch's plan and the cycle of every abort.
+
+The test tells the model the status of every aborted or timed-out job and
+where its stream ended, so DROPPED, DROP_COUNT and every other job are
+compared exactly. An aborted or timed-out job must give the model's beats
+up to some point and zero beats with the aborted flag after it, nothing
+computed after an abort that came before its stream, and one RE out for
+every RE it took before a timeout. A timeout's completion must come at
+least the limit after the job's last RE in or out, counting an output RE
+from its first cycle on the port. The upper bound we check is loose (twice
+the limit and 3,000 cycles) because later blocks of the job and its
+cancelled weight path may still delay the completion. After each batch
+STATUS must read idle, PROGRESS 0, DESC_HEAD and CPL_HEAD the ring tail, and
+ERROR must have been seen exactly in the batches with an error completion.
+Decomposition and build cannot be told apart at the ports, so an abort in
+the weight path is only sorted by the H reads and by ``PROGRESS``.
+
+``make test-top_robust_events`` runs 800 jobs from seed 81 (batch seeds 81
+to 167) in 1,174,509 cycles and 173 s of CPU. The jobs drew 417 without an
+event, 41 aborts in the queue, 18 at the descriptor read, 29 in the weight
+path, 49 mid-stream and 36 after the whole stream (35 took effect), 60
+timeouts mid-stream and 12 before the stream, 17 aborts followed by a
+timeout, 39 cut and 21 missing streams, 12 malformed descriptors, 16
+descriptor read errors and 33 aborts of jobs waiting for ring room. With
+364 stale beats, 178 jobs completed with DROPPED. Every code, flag, output,
+record and counter equalled the model or the event's rule. Copies of the
+model that let an aborted job pass its dropped-beat record on, that drop
+the RE a start of job cuts open instead of completing it with zero lanes,
+or that let a job skipped by a newer start of job leave the record to the
+named job, and a copy of the testbench that expects the zero-block bit on
+aborted REs, each failed the default run. These are deliberate test bugs
+in copies outside the repository.
+
+The same test with seed 16000 stops at cycle 579,221 on the top's
+assertion that a weight bank is never opened and freed in one cycle, two
+cycles after an ABORT of an uplink job whose first beats had just been
+taken. ``top_abort_first_re`` repeats that in a few seconds. It sweeps the
+ABORT cycle by cycle across the first RE of a job whose weights are built
+and fails with the cut after half of the first RE and the abort taking
+effect 7 cycles after that beat. It is listed as a known issue.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -305,7 +305,7 @@ class EventRun {
   void run(Plan &plan);
   CancelledOutputs check_cut(const Plan &plan);
   void check();
-  void check_registers(uint32_t tail, const lm::Expected &want);
+  void check_registers(uint32_t tail);
 
   Env &env_;
   Bench &bench_;
@@ -318,6 +318,7 @@ class EventRun {
   bool serve_ = true;
   bool open_[2] = {false, false};  // a cut stream on this input waits for the next start of job
   uint32_t limit_ = 0;
+  uint32_t coalesce_timer_ = 0;
   size_t submitted_ = 0;
   uint32_t posted_ = 0;
   int first_number_ = 0;
@@ -363,7 +364,8 @@ void EventRun::finish() {
              [&] { return env_.driver.completions.size() > seen; });
   }
   wait_for(kHang, "both inputs to drain", [&] { return antenna_.idle() && layer_.idle(); });
-  for (int i = 0; i < 64; ++i) step();
+  // A coalescing timer that started before software took the last completion may still set COMPLETE
+  for (uint32_t i = 0; i < 64 + coalesce_timer_; ++i) step();
   wait_for(1000, "the interrupt to be serviced", [&] { return !bench_.top().o_irq; });
 }
 
@@ -747,8 +749,9 @@ void EventRun::batch(int size) {
   holds_.longest = bench_.chance(0.5) ? (limit_ ? static_cast<int>(limit_ / 3) : 1200) : 0;
   env_.driver.write(LM_REG_WDOG_LIMIT, limit_);
   int coalesce = bench_.chance(0.5) ? 1 : bench_.uniform(2, 4);
+  coalesce_timer_ = coalesce > 1 ? static_cast<uint32_t>(bench_.uniform(100, 1500)) : 0u;
   env_.driver.write(LM_REG_IRQ_COAL_COUNT, static_cast<uint32_t>(coalesce));
-  env_.driver.write(LM_REG_IRQ_COAL_TIMER, coalesce > 1 ? static_cast<uint32_t>(bench_.uniform(100, 1500)) : 0u);
+  env_.driver.write(LM_REG_IRQ_COAL_TIMER, coalesce_timer_);
 
   uint32_t first_index = posted_;
   first_number_ = static_cast<int>(first_index & 0xff);
@@ -971,11 +974,11 @@ void EventRun::check() {
     }
   }
   totals.drop_count += env_.driver.read(LM_REG_DROP_COUNT);
-  check_registers(posted_, want);
+  check_registers(posted_);
 }
 
 // Registers and the interrupt once the batch is done
-void EventRun::check_registers(uint32_t tail, const lm::Expected &) {
+void EventRun::check_registers(uint32_t tail) {
   auto expect = [&](uint32_t address, uint32_t want, const char *name) {
     uint32_t got = env_.driver.read(address);
     if (got != want) bench_.fail(std::string("MISMATCH ") + name + " reads " + hex(got, 8) + " after the batch, expected " + hex(want, 8));
@@ -1111,7 +1114,7 @@ int EventRun::held_ring() {
                 std::to_string(written - released) + " cycles after the ring was released, limit " + std::to_string(limit_));
   std::printf("held ring: %d jobs, %u waited for room for more than %u cycles and ignored their aborts\n", count,
               waiting, limit_ + 500);
-  check_registers(posted_, want);
+  check_registers(posted_);
   return count + 1;
 }
 
