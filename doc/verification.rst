@@ -925,8 +925,8 @@ top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
                                                    after the last output RE
                                                    saves the job at a limit
                                                    of 1,003
-top_robust_events   pass    1,174,509    173       800 jobs, 189 ABORTED and
-                                                   72 TIMEOUT, see Events
+top_robust_events   pass    1,208,473    182       800 jobs, 194 ABORTED and
+                                                   78 TIMEOUT, see Events
                                                    among random jobs
 regs_header         pass                           170 comparisons, no
                                                    mismatch
@@ -1028,13 +1028,15 @@ Decomposition and build cannot be told apart at the ports, so an abort in
 the weight path is only sorted by the H reads and by ``PROGRESS``.
 
 ``make test-top_robust_events`` runs 800 jobs from seed 81 (batch seeds 81
-to 167) in 1,174,509 cycles and 173 s of CPU. The jobs drew 417 without an
-event, 41 aborts in the queue, 18 at the descriptor read, 29 in the weight
-path, 49 mid-stream and 36 after the whole stream (35 took effect), 60
-timeouts mid-stream and 12 before the stream, 17 aborts followed by a
-timeout, 39 cut and 21 missing streams, 12 malformed descriptors, 16
-descriptor read errors and 33 aborts of jobs waiting for ring room. With
-364 stale beats, 178 jobs completed with DROPPED. Every code, flag, output,
+to 167) in 1,208,473 cycles and 182 s of CPU. The jobs drew 401 without an
+event, 45 aborts in the queue, 16 at the descriptor read (25 aborts in all
+landed while a descriptor read was under way), 35 in the weight path, 41
+mid-stream and 32 after the whole stream (31 took effect), 63 timeouts
+mid-stream and 15 before the stream, 26 aborts followed by a timeout, 43
+cut and 24 missing streams, 15 malformed descriptors, 13 descriptor read
+errors and 31 aborts of jobs waiting for ring room. They completed 500 OK,
+194 ABORTED and 78 TIMEOUT, and with 354 stale beats 172 jobs had
+DROPPED. Every code, flag, output,
 record and counter equalled the model or the event's rule. Copies of the
 model that let an aborted job pass its dropped-beat record on, that drop
 the RE a start of job cuts open instead of completing it with zero lanes,
