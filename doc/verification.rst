@@ -1045,10 +1045,12 @@ named job, and a copy of the testbench that expects the zero-block bit on
 aborted REs, each failed the default run. These are deliberate test bugs
 in copies outside the repository.
 
-The same test with seed 16000 stops at cycle 579,221 on the top's
-assertion that a weight bank is never opened and freed in one cycle, two
-cycles after an ABORT of an uplink job whose first beats had just been
-taken. ``top_abort_first_re`` repeats that in a few seconds. It sweeps the
+While the test was being written, a run with seed 16000 stopped at cycle
+579,221 on the top's assertion that a weight bank is never opened and freed
+in one cycle, two cycles after an ABORT of an uplink job whose first beats
+had just been taken. The present version draws its batches differently and
+passes that seed, and ``top_abort_first_re`` repeats the failure in a few
+seconds. It sweeps the
 ABORT cycle by cycle across the first RE of a job whose weights are built
 and fails with the cut after half of the first RE and the abort taking
 effect 7 cycles after that beat. It is listed as a known issue.
