@@ -1031,18 +1031,18 @@ the weight path is only sorted by the H reads and by ``PROGRESS``.
 to 167) in 1,208,473 cycles and 182 s of CPU. The jobs drew 401 without an
 event, 45 aborts in the queue, 16 at the descriptor read (25 aborts in all
 landed while a descriptor read was under way), 35 in the weight path, 41
-mid-stream and 32 after the whole stream (31 took effect), 63 timeouts mid-
-stream and 15 before the stream, 26 aborts followed by a timeout, 43 cut and
-24 missing streams, 15 malformed descriptors, 13 descriptor read errors and
-31 aborts of jobs waiting for ring room. They completed 500 OK, 194 ABORTED
-and 78 TIMEOUT, and with 354 stale beats 172 jobs had DROPPED. Every code,
-flag, output, record and counter equalled the model or the event's rule.
-Copies of the model that let an aborted job pass its dropped-beat record on,
-that drop the RE a start of job cuts open instead of completing it with zero
-lanes, or that let a job skipped by a newer start of job leave the record to
-the named job, and a copy of the testbench that expects the zero-block bit
-on aborted REs, each failed the default run. These are deliberate test bugs
-in copies outside the repository.
+mid-stream and 32 after the whole stream (31 took effect), 63 timeouts
+mid-stream and 15 before the stream, 26 aborts followed by a timeout, 43 cut
+and 24 missing streams, 15 malformed descriptors, 13 descriptor read errors
+and 31 aborts of jobs waiting for ring room. They completed 500 OK, 194
+ABORTED and 78 TIMEOUT, and with 354 stale beats 172 jobs had DROPPED. Every
+code, flag, output, record and counter equalled the model or the event's
+rule. Copies of the model that let an aborted job pass its dropped-beat
+record on, that drop the RE a start of job cuts open instead of completing
+it with zero lanes, or that let a job skipped by a newer start of job leave
+the record to the named job, and a copy of the testbench that expects the
+zero-block bit on aborted REs, each failed the default run. These are
+deliberate test bugs in copies outside the repository.
 
 While the test was being written, a run with seed 16000 stopped at cycle
 579,221 on the top's assertion that a weight bank is never opened and freed
