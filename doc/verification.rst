@@ -1976,13 +1976,15 @@ Dropped-beat records           Each input keeps its own record of dropped
                                beats, charged to the next job of that input
                                (interface chapter, section Jobs on the
                                stream). top_robust has no aborts or
-                               timeouts, so the records across those are
-                               checked by top_drop_abort, top_pack_shapes,
-                               top_other_input_drop and the ingress tests
-                               only. Where a test does not tell the model
-                               where an aborted or timed-out job's stream
-                               ended (top_pack_shapes), DROPPED of the next
-                               job of that input is not checked.
+                               timeouts. top_robust_events checks the
+                               records across aborts, timeouts and cut
+                               streams with exact DROPPED flags and drop
+                               counts, beside top_drop_abort,
+                               top_pack_shapes, top_other_input_drop and the
+                               ingress tests. Where a test does not tell the
+                               model where an aborted or timed-out job's
+                               stream ended (top_pack_shapes), DROPPED of the
+                               next job of that input is not checked.
 Logic between blocks           ``lm_top`` holds register stages on the job
                                events, the egress credit, the record response
                                and the time block full. The cancel and drop
@@ -2045,6 +2047,16 @@ Interface rules at the top     The last row of the table of two requests in
                                event. top_same_cycle places the other
                                requests against the port events around them,
                                not against the events inside the block.
+Completion flags width         ``stat_flags_t`` in ``lm_pkg`` is 17 bits
+                               (five reserved), while the flags field of a
+                               completion record is 16 bits. ``lm_regs_jobq``
+                               writes the flags into bits 16 to 32 of the
+                               record and then sets bit 32 to the ring
+                               index, so the top reserved bit never reaches
+                               memory. No record is wrong while the reserved
+                               bits stay zero. A struct of 16 bits would
+                               also narrow the status-event bundle to 22
+                               bits.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
                                thresholds (2,048 bits) are flops with several
                                write ports, within the 4,096-bit limit but not
