@@ -168,8 +168,9 @@ foreach inst [array names stage] {
 }
 puts "array_seed: $count(input) cells start in the input channel, $count(output) in the output channel"
 
-# The flow buffers the ports after this script, so each new buffer starts at its port, and it always
-# asks for the start in the middle of the die, so that request is dropped here.
+# The flow buffers the ports after this script and places each buffer at its port, where it now
+# starts, and a buffer left unplaced starts there too. The flow also always asks for the start in
+# the middle of the die, so that request is dropped here.
 rename global_placement lm_stock_global_placement
 proc global_placement { args } {
   set block [ord::get_db_block]
