@@ -4,8 +4,9 @@
 // written into a result FIFO, one uplink beat per RE or one downlink beat per pass. Uplink layer
 // lanes are first multiplied by their layer's 16-bit gain, exactly, and the scaling runs as one
 // arithmetic right shift of u * 2^16 clamped to 18 bits before the last rounding step. The job's
-// out_shift, K and M come from the job table's read port while the result waits in the second
-// stage. Every entry that leaves the FIFO, end markers included, returns one credit to lm_seq.
+// out_shift, K and M come back from the job table's read port EGRESS_VIEW_LAT cycles after the first
+// stage shows the job, and the result waits that long before the second stage. Every entry that
+// leaves the FIFO, end markers included, returns one credit to lm_seq.
 module lm_egress
   import lm_pkg::*;
 #(
@@ -63,6 +64,7 @@ module lm_egress
   localparam int ROUND_MAX = PROD_W;
   localparam int LEFT_MAX = SAMPLE_W;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int VIEW_WAIT = EGRESS_VIEW_LAT - 1;
 
   typedef struct packed {
     logic                  marker;
@@ -86,17 +88,16 @@ module lm_egress
     re_tag_t tag;
   } ctrl_t;
 
-  // Stage 1: registered inputs, job to the table
-  ctrl_t ctrl1_r;
-  cplx_acc_t [LANES-1:0] data1_r;
-  logic [LANES-1:0][EXP_W-1:0] exp1_r;
-  logic [K_MAX-1:0][GAIN_W-1:0] gain1_r;
+  // Stage 1: registered inputs, job to the table, then the wait for its view
+  ctrl_t ctrl1_r[VIEW_WAIT+1];
+  cplx_acc_t [LANES-1:0] data1_r[VIEW_WAIT+1];
+  logic [LANES-1:0][EXP_W-1:0] exp1_r[VIEW_WAIT+1];
 
   // Stage 2: job view back; gains, shift amounts and lane masks
   ctrl_t ctrl2_r;
   cplx_acc_t [LANES-1:0] data2_r;
   logic [LANES-1:0][EXP_W-1:0] exp2_r;
-  logic [K_MAX-1:0][GAIN_W-1:0] gain2_r;
+  logic [K_MAX-1:0][GAIN_W-1:0] gain2;
   job_cfg_t cfg2;
   logic [LANES-1:0] live2;
   logic zero_all2;
@@ -193,51 +194,79 @@ module lm_egress
   endfunction
 
   // Stage 1
-  // Uplink results other than an RE's last beat carry no output.
+  // Uplink results other than an RE's last beat carry no output. An uplink result has no live lane
+  // at or above K_MAX, so its layer gains ride in the real parts of those lanes from here on. This
+  // saves the gain registers of every stage that waits for the view.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctrl1_r.valid <= 1'b0;
+      ctrl1_r[0].valid <= 1'b0;
     end else begin
-      ctrl1_r.valid <= i_res_valid && (i_res_dir == DIR_DL || i_res_last || i_res_tag.marker);
+      ctrl1_r[0].valid <= i_res_valid && (i_res_dir == DIR_DL || i_res_last || i_res_tag.marker);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_res_valid) begin
-      ctrl1_r.dir <= i_res_dir;
-      ctrl1_r.half <= i_res_half && i_res_dir == DIR_DL;
-      ctrl1_r.last <= i_res_last;
-      ctrl1_r.tag <= i_res_tag;
-      data1_r <= i_res_data;
-      exp1_r <= i_res_exp;
-      gain1_r <= i_res_gain;
+      ctrl1_r[0].dir <= i_res_dir;
+      ctrl1_r[0].half <= i_res_half && i_res_dir == DIR_DL;
+      ctrl1_r[0].last <= i_res_last;
+      ctrl1_r[0].tag <= i_res_tag;
+      data1_r[0] <= i_res_data;
+      exp1_r[0] <= i_res_exp;
+      if (i_res_dir == DIR_UL) begin
+        for (int k = 0; k < K_MAX; k++) begin
+          data1_r[0][K_MAX+k].re[GAIN_W-1:0] <= i_res_gain[k];
+        end
+      end
     end
   end
 
-  assign o_view_job = ctrl1_r.tag.job;
+  assign o_view_job = ctrl1_r[0].tag.job;
+
+  // Wait for the view
+  for (genvar w = 1; w <= VIEW_WAIT; w++) begin : g_wait
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ctrl1_r[w].valid <= 1'b0;
+      end else begin
+        ctrl1_r[w].valid <= ctrl1_r[w-1].valid;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ctrl1_r[w-1].valid) begin
+        ctrl1_r[w].dir <= ctrl1_r[w-1].dir;
+        ctrl1_r[w].half <= ctrl1_r[w-1].half;
+        ctrl1_r[w].last <= ctrl1_r[w-1].last;
+        ctrl1_r[w].tag <= ctrl1_r[w-1].tag;
+        data1_r[w] <= data1_r[w-1];
+        exp1_r[w] <= exp1_r[w-1];
+      end
+    end
+  end
 
   // Stage 2
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctrl2_r.valid <= 1'b0;
     end else begin
-      ctrl2_r.valid <= ctrl1_r.valid;
+      ctrl2_r.valid <= ctrl1_r[VIEW_WAIT].valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ctrl1_r.valid) begin
-      ctrl2_r.dir <= ctrl1_r.dir;
-      ctrl2_r.half <= ctrl1_r.half;
-      ctrl2_r.last <= ctrl1_r.last;
-      ctrl2_r.tag <= ctrl1_r.tag;
-      data2_r <= data1_r;
-      exp2_r <= exp1_r;
-      gain2_r <= gain1_r;
+    if (ctrl1_r[VIEW_WAIT].valid) begin
+      ctrl2_r.dir <= ctrl1_r[VIEW_WAIT].dir;
+      ctrl2_r.half <= ctrl1_r[VIEW_WAIT].half;
+      ctrl2_r.last <= ctrl1_r[VIEW_WAIT].last;
+      ctrl2_r.tag <= ctrl1_r[VIEW_WAIT].tag;
+      data2_r <= data1_r[VIEW_WAIT];
+      exp2_r <= exp1_r[VIEW_WAIT];
     end
   end
 
-  // The view answers the job that stage 1 showed one cycle ago, which is this stage's job.
+  // The view answers the job that stage 1 showed EGRESS_VIEW_LAT cycles ago, which is the job of
+  // this stage.
   assign cfg2 = i_view.cfg;
   assign zero_all2 = ctrl2_r.tag.excess || ctrl2_r.tag.zero || ctrl2_r.tag.zero_block;
 
@@ -252,12 +281,19 @@ module lm_egress
     end
   end
 
+  // Uplink gains back from the upper lanes
+  always_comb begin
+    for (int k = 0; k < K_MAX; k++) begin
+      gain2[k] = data2_r[K_MAX+k].re[GAIN_W-1:0];
+    end
+  end
+
   // Downlink lanes below K_MAX bypass the multipliers
   always_comb begin
     for (int k = 0; k < K_MAX; k++) begin
       if (ctrl2_r.dir == DIR_UL) begin
-        scaled2[k].re = scale(data2_r[k].re, gain2_r[k]);
-        scaled2[k].im = scale(data2_r[k].im, gain2_r[k]);
+        scaled2[k].re = scale(data2_r[k].re, gain2[k]);
+        scaled2[k].im = scale(data2_r[k].im, gain2[k]);
       end else begin
         scaled2[k].re = PROD_W'(data2_r[k].re);
         scaled2[k].im = PROD_W'(data2_r[k].im);
@@ -486,6 +522,12 @@ module lm_egress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctrl2_r.valid |-> i_view.job == ctrl2_r.tag.job)
   else $error("lm_egress: view of job %0d for a result of job %0d", i_view.job, ctrl2_r.tag.job);
+
+  a_layers_below_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctrl2_r.valid && ctrl2_r.dir == DIR_UL |-> cfg2.k <= K_W'(K_MAX))
+  else $error("lm_egress: uplink job %0d with K = %0d, its gains ride in live lanes",
+              ctrl2_r.tag.job, cfg2.k);
 
   a_one_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_mant_tvalid && o_mlyr_tvalid));

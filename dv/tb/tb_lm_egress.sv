@@ -8,6 +8,9 @@ module tb_lm_egress;
   localparam int TEST_JOBS = 8;
   localparam int WARMUP = 40;
   localparam int SIZES[TEST_JOBS] = '{64, 64, 40, 56, 8, 48, 24, 40};
+  // Result at the input to its credit: five registers, the waits for the view, three cycles
+  // through the empty FIFO and the credit register
+  localparam int CREDIT_LAT = 5 + (EGRESS_VIEW_LAT - 1) + 3 + 1;
   localparam int EDGE_D[16] = '{-17, -16, -15, -1, 0, 1, 2, 16, 40, 41, 53, 54, 55, 56, 57, 60};
 
   import "DPI-C" function shortint lm_model_egress(
@@ -103,11 +106,18 @@ module tb_lm_egress;
   initial clk = 1'b0;
   always #CLK_HALF clk = ~clk;
 
-  // Job table read port: the entry of the job shown one cycle earlier
+  // Job table read port behind the stages of the top: the entry of the job shown EGRESS_VIEW_LAT
+  // cycles earlier. The table does not change while the test runs, so the read can come last.
+  logic [EGRESS_VIEW_LAT-1:0][JOB_W-1:0] view_job_line;
+
   always @(posedge clk) begin
-    view.job   <= view_job;
-    view.state <= JOB_READY;
-    view.cfg   <= job_cfg[view_job];
+    view_job_line <= (EGRESS_VIEW_LAT * JOB_W)'({view_job_line, view_job});
+  end
+
+  always_comb begin
+    view.job   = view_job_line[EGRESS_VIEW_LAT-1];
+    view.state = JOB_READY;
+    view.cfg   = job_cfg[view_job_line[EGRESS_VIEW_LAT-1]];
   end
 
   // Random source
@@ -387,6 +397,8 @@ module tb_lm_egress;
   endfunction
 
   int cycle;
+  int first_entry_cycle = -1;
+  int first_credit_cycle = -1;
   int issued;
   int target;
 
@@ -523,6 +535,18 @@ module tb_lm_egress;
       end
       activity_count += int'(activity_valid);
       if (credit) take_credit();
+
+      // Latency of the first entry, which finds the FIFO empty and the output ready
+      if (res.valid && makes_entry(res) && first_entry_cycle < 0) begin
+        first_entry_cycle = cycle;
+      end
+      if (credit && first_credit_cycle < 0) begin
+        first_credit_cycle = cycle;
+        if (first_credit_cycle - first_entry_cycle != CREDIT_LAT) begin
+          $fatal(1, "tb_lm_egress: first credit %0d cycles after its result, expected %0d",
+                 first_credit_cycle - first_entry_cycle, CREDIT_LAT);
+        end
+      end
 
       // Array stand-in: a result that makes an entry issues only with a credit
       res <= line[ARRAY_FILT_LAT-1];
