@@ -106,7 +106,7 @@ package lm_pkg;
   localparam int CREDIT_STAGES = 2;  // egress credit to lm_seq, about 2 mm
   localparam int RECORD_DONE_STAGES = 0;  // record write response to lm_wbuild, neighbours
   localparam int TB_FULL_STAGES = 1;  // time block full from the store's pins along its 1.2 mm edge
-  localparam int EGRESS_VIEW_STAGES = 0;  // egress view to lm_regs_jobq and back, each way, about 2 mm
+  localparam int EGRESS_VIEW_STAGES = 1;  // egress view to lm_regs_jobq and back, each way, about 2 mm
 
   // Egress view: job shown by lm_egress to its answer back at lm_egress
   localparam int EGRESS_VIEW_LAT = EGRESS_VIEW_STAGES + TAB_LAT + EGRESS_VIEW_STAGES;

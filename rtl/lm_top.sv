@@ -418,7 +418,8 @@ module lm_top
 
   // Time block full, egress credits and record write responses
   // A credit in a stage is one that lm_seq has not got back yet, so the stages only lengthen the
-  // credit round trip, which EGRESS_CREDITS covers with room to spare.
+  // credit round trip. With the egress view stages that trip is 32 cycles, which EGRESS_CREDITS
+  // just covers at one result per cycle.
   localparam int TB_FULL_W = 1 + JOB_W + TB_W;
   localparam int RECORD_DONE_W = 1 + JOB_W + 1;
 
@@ -899,11 +900,37 @@ module lm_top
       .o_activity_job  (ingress_activity_job)
   );
 
+  // Egress view
+  // lm_egress stands at the array's output end, about 2 mm from the job table, and takes the answer
+  // EGRESS_VIEW_LAT cycles after it shows the job, so both directions can pass stages here.
+  logic      [JOB_W-1:0] egress_view_job;
+  job_view_t             egress_view;
+
+  lm_pipe #(
+      .WIDTH (JOB_W),
+      .STAGES(EGRESS_VIEW_STAGES)
+  ) u_egress_view_job_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (egress_view_job),
+      .o_data (view_job[VIEW_EGRESS])
+  );
+
+  lm_pipe #(
+      .WIDTH ($bits(job_view_t)),
+      .STAGES(EGRESS_VIEW_STAGES)
+  ) u_egress_view_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (view[VIEW_EGRESS]),
+      .o_data (egress_view)
+  );
+
   lm_egress u_egress (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .o_view_job         (view_job[VIEW_EGRESS]),
-      .i_view             (view[VIEW_EGRESS]),
+      .o_view_job         (egress_view_job),
+      .i_view             (egress_view),
       .i_res_valid        (res_valid),
       .i_res_dir          (res_dir),
       .i_res_half         (res_half),
