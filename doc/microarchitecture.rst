@@ -787,18 +787,35 @@ Egress
 ~~~~~~
 
 ``lm_egress`` takes each result through five registers into its result
-FIFO:
+FIFO, and between the first two the result waits for its job's view:
 
 ========  ====================================================================
 Register  Holds
 ========  ====================================================================
 1         the result as it left the array, its job sent to ``VIEW_EGRESS``
-2         the result again, while the job's ``out_shift``, K and M come back
+wait      the result again in each of ``EGRESS_VIEW_LAT - 1`` registers (2)
+2         the result again, in the cycle the job's ``out_shift``, K and M
+          come back
 3         uplink layer lanes times ``g_k`` (40 by 16 bits, exact in 56),
           shift amounts and lane masks
 4         the lanes shifted and clamped to 18 bits
 5         the lanes rounded, saturated to int16 and cleared where not live
 ========  ====================================================================
+
+The view answers ``EGRESS_VIEW_LAT`` cycles after register 1 shows the
+job. That is the table's read (``TAB_LAT``, 1) plus the
+``EGRESS_VIEW_STAGES`` stages that ``lm_top`` puts on each direction of
+the view (1 each, so 3 cycles). Register 2 therefore uses the answer
+directly, and egress asserts that it belongs to the job of the result in
+register 2 (``a_view_echo``). We let the raw result wait rather than the
+products of register 3, because it is the narrowest form of the result
+before the view is needed. An uplink result has no live lane at or above
+``K_MAX``, so from register 1 on its 16 gains ride in the low 16 bits of
+the real parts of lanes 16 to 31, and registers 1, 2 and the waits hold no
+gains of their own. Each wait register then holds 2,846 bits, and the two
+waits add 5,692 flops, while the gains leave 512 flops of registers 1
+and 2. Egress asserts that an uplink job has K of at most ``K_MAX``
+(``a_layers_below_lanes``), which the descriptor check already enforces.
 
 Downlink lanes and lanes 16 to 31 pass the multipliers by, so there are
 32 of them (16 layers, real and imaginary). The shift takes ``u 2^16``
@@ -823,6 +840,19 @@ array and of the five registers, and egress asserts it
 (``a_never_full``). A head that waits for a credit alone issues 3 cycles
 after the pulse reaches ``lm_seq``: the count, the registered credit test
 and the issue register. The sequencer tests hold the RTL to that delay.
+
+The credits must also cover the loop, so that the array can take one
+result-making beat in every cycle. A credit spent by an issue in cycle 0
+comes back to the issue 32 cycles later: 2 through ingress
+(``ISSUE_LAT``), 14 through the array (``ARRAY_FILT_LAT``), 11 from the
+egress input to ``o_credit`` (5 registers, 2 waits, 3 cycles through the
+FIFO and its prefetch when it is empty, and the credit register), 2 in
+``CREDIT_STAGES`` and 3 in ``lm_seq``. ``EGRESS_CREDITS`` (32) covers this
+loop exactly. Each further cycle in the loop, for example from more view
+or credit stages, would leave the array idle for one more cycle in every
+round trip while the output keeps up at full rate. The uplink line rate of one RE
+every 3.8 cycles would still be far inside it. The egress testbench
+checks the 11 cycles from its input to ``o_credit``.
 
 Memories of the stream path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -948,7 +978,7 @@ next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75            
                         and back
 ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75               0.9 mm
                         and back
-egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75               2.0 mm, no stage (see below)
+egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75        1, 1   2.0 mm
                         and back
 retire                  ``lm_regs_jobq``  ``lm_seq``           6                   neighbours
 cancel                  ``lm_regs_jobq``  ``lm_seq``,          32                  ``lm_seq``, ``lm_chol`` and
@@ -1102,24 +1132,25 @@ credits, ``lm_ingress`` 1 on its events, and ``lm_wbuild`` and the record
 responses none, because they join neighbours. The time block full keeps 1,
 because the store's pins spread along its 1.2 mm edge. A credit in a
 stage is one that has not come back yet, so the stages lengthen only the
-credit round trip, which stays well inside ``EGRESS_CREDITS``. Each
+credit round trip, which ``EGRESS_CREDITS`` still covers (section
+Egress). Each
 bundle passes its stages in an ``lm_pipe`` of its own
 (``u_ingress_event_pipe`` and so on), a chain of reset registers with
 nothing between them, which is a plain wire when its count is 0. A
 change of the event counts moves the watchdog's timeout cycles in the
 interface chapter.
 
-One narrow bundle of more than about 1 mm has no stage. The egress view
-runs about 2 mm, because ``lm_regs_jobq`` must stay with the job control
-at the input end. The view is a read port that answers one cycle after
-its tag, and ``lm_egress`` takes the answer in its second register at
-exactly that cycle, so a stage in ``lm_top`` would break it. The bundle
-needs a change in ``lm_egress`` before it can be staged, for example a
-view of the current job held in its own register and checked against
-the tag, as ``lm_ingress`` does.
+The egress view runs about 2 mm, because ``lm_regs_jobq`` must stay with
+the job control at the input end, and it passes ``EGRESS_VIEW_STAGES``
+(1) each way in ``u_egress_view_job_pipe`` and ``u_egress_view_pipe``.
+The job table answers a view port one cycle after its tag, so
+``lm_egress`` gets the answer ``EGRESS_VIEW_LAT`` (3) cycles after it
+shows the job and holds each result that long before it uses the answer
+(section Egress). The latency is derived in the package from the stage
+count, so a change of the count moves both ends together.
 
 The narrow bundles of about 0.9 mm between the job control and
-``lm_ingress`` have no stage either, for these reasons:
+``lm_ingress`` have no stage, for these reasons:
 
 * ``cancel`` and ``drop`` are levels that ``lm_regs_jobq`` clears when it
   frees an entry, in the cycle that it sends the retire pulse to
