@@ -112,7 +112,7 @@ lm_wstore      34,249    2,942      216    599,436.2  +625 ps    7854321
 lm_array       142,401   44,189     0      356,795.3  +358 ps    earlier
 lm_array_row   124,273   16,863     0      17,713.8   +10 ps     earlier
 lm_ingress     16,586    4,433      18     7,346.9    +252 ps    67a414f
-lm_egress      109,899   15,108     17     18,986.5   +39 ps     ad1202a
+lm_egress      126,337   20,260     17     21,362.8   +12 ps     f99469e
 ============== ========= ========== ====== ========== ========== =======
 
 The rows of ``7854321``, ``ad1202a`` and ``67a414f`` give the same cells as the
@@ -120,6 +120,11 @@ earlier rows, except where the RTL changed in between. ``lm_wstore``
 gained its registered load request (49 cells), ``lm_regs_jobq`` its
 registered watchdog activity (26 cells) and ``lm_ingress`` its dropped-beat
 records for each input (48 cells, ``67a414f``).
+The row of ``lm_egress`` is that of ``f99469e``, in which the unit holds
+each result in two more registers until its job's view comes back
+through the stages in ``lm_top``. It has 5,152 more registers than on
+``ad1202a``, and its uplink gains now reach the multipliers from the
+upper lanes of ``data2_r``.
 
 The diagonal queue changes two units. ``lm_gram`` now sends each block's
 unloaded diagonal ``N_j`` as FP32 beats, and ``lm_wbuild`` takes them into
@@ -183,7 +188,7 @@ lm_array       ``bld_valid_r`` to ``op_half_r``             select of the shared
 lm_array_row   ``shift_first_r`` to ``res_r``               uplink alignment shift of a row sum
 lm_ingress     ``dir_r`` to ``u_ant_slice`` data            take logic into the load enable of the 1,041-bit
                                                             antenna skid buffer
-lm_egress      ``gain2_r`` to ``scaled3_r``                 40 x 17 gain product of an uplink lane
+lm_egress      ``data2_r`` to ``scaled3_r``                 40 x 17 gain product of an uplink lane
 ============== ============================================ ====================================================
 
 Whole design
@@ -317,8 +322,8 @@ lm_regs_jobq   netlist vs RTL    7854321 proved        349 s    1.0 GB
 lm_regs_jobq   routed vs netlist 7854321 proved        75 s     0.2 GB
 lm_ingress     netlist vs RTL    67a414f proved        11 s     0.4 GB
 lm_ingress     routed vs netlist 67a414f proved        4 s      0.1 GB
-lm_egress      netlist vs RTL    ad1202a proved        117 s    1.7 GB
-lm_egress      routed vs netlist ad1202a proved        13 s     0.3 GB
+lm_egress      netlist vs RTL    f99469e proved        66 s     1.8 GB
+lm_egress      routed vs netlist f99469e proved        16 s     0.3 GB
 lm_gram        netlist vs RTL    bd32f53 proved        103 s    4.5 GB
 lm_gram        routed vs netlist bd32f53 proved        10 s     0.7 GB
 lm_chol        netlist vs RTL    bd32f53 proved        150 s    6.7 GB
@@ -347,9 +352,8 @@ and other layouts beside the checks, which accounts for most of the
 longer times against the earlier rows. The check against the RTL of
 ``lm_regs_jobq`` read the RTL of ``dcc1db4``, which differs from
 ``7854321`` in that unit only by a type and a constant added to
-``lm_pkg``, and the check of ``lm_egress`` read the RTL of
-``b5abb21``, which differs from ``ad1202a`` in that unit only by the
-array constants of ``lm_pkg``, which it does not use. The rows of ``6769dcb`` were run
+``lm_pkg``. The rows of ``lm_egress`` were run on ``f99469e`` with two
+threads beside the layout of ``lm_wbuild``. The rows of ``6769dcb`` were run
 on that commit with the RTL of these units unmodified in the tree, and
 each netlist was synthesized again from it. The layout of ``lm_wstore``
 in the table of section Layout holds a netlist that is the same byte for
@@ -520,7 +524,7 @@ lm_seq         +787.8   +42.5   +1413.6  +12.6   +1457 / +1674 +90 / +46
 lm_dma         +677.1   +29.6   +1491.7  +19.5   +1479 / +1674 +72 / +44
 lm_regs_jobq   +634.1   +16.5   +1281.6  +8.2    +975 / +1411  +187 / +95
 lm_ingress     +1197.3  +32.8   +1540.0  +5.0    +1291 / +1602 +100 / +54
-lm_egress      +217.3   +12.2   +1173.6  +4.0    +1102 / +1503 +95 / +47
+lm_egress      +259.6   +2.6    +1239.8  +6.2    +1011 / +1485 +137 / +66
 lm_gram        +357.6   +37.9   +1210.8  +6.9    +1077 / +1472 +293 / +148
 lm_chol        +281.3   +43.2   +1278.1  +12.9   +738 / +1278  +82 / +55
 lm_wbuild      +107.8   +15.0   +845.0   -69.0   +292 / +879   +106 / +140
@@ -535,7 +539,7 @@ lm_seq         5,241     0      687        23 %        0          6 min    0.4 G
 lm_dma         15,747    0      2,124      36 %        0          6 min    0.6 GB      7854321
 lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.4 GB      7854321
 lm_ingress     22,637    18     8,137      33 %        0          3 min    0.9 GB      67a414f
-lm_egress      129,877   17     20,789     33 %        0          21 min   3.0 GB      ad1202a
+lm_egress      146,333   17     23,282     33 %        0          14 min   3.2 GB      f99469e
 lm_gram        220,863   40     61,766     42 %        0          9 min    5.6 GB      bd32f53
 lm_chol        441,061   48     70,813     43 %        0          13 min   8.7 GB      bd32f53
 lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB     b5141ea
@@ -556,7 +560,14 @@ mutation runs at a load of 15 to 35. ``make pnr-abstract`` took 2 to 26
 minutes per unit on the older rows, nearly all of it in writing the two
 timing models, and 1 to 3 minutes on the newer rows.
 
-The layouts of ``lm_dma``, ``lm_regs_jobq`` and ``lm_egress`` on the
+The row of ``lm_egress`` is its layout of ``f99469e`` with two threads
+beside the layout of ``lm_wbuild``. Its FIFO's register files stand in a
+grid of 9 columns in the middle (``syn/unit_lm_egress.mk``), because the
+first attempt, with the macro placer's row along the right edge, failed
+in global routing between two of them. The run was stopped once after
+the clock tree when free memory ran short and resumed from there, and
+the run time adds the two parts. The die grew from 254.1 µm to 269.4 µm
+a side. The layouts of ``lm_dma`` and ``lm_regs_jobq`` on the
 present RTL came out with exactly the figures of their earlier rows, and
 so did ``lm_ingress`` on ``7854321`` before its dropped-beat records
 were added. On ``67a414f`` it has 429 more cells, and its filter beats
