@@ -564,9 +564,9 @@ The row of ``lm_egress`` is its layout of ``f99469e`` with two threads
 beside the layout of ``lm_wbuild``. Its FIFO's register files stand in a
 grid of 9 columns in the middle (``syn/unit_lm_egress.mk``), because the
 first attempt, with the macro placer's row along the right edge, failed
-in global routing between two of them. The run was stopped once after
-the clock tree when free memory ran short and resumed from there, and
-the run time adds the two parts. The die grew from 254.1 µm to 269.4 µm
+in global routing between two of them. The run was stopped once in the
+clock tree step when free memory ran short and resumed from the placed
+design, and the run time adds the two parts. The die grew from 254.1 µm to 269.4 µm
 a side. The layouts of ``lm_dma`` and ``lm_regs_jobq`` on the
 present RTL came out with exactly the figures of their earlier rows, and
 so did ``lm_ingress`` on ``7854321`` before its dropped-beat records
