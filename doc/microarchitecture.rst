@@ -9,10 +9,10 @@ filter in the bank that is being filled. The stream path (``lm_ingress``,
 ``lm_regs_jobq`` holds the jobs, and ``lm_seq`` keeps both halves busy and
 in order. Types and fixed latencies are in ``rtl/lm_pkg.sv``.
 
-Every unit is laid out as a block of its own, and the array's rows are
-blocks inside ``lm_array``. Every output of a unit leaves a flop, no path
-runs from an input port of a unit to one of its output ports, and every
-loop between units is closed by credits or a handshake. Where two streams
+Every unit is laid out as a block of its own, and the array's groups of
+four rows are blocks inside ``lm_array``. Every output of a unit leaves a
+flop, no path runs from an input port of a unit to one of its output
+ports, and every loop between units is closed by credits or a handshake. Where two streams
 must meet in a fixed cycle relation, the relation is checked where they
 meet and the skew between their paths is a named package constant.
 
@@ -65,7 +65,7 @@ acknowledged, which is after every walker has passed it. In the next
 cycle, the first in which the entry is empty, ``lm_regs_jobq`` pulses
 ``o_retire_valid`` with the tag in ``o_retire_job``. From that cycle on a
 read of the tag may show the next occupant. The fetch walk clears the
-state it keeps per tag on this pulse, so it no longer scans the states of
+state it keeps per tag on this pulse, so it need not scan the states of
 all 32 entries.
 
 The fetch walk reads a job's entry when it starts the job and fills the
@@ -171,9 +171,9 @@ Every block between the two units holds an H slot, which ``lm_wbuild``
 releases only after the block's first inverse beat, so at most
 ``HSLOTS`` (16) diagonals wait at any time. The queue in
 ``lm_wbuild_energy`` therefore has ``DIAG_QUEUE_DEPTH = HSLOTS x K_MAX``
-(256) entries and never needs a ready. On the floorplan the bundle runs
-about 530 µm from the right edge of ``lm_gram`` over ``lm_chol`` to the
-left edge of ``lm_wbuild``, so ``lm_top`` gives it no register stage.
+(256) entries and never needs a ready. The bundle has no register stage
+in ``lm_top``, and each stage added there would take one cycle off the
+margin above.
 
 Every handshake of the weight path has a ready that leaves a flop. A
 unit either puts a register slice on the interface or sets its ready a
@@ -272,20 +272,17 @@ the block and the factor feed to ``lm_wbuild_factor``.
 Synthesized on its own at the slow corner with ``make synth``,
 ``lm_wbuild_post`` has 159,353 cells in 25,563 µm² against 80,431 cells
 in 14,931 µm² without the chain, and meets the 2,778 ps clock with 40 ps
-to spare, its latest path inside a chain FMA. ``lm_wbuild_energy`` has
-54,549 cells in 8,120 µm², of which its SFU is about 22,000, and meets the
-clock with 115 ps to spare. The whole of ``lm_wbuild`` synthesizes to
-906,308 cells in 163,226 µm², up from the 758,265 cells of the netlist
-that the equivalence check last proved, and meets the clock with 31 ps to
-spare. These two figures are of the version that read H again for the
-weights. The present ``lm_wbuild_energy`` and ``lm_wbuild`` have not
-been synthesized yet.
+to spare, its latest path inside a chain FMA. The whole of ``lm_wbuild``
+with the diagonal queue synthesizes to 880,639 cells in 159,823 µm² and
+meets the clock with 62 ps to spare (synthesis chapter, section Unit
+results). ``lm_wbuild_energy`` with the queue was not synthesized on its
+own.
 
 Build
 ~~~~~
 
 The build prefetches the first operands, asks ``lm_seq`` for the array and
-drives the passes as described under Weight path. It no longer waits for
+drives the passes as described under Weight path. It does not wait for
 the weight store bank, because the store words are written by the scaling
 stage much later. Its H store reads are merged with the probe's and then
 registered, so both see the data ``HRD_TRIP`` (``HRD_LAT + 1``) cycles
@@ -441,7 +438,7 @@ H slot release and cancel
 
 Every block releases its H slot exactly once. A built downlink block
 releases it when the last step of its last half is loaded into the array,
-as before, and a block that skips the array releases it at once. A built
+and a block that skips the array releases it at once. A built
 uplink block releases it when its last probe sum goes to the factor stage,
 because the probe has read every H word of the block by then. The build
 and the measurement share the release port, and a release that meets one
@@ -465,7 +462,7 @@ writing.
 Throughput and memories
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-wbuild_random`` measures 168.0 cycles per 64 x 16 block in
+``make test-wbuild_random`` measures 171.2 cycles per 64 x 16 block in
 steady state, against the requirement of one block per 240 cycles. The
 pace is set by the hold slots. A 64 x 16 uplink block holds its slot from
 its first drain through its second half, the probe, the factors and the
@@ -484,7 +481,7 @@ hold RAM           ``lm_wbuild_hold``      64 x 2,560        ``lm_ram_1r1w``
 probe H copy       ``lm_wbuild_probe``     4 of 16 x 1,024   ``lm_ram_1r1w``
 row queue          ``lm_wbuild_measure``   4 x 1,024         flops
 factor feed queue  ``lm_wbuild_measure``   2 x 1,834         flops
-block queues       ``lm_wbuild``           2 of 2 x 1,452    flops
+block queues       ``lm_wbuild``           2 of 2 x 1,587    flops
 probe starts       ``lm_wbuild``           2 x 16            flops
 column weights     ``lm_wbuild_energy``,   2 of 16 x 32      flops
                    ``lm_wbuild_post``
@@ -645,9 +642,9 @@ The pulse does not wait for the swap to reach the rows. Loads and swaps
 travel down the array column on the same chain, one register per group,
 so a load word that enters the array after a swap reaches every group
 after it, and writes the set that the swap freed only when every beat
-that read that set has passed (see Array column). A pulse from the input
-stage would therefore be safe. We keep S at 4, the delay that
-``lm_wstore``, ``lm_seq`` and the budget below were built on.
+that read that set has passed (see Array column). A shorter delay would
+therefore be safe as well. We keep S at 4, the delay that ``lm_wstore``,
+``lm_seq`` and the budget below were built on.
 
 The rows hold two weight sets with their exponents and read the active
 set with the operands, so the exponents travel down the pipeline with the
@@ -779,6 +776,22 @@ Assertion                Rule
                          lane is zero when no drain passes.
 =======================  =====================================================
 
+The reset follows the beats along the column. ``lm_array`` gives each
+group its reset from a register of its own (``rst_wave_r``), so the
+port's reset wire reaches across the column only to those flops, and each
+group's own reset tree starts beside the group. When ``i_rst_n`` falls,
+every group is in reset from the next cycle on, one cycle after the input
+stage. When it rises, the input stage leaves reset at once and group g
+``g + 1`` cycles later, which is the cycle in which the first beat, step,
+load or drain request taken after reset can reach it. The drain register
+at group 0 leaves reset one cycle after the input stage and the output
+stage five cycles after it, each with the group that feeds it, so no
+result or drain word from before the reset leaves the array. Because every
+group is in reset before the first one leaves it, a drain word that a
+later group sent just before its reset cannot reach a group that has
+already left reset, whatever the length of the reset. ``a_group_in_reset``
+asserts that no valid input reaches a group while its reset holds.
+
 ``lm_array`` stops at elaboration if the package latencies do not match
 its stages or if the drain offset or build gap is too short for any
 group. The group stage registers carry keep attributes, because each
@@ -790,18 +803,35 @@ Egress
 ~~~~~~
 
 ``lm_egress`` takes each result through five registers into its result
-FIFO:
+FIFO, and between the first two the result waits for its job's view:
 
 ========  ====================================================================
 Register  Holds
 ========  ====================================================================
 1         the result as it left the array, its job sent to ``VIEW_EGRESS``
-2         the result again, while the job's ``out_shift``, K and M come back
+wait      the result again in each of ``EGRESS_VIEW_LAT - 1`` registers (2)
+2         the result again, in the cycle the job's ``out_shift``, K and M
+          come back
 3         uplink layer lanes times ``g_k`` (40 by 16 bits, exact in 56),
           shift amounts and lane masks
 4         the lanes shifted and clamped to 18 bits
 5         the lanes rounded, saturated to int16 and cleared where not live
 ========  ====================================================================
+
+The view answers ``EGRESS_VIEW_LAT`` cycles after register 1 shows the
+job. That is the table's read (``TAB_LAT``, 1) plus the
+``EGRESS_VIEW_STAGES`` stages that ``lm_top`` puts on each direction of
+the view (1 each, so 3 cycles). Register 2 therefore uses the answer
+directly, and egress asserts that it belongs to the job of the result in
+register 2 (``a_view_echo``). We let the raw result wait rather than the
+products of register 3, because it is the narrowest form of the result
+before the view is needed. An uplink result has no live lane at or above
+``K_MAX``, so from register 1 on its 16 gains ride in the low 16 bits of
+the real parts of lanes 16 to 31, and registers 1, 2 and the waits hold no
+gains of their own. Each wait register then holds 2,846 bits, and the two
+waits add 5,692 flops, while the gains leave 512 flops of registers 1
+and 2. Egress asserts that an uplink job has K of at most ``K_MAX``
+(``a_layers_below_lanes``), which the descriptor check already enforces.
 
 Downlink lanes and lanes 16 to 31 pass the multipliers by, so there are
 32 of them (16 layers, real and imaginary). The shift takes ``u 2^16``
@@ -826,6 +856,19 @@ array and of the five registers, and egress asserts it
 (``a_never_full``). A head that waits for a credit alone issues 3 cycles
 after the pulse reaches ``lm_seq``: the count, the registered credit test
 and the issue register. The sequencer tests hold the RTL to that delay.
+
+The credits must also cover the loop, so that the array can take one
+result-making beat in every cycle. A credit spent by an issue in cycle 0
+comes back to the issue 32 cycles later: 2 through ingress
+(``ISSUE_LAT``), 14 through the array (``ARRAY_FILT_LAT``), 11 from the
+egress input to ``o_credit`` (5 registers, 2 waits, 3 cycles through the
+FIFO and its prefetch when it is empty, and the credit register), 2 in
+``CREDIT_STAGES`` and 3 in ``lm_seq``. ``EGRESS_CREDITS`` (32) covers this
+loop exactly. Each further cycle in the loop, for example from more view
+or credit stages, would leave the array idle for one more cycle in every
+round trip while the output keeps up at full rate. The uplink line rate of one RE
+every 3.8 cycles would still be far inside it. The egress testbench
+checks the 11 cycles from its input to ``o_credit``.
 
 Memories of the stream path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -870,15 +913,13 @@ that the store has read ahead, and the first load from the next bank
 waits for a swap, so the store's request register adds nothing to this
 count.
 
-``make test-top_narrow_blocks`` measured 41 cycles for every visit bound
-by its load at 64x16 and 32x4 with 1 to 16 subcarriers per block, the
-visit into the second bank included. While the close of a bank still
-waited for every load to end, that visit took 42 cycles whenever it
-filtered 3 or more beats. With 1 or 2 beats the last RE of the bank had
-issued, and the bank had closed, by the cycle in which the load from the
-next bank started. A run with the store as it was before the request register
-left only the first RE of each job one cycle earlier (after 68 cycles
-instead of 69), as the first block of a job is a load that no swap hides.
+``make test-top_narrow_blocks`` measures 41 cycles for every one of its
+1,328 visits bound by their load, at 64x16 and 32x4 with 1 to 16
+subcarriers per block, the visit into the second bank included. That
+visit would take 42 cycles if the close of a bank waited for the next
+bank's first load (see Loads and swaps). In the same test the shortest
+passage of an RE from the input port to the output port is 70 cycles,
+and the first RE of every job takes no longer.
 
 Bank states
 -----------
@@ -912,21 +953,33 @@ bundle is listed with it. Widths are the ``$bits`` of the package types
 and of the port declarations.
 
 The top's floorplan (``syn/top_place.tcl``) is built around the array
-column. ``lm_wstore`` stands in the lower left, about 1.2 mm a side.
-``lm_array`` (about 0.9 mm wide and 1.7 mm high) stands to its right with
-its input end down, on top of ``lm_wbuild``, which is centred below it.
-``lm_ingress`` stands beside the input stage on the right and
-``lm_egress`` above the output end. The store's right edge faces the
-array's left edge along the input stage, so every wide bundle of the
-array crosses one channel. The job control and the weight path stand in
-one row above the store, from the left ``lm_dma`` with ``lm_regs_jobq``
-above it, ``lm_seq``, ``lm_gram`` and ``lm_chol``. Each unit puts the
-pins of a partner on the edge that faces it, as ``LM_PIN_EDGES`` in
-``syn/unit_<unit>.mk`` sets them. The Floorplan column says whether the
-two ends are neighbours, and otherwise gives the gap between the two
-blocks' nearest edges on this floorplan, measured with the abstract
-sizes of the last layouts. A bundle also runs along the edges to its
-pins, so its wires are longer than the gap.
+column, and everything that talks to the column's input end is packed
+around that end. ``lm_array`` (about 0.9 mm wide and 1.7 mm high) stands
+with its input end down on top of ``lm_wbuild``, which sits 21 µm right
+of the column's centre. ``lm_gram`` and ``lm_chol`` stand in the bottom
+row at the left, and ``lm_wstore`` (about 1.2 mm a side) stands on them,
+its right edge facing the array's left edge along the input stage. A
+narrow column between ``lm_chol`` and ``lm_wbuild`` holds ``lm_dma`` at
+the die edge, ``lm_regs_jobq`` above it and ``lm_seq`` at the top, under
+the array's lower left corner. ``lm_ingress`` stands beside the input
+stage on the right and ``lm_egress`` above the output end. The weight
+path then flows from left to right along the bottom, from ``lm_gram``
+through ``lm_chol`` and the job control into the left edge of
+``lm_wbuild``, and the sequencer is within 0.9 mm of the ingress, the
+weight build and the store. The die is about 2.4 mm by 2.6 mm.
+
+Each unit puts the pins of a partner on the edge that faces it, as
+``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk`` sets them. On this floorplan
+the store's write, bank and time block full pins belong on its bottom
+edge, above ``lm_gram`` and ``lm_chol``, and the store must be laid out
+again with them there. Every other unit keeps its pin edges. The
+Floorplan column says whether the two ends are neighbours, and otherwise
+gives the gap between the two blocks' nearest edges, measured with the
+abstract sizes of the last layouts. A bundle also runs along the edges
+to its pins, so its wires are longer than the gap. For example the block
+token leaves the right edge of ``lm_seq`` and enters the left edge of
+``lm_gram``, so its wires cross ``lm_chol`` and ``lm_gram`` and run about
+1.1 mm, where the gap is 0.6 mm.
 
 Job table and job events:
 
@@ -939,41 +992,41 @@ head view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75            
                         and back
 next view tag, entry    ``lm_seq``        ``lm_regs_jobq``     5, 75               neighbours
                         and back
-ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75               2.6 mm
+ingress view            ``lm_ingress``    ``lm_regs_jobq``     5, 75               0.9 mm
                         and back
-egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75               2.3 mm
+egress view             ``lm_egress``     ``lm_regs_jobq``     5, 75        1, 1   2.0 mm
                         and back
 retire                  ``lm_regs_jobq``  ``lm_seq``           6                   neighbours
-cancel                  ``lm_regs_jobq``  ``lm_seq``,          32                  ``lm_seq`` and ``lm_gram``
-                                          ``lm_gram``,                             neighbours, ``lm_chol``
-                                          ``lm_chol``,                             0.5 mm, ``lm_wbuild`` 2.1 mm,
-                                          ``lm_wbuild``,                           ``lm_ingress`` 2.6 mm
-                                          ``lm_ingress``
-drop                    ``lm_regs_jobq``  ``lm_ingress``       32                  2.6 mm
-status event            each of           ``lm_regs_jobq``     23                  ``lm_gram`` neighbours,
-                        ``lm_gram``,                                  0            ``lm_chol`` 0.5 mm,
-                        ``lm_chol``,                                  0            ``lm_wbuild`` 2.1 mm,
-                        ``lm_wbuild``,                                1            ``lm_ingress`` 2.6 mm,
-                        ``lm_ingress``,                               2            ``lm_egress`` 2.3 mm
+cancel                  ``lm_regs_jobq``  ``lm_seq``,          32                  ``lm_seq``, ``lm_chol`` and
+                                          ``lm_gram``,                             ``lm_wbuild`` neighbours,
+                                          ``lm_chol``,                             ``lm_gram`` 0.5 mm across
+                                          ``lm_wbuild``,                           ``lm_chol``, ``lm_ingress``
+                                          ``lm_ingress``                           0.9 mm
+drop                    ``lm_regs_jobq``  ``lm_ingress``       32                  0.9 mm
+status event            each of           ``lm_regs_jobq``     23                  ``lm_gram`` 0.5 mm across
+                        ``lm_gram``,                                  0            ``lm_chol``, ``lm_chol`` and
+                        ``lm_chol``,                                  0            ``lm_wbuild`` neighbours,
+                        ``lm_wbuild``,                                0            ``lm_ingress`` 0.9 mm,
+                        ``lm_ingress``,                               1            ``lm_egress`` 2.0 mm
                         ``lm_egress``                                 2
-weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6            1      2.1 mm
-stream done             ``lm_egress``     ``lm_regs_jobq``     6            2      2.3 mm
+weight path done        ``lm_wbuild``     ``lm_regs_jobq``     6                   neighbours
+stream done             ``lm_egress``     ``lm_regs_jobq``     6            2      2.0 mm
 short stream            ``lm_seq``        ``lm_regs_jobq``     6                   neighbours
-time block full         ``lm_wstore``     ``lm_regs_jobq``     10           1      across ``lm_dma``, from the
-                                                                                   store's pins along its 1.2 mm
-                                                                                   top edge
-RE activity             ``lm_ingress``    ``lm_regs_jobq``     6      1     2      2.6 mm
-result activity         ``lm_egress``     ``lm_regs_jobq``     6      1     2      2.3 mm
-block activity          ``lm_wbuild``     ``lm_regs_jobq``     6      1     1      2.1 mm
-matrix activity         ``lm_gram``,      ``lm_regs_jobq``     8      1            ``lm_gram`` neighbours,
-                        ``lm_chol``                                                ``lm_chol`` 0.5 mm
-counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        2, 0,  ``lm_chol`` 0.5 mm,
-                        ``lm_chol``,                           22           2      ``lm_ingress`` 2.6 mm,
-                        ``lm_egress``                                              ``lm_egress`` 2.3 mm
-descriptor request      ``lm_regs_jobq``  ``lm_dma``           46                  neighbours
-descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264                 neighbours
-completion write        ``lm_regs_jobq``  ``lm_dma``           297                 neighbours
-completion response     ``lm_dma``        ``lm_regs_jobq``     2                   neighbours
+time block full         ``lm_wstore``     ``lm_regs_jobq``     10           1      neighbours, from the store's
+                                                                                   pins along its 1.2 mm
+                                                                                   bottom edge
+RE activity             ``lm_ingress``    ``lm_regs_jobq``     6      1     1      0.9 mm
+result activity         ``lm_egress``     ``lm_regs_jobq``     6      1     2      2.0 mm
+block activity          ``lm_wbuild``     ``lm_regs_jobq``     6      1            neighbours
+matrix activity         ``lm_gram``,      ``lm_regs_jobq``     8      1            ``lm_gram`` 0.5 mm,
+                        ``lm_chol``                                                ``lm_chol`` neighbours
+counter increments      ``lm_ingress``,   ``lm_regs_jobq``     2, 2,        1, 0,  ``lm_chol`` neighbours,
+                        ``lm_chol``,                           22           2      ``lm_ingress`` 0.9 mm,
+                        ``lm_egress``                                              ``lm_egress`` 2.0 mm
+descriptor request      ``lm_regs_jobq``  ``lm_dma``           46                  0.3 mm
+descriptor beats        ``lm_dma``        ``lm_regs_jobq``     264                 0.3 mm
+completion write        ``lm_regs_jobq``  ``lm_dma``           297                 0.3 mm
+completion response     ``lm_dma``        ``lm_regs_jobq``     2                   0.3 mm
 ======================  ================  ===================  =====  ====  =====  ==============================
 
 Weight path:
@@ -981,28 +1034,27 @@ Weight path:
 ======================  ================  ===================  =====  ====  =====  ==============================
 Bundle                  From              To                   Bits   Sink  Top    Floorplan
 ======================  ================  ===================  =====  ====  =====  ==============================
-H request               ``lm_seq``        ``lm_dma``           58                  neighbours
-H beats                 ``lm_dma``        ``lm_gram``          270    1            across ``lm_seq``
-block token             ``lm_seq``        ``lm_gram``          186    1            neighbours
+H request               ``lm_seq``        ``lm_dma``           58                  0.5 mm, past ``lm_regs_jobq``
+H beats                 ``lm_dma``        ``lm_gram``          270    1            0.5 mm, across ``lm_chol``
+block token             ``lm_seq``        ``lm_gram``          186    1            0.6 mm, across ``lm_chol``
 matrix                  ``lm_gram``       ``lm_chol``          252    1            neighbours
-inverse                 ``lm_chol``       ``lm_wbuild``        252                 1.1 mm
-H store read            ``lm_wbuild``     ``lm_gram``          10                  1.5 mm, across ``lm_chol``
-H store data            ``lm_gram``       ``lm_wbuild``        1,024               1.5 mm, across ``lm_chol``
-unloaded diagonal       ``lm_gram``       ``lm_wbuild``        34     1            1.5 mm, across ``lm_chol``
-build request           ``lm_wbuild``     ``lm_seq``           7                   1.9 mm
-build grant             ``lm_seq``        ``lm_wbuild``        1                   1.9 mm
-slot release            ``lm_wbuild``     ``lm_seq``           5                   1.9 mm
-block done              ``lm_wbuild``     ``lm_seq``           186                 1.9 mm
+inverse                 ``lm_chol``       ``lm_wbuild``        252                 0.2 mm, across the job
+                                                                                   control column
+H store read            ``lm_wbuild``     ``lm_gram``          10                  0.6 mm, across ``lm_chol``
+H store data            ``lm_gram``       ``lm_wbuild``        1,024               0.6 mm, across ``lm_chol``
+unloaded diagonal       ``lm_gram``       ``lm_wbuild``        34     1            0.6 mm, across ``lm_chol``
+build request           ``lm_wbuild``     ``lm_seq``           7                   0.1 mm
+build grant             ``lm_seq``        ``lm_wbuild``        1                   0.1 mm
+slot release            ``lm_wbuild``     ``lm_seq``           5                   0.1 mm
+block done              ``lm_wbuild``     ``lm_seq``           186                 0.1 mm
 build steps             ``lm_wbuild``     ``lm_array``         1,540  2            neighbours
 drain request           ``lm_wbuild``     ``lm_array``         6      5            neighbours
 drain words             ``lm_array``      ``lm_wbuild``        2,561  1            neighbours
-weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1            0.2 mm, round the store's
-                                                                                   upper right corner to its pins
-                                                                                   along its 1.2 mm top edge
-record writes           ``lm_wbuild``     ``lm_dma``           1,070               2.0 mm, across ``lm_gram`` and
-                                                                                   ``lm_chol``
-record response         ``lm_dma``        ``lm_wbuild``        7            1      2.0 mm, across ``lm_gram`` and
-                                                                                   ``lm_chol``
+weight writes           ``lm_wbuild``     ``lm_wstore``        1,049  1            0.2 mm, past the job control
+                                                                                   column to the store's pins
+                                                                                   along its 1.2 mm bottom edge
+record writes           ``lm_wbuild``     ``lm_dma``           1,070               0.1 mm
+record response         ``lm_dma``        ``lm_wbuild``        7                   0.1 mm
 ======================  ================  ===================  =====  ====  =====  ==============================
 
 Weight store and stream path:
@@ -1015,12 +1067,12 @@ bank commands           ``lm_seq``        ``lm_wstore``        24               
 load status             ``lm_wstore``     ``lm_seq``           3                   neighbours
 load words              ``lm_wstore``     ``lm_array``         1,063  2            neighbours
 swap done               ``lm_array``      ``lm_wstore``        1                   neighbours
-beat tags               ``lm_ingress``    ``lm_seq``           30                  2.5 mm
-FIFO level              ``lm_ingress``    ``lm_seq``           8                   2.5 mm
-issues                  ``lm_seq``        ``lm_ingress``       9                   2.5 mm
+beat tags               ``lm_ingress``    ``lm_seq``           30                  0.9 mm
+FIFO level              ``lm_ingress``    ``lm_seq``           8                   0.9 mm
+issues                  ``lm_seq``        ``lm_ingress``       9                   0.9 mm
 filter beats            ``lm_ingress``    ``lm_array``         1,056  2            neighbours
 results                 ``lm_array``      ``lm_egress``        3,102  1            neighbours
-egress credit           ``lm_egress``     ``lm_seq``           1            2      2.4 mm
+egress credit           ``lm_egress``     ``lm_seq``           1            2      2.0 mm
 ======================  ================  ===================  =====  ====  =====  ==============================
 
 The bank commands are
@@ -1064,7 +1116,7 @@ filter beats      1,056  left edge of ``lm_ingress``          right edge of the 
 results           3,102  top edge of the array, at its        bottom edge of ``lm_egress``
                          output stage
 H store data      1,024  right edge of ``lm_gram``            left edge of ``lm_wbuild``
-weight writes     1,049  left edge of ``lm_wbuild``           top edge of ``lm_wstore``
+weight writes     1,049  left edge of ``lm_wbuild``           bottom edge of ``lm_wstore``
 record writes     1,070  left edge of ``lm_wbuild``           right edge of ``lm_dma``
 group chain       5,460  output edge of a group, or the       input edge of the next group, or
                          input stage                          the output stage
@@ -1072,58 +1124,60 @@ drain chain       2,566  input edge of a group                output edge of the
 ================  =====  ===================================  ===================================
 
 Every input of the array passes the input stage at the column's input
-end, and only the results reach its output end. Three wide bundles do
-not join neighbours: the H store data run about 1.5 mm from ``lm_gram``
-past ``lm_chol`` and down to ``lm_wbuild``, the weight writes leave
-``lm_wbuild`` beside the store's right edge for its write pins, which
-spread along its whole top edge, and the record writes run about 2 mm
-past ``lm_gram`` and ``lm_chol`` to ``lm_dma``. On this floorplan the
-narrow bundles between the job row and the units at the array (the
-views, events and activity of ``lm_ingress``, ``lm_egress`` and
-``lm_wbuild``, the beat tags and issues, the build handshake and the
-egress credits) run 1.9 to 2.6 mm, longer than the register stages in
-the package were sized for.
+end, and only the results reach its output end. Two wide bundles do not
+join neighbours, though both stay short. The H store data run about
+0.6 mm from the right edge of ``lm_gram`` across ``lm_chol`` and the job
+control column to ``lm_wbuild``. The weight writes leave the left edge of
+``lm_wbuild`` for the store's write pins, which spread along its whole
+bottom edge above ``lm_gram`` and ``lm_chol``. The record writes cross
+only the channel between ``lm_dma`` and ``lm_wbuild``.
 
 The watchdog counts four kinds of activity: an RE taken in by
 ``lm_ingress``, a result sent by ``lm_egress``, a block leaving
 ``lm_wbuild`` and the first beat of a matrix taken by ``lm_chol`` from
 ``lm_gram``. ``lm_regs_jobq`` registers all four at its input and
-decodes them there against the oldest job. The first three also pass the
-top's stages, and each of those units sends its status events, done
-events and counter increments through the same stages as its activity
-(``INGRESS_EVENT_STAGES``, ``EGRESS_EVENT_STAGES`` and
-``WBUILD_EVENT_STAGES`` in the package), so they reach ``lm_regs_jobq``
-in the order they left. The time block full passes ``TB_FULL_STAGES``,
-the egress credits ``CREDIT_STAGES`` and the record write responses
-``RECORD_DONE_STAGES``. A credit in a stage is one that has not come back
-yet, so the stages lengthen only the credit round trip, which stays well
-inside ``EGRESS_CREDITS``. Each bundle passes its stages in an
-``lm_pipe`` of its own (``u_ingress_event_pipe`` and so on), a chain of
-reset registers with nothing between them.
+decodes them there against the oldest job. Each of the first three units
+sends its status events, done events and counter increments through the
+same pipe as its activity (``INGRESS_EVENT_STAGES``,
+``EGRESS_EVENT_STAGES`` and ``WBUILD_EVENT_STAGES`` in the package), so
+they reach ``lm_regs_jobq`` in the order they left. The time block full
+passes ``TB_FULL_STAGES``, the egress credits ``CREDIT_STAGES`` and the
+record write responses ``RECORD_DONE_STAGES``. We size each count at one
+stage per about 1 mm of gap, so ``lm_egress`` gets 2 on its events and
+credits, ``lm_ingress`` 1 on its events, and ``lm_wbuild`` and the record
+responses none, because they join neighbours. The time block full keeps 1,
+because the store's pins spread along its 1.2 mm edge. A credit in a
+stage is one that has not come back yet, so the stages lengthen only the
+credit round trip, which ``EGRESS_CREDITS`` still covers (section
+Egress). Each
+bundle passes its stages in an ``lm_pipe`` of its own
+(``u_ingress_event_pipe`` and so on), a chain of reset registers with
+nothing between them, which is a plain wire when its count is 0. A
+change of the event counts moves the watchdog's timeout cycles in the
+interface chapter.
 
-The other narrow bundles of about 1 mm or more have no stage, for these
-reasons:
+The egress view runs about 2 mm, because ``lm_regs_jobq`` must stay with
+the job control at the input end, and it passes ``EGRESS_VIEW_STAGES``
+(1) each way in ``u_egress_view_job_pipe`` and ``u_egress_view_pipe``.
+The job table answers a view port one cycle after its tag, so
+``lm_egress`` gets the answer ``EGRESS_VIEW_LAT`` (3) cycles after it
+shows the job and holds each result that long before it uses the answer
+(section Egress). The latency is derived in the package from the stage
+count, so a change of the count moves both ends together.
+
+The narrow bundles of about 0.9 mm between the job control and
+``lm_ingress`` have no stage, for these reasons:
 
 * ``cancel`` and ``drop`` are levels that ``lm_regs_jobq`` clears when it
   frees an entry, in the cycle that it sends the retire pulse to
   ``lm_seq``. With a stage, a unit would still see a freed entry's cancel
   after ``lm_seq`` may reuse the tag. The cancel bits reach five units and
   are the only bundle with such a fan-out.
-* The views are read ports that answer one cycle after their tags.
-  ``lm_egress`` takes the answer in its second register at exactly that
-  cycle. ``lm_ingress`` checks each answer against its tag, so it could
-  take stages, but that was not tried.
-* The beat tags, the FIFO level and the issues between ``lm_ingress`` and
-  ``lm_seq`` close the tag queue's loop, whose depth ``TAGQ_DEPTH`` covers
-  the present round trip, and the issue path sets ``ISSUE_LAT`` and with
-  it ``BUILD_SKEW``.
-* The build grant's path sets ``BLD_GRANT_LAT`` and with it
-  ``BUILD_SKEW``. The build request and the slot release travel beside
-  the block done (186 bits) to ``lm_seq``. They were left without a
-  stage, because a stage on them alone would change their order with the
-  block done, and ``lm_seq`` was not checked for that.
-* The H store read is answered ``HRD_LAT`` cycles later by data that
-  ``lm_wbuild`` takes at a fixed step.
+* ``lm_ingress`` checks each view answer against its tag, so its view
+  could take stages, but that was not tried.
+* The beat tags, the FIFO level and the issues close the tag queue's
+  loop, whose depth ``TAGQ_DEPTH`` covers the present round trip, and the
+  issue path sets ``ISSUE_LAT`` and with it ``BUILD_SKEW``.
 
 Unit ports
 ----------
@@ -1265,8 +1319,8 @@ o_res_*                     out  valid, dir, half, last, tag, ``data``
                                  (16 layer lanes of ``GAIN_W``, uplink)
 i_wload_*                   in   valid, dir, index, data, ``exp`` (2
                                  lanes), ``gain``
-o_swap_done                 out  a swap has passed and its gains are
-                                 active
+o_swap_done                 out  pulse ``ARRAY_SWAP_DONE_LAT`` cycles
+                                 after a swap beat entered
 i_bld_*                     in   as driven by ``lm_wbuild``
 i_drain_*, o_drain_*        --   mode 0: row ``index``; mode 1: columns
                                  ``2 index`` (lanes 0 to 15) and
