@@ -329,7 +329,7 @@ lm_gram        routed vs netlist bd32f53 proved        10 s     0.7 GB
 lm_chol        netlist vs RTL    bd32f53 proved        150 s    6.7 GB
 lm_chol        routed vs netlist bd32f53 proved        16 s     0.8 GB
 lm_wbuild      netlist vs RTL    bd32f53 proved        506 s    15.6 GB
-lm_wbuild      routed vs netlist b5141ea proved        51 s     2.6 GB
+lm_wbuild      routed vs netlist b5abb21 proved        43 s     2.3 GB
 lm_wstore      netlist vs RTL    6769dcb proved        21 s     1.2 GB
 lm_wstore      routed vs netlist 6769dcb proved        4 s      0.4 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
@@ -347,8 +347,9 @@ on a netlist synthesized from that commit and on the layout made from that
 netlist (section Layout). The rows of ``bd32f53`` ran with the default
 thread count, without ``nice``, beside the two layouts of that commit and
 little else, and the netlist of ``lm_wbuild`` in its row is that of
-``b5abb21``, whose RTL of that unit is the same. Its routed netlist was
-not checked, because its layout on this RTL did not finish. For the other
+``b5abb21``, whose RTL of that unit is the same. Its routed row is the
+second layout of that netlist (section Layout), checked after it with
+eight threads and nothing large beside it. For the other
 three the machine ran at a load of 12 to 28 on
 its 8 cores, with simulations
 and other layouts beside the checks, which accounts for most of the
@@ -363,11 +364,9 @@ in the table of section Layout holds a netlist that is the same byte for
 byte as the one of ``6769dcb``, and its routed row was run after it
 finished.
 
-The rows of ``lm_gram``, ``lm_chol``, ``lm_wbuild`` and ``lm_top`` are
-still those of ``b5141ea``, although the RTL of all four has changed
-since. The check of the weight build needed 13.3 GB on the earlier RTL
-and must follow its new layout, which held up to about 19.8 GB and had
-not finished when these figures were taken. The check of ``lm_gram`` on
+The rows of ``lm_gram``, ``lm_chol`` and ``lm_top`` are
+still those of ``b5141ea``, although the RTL of all three has changed
+since. The check of ``lm_gram`` on
 ``b5abb21`` was stopped after 7 minutes at 3.3 GB, when the free memory
 beside that layout fell to 2.1 GB, and ``lm_chol`` on ``391fab6`` was not
 run. The top was not checked again, because its check needs the
@@ -455,13 +454,14 @@ layout is the same file byte for byte. This proof covers the logic of
 as far as each block's own checks are, and the array row's netlist is not
 proved under the standard check.
 
-``make equiv EQ_UNIT=lm_wbuild`` proved the netlist of ``b5141ea``
-(758,265 cells) in 948 s with a peak of 13.3 GB, more than the 10.6 GB
-seen on the earlier RTL. Four earlier runs beside the unit layouts were
-stopped for memory before an answer, so the check needs most of the
-machine to itself.
-``make equiv-pnr EQ_UNIT=lm_wbuild`` then proved the routed netlist
-(934,605 cells) against it in 51 s, with a peak of 2.6 GB.
+``make equiv EQ_UNIT=lm_wbuild`` needs most of the machine to itself.
+On the netlist of ``b5141ea`` four runs beside the unit layouts were
+stopped for memory before it proved it in 948 s at 13.3 GB, and the
+netlist of ``b5abb21`` took 15.6 GB (the table). That netlist was not
+synthesized again for the second layout, because the RTL of the weight
+build at ``dfe45c6`` differs from ``b5abb21`` only in a comment of
+``lm_wbuild.sv`` and in stage constants of ``lm_pkg`` that it does not
+use.
 
 Layout
 ------
@@ -508,15 +508,15 @@ lm_array_row   left: all inputs. Right: all outputs
 
 Units have thousands of port bits, so those with one crowded edge get a
 lower core utilization: 20 % for ``lm_seq``, 30 % for ``lm_dma``,
-``lm_ingress`` and ``lm_egress`` (``syn/config.mk``), against 40 % for
-the others. The port paths of a unit layout carry wires to the edge that
+``lm_ingress`` and ``lm_egress`` (``syn/config.mk``) and 35 % for
+``lm_wbuild`` (its own settings), against 40 % for the others. The port paths of a unit layout carry wires to the edge that
 the same paths inside ``lm_top`` would not have.
 
 Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of the
-commit given in the second table. All rows but those of ``lm_wbuild`` and
-``lm_array_row`` were laid out with a ``port_clock`` latency for each
-corner (section Constraints). Those two were laid out before that change,
-with one pair of latencies over both corners, and keep their figures.
+commit given in the second table. All rows but that of ``lm_array_row``
+were laid out with a ``port_clock`` latency for each corner (section
+Constraints). The row was laid out before that change, with one pair of
+latencies over both corners, and keeps its figures.
 Slacks are in ps. The reset columns give the worst path from ``i_rst_n``.
 
 ============== ======== ======= ======== ======= ============= =============
@@ -530,7 +530,7 @@ lm_ingress     +1197.3  +32.8   +1540.0  +5.0    +1291 / +1602 +100 / +54
 lm_egress      +259.6   +2.6    +1239.8  +6.2    +1011 / +1485 +137 / +66
 lm_gram        +357.6   +37.9   +1210.8  +6.9    +1077 / +1472 +293 / +148
 lm_chol        +281.3   +43.2   +1278.1  +12.9   +738 / +1278  +82 / +55
-lm_wbuild      +107.8   +15.0   +845.0   -69.0   +292 / +879   +106 / +140
+lm_wbuild      -118.0   +28.5   +211.8   +3.1    +505 / +1181  +318 / +166
 lm_wstore      +148.0   +48.6   +907.1   +7.6    +370 / +1104  +396 / +218
 lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ======== ======= ======== ======= ============= =============
@@ -545,7 +545,7 @@ lm_ingress     22,637    18     8,137      33 %        0          3 min    0.9 G
 lm_egress      146,333   17     23,282     33 %        0          14 min   3.2 GB      f99469e
 lm_gram        220,863   40     61,766     42 %        0          9 min    5.6 GB      bd32f53
 lm_chol        441,061   48     70,813     43 %        0          13 min   8.7 GB      bd32f53
-lm_wbuild      934,605   128    157,769    44 %        0          79 min   10.9 GB     b5141ea
+lm_wbuild      1,068,593 130    176,753    39 %        0          54 min   19.4 GB     b5abb21
 lm_wstore      133,081   216    622,907    41 %        0          38 min   8.7 GB      6769dcb
 lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB      c44adb9
 ============== ========= ====== ========== =========== ========== ======== =========== =======
@@ -585,31 +585,85 @@ block, which now leaves only after its last input beat) were laid out
 again on ``bd32f53``, whose RTL is that of this version, with four
 threads on a machine that the two layouts shared with little else. Both
 meet both corners with no violation, and ``lm_gram`` clears in its layout
-the 18 ps by which its synthesis estimate misses. One row still holds a
-layout of earlier RTL. ``lm_wbuild`` changed with the diagonal queue
-(``b5abb21``). ``make pnr PNR_UNIT=lm_wbuild`` on the netlist of
-``b5abb21``, with the build and drain pins on the top edge, met setup
+the 18 ps by which its synthesis estimate misses.
+
+``lm_wbuild`` changed with the diagonal queue (``b5abb21``) and was laid
+out twice on that netlist, both times with the build and drain pins on the
+top edge, towards the array. The first attempt, on a square die of
+635 µm at 40 % with the RAMs where the macro placer put them, met setup
 after the repair that follows global routing (+157 ps in the repair's own
-timing) with 28,264 hold buffers, and left 34,138 tracks of overflow on 20,046
-gcell edges for the detailed router, four times the overflow of its
-earlier layout. Its steps peaked at 12.9 GB in global placement, 15.6 GB
-at the clock tree and 16.2 GB in global routing, against 10.9 GB for the
-whole earlier layout. Its detailed routing did not finish. The run
-ended 70 minutes after the start, with 37,742 violations open in the
-router's fourth iteration and about 19.8 GB held, when the process that
-ran it was stopped. Detailed routing was then started again from the
-result of global routing and stopped after 17 minutes, for lack of
-time, with 37,268 violations before the router's fifth iteration at
-20 GB. The earlier layout cleared its overflow in 17 minutes of detailed
-routing, so this one is not converging at that pace. The first thing to try is the bottom
-edge again for the build and drain pins, or a lower utilization.
+timing) with 28,264 hold buffers, but left 34,138 tracks of overflow on
+20,046 gcell edges, four times the overflow of the earlier layout. Its
+detailed router held up to 20 GB and still had 37,268 violations after
+four iterations when it was stopped.
+
+The overflow did not lie at the top pin field. Of the 38,841 tracks in
+the final congestion report, 20,873 lay in the lower left corner, within
+100 µm of both edges, on the H reads ``i_hrd_data``, the record writes
+``o_rwr_data`` and their port buffers. Another 16,555 lay in the lower
+right corner on internal nets, and 1,331 along the left edge between 250
+and 450 µm. The violations of the detailed router sat in the same three
+places. The macro placer had stood the 130 register files along all
+four edges: a column of H buffers against the left edge, in the way of
+the left pins, a row of operand, post and queue RAMs against the top
+edge, under the top pins, and the 40 hold RAMs in the lower right corner
+about 2 µm apart, so the pins on the left side of each faced the back of
+its neighbour across a 2 µm gap.
+
+The second attempt keeps the pin edges and changes the floorplan
+(``syn/unit_lm_wbuild.mk``):
+
+================ ========================== ===================================
+Setting          First attempt              Second attempt
+================ ========================== ===================================
+Die              635.3 x 635.3 µm, 40 %     865.3 x 532.9 µm, 35 %
+RAM macros       macro placer, 2 µm halos   ``syn/macro_grid.tcl``, 26 columns
+                                            of 5 in the middle, 12 to 14 µm
+                                            between columns and 15 to 24 µm
+                                            between rows
+Pins             one track apart            two tracks apart, 20 µm clear of
+                                            the corners
+================ ========================== ===================================
+
+The grid keeps every RAM about 150 µm from the die edges, and the pins
+on the left side of each macro face 12 to 14 µm of rows. The wide die
+puts 865 µm of top edge under the 890 µm input end of the array, and it
+keeps the column of weight build, array and egress inside the top's die.
+With the present abstracts of the array and the egress, that column ends
+65 µm below the top of the top's core. A square die at 35 % (677 µm)
+would take it 73 µm past, and even the 635 µm of the first attempt would
+take it 38 µm past. With these settings global routing ended with 6,597
+tracks of overflow on 6,497 gcell edges, a fifth of the first attempt,
+all of them on edges that still had free tracks, and 1.2 % of the die
+above capacity against 2.9 %.
+
+The detailed router cleared that overflow in six iterations and
+8 minutes, with no violation left. The layout meets hold at both corners
+(+28.5 ps at WC, +3.1 ps at BC) with 36,566 hold buffers, so the hold miss
+of the earlier layout, which came from one pair of ``port_clock``
+latencies over both corners, is gone. It misses setup at the slow corner
+by 118.0 ps, with a total of -140.3 ps over all endpoints. The worst path
+runs from ``i_hrd_data[926]`` through five port buffers to an inverter
+that drives 208 fF (limit 184 fF) to
+``u_probe.g_bank[3].u_hbuf.g_row[0].g_column[14]``, 686 µm from the left
+edge, and that last stage takes 1,459 ps. The final report also lists 319
+pins over the 320 ps slew limit (up to 730 ps) and 23 drivers over their
+load limit, most of them buffers and inverters that the repairs added.
+The repair after global routing still saw +88.7 ps, so the routed wires
+came out slower than their estimate. The grid puts the 64 H buffers in
+its two top rows and the right half of the row below, 150 to 717 µm from
+the left pins, where the first attempt had them against the left edge. A
+timing repair on the routed layout, or a grid that keeps the H buffers
+near the left edge, is the next step. Neither was run.
 
 Eight units and the row meet both corners with no violation in the rows
-above. One unit misses, in its layout of earlier RTL:
+above. One unit misses:
 
-* ``lm_wbuild`` misses hold at the fast corner by 69.0 ps on its outputs
-  ``o_wr_data`` to the store, the mismatch of corners described below.
-  Paths that end at a register or a macro meet hold there by 8.1 ps.
+* ``lm_wbuild`` routes with no violation but misses setup at the slow
+  corner by 118.0 ps (total -140.3 ps), worst on an input path of
+  ``i_hrd_data`` into an H buffer RAM, and has 319 pins over the slew
+  limit and 23 drivers over their load limit (see above). Its layout was
+  the last attempt of this release, so the miss stands as a known issue.
 
 ``lm_wstore`` took two attempts on its registered load request. Before
 that fix the store missed setup at the slow corner by 441.5 ps, from the
@@ -634,14 +688,12 @@ The layouts that needed more than one run:
   beats leave, and 620 nets had to pass a 2 µm gap between the last macro
   and the die edge. ``syn/macro_grid.tcl`` now puts them in a grid of nine
   columns in the middle of the core, and the unit runs at 30 %.
-* ``lm_wbuild`` stopped at the end of global routing with an overflow of
-  8,485 tracks in 2 % of the die, beside a cluster of 36 RAM macros at the
-  right edge, after 62 minutes and 8.5 GB. ``syn/unit_lm_wbuild.mk`` now
-  lets global routing finish with its overflow, and the flow went on from
-  the clock tree database. The detailed router cleared the overflow with
-  no violation. A full disk lost the first detailed route when it wrote
-  its database, and the one after it took 17 minutes and 10.9 GB. The run
-  time in the table is the sum of the runs that reached the end.
+* ``lm_wbuild`` took the two attempts described above. In the second, the
+  disk filled up while global routing wrote its guides, so the run was
+  resumed from the clock tree database. The run time in the table adds
+  the 34 minutes up to the clock tree and the 20 minutes from global
+  routing to the end, run with eight threads (``PNR_CORES=8``) and nothing
+  large beside it. The lost global routing (9 minutes) is not counted.
 * ``lm_chol`` routed with no violation in its first run, but the disk
   filled up while the final report wrote its database. The final report
   and the GDS merge were run again from the filled database, and the run
@@ -652,7 +704,7 @@ tree and at the same corner. In the rows laid out with one pair of
 ``port_clock`` latencies over both corners, an output launched at the
 fast corner's arrival was captured at an arrival of the slow corner, so
 every output bit needed about 60 ps of hold buffers that the top does not
-need. ``lm_wbuild`` still misses hold for this reason. ``lm_top`` checks
+need. ``lm_top`` checks
 the real skew between the blocks through their timing models.
 
 In the earlier layout of ``lm_gram`` the output ``o_hrd_data[1007]`` left
