@@ -652,9 +652,10 @@ load limit, most of them buffers and inverters that the repairs added.
 The repair after global routing still saw +88.7 ps, so the routed wires
 came out slower than their estimate. The grid puts the 64 H buffers in
 its two top rows and the right half of the row below, 150 to 717 µm from
-the left pins, where the first attempt had them against the left edge. A
-timing repair on the routed layout, or a grid that keeps the H buffers
-near the left edge, is the next step. Neither was run.
+the left pins, where the first attempt had them against the left edge.
+The fix is to register or buffer the H read data at the input, or to
+place the H buffer RAMs next to the pins of ``i_hrd_data``. Neither was
+tried, and no timing repair was run on the routed layout.
 
 Eight units and the row meet both corners with no violation in the rows
 above. One unit misses:
