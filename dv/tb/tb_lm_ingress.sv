@@ -252,6 +252,35 @@ module tb_lm_ingress;
     return int'(c.nsym) * (int'(c.nsc) + 3) * (c.dir == DIR_UL && c.m > M_W'(LANES) ? 2 : 1);
   endfunction
 
+  // Input s: 0 antenna, 1 layer
+  function automatic void push_beat(input int s, input beat_t b);
+    if (s == 0) ant_q.push_back(b);
+    else lyr_q.push_back(b);
+  endfunction
+
+  function automatic void push_loose(input int s);
+    push_beat(s, make_beat(1'b0, 0, draw(4) == 0));
+  endfunction
+
+  function automatic void stream_on(input int s, input int i, input int keep);
+    if (s == 0) gen_stream(i, keep, ant_q);
+    else gen_stream(i, keep, lyr_q);
+  endfunction
+
+  function automatic void set_blocks(input int i, input job_cfg_t c);
+    c.nfb  = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
+    c.ntb  = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
+    cfg[i] = c;
+  endfunction
+
+  function automatic void plain_job(input int i, input job_cfg_t c);
+    set_blocks(i, c);
+    skip[i] = 1'b0;
+    abort[i] = 1'b0;
+    kind[i] = K_NORMAL;
+    drop_after[i] = -1;
+  endfunction
+
   // Generation
   task automatic generate_jobs();
     bit pending[2];
@@ -314,49 +343,38 @@ module tb_lm_ingress;
       if (kind[i] == K_DROP_SEEK) begin
         abort[i] = 1'b0;
       end
-      c.nfb  = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
-      c.ntb  = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
-      cfg[i] = c;
+      set_blocks(i, c);
       if (skip[i]) begin
         continue;
       end
 
       // Own stream
       if (kind[i] == K_JUNK) begin
-        for (int n = 1 + draw(3); n > 0; n--) begin
-          if (s == 0) ant_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
-          else lyr_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
-        end
+        for (int n = 1 + draw(3); n > 0; n--) push_loose(s);
       end
       if (kind[i] == K_OLD) begin
-        if (s == 0) ant_q.push_back(make_beat(1'b1, (i + 256 - 40 - draw(60)) % 256, 1'b0));
-        else lyr_q.push_back(make_beat(1'b1, (i + 256 - 40 - draw(60)) % 256, 1'b0));
-        for (int n = draw(3); n > 0; n--) begin
-          if (s == 0) ant_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
-          else lyr_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
-        end
+        push_beat(s, make_beat(1'b1, (i + 256 - 40 - draw(60)) % 256, 1'b0));
+        for (int n = draw(3); n > 0; n--) push_loose(s);
       end
       case (kind[i])
         K_MISSING: pending[s] = 1'b1;
         K_DROP_SEEK: begin
           // Beats after this job wait for its end marker, so the next start of job cannot end it
           // as missing before the timeout does.
-          if (s == 0) ant_q.push_back(make_beat(1'b0, 0, 1'b0));
-          else lyr_q.push_back(make_beat(1'b0, 0, 1'b0));
-          if (s == 0) ant_q[$].gate = i;
-          else lyr_q[$].gate = i;
+          beat_t held;
+          held = make_beat(1'b0, 0, 1'b0);
+          held.gate = i;
+          push_beat(s, held);
           drop_after[i] = 0;
         end
         K_SHORT: begin
-          if (s == 0) gen_stream(i, 1 + draw(stream_len(i) / 2), ant_q);
-          else gen_stream(i, 1 + draw(stream_len(i) / 2), lyr_q);
+          stream_on(s, i, 1 + draw(stream_len(i) / 2));
           pending[s] = 1'b1;
         end
         default: begin
           int first;
           first = ant_q.size();
-          if (s == 0) gen_stream(i, -1, ant_q);
-          else gen_stream(i, -1, lyr_q);
+          stream_on(s, i, -1);
           pending[s] = 1'b0;
           // The line-rate stream waits until the jobs before it have left the FIFO, because a
           // downlink backlog drains at half a beat per cycle.
@@ -371,10 +389,7 @@ module tb_lm_ingress;
 
       // Stray beats on either stream, none behind the line-rate job
       if (i != line_job && draw(8) == 0) begin
-        for (int n = 1 + draw(2); n > 0; n--) begin
-          if (draw(2) == 0) ant_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
-          else lyr_q.push_back(make_beat(1'b0, 0, draw(4) == 0));
-        end
+        for (int n = 1 + draw(2); n > 0; n--) push_loose(draw(2));
       end
     end
   endtask
@@ -418,15 +433,8 @@ module tb_lm_ingress;
           c.nsym = 4'd2;
         end
       endcase
-      c.nfb = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
-      c.ntb = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
-      cfg[i] = c;
-      skip[i] = 1'b0;
-      abort[i] = 1'b0;
-      kind[i] = K_NORMAL;
-      drop_after[i] = -1;
-      if (c.dir == DIR_UL) gen_stream(i, -1, ant_q);
-      else gen_stream(i, -1, lyr_q);
+      plain_job(i, c);
+      stream_on(int'(c.dir), i, -1);
     end
   endtask
 
@@ -450,13 +458,7 @@ module tb_lm_ingress;
       c.nsc = 12'd8;
       c.nsym = 4'd2;
       c.jobnum = JOBNUM_W'(i);
-      c.nfb = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
-      c.ntb = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
-      cfg[i] = c;
-      skip[i] = 1'b0;
-      abort[i] = 1'b0;
-      kind[i] = K_NORMAL;
-      drop_after[i] = -1;
+      plain_job(i, c);
     end
 
     // Five beats of an ended job on the layer input while uplink job 0 waits
@@ -978,6 +980,14 @@ module tb_lm_ingress;
     check_head();
   endtask
 
+  // Job events and counter pulses
+  task automatic count_events();
+    if (stat_valid) seen_flags[slot_job[stat_job]] |= stat_flags;
+    clip_count += int'(cnt_clip);
+    drop_count += int'(cnt_drop);
+    activity_count += int'(activity_valid);
+  endtask
+
   task automatic drive_issue();
     filt_issue_t next;
     beat_tag_t head;
@@ -1175,13 +1185,7 @@ module tb_lm_ingress;
       check_filt();
       take_tag();
 
-      // Events
-      if (stat_valid) begin
-        seen_flags[slot_job[stat_job]] |= stat_flags;
-      end
-      clip_count += int'(cnt_clip);
-      drop_count += int'(cnt_drop);
-      activity_count += int'(activity_valid);
+      count_events();
 
       // Timeouts while the stream runs
       for (int i = 0; i < njobs; i++) begin
@@ -1283,10 +1287,7 @@ module tb_lm_ingress;
     issue_valid <= 1'b0;
     repeat (20) begin
       @(posedge clk);
-      clip_count += int'(cnt_clip);
-      drop_count += int'(cnt_drop);
-      activity_count += int'(activity_valid);
-      if (stat_valid) seen_flags[slot_job[stat_job]] |= stat_flags;
+      count_events();
       if (tag_valid || filt_valid) begin
         $fatal(1, "tb_lm_ingress: unexpected tag or filter beat of job %0d", tag.tag.job);
       end
