@@ -83,6 +83,50 @@ void StreamSource::drive(Vlm_top &top) {
   top.i_slyr_tvalid = valid_ && port == PORT_LAYER;
 }
 
+// Side source
+
+SideSource::SideSource(Bench &bench, StreamSource &source, StreamPort port)
+    : bench_(bench), source_(source), port_(port) {
+  bench.add(this);
+}
+
+void SideSource::sample(Vlm_top &top) {
+  fired_ = valid_ && (port_ == PORT_ANTENNA ? top.o_sant_tready : top.o_slyr_tready);
+  if (fired_) {
+    cycles.push_back(bench_.cycle());
+    bench_.note_activity();
+  }
+}
+
+void SideSource::drive(Vlm_top &top) {
+  if (fired_) {
+    if (source_.on_accept) source_.on_accept(queue_.front());
+    queue_.pop_front();
+    ++accepted_;
+    valid_ = false;
+  }
+  if (!valid_ && !queue_.empty() && !bench_.in_reset()) {
+    const Beat &beat = queue_.front();
+    if (port_ == PORT_ANTENNA) {
+      put_lanes(top.i_sant_tdata, beat.lanes, kAntennaLanes);
+      top.i_sant_tlast = beat.last;
+      top.i_sant_tuser = beat.user;
+    } else {
+      put_lanes(top.i_slyr_tdata, beat.lanes, kLayerLanes);
+      top.i_slyr_tlast = beat.last;
+      top.i_slyr_tuser = beat.user;
+    }
+    valid_ = true;
+  }
+
+  // Idle, it leaves the port to the harness's source
+  if (!valid_) return;
+  if (port_ == PORT_ANTENNA)
+    top.i_sant_tvalid = 1;
+  else
+    top.i_slyr_tvalid = 1;
+}
+
 // Sink
 
 void StreamSink::sample(Vlm_top &top) {

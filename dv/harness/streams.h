@@ -85,6 +85,31 @@ class StreamSource : public Component {
   uint64_t stalls_[2] = {0, 0};
 };
 
+// A second source for one input, beside the harness's own, so that both inputs can be offered at
+// once. It must be added after the harness's source, whose valid it overrides while it holds a
+// beat, and it reports every beat taken to that source's on_accept.
+class SideSource : public Component {
+ public:
+  SideSource(Bench &bench, StreamSource &source, StreamPort port);
+
+  void push(const std::vector<Beat> &beats) { queue_.insert(queue_.end(), beats.begin(), beats.end()); }
+  bool idle() const { return queue_.empty(); }
+  uint64_t accepted() const { return accepted_; }
+  std::vector<uint64_t> cycles;  // of the accepted beats
+
+  void sample(Vlm_top &top) override;
+  void drive(Vlm_top &top) override;
+
+ private:
+  Bench &bench_;
+  StreamSource &source_;
+  StreamPort port_;
+  std::deque<Beat> queue_;
+  bool valid_ = false;
+  bool fired_ = false;
+  uint64_t accepted_ = 0;
+};
+
 class StreamSink : public Component {
  public:
   StreamSink(Bench &bench, StreamPort port) : bench_(bench), port_(port) {}

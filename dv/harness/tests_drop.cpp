@@ -3,7 +3,6 @@
 
 #include <cstddef>
 #include <cstdio>
-#include <deque>
 #include <functional>
 #include <string>
 #include <vector>
@@ -16,63 +15,11 @@ namespace {
 constexpr uint64_t kWait = 200000;
 constexpr uint32_t kWatchdog = 2500;
 
-// One input port with its own queue, so that both inputs can be offered at
-// once. It must be added after the harness's source, which stays idle and
-// drives tvalid low.
-class PortFeed : public Component {
- public:
-  PortFeed(Env &env, StreamPort port) : env_(env), port_(port) { env.bench.add(this); }
-
-  void push(const std::vector<Beat> &beats) { queue_.insert(queue_.end(), beats.begin(), beats.end()); }
-  bool idle() const { return queue_.empty(); }
-  uint64_t accepted() const { return accepted_; }
-
-  void sample(Vlm_top &top) override {
-    fired_ = valid_ && (port_ == PORT_ANTENNA ? top.o_sant_tready : top.o_slyr_tready);
-    if (fired_) env_.bench.note_activity();
-  }
-
-  void drive(Vlm_top &top) override {
-    if (fired_) {
-      if (env_.source.on_accept) env_.source.on_accept(queue_.front());
-      queue_.pop_front();
-      ++accepted_;
-      valid_ = false;
-    }
-    if (!valid_ && !queue_.empty() && !env_.bench.in_reset()) {
-      const Beat &beat = queue_.front();
-      if (port_ == PORT_ANTENNA) {
-        for (int i = 0; i < kAntennaLanes; ++i) top.i_sant_tdata[i] = beat.lanes[static_cast<size_t>(i)];
-        top.i_sant_tlast = beat.last;
-        top.i_sant_tuser = beat.user;
-      } else {
-        for (int i = 0; i < kLayerLanes; ++i) top.i_slyr_tdata[i] = beat.lanes[static_cast<size_t>(i)];
-        top.i_slyr_tlast = beat.last;
-        top.i_slyr_tuser = beat.user;
-      }
-      valid_ = true;
-    }
-    if (!valid_) return;
-    if (port_ == PORT_ANTENNA)
-      top.i_sant_tvalid = 1;
-    else
-      top.i_slyr_tvalid = 1;
-  }
-
- private:
-  Env &env_;
-  StreamPort port_;
-  std::deque<Beat> queue_;
-  bool valid_ = false;
-  bool fired_ = false;
-  uint64_t accepted_ = 0;
-};
-
 struct Feeds {
-  PortFeed antenna;
-  PortFeed layer;
-  explicit Feeds(Env &env) : antenna(env, PORT_ANTENNA), layer(env, PORT_LAYER) {}
-  PortFeed &of(int direction) { return direction == DIR_UPLINK ? antenna : layer; }
+  SideSource antenna;
+  SideSource layer;
+  explicit Feeds(Env &env) : antenna(env.bench, env.source, PORT_ANTENNA), layer(env.bench, env.source, PORT_LAYER) {}
+  SideSource &of(int direction) { return direction == DIR_UPLINK ? antenna : layer; }
 };
 
 void run_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
@@ -104,7 +51,7 @@ std::vector<Beat> slice(const std::vector<Beat> &beats, size_t from, size_t to) 
 }
 
 // Offers beats on one input and waits until the block has taken them all
-void offer(Env &env, PortFeed &feed, const std::vector<Beat> &beats, const std::string &what) {
+void offer(Env &env, SideSource &feed, const std::vector<Beat> &beats, const std::string &what) {
   feed.push(beats);
   run_until(env, kWait, what + " to be taken", [&] { return feed.idle(); });
   env.bench.ticks(40);

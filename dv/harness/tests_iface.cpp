@@ -146,62 +146,6 @@ class PortWatch : public Component {
   size_t responses_ = 0;
 };
 
-// A second source for one input, offered beside the harness's own source.
-// It must be added after the harness's source, whose valid it overrides.
-class SideSource : public Component {
- public:
-  SideSource(Env &env, StreamPort port) : env_(env), port_(port) { env.bench.add(this); }
-
-  void push(const std::vector<Beat> &beats) { queue_.insert(queue_.end(), beats.begin(), beats.end()); }
-  bool idle() const { return queue_.empty(); }
-  uint64_t accepted() const { return accepted_; }
-  std::vector<uint64_t> cycles;
-
-  void sample(Vlm_top &top) override {
-    fired_ = valid_ && (port_ == PORT_ANTENNA ? top.o_sant_tready : top.o_slyr_tready);
-    if (fired_) {
-      cycles.push_back(env_.bench.cycle());
-      env_.bench.note_activity();
-    }
-  }
-
-  void drive(Vlm_top &top) override {
-    if (fired_) {
-      if (env_.source.on_accept) env_.source.on_accept(queue_.front());
-      queue_.erase(queue_.begin());
-      ++accepted_;
-      valid_ = false;
-    }
-    if (!valid_ && !queue_.empty() && !env_.bench.in_reset()) {
-      const Beat &beat = queue_.front();
-      if (port_ == PORT_ANTENNA) {
-        for (int i = 0; i < kAntennaLanes; ++i) top.i_sant_tdata[i] = i < static_cast<int>(beat.lanes.size()) ? beat.lanes[static_cast<size_t>(i)] : 0;
-        top.i_sant_tlast = beat.last;
-        top.i_sant_tuser = beat.user;
-      } else {
-        for (int i = 0; i < kLayerLanes; ++i) top.i_slyr_tdata[i] = i < static_cast<int>(beat.lanes.size()) ? beat.lanes[static_cast<size_t>(i)] : 0;
-        top.i_slyr_tlast = beat.last;
-        top.i_slyr_tuser = beat.user;
-      }
-      valid_ = true;
-    }
-    // Idle, it leaves the port to the harness's source
-    if (!valid_) return;
-    if (port_ == PORT_ANTENNA)
-      top.i_sant_tvalid = 1;
-    else
-      top.i_slyr_tvalid = 1;
-  }
-
- private:
-  Env &env_;
-  StreamPort port_;
-  std::vector<Beat> queue_;
-  bool valid_ = false;
-  bool fired_ = false;
-  uint64_t accepted_ = 0;
-};
-
 void tick_until(Env &env, uint64_t cycle) {
   while (env.bench.cycle() < cycle) env.bench.tick();
 }
@@ -1214,8 +1158,8 @@ void test_other_direction(Env &env) {
   env.reset(8);
   env.start();
   env.driver.poll(true);
-  SideSource antenna(env, PORT_ANTENNA);
-  SideSource layer(env, PORT_LAYER);
+  SideSource antenna(env.bench, env.source, PORT_ANTENNA);
+  SideSource layer(env.bench, env.source, PORT_LAYER);
   other_direction(env, antenna, layer, DIR_UPLINK, 0);
   other_direction(env, antenna, layer, DIR_DOWNLINK, 0);
 }
@@ -1227,8 +1171,8 @@ void test_other_input_drop(Env &env) {
   env.reset(8);
   env.start();
   env.driver.poll(true);
-  SideSource antenna(env, PORT_ANTENNA);
-  SideSource layer(env, PORT_LAYER);
+  SideSource antenna(env.bench, env.source, PORT_ANTENNA);
+  SideSource layer(env.bench, env.source, PORT_LAYER);
 
   // On the job's own input first
   JobConfig config = shape(DIR_UPLINK, ALG_MMSE, 32, 4, 8, 16, 2, 2);
