@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <functional>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "lm_regs.h"
@@ -50,13 +51,6 @@ std::vector<Beat> slice(const std::vector<Beat> &beats, size_t from, size_t to) 
   return std::vector<Beat>(beats.begin() + static_cast<std::ptrdiff_t>(from), beats.begin() + static_cast<std::ptrdiff_t>(to));
 }
 
-// Offers beats on one input and waits until the block has taken them all
-void offer(Env &env, SideSource &feed, const std::vector<Beat> &beats, const std::string &what) {
-  feed.push(beats);
-  run_until(env, kWait, what + " to be taken", [&] { return feed.idle(); });
-  env.bench.ticks(40);
-}
-
 const Completion *find_completion(Env &env, const Job &job) {
   for (const Completion &completion : env.driver.completions)
     if (completion.words[1] == static_cast<uint32_t>(job.ring_index)) return &completion;
@@ -70,11 +64,6 @@ void wait_completion(Env &env, const Job &job, const std::string &what) {
     env.bench.ticks(16);
     env.driver.service();
   }
-}
-
-void finish(Env &env, Feeds &feeds) {
-  run_until(env, kWait, "both inputs to drain", [&] { return feeds.antenna.idle() && feeds.layer.idle(); });
-  env.finish(kWait);
 }
 
 std::string status_text(uint32_t word) {
@@ -130,23 +119,79 @@ void check_drops(Env &env, const lm::Expected &want, uint64_t offered) {
                    std::to_string(want.counters_max.drop) + " beats, the case offers " + std::to_string(offered));
 }
 
-// A reset with the output logs emptied, so that the job numbers used again
-// find only their own beats
-void restart(Env &env) {
-  for (StreamSink *sink : {&env.antenna_sink, &env.layer_sink}) {
-    sink->beats.clear();
-    sink->cycles.clear();
-  }
-  env.reset(8);
-  env.start();
-  env.driver.poll(true);
-}
-
 JobConfig own_shape(int direction, int variant) {
   if (direction == DIR_UPLINK)
     return variant ? shape(DIR_UPLINK, ALG_ZF, 32, 4, 8, 16, 2, 2) : shape(DIR_UPLINK, ALG_MMSE, 64, 8, 8, 16, 2, 2);
   return variant ? shape(DIR_DOWNLINK, ALG_MMSE, 16, 4, 8, 16, 2, 2) : shape(DIR_DOWNLINK, ALG_RZF, 32, 4, 8, 16, 2, 1);
 }
+
+// One case: a reset with the output logs emptied, so that the job numbers
+// used again find only their own beats, then the case's jobs fetched, and
+// a count of the loose beats it offers. Each job is named by its direction
+// and which of the two shapes of own_shape it takes.
+class DropCase {
+ public:
+  DropCase(Env &env, Feeds &feeds, const std::vector<std::pair<int, int>> &shapes, uint32_t watchdog = 0)
+      : env_(env), feeds_(feeds) {
+    for (StreamSink *sink : {&env.antenna_sink, &env.layer_sink}) {
+      sink->beats.clear();
+      sink->cycles.clear();
+    }
+    env.reset(8);
+    env.start();
+    env.driver.poll(true);
+    if (watchdog) env.driver.write(LM_REG_WDOG_LIMIT, watchdog);
+    for (const auto &[direction, variant] : shapes) {
+      JobConfig config = own_shape(direction, variant);
+      jobs.push_back(&env.make_job(config, {}, stream_options(config)));
+    }
+    for (Job *job : jobs) env.submit(*job);
+    env.driver.doorbell();
+    env.driver.wait_fetched();
+  }
+
+  std::vector<Job *> jobs;
+  uint64_t loose = 0;
+
+  SideSource &feed(int direction) { return feeds_.of(direction); }
+
+  // Offers beats on one input and waits until the block has taken them all
+  void offer(int direction, const std::vector<Beat> &beats, const std::string &what) {
+    SideSource &side = feeds_.of(direction);
+    side.push(beats);
+    run_until(env_, kWait, what + " to be taken", [&] { return side.idle(); });
+    env_.bench.ticks(40);
+  }
+
+  // The same for beats that no job may take, which are counted as loose
+  void drop(int direction, const std::vector<Beat> &beats, const std::string &what) {
+    offer(direction, beats, what);
+    loose += beats.size();
+  }
+
+  void drop(int direction, int named, int count, bool start, const std::string &what) {
+    drop(direction, loose_beats(env_, direction, named, count, start), what);
+  }
+
+  // What the reference is told of a job that the case ends
+  void ends(const Job &job, lm::StatusCode code, int64_t taken) {
+    env_.outcomes[static_cast<uint32_t>(job.ring_index)] = code;
+    env_.stream_ends[static_cast<uint32_t>(job.ring_index)] = taken;
+  }
+
+  // Drains both inputs, runs out the jobs and checks them, their outcomes and the drop count
+  void close(const std::vector<Outcome> &outcomes) {
+    run_until(env_, kWait, "both inputs to drain", [&] { return feeds_.antenna.idle() && feeds_.layer.idle(); });
+    env_.finish(kWait);
+    lm::Expected want = env_.check_all();
+    check_outcomes(env_, want, outcomes);
+    check_drops(env_, want, loose);
+  }
+
+ private:
+  Env &env_;
+  Feeds &feeds_;
+};
 
 // Abort with the watchdog off
 //
@@ -157,75 +202,57 @@ JobConfig own_shape(int direction, int variant) {
 // both inputs before, during and after the abort.
 void abort_case(Env &env, Feeds &feeds, int direction) {
   int other = 1 - direction;
-  restart(env);
-  const int order[8] = {direction, other, direction, other, direction, direction, other, other};
-  std::vector<Job *> jobs;
-  for (int i = 0; i < 8; ++i) {
-    JobConfig config = own_shape(order[i], i / 2 % 2);
-    jobs.push_back(&env.make_job(config, {}, stream_options(config)));
-  }
-  for (Job *job : jobs) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  DropCase c(env, feeds, {{direction, 0}, {other, 0}, {direction, 1}, {other, 1},
+                          {direction, 0}, {direction, 0}, {other, 1}, {other, 1}});
+  std::vector<Job *> &jobs = c.jobs;
   Job &first = *jobs[0];
-  uint64_t loose = 0;
-  auto drop = [&](int dir, int named, int count, bool start, const std::string &what) {
-    offer(env, feeds.of(dir), loose_beats(env, dir, named, count, start), what);
-    loose += static_cast<uint64_t>(count);
-  };
 
   // An older job number and the beats behind it, ahead of job 0
-  drop(direction, first.job_number() - 3, 3, true, "loose beats ahead of job 0");
+  c.drop(direction, first.job_number() - 3, 3, true, "loose beats ahead of job 0");
 
   // Half of job 0, an older job number on the other input, then the abort
   std::vector<Beat> stream = job_beats(first);
   size_t half = stream.size() / 2 / static_cast<size_t>(first.config.beats_per_re()) *
                 static_cast<size_t>(first.config.beats_per_re());
-  offer(env, feeds.of(direction), slice(stream, 0, half), "the first half of job 0");
+  c.offer(direction, slice(stream, 0, half), "the first half of job 0");
   size_t computed = half / static_cast<size_t>(first.config.beats_per_re()) *
                     static_cast<size_t>(first.config.out_beats_per_re());
   run_until(env, kWait, "the outputs of the first half of job 0", [&] { return beats_of(env, first).size() >= computed; });
-  drop(other, first.job_number() - 4, 2, true, "loose beats on the other input during job 0");
+  c.drop(other, first.job_number() - 4, 2, true, "loose beats on the other input during job 0");
   env.driver.write(LM_REG_ABORT, LM_ABORT(first.job_number()));
-  env.outcomes[static_cast<uint32_t>(first.ring_index)] = lm::kStatusAborted;
-  env.stream_ends[static_cast<uint32_t>(first.ring_index)] = lm::JobModel::kWholeStream;
-  offer(env, feeds.of(direction), slice(stream, half, stream.size()), "the second half of job 0");
+  c.ends(first, lm::kStatusAborted, lm::JobModel::kWholeStream);
+  c.offer(direction, slice(stream, half, stream.size()), "the second half of job 0");
 
   // A start of job naming the aborted job, while job 1 waits on the other input
-  drop(direction, first.job_number(), 2, true, "a start of job naming aborted job 0");
+  c.drop(direction, first.job_number(), 2, true, "a start of job naming aborted job 0");
   env.driver.write(LM_REG_ABORT, LM_ABORT(jobs[3]->job_number()));
-  env.outcomes[static_cast<uint32_t>(jobs[3]->ring_index)] = lm::kStatusAborted;
-  env.stream_ends[static_cast<uint32_t>(jobs[3]->ring_index)] = lm::JobModel::kWholeStream;
-  offer(env, feeds.of(other), job_beats(*jobs[1]), "the stream of job 1");
+  c.ends(*jobs[3], lm::kStatusAborted, lm::JobModel::kWholeStream);
+  c.offer(other, job_beats(*jobs[1]), "the stream of job 1");
 
   // Job 1's number again on its input while job 2 waits, then jobs 2 and 3
-  drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
-  offer(env, feeds.of(direction), job_beats(*jobs[2]), "the stream of job 2");
-  offer(env, feeds.of(other), job_beats(*jobs[3]), "the stream of aborted job 3");
+  c.drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
+  c.offer(direction, job_beats(*jobs[2]), "the stream of job 2");
+  c.offer(other, job_beats(*jobs[3]), "the stream of aborted job 3");
 
   // An older job number ahead of job 4, which job 5's start of job then ends as missing, and
   // one on the other input that neither of them may take
-  drop(direction, first.job_number() - 2, 2, true, "loose beats ahead of job 4");
-  drop(other, first.job_number() - 6, 1, true, "an older job number on the other input while job 4 waits");
-  offer(env, feeds.of(direction), job_beats(*jobs[5]), "the stream of job 5");
+  c.drop(direction, first.job_number() - 2, 2, true, "loose beats ahead of job 4");
+  c.drop(other, first.job_number() - 6, 1, true, "an older job number on the other input while job 4 waits");
+  c.offer(direction, job_beats(*jobs[5]), "the stream of job 5");
 
   // Beats without a start of job ahead of job 6 only
-  drop(other, 0, 2, false, "beats without a start of job ahead of job 6");
-  offer(env, feeds.of(other), job_beats(*jobs[6]), "the stream of job 6");
-  offer(env, feeds.of(other), job_beats(*jobs[7]), "the stream of job 7");
-  finish(env, feeds);
+  c.drop(other, 0, 2, false, "beats without a start of job ahead of job 6");
+  c.offer(other, job_beats(*jobs[6]), "the stream of job 6");
+  c.offer(other, job_beats(*jobs[7]), "the stream of job 7");
 
-  lm::Expected want = env.check_all();
-  check_outcomes(env, want,
-                 {{jobs[0], LM_ST_ABORTED, true},
-                  {jobs[1], LM_ST_OK, true},
-                  {jobs[2], LM_ST_OK, true},
-                  {jobs[3], LM_ST_ABORTED, true},
-                  {jobs[4], LM_ST_OK, true},
-                  {jobs[5], LM_ST_OK, false},
-                  {jobs[6], LM_ST_OK, true},
-                  {jobs[7], LM_ST_OK, false}});
-  check_drops(env, want, loose);
+  c.close({{jobs[0], LM_ST_ABORTED, true},
+           {jobs[1], LM_ST_OK, true},
+           {jobs[2], LM_ST_OK, true},
+           {jobs[3], LM_ST_ABORTED, true},
+           {jobs[4], LM_ST_OK, true},
+           {jobs[5], LM_ST_OK, false},
+           {jobs[6], LM_ST_OK, true},
+           {jobs[7], LM_ST_OK, false}});
   if (!(find_completion(env, *jobs[4])->words[0] & (LM_FLAG_MISSING << 16)))
     env.bench.fail("MISMATCH job 4, passed by job 5's start of job, completed without MISSING");
   CancelledOutputs mid = check_cancelled(env, first, false);
@@ -243,68 +270,44 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
 // of jobs 2 and 3 come after their timeouts and are dropped.
 void timeout_case(Env &env, Feeds &feeds, int direction) {
   int other = 1 - direction;
-  restart(env);
-  env.driver.write(LM_REG_WDOG_LIMIT, kWatchdog);
-  std::vector<Job *> jobs;
-  for (int i = 0; i < 6; ++i) {
-    JobConfig config = own_shape(i % 2 ? other : direction, (i + 1) / 2 % 2);
-    jobs.push_back(&env.make_job(config, {}, stream_options(config)));
-  }
-  for (Job *job : jobs) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  DropCase c(env, feeds, {{direction, 0}, {other, 1}, {direction, 1}, {other, 0}, {direction, 0}, {other, 1}},
+             kWatchdog);
+  std::vector<Job *> &jobs = c.jobs;
   Job &first = *jobs[0];
-  uint64_t loose = 0;
-  auto drop = [&](int dir, int named, int count, bool start, const std::string &what) {
-    offer(env, feeds.of(dir), loose_beats(env, dir, named, count, start), what);
-    loose += static_cast<uint64_t>(count);
-  };
-  auto timed_out = [&](Job &job, lm::StatusCode code, int64_t taken) {
-    env.outcomes[static_cast<uint32_t>(job.ring_index)] = code;
-    env.stream_ends[static_cast<uint32_t>(job.ring_index)] = taken;
-  };
 
-  drop(direction, first.job_number() - 5, 3, true, "loose beats ahead of job 0");
+  c.drop(direction, first.job_number() - 5, 3, true, "loose beats ahead of job 0");
   env.driver.write(LM_REG_ABORT, LM_ABORT(jobs[3]->job_number()));
 
   // Job 0 stops after five REs of its second symbol and times out
   std::vector<Beat> stream = job_beats(first);
   size_t taken = static_cast<size_t>((first.config.nsc + 5) * first.config.beats_per_re());
-  offer(env, feeds.of(direction), slice(stream, 0, taken), "the first part of job 0");
+  c.offer(direction, slice(stream, 0, taken), "the first part of job 0");
   wait_completion(env, first, "job 0 by the watchdog");
-  timed_out(first, lm::kStatusTimeout, static_cast<int64_t>(taken));
+  c.ends(first, lm::kStatusTimeout, static_cast<int64_t>(taken));
 
   // Its rest is dropped while job 1 waits on the other input
-  offer(env, feeds.of(direction), slice(stream, taken, stream.size()), "the rest of timed-out job 0");
-  loose += stream.size() - taken;
-  offer(env, feeds.of(other), job_beats(*jobs[1]), "the stream of job 1");
+  c.drop(direction, slice(stream, taken, stream.size()), "the rest of timed-out job 0");
+  c.offer(other, job_beats(*jobs[1]), "the stream of job 1");
   wait_completion(env, *jobs[2], "job 2 by the watchdog");
-  timed_out(*jobs[2], lm::kStatusTimeout, 0);
+  c.ends(*jobs[2], lm::kStatusTimeout, 0);
 
   // Job 2's stream after its timeout, and an older number on the other input, while job 3 waits
-  std::vector<Beat> late = job_beats(*jobs[2]);
-  offer(env, feeds.of(direction), late, "the stream of timed-out job 2");
-  loose += late.size();
-  drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
+  c.drop(direction, job_beats(*jobs[2]), "the stream of timed-out job 2");
+  c.drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
   wait_completion(env, *jobs[3], "aborted job 3 by the watchdog");
-  timed_out(*jobs[3], lm::kStatusAborted, 0);
+  c.ends(*jobs[3], lm::kStatusAborted, 0);
   std::vector<Beat> late_aborted = job_beats(*jobs[3]);
-  feeds.of(other).push(late_aborted);
-  loose += late_aborted.size();
+  c.feed(other).push(late_aborted);
+  c.loose += late_aborted.size();
 
-  feeds.of(direction).push(job_beats(*jobs[4]));
-  feeds.of(other).push(job_beats(*jobs[5]));
-  finish(env, feeds);
-
-  lm::Expected want = env.check_all();
-  check_outcomes(env, want,
-                 {{jobs[0], LM_ST_TIMEOUT, true},
-                  {jobs[1], LM_ST_OK, false},
-                  {jobs[2], LM_ST_TIMEOUT, false},
-                  {jobs[3], LM_ST_ABORTED, false},
-                  {jobs[4], LM_ST_OK, true},
-                  {jobs[5], LM_ST_OK, true}});
-  check_drops(env, want, loose);
+  c.feed(direction).push(job_beats(*jobs[4]));
+  c.feed(other).push(job_beats(*jobs[5]));
+  c.close({{jobs[0], LM_ST_TIMEOUT, true},
+           {jobs[1], LM_ST_OK, false},
+           {jobs[2], LM_ST_TIMEOUT, false},
+           {jobs[3], LM_ST_ABORTED, false},
+           {jobs[4], LM_ST_OK, true},
+           {jobs[5], LM_ST_OK, true}});
   size_t taken_res = taken / static_cast<size_t>(first.config.beats_per_re());
   CancelledOutputs cut = check_cancelled(env, first, true);
   if (cut.normal != taken_res * static_cast<size_t>(first.config.out_beats_per_re()))
@@ -322,30 +325,16 @@ void timeout_case(Env &env, Feeds &feeds, int direction) {
 // because a start of job on the other input never ends the waiting job.
 void short_case(Env &env, Feeds &feeds, int direction) {
   int other = 1 - direction;
-  restart(env);
-  const int order[3] = {direction, other, direction};
-  std::vector<Job *> jobs;
-  for (int i = 0; i < 3; ++i) {
-    JobConfig config = own_shape(order[i], i % 2);
-    jobs.push_back(&env.make_job(config, {}, stream_options(config)));
-  }
-  for (Job *job : jobs) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  DropCase c(env, feeds, {{direction, 0}, {other, 1}, {direction, 0}});
+  std::vector<Job *> &jobs = c.jobs;
   Job &first = *jobs[0];
-  uint64_t loose = 0;
   std::vector<Beat> stream = job_beats(first);
   size_t symbol = static_cast<size_t>(first.config.nsc * first.config.beats_per_re());
-  offer(env, feeds.of(direction), loose_beats(env, direction, first.job_number() - 7, 1, true), "an older job number ahead of job 0");
-  loose += 1;
-  offer(env, feeds.of(direction), slice(stream, 0, symbol), "the first symbol of job 0");
-  feeds.of(direction).push(job_beats(*jobs[2]));
-  offer(env, feeds.of(other), job_beats(*jobs[1]), "the stream of job 1");
-  finish(env, feeds);
-
-  lm::Expected want = env.check_all();
-  check_outcomes(env, want, {{jobs[0], LM_ST_OK, true}, {jobs[1], LM_ST_OK, false}, {jobs[2], LM_ST_OK, false}});
-  check_drops(env, want, loose);
+  c.drop(direction, first.job_number() - 7, 1, true, "an older job number ahead of job 0");
+  c.offer(direction, slice(stream, 0, symbol), "the first symbol of job 0");
+  c.feed(direction).push(job_beats(*jobs[2]));
+  c.offer(other, job_beats(*jobs[1]), "the stream of job 1");
+  c.close({{jobs[0], LM_ST_OK, true}, {jobs[1], LM_ST_OK, false}, {jobs[2], LM_ST_OK, false}});
 }
 
 }  // namespace
