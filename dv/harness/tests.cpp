@@ -202,6 +202,26 @@ void expect_status(Env &env, const lm::Expected &want, const Job &job, int code,
   env.bench.fail("cover: no completion expected for job " + std::to_string(job.ring_index));
 }
 
+void wait_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
+  uint64_t deadline = env.bench.cycle() + limit;
+  while (!done()) {
+    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
+    env.bench.tick();
+  }
+}
+
+const Completion *find_completion(Env &env, const Job &job) {
+  for (const Completion &completion : env.driver.completions)
+    if (completion.words[1] == static_cast<uint32_t>(job.ring_index)) return &completion;
+  return nullptr;
+}
+
+std::string status_text(uint32_t word) {
+  static const char *names[] = {"OK", "MALFORMED", "DESC_ERR", "ABORTED", "TIMEOUT"};
+  uint32_t code = LM_CPL_CODE(word);
+  return std::string(code < 5 ? names[code] : "?") + " flags " + flag_text(LM_CPL_FLAGS(word));
+}
+
 namespace {
 
 void busy_traffic(Env &env, double sink_ready) {
@@ -735,14 +755,6 @@ void test_linerate_slot(Env &env) {
 }
 
 // Helpers for cancelled and repeated jobs
-
-void wait_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
-  uint64_t deadline = env.bench.cycle() + limit;
-  while (!done()) {
-    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
-    env.bench.tick();
-  }
-}
 
 uint32_t read_progress(Env &env) { return env.driver.read(LM_REG_PROGRESS); }
 

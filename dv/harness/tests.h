@@ -4,6 +4,8 @@
 
 #include <cstddef>
 #include <cstdint>
+#include <functional>
+#include <string>
 #include <vector>
 
 #include "env.h"
@@ -35,6 +37,15 @@ CancelledOutputs check_cancelled(Env &env, const Job &job, bool may_stop_early);
 // of forbidden, so a changed stimulus cannot lose its case
 void expect_status(Env &env, const lm::Expected &want, const Job &job, int code, uint32_t flags,
                    uint32_t forbidden = 0);
+
+// Ticks until done() holds, and fails naming `what` after limit cycles
+void wait_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done);
+
+// The completion record of a job, nullptr while there is none
+const Completion *find_completion(Env &env, const Job &job);
+
+// The code and flags of a completion word
+std::string status_text(uint32_t word);
 
 // Runs the jobs of a file that a check script wrote
 void test_jobs_from_file(Env &env);

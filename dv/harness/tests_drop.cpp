@@ -3,7 +3,6 @@
 
 #include <cstddef>
 #include <cstdio>
-#include <functional>
 #include <string>
 #include <utility>
 #include <vector>
@@ -22,14 +21,6 @@ struct Feeds {
   explicit Feeds(Env &env) : antenna(env.bench, env.source, PORT_ANTENNA), layer(env.bench, env.source, PORT_LAYER) {}
   SideSource &of(int direction) { return direction == DIR_UPLINK ? antenna : layer; }
 };
-
-void run_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
-  uint64_t deadline = env.bench.cycle() + limit;
-  while (!done()) {
-    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
-    env.bench.tick();
-  }
-}
 
 // Beats that belong to no waiting job: random lanes, a start of job naming
 // `named` on the first when `start` is set, tlast on the last
@@ -51,12 +42,6 @@ std::vector<Beat> slice(const std::vector<Beat> &beats, size_t from, size_t to) 
   return std::vector<Beat>(beats.begin() + static_cast<std::ptrdiff_t>(from), beats.begin() + static_cast<std::ptrdiff_t>(to));
 }
 
-const Completion *find_completion(Env &env, const Job &job) {
-  for (const Completion &completion : env.driver.completions)
-    if (completion.words[1] == static_cast<uint32_t>(job.ring_index)) return &completion;
-  return nullptr;
-}
-
 void wait_completion(Env &env, const Job &job, const std::string &what) {
   uint64_t deadline = env.bench.cycle() + kWait;
   while (!find_completion(env, job)) {
@@ -64,12 +49,6 @@ void wait_completion(Env &env, const Job &job, const std::string &what) {
     env.bench.ticks(16);
     env.driver.service();
   }
-}
-
-std::string status_text(uint32_t word) {
-  static const char *names[] = {"OK", "MALFORMED", "DESC_ERR", "ABORTED", "TIMEOUT"};
-  uint32_t code = LM_CPL_CODE(word);
-  return std::string(code < 5 ? names[code] : "?") + " flags " + flag_text(LM_CPL_FLAGS(word));
 }
 
 // What the rule gives each job, checked against the reference first, so
@@ -159,7 +138,7 @@ class DropCase {
   void offer(int direction, const std::vector<Beat> &beats, const std::string &what) {
     SideSource &side = feeds_.of(direction);
     side.push(beats);
-    run_until(env_, kWait, what + " to be taken", [&] { return side.idle(); });
+    wait_until(env_, kWait, what + " to be taken", [&] { return side.idle(); });
     env_.bench.ticks(40);
   }
 
@@ -181,7 +160,7 @@ class DropCase {
 
   // Drains both inputs, runs out the jobs and checks them, their outcomes and the drop count
   void close(const std::vector<Outcome> &outcomes) {
-    run_until(env_, kWait, "both inputs to drain", [&] { return feeds_.antenna.idle() && feeds_.layer.idle(); });
+    wait_until(env_, kWait, "both inputs to drain", [&] { return feeds_.antenna.idle() && feeds_.layer.idle(); });
     env_.finish(kWait);
     lm::Expected want = env_.check_all();
     check_outcomes(env_, want, outcomes);
@@ -217,7 +196,7 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
   c.offer(direction, slice(stream, 0, half), "the first half of job 0");
   size_t computed = half / static_cast<size_t>(first.config.beats_per_re()) *
                     static_cast<size_t>(first.config.out_beats_per_re());
-  run_until(env, kWait, "the outputs of the first half of job 0", [&] { return beats_of(env, first).size() >= computed; });
+  wait_until(env, kWait, "the outputs of the first half of job 0", [&] { return beats_of(env, first).size() >= computed; });
   c.drop(other, first.job_number() - 4, 2, true, "loose beats on the other input during job 0");
   env.driver.write(LM_REG_ABORT, LM_ABORT(first.job_number()));
   c.ends(first, lm::kStatusAborted, lm::JobModel::kWholeStream);

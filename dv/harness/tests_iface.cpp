@@ -177,14 +177,6 @@ void wait_done(Env &env, const std::shared_ptr<ApbAccess> &access) {
   while (!access->done) env.bench.tick();
 }
 
-void wait_for(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
-  uint64_t deadline = env.bench.cycle() + limit;
-  while (!done()) {
-    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
-    env.bench.tick();
-  }
-}
-
 void quiet_traffic(Env &env) {
   env.memory.timing = AxiTiming{};
   env.layer_sink.ready = 1.0;
@@ -201,16 +193,10 @@ Descriptor malformed_descriptor(Env &env) {
 
 uint32_t completion_word(const Completion &completion) { return completion.words[0]; }
 
-std::string code_text(uint32_t word) {
-  static const char *names[] = {"OK", "MALFORMED", "DESC_ERR", "ABORTED", "TIMEOUT"};
-  uint32_t code = LM_CPL_CODE(word);
-  return std::string(code < 5 ? names[code] : "?") + " flags " + flag_text(LM_CPL_FLAGS(word));
-}
-
 const Completion *completion_of(Env &env, const Job &job) {
-  for (const Completion &completion : env.driver.completions)
-    if (completion.words[1] == static_cast<uint32_t>(job.ring_index)) return &completion;
-  env.bench.fail("no completion record for job " + std::to_string(job.ring_index));
+  const Completion *completion = find_completion(env, job);
+  if (!completion) env.bench.fail("no completion record for job " + std::to_string(job.ring_index));
+  return completion;
 }
 
 uint64_t first_write_at(const PortWatch &watch, uint64_t low, uint64_t high, uint64_t after, bool response) {
@@ -535,7 +521,7 @@ void same_cycle_w1c(Env &env, PortWatch &watch) {
     // The W1C goes from two cycles before the event's cycle to four after it
     std::shared_ptr<ApbAccess> clear;
     if (d >= 0) clear = access_in(env, doorbell + static_cast<uint64_t>(lag + d - 3), true, LM_REG_IRQ_STATUS, LM_IRQ_ERROR);
-    wait_for(env, 20000, "the completion write response", [&] {
+    wait_until(env, 20000, "the completion write response", [&] {
       return watch.writes.size() > writes && watch.writes.back().response;
     });
     if (clear) wait_done(env, clear);
@@ -605,7 +591,7 @@ void same_cycle_tail(Env &env, PortWatch &watch) {
     uint64_t t1, a;
     if (d < 0) {
       t1 = write_now(env, LM_REG_DESC_TAIL, 1);
-      wait_for(env, 2000, "the first completion", [&] { return !env.completion_writes.empty(); });
+      wait_until(env, 2000, "the first completion", [&] { return !env.completion_writes.empty(); });
       env.bench.ticks(10);
       a = write_now(env, LM_REG_DESC_TAIL, 2);
     } else if (d == 2) {
@@ -731,7 +717,7 @@ void same_cycle_abort_end(Env &env, PortWatch &watch, bool stream_last) {
     env.stream(job, 0.0, 0.0, stream_last);
     uint64_t record_low = job.config.record_base, record_high = record_low + 128u * job.config.blocks();
     if (stream_last) {
-      wait_for(env, 20000, "the block records", [&] {
+      wait_until(env, 20000, "the block records", [&] {
         uint64_t count = 0;
         for (size_t i = writes; i < watch.writes.size(); ++i)
           if (watch.writes[i].address >= record_low && watch.writes[i].address < record_high && watch.writes[i].response)
@@ -745,7 +731,7 @@ void same_cycle_abort_end(Env &env, PortWatch &watch, bool stream_last) {
     }
     std::shared_ptr<ApbAccess> abort;
     if (offset >= 0) abort = access_in(env, doorbell + static_cast<uint64_t>(offset), true, LM_REG_ABORT, LM_ABORT(job.job_number()));
-    wait_for(env, 20000, "the completion", [&] { return !env.completion_writes.empty(); });
+    wait_until(env, 20000, "the completion", [&] { return !env.completion_writes.empty(); });
     if (abort) wait_done(env, abort);
     env.finish(kHang);
 
@@ -761,7 +747,7 @@ void same_cycle_abort_end(Env &env, PortWatch &watch, bool stream_last) {
       issue = completion;
       std::printf("%s: last input beat %d, last %s %d and completion write valid %d cycles after the doorbell\n",
                   name.c_str(), input, stream_last ? "output beat" : "record write response", done, completion);
-      if (code != LM_ST_OK) env.bench.fail(name + ": the job without abort completed " + code_text(word));
+      if (code != LM_ST_OK) env.bench.fail(name + ": the job without abort completed " + status_text(word));
       env.check_all();
       return true;
     }
@@ -770,13 +756,13 @@ void same_cycle_abort_end(Env &env, PortWatch &watch, bool stream_last) {
     std::string when = name + ", ABORT " + std::to_string(offset) + " cycles after the doorbell (last input " +
                        std::to_string(input) + ", last done port event " + std::to_string(done) + ", completion write " +
                        std::to_string(completion) + ")";
-    if (code != LM_ST_OK && code != LM_ST_ABORTED) env.bench.fail(when + ": completed " + code_text(word));
+    if (code != LM_ST_OK && code != LM_ST_ABORTED) env.bench.fail(when + ": completed " + status_text(word));
     // Up to the last input beat, or the last record response, the job's work cannot be done
     int busy_until = stream_last ? input : done;
     if (offset <= busy_until && code != LM_ST_ABORTED)
-      env.bench.fail(when + ": completed " + code_text(word) + ", expected ABORTED, the job's work was not done");
+      env.bench.fail(when + ": completed " + status_text(word) + ", expected ABORTED, the job's work was not done");
     if (offset >= completion && code != LM_ST_OK)
-      env.bench.fail(when + ": completed " + code_text(word) + ", expected OK, the record was issued by then");
+      env.bench.fail(when + ": completed " + status_text(word) + ", expected OK, the record was issued by then");
     if (offset > busy_until && input != last_input)
       env.bench.fail(name + ": the run's timing moved, last input beat at " + std::to_string(input));
     if (code == LM_ST_ABORTED) {
@@ -836,12 +822,12 @@ void same_cycle_abort_timeout(Env &env, PortWatch &watch) {
     uint64_t base_accepts = env.source.accepted();
     env.source.pause_after(base_accepts + stop);
     env.stream(job);
-    wait_for(env, 20000, "the cut job's REs", [&] { return env.source.accepted() >= base_accepts + stop; });
+    wait_until(env, 20000, "the cut job's REs", [&] { return env.source.accepted() >= base_accepts + stop; });
     uint64_t anchor = watch.accepted[PORT_ANTENNA].back().cycle;
     std::shared_ptr<ApbAccess> abort;
     if (offset >= 0) abort = access_in(env, anchor + static_cast<uint64_t>(offset), true, LM_REG_ABORT, LM_ABORT(job.job_number()));
     size_t cpl = env.completion_writes.size();
-    wait_for(env, 20000, "the cut job's completion", [&] { return env.completion_writes.size() > cpl; });
+    wait_until(env, 20000, "the cut job's completion", [&] { return env.completion_writes.size() > cpl; });
     if (abort) wait_done(env, abort);
     int completion = 0;
     for (const AxiRequest &write : watch.writes)
@@ -864,7 +850,7 @@ void same_cycle_abort_timeout(Env &env, PortWatch &watch) {
     std::string when = "ABORT " + std::to_string(offset) + " cycles after the last input beat (completion write " +
                        std::to_string(completion) + ")";
     if (beats_of(env, job).size() != outputs || drops != rest)
-      env.bench.fail(when + ": after the " + code_text(word) + " completion the rest of the stream gave " +
+      env.bench.fail(when + ": after the " + status_text(word) + " completion the rest of the stream gave " +
                      std::to_string(beats_of(env, job).size() - outputs) + " output beats and " + std::to_string(drops) +
                      " drops, expected 0 and " + std::to_string(rest));
     env.outcomes[static_cast<uint32_t>(job.ring_index)] = code == LM_ST_ABORTED ? lm::kStatusAborted : lm::kStatusTimeout;
@@ -874,14 +860,14 @@ void same_cycle_abort_timeout(Env &env, PortWatch &watch) {
       last_output = output;
       std::printf("timeout: last output beat %d and completion write valid %d cycles after the last input beat, "
                   "limit %u\n", output, completion, limit);
-      if (code != LM_ST_TIMEOUT) env.bench.fail("the cut job completed " + code_text(word) + ", expected TIMEOUT");
+      if (code != LM_ST_TIMEOUT) env.bench.fail("the cut job completed " + status_text(word) + ", expected TIMEOUT");
       return false;
     }
-    if (code != LM_ST_ABORTED && code != LM_ST_TIMEOUT) env.bench.fail(when + ": completed " + code_text(word));
+    if (code != LM_ST_ABORTED && code != LM_ST_TIMEOUT) env.bench.fail(when + ": completed " + status_text(word));
     if (offset < static_cast<int>(limit) && code != LM_ST_ABORTED)
-      env.bench.fail(when + ": completed " + code_text(word) + " before the limit had passed");
+      env.bench.fail(when + ": completed " + status_text(word) + " before the limit had passed");
     if (offset >= completion && code != LM_ST_TIMEOUT)
-      env.bench.fail(when + ": completed " + code_text(word) + " after its record was issued");
+      env.bench.fail(when + ": completed " + status_text(word) + " after its record was issued");
     return code == LM_ST_ABORTED;
   };
 
@@ -915,7 +901,7 @@ void same_cycle_not_queued(Env &env) {
   env.driver.write(LM_REG_ABORT, static_cast<uint32_t>(number));  // go clear
   env.finish(kHang);
   uint32_t word = completion_word(*completion_of(env, job));
-  if (LM_CPL_CODE(word) != LM_ST_OK) env.bench.fail("a job completed " + code_text(word) + " after aborts of other job numbers");
+  if (LM_CPL_CODE(word) != LM_ST_OK) env.bench.fail("a job completed " + status_text(word) + " after aborts of other job numbers");
   env.check_all();
 }
 
@@ -978,7 +964,7 @@ void cancel_during_build(Env &env, PortWatch &watch, bool error_on_last_read) {
   env.source.pause_after(base_accepts + stop);
   env.stream(job, 0.0, 0.1);
   env.stream(after, 0.0, 0.1);
-  wait_for(env, 300000, "two full time blocks", [&] {
+  wait_until(env, 300000, "two full time blocks", [&] {
     return env.source.accepted() >= base_accepts + stop && LM_PROGRESS_TBS(env.driver.read(LM_REG_PROGRESS)) >= 2;
   });
   env.bench.ticks(2000);
@@ -1021,10 +1007,10 @@ void cancel_during_build(Env &env, PortWatch &watch, bool error_on_last_read) {
 
   const Completion *completion = completion_of(env, job);
   uint32_t word = completion_word(*completion);
-  std::printf("cancelled job: %s\n", code_text(word).c_str());
-  if (LM_CPL_CODE(word) != LM_ST_ABORTED) env.bench.fail("the cancelled job completed " + code_text(word));
+  std::printf("cancelled job: %s\n", status_text(word).c_str());
+  if (LM_CPL_CODE(word) != LM_ST_ABORTED) env.bench.fail("the cancelled job completed " + status_text(word));
   if (error_on_last_read && !(LM_CPL_FLAGS(word) & LM_FLAG_H_ERR))
-    env.bench.fail("an error response on the read that ends the weight path gave " + code_text(word) + ", expected H_ERR");
+    env.bench.fail("an error response on the read that ends the weight path gave " + status_text(word) + ", expected H_ERR");
   if (error_on_last_read && !env.memory.faults.back().hits) env.bench.fail("cover: the error beat was never read");
   env.memory.faults.clear();
   env.check_all();
@@ -1040,7 +1026,7 @@ void cancel_after_fetch(Env &env, PortWatch &watch) {
   env.driver.doorbell();
   env.driver.wait_fetched();
   env.stream(job, 0.0, 0.0, true);
-  wait_for(env, 300000, "both time blocks", [&] { return LM_PROGRESS_TBS(env.driver.read(LM_REG_PROGRESS)) >= 2; });
+  wait_until(env, 300000, "both time blocks", [&] { return LM_PROGRESS_TBS(env.driver.read(LM_REG_PROGRESS)) >= 2; });
   env.bench.ticks(200);
   uint64_t a = write_now(env, LM_REG_ABORT, LM_ABORT(job.job_number()));
   env.outcomes[static_cast<uint32_t>(job.ring_index)] = lm::kStatusAborted;
@@ -1052,7 +1038,7 @@ void cancel_after_fetch(Env &env, PortWatch &watch) {
     env.bench.fail("job " + std::to_string(job.ring_index) + ", cancelled with every block fetched, read " +
                    block_text(job, later.front().low) + " after the abort");
   uint32_t word = completion_word(*completion_of(env, job));
-  if (LM_CPL_CODE(word) != LM_ST_ABORTED) env.bench.fail("the cancelled job completed " + code_text(word));
+  if (LM_CPL_CODE(word) != LM_ST_ABORTED) env.bench.fail("the cancelled job completed " + status_text(word));
   env.check_all();
 }
 
@@ -1110,7 +1096,7 @@ void other_direction(Env &env, SideSource &antenna, SideSource &layer, int direc
   env.bench.ticks(3000);
   uint64_t held = side.accepted() - side_before;
   env.source.release();
-  wait_for(env, 200000, "the first job's stream", [&] { return env.source.idle(); });
+  wait_until(env, 200000, "the first job's stream", [&] { return env.source.idle(); });
   uint64_t last_first = env.bench.cycle();
   uint64_t during = 0;
   for (size_t i = side_cycles; i < side.cycles.size(); ++i)
@@ -1122,7 +1108,7 @@ void other_direction(Env &env, SideSource &antenna, SideSource &layer, int direc
   if (during > static_cast<uint64_t>(stale_beats) + 2)
     env.bench.fail(std::string("the ") + port + " input took " + std::to_string(during - stale_beats) +
                    " beats of the next job while a job of the other direction held the stream, at most 2 may enter");
-  wait_for(env, 200000, "the second job's stream", [&] { return side.idle(); });
+  wait_until(env, 200000, "the second job's stream", [&] { return side.idle(); });
   env.finish(kHang);
   uint32_t drops = env.driver.read(LM_REG_DROP_COUNT) - drops_before;
   std::printf("%u beats dropped, %d stale offered\n", drops, stale_beats);
@@ -1136,14 +1122,14 @@ void other_direction(Env &env, SideSource &antenna, SideSource &layer, int direc
   if (stale_beats) {
     uint32_t first_word = completion_word(*completion_of(env, first));
     uint32_t second_word = completion_word(*completion_of(env, second));
-    std::printf("after %d dropped stale beats: first job %s, second job %s\n", stale_beats, code_text(first_word).c_str(),
-                code_text(second_word).c_str());
+    std::printf("after %d dropped stale beats: first job %s, second job %s\n", stale_beats, status_text(first_word).c_str(),
+                status_text(second_word).c_str());
     if (LM_CPL_FLAGS(first_word) & LM_FLAG_DROPPED)
       env.bench.fail("MISMATCH the first job took DROPPED for " + std::to_string(stale_beats) +
-                     " beats dropped on the other input: " + code_text(first_word));
+                     " beats dropped on the other input: " + status_text(first_word));
     if (!(LM_CPL_FLAGS(second_word) & LM_FLAG_DROPPED))
       env.bench.fail("MISMATCH " + std::to_string(stale_beats) + " beats were dropped on the " + port +
-                     " input ahead of the second job, which completed " + code_text(second_word));
+                     " input ahead of the second job, which completed " + status_text(second_word));
   }
   env.check_completions(want);
   env.check_outputs(want);
@@ -1191,8 +1177,8 @@ void test_other_input_drop(Env &env) {
   env.stream(own);
   env.finish(kHang);
   uint32_t word = completion_word(*completion_of(env, own));
-  std::printf("after 5 stale beats on its own input: %s\n", code_text(word).c_str());
-  if (!(LM_CPL_FLAGS(word) & LM_FLAG_DROPPED)) env.bench.fail("MISMATCH 5 stale beats on the job's own input gave " + code_text(word));
+  std::printf("after 5 stale beats on its own input: %s\n", status_text(word).c_str());
+  if (!(LM_CPL_FLAGS(word) & LM_FLAG_DROPPED)) env.bench.fail("MISMATCH 5 stale beats on the job's own input gave " + status_text(word));
   env.check_all();
 
   other_direction(env, antenna, layer, DIR_UPLINK, 5);
