@@ -9,8 +9,9 @@ from dataclasses import dataclass
 import numpy as np
 
 from model_lib import ALG_MMSE, ALG_RZF, ALG_ZF, DIR_DL, Model, finish, tri_to_matrix, weights_dl
-from top_jobs import DIR_DL as JOB_DL, TopJob, lane_values, lanes_of, run_testbench, test_folder
-from dl_direction import BOUND_SHIFT, antenna_exponents, bound, complex_h, db, direction_error, reference, unitary
+from top_jobs import DIR_DL as JOB_DL, TopJob, lanes_of, run_testbench, test_folder
+from dl_direction import (BOUND_SHIFT, bound, complex_h, db, direction_error, read_precoder, reference, run_probes,
+                          unitary)
 
 SHAPES = ((64, 16), (32, 8), (16, 4), (8, 2))
 NAMES = {ALG_MMSE: "MMSE", ALG_ZF: "ZF", ALG_RZF: "RZF"}
@@ -196,36 +197,6 @@ def check_record(case, block, result, tally):
             tally.error(f"{case.label} layer {layer}: excluded with record value {record.values[layer]:.3e}")
 
 
-# Probe jobs: a symbol of 1 on layer j gives y = w_a[j] at antenna a, which leaves the egress unchanged
-# at an output shift equal to the antenna's exponent F, so one job per exponent reads every word.
-
-
-
-def probe_jobs(case, block):
-    res = np.zeros((case.k, 16), dtype=np.uint32)
-    for layer in range(case.k):
-        res[layer, layer] = lanes_of(1, 0)
-    return [TopJob(JOB_DL, case.algorithm, case.m, case.k, case.k, case.k, 1, 1, case.noise_var, case.reg_term,
-                   shift, case.h[None].copy(), res.reshape(1, case.k, 16).copy(), case.label)
-            for shift in sorted(set(antenna_exponents(block, case.m)))]
-
-
-def read_precoder(case, block, jobs, results, tally):
-    by_shift = {job.out_shift: result for job, result in zip(jobs, results)}
-    p = np.zeros((case.m, case.k), dtype=complex)
-    words = block["words"]
-    mismatches = 0
-    for a, f in enumerate(antenna_exponents(block, case.m)):
-        read = lane_values(by_shift[f].outputs[:case.k, a])
-        lanes = 16 * (a % 2) + np.arange(case.k)
-        want = words[a // 2, lanes, 0].astype(np.float64) + 1j * words[a // 2, lanes, 1].astype(np.float64)
-        mismatches += int(np.sum(read != want))
-        p[a, :] = read * 2.0**-f
-    if mismatches:
-        tally.error(f"{case.label}: {mismatches} precoder words read at the ports differ from the model")
-    return p
-
-
 def judge_faint(case, block, p, record, measures, tally):
     """Every live column within 0.1 dB of unit power and within the direction bound. A column of
     layer 0 or 1 may instead be excluded, except when a retry rescued the copy, and every decision
@@ -287,15 +258,9 @@ def judge_faint(case, block, p, record, measures, tally):
 def run_faint(model, args, tally):
     cases = faint_cases(args.seed)
     blocks = [model.block(c.h, c.m, c.k, DIR_DL, c.algorithm, c.noise_var, c.reg_term) for c in cases]
-    plan, jobs = [], []
-    for case, block in zip(cases, blocks):
-        made = probe_jobs(case, block)
-        plan.append((len(jobs), len(made)))
-        jobs.extend(made)
-    results = run_testbench(args.harness, args.runner, args.seed, jobs, test_folder(args.name))
-    print(f"{len(jobs)} probe jobs of {len(cases)} blocks equal the reference at the ports")
-    for case, block, (first, count) in zip(cases, blocks, plan):
-        block_jobs, block_results = jobs[first:first + count], results[first:first + count]
+    count, runs = run_probes(cases, blocks, args)
+    print(f"{count} probe jobs of {len(cases)} blocks equal the reference at the ports")
+    for case, block, (block_jobs, block_results) in zip(cases, blocks, runs):
         for result in block_results:
             check_status(case, block, result, tally)
             check_record(case, block, result, tally)

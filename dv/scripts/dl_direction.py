@@ -348,8 +348,20 @@ def probe_jobs(case, block):
     for layer in range(case.k):
         res[layer, layer] = lanes_of(1, 0)
     shifts = sorted(set(antenna_exponents(block, case.m)))
-    return [TopJob(JOB_DL, case.algorithm, case.m, case.k, case.k, case.k, 1, 1, 0, case.reg_term, shift,
+    return [TopJob(JOB_DL, case.algorithm, case.m, case.k, case.k, case.k, 1, 1, case.noise_var, case.reg_term, shift,
                    case.h[None].copy(), res.reshape(1, case.k, 16).copy(), case.label) for shift in shifts]
+
+
+def run_probes(cases, blocks, args):
+    """Runs the probe jobs of every block in one testbench run, and returns their count and each
+    block's jobs and results."""
+    plan, jobs = [], []
+    for case, block in zip(cases, blocks):
+        made = probe_jobs(case, block)
+        plan.append((len(jobs), len(made)))
+        jobs.extend(made)
+    results = run_testbench(args.harness, args.runner, args.seed, jobs, test_folder(args.name))
+    return len(jobs), [(jobs[first:first + count], results[first:first + count]) for first, count in plan]
 
 
 def read_precoder(case, block, jobs, results, tally):
@@ -383,15 +395,9 @@ def check_record(case, block, results, tally):
 
 def run_top(model, cases, args, tally):
     blocks = [model.block(case.h, case.m, case.k, DIR_DL, case.algorithm, 0, case.reg_term) for case in cases]
-    plan, jobs = [], []
-    for case, block in zip(cases, blocks):
-        made = probe_jobs(case, block)
-        plan.append((len(jobs), len(made)))
-        jobs.extend(made)
-    results = run_testbench(args.harness, args.runner, args.seed, jobs, test_folder(args.name))
-    print(f"bit for bit against the reference: {len(jobs)} jobs passed")
-    for case, block, (first, count) in zip(cases, blocks, plan):
-        block_jobs, block_results = jobs[first:first + count], results[first:first + count]
+    count, runs = run_probes(cases, blocks, args)
+    print(f"bit for bit against the reference: {count} jobs passed")
+    for case, block, (block_jobs, block_results) in zip(cases, blocks, runs):
         check_record(case, block, block_results, tally)
         check_block(case, block, read_precoder(case, block, block_jobs, block_results, tally), tally)
 
