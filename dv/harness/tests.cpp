@@ -210,6 +210,12 @@ void wait_until(Env &env, uint64_t limit, const std::string &what, const std::fu
   }
 }
 
+void submit_and_fetch(Env &env, const std::vector<Job *> &jobs) {
+  for (Job *job : jobs) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+}
+
 const Completion *find_completion(Env &env, const Job &job) {
   for (const Completion &completion : env.driver.completions)
     if (completion.words[1] == static_cast<uint32_t>(job.ring_index)) return &completion;
@@ -1069,9 +1075,7 @@ void test_watchdog(Env &env) {
     JobConfig config = shape(i % 2 ? DIR_DOWNLINK : DIR_UPLINK, ALG_MMSE, 16, 4, 8, 8, 2, 2);
     held.push_back(&env.make_job(config, {}, stream_options(config)));
   }
-  for (Job *job : held) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  submit_and_fetch(env, held);
   for (Job *job : held) env.stream(*job, 0.0, 0.1);
   uint32_t consumed = static_cast<uint32_t>(env.driver.completions.size());
   const Job &waiting = *held[2];

@@ -41,6 +41,9 @@ void expect_status(Env &env, const lm::Expected &want, const Job &job, int code,
 // Ticks until done() holds, and fails naming `what` after limit cycles
 void wait_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done);
 
+// Submits the jobs, rings the doorbell and waits until the block has fetched them
+void submit_and_fetch(Env &env, const std::vector<Job *> &jobs);
+
 // The completion record of a job, nullptr while there is none
 const Completion *find_completion(Env &env, const Job &job);
 

@@ -40,12 +40,6 @@ Job &column_job(Env &env, const JobConfig &config) {
   return job;
 }
 
-void submit_all(Env &env, const std::vector<Job *> &jobs) {
-  for (Job *job : jobs) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
-}
-
 void tick_until(Env &env, const std::string &what, const std::function<bool()> &done) {
   uint64_t deadline = env.bench.cycle() + kHangCycles;
   while (!done()) {
@@ -85,7 +79,7 @@ void line_rate_phase(Env &env) {
   JobConfig down = shape(DIR_DOWNLINK, ALG_RZF, 64, 16, 16, 320, 2, 1);
   JobConfig small = shape(DIR_UPLINK, ALG_ZF, 8, 8, 4, 40, 3, 1);
   std::vector<Job *> jobs = {&column_job(env, up), &column_job(env, down), &column_job(env, small)};
-  submit_all(env, jobs);
+  submit_and_fetch(env, jobs);
   env.stream(*jobs[0], kLineRatePeriod, 0.0, true);
   env.stream(*jobs[1]);
   env.stream(*jobs[2]);
@@ -118,7 +112,7 @@ struct VisitResult : VisitTiming {
 
 VisitResult run_visits(Env &env, const JobConfig &config, std::vector<uint64_t> &accepted) {
   Job &job = column_job(env, config);
-  submit_all(env, {&job});
+  submit_and_fetch(env, {&job});
   StreamSink &sink = config.direction == DIR_UPLINK ? env.layer_sink : env.antenna_sink;
   size_t first_beat = accepted.size();
   size_t first_output = sink.beats.size();
@@ -258,7 +252,7 @@ void run_queue(Env &env, const std::vector<JobConfig> &shapes, const char *name)
     blocks += config.blocks();
   }
   uint64_t start = env.bench.cycle();
-  submit_all(env, jobs);
+  submit_and_fetch(env, jobs);
   for (Job *job : jobs) env.stream(*job);
   env.finish(4 * kHangCycles);
   if (!env.source.idle()) env.bench.fail("input beats left over after the last completion");

@@ -206,9 +206,7 @@ void traffic(Env &env) {
 }
 
 void submit(Env &env, const std::vector<Job *> &jobs) {
-  for (Job *job : jobs) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  submit_and_fetch(env, jobs);
   for (Job *job : jobs) env.stream(*job, 0.0, 0.1);
 }
 

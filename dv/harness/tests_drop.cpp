@@ -124,9 +124,7 @@ class DropCase {
       JobConfig config = own_shape(direction, variant);
       jobs.push_back(&env.make_job(config, {}, stream_options(config)));
     }
-    for (Job *job : jobs) env.submit(*job);
-    env.driver.doorbell();
-    env.driver.wait_fetched();
+    submit_and_fetch(env, jobs);
   }
 
   std::vector<Job *> jobs;

@@ -417,9 +417,7 @@ void test_idle_drop(Env &env) {
   JobConfig up = shape(DIR_UPLINK, ALG_MMSE, 16, 4, 4, 8, 2, 2);
   JobConfig down = shape(DIR_DOWNLINK, ALG_RZF, 16, 4, 4, 8, 2, 2);
   std::vector<Job *> jobs = {&env.make_job(up, {}, stream_options(up)), &env.make_job(down, {}, stream_options(down))};
-  for (Job *job : jobs) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  submit_and_fetch(env, jobs);
   for (Job *job : jobs) env.stream(*job);
   env.finish(kHangCycles);
   env.check_all();
@@ -526,9 +524,7 @@ void test_descriptor_garbage(Env &env) {
     if (descriptor_malformed(job.descriptor)) env.bench.fail("cover: job " + std::to_string(i) + " is malformed");
     jobs.push_back(&job);
   }
-  for (Job *job : jobs) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  submit_and_fetch(env, jobs);
   for (Job *job : jobs) env.stream(*job, 0.0, 0.1);
   env.finish(kHangCycles);
   lm::Expected want = env.check_all();
@@ -711,9 +707,7 @@ void test_watchdog_cycle(Env &env) {
     JobConfig config = shape(i % 2 ? DIR_DOWNLINK : DIR_UPLINK, ALG_MMSE, 16, 4, 8, 8, 2, 2);
     held.push_back(&env.make_job(config, {}, stream_options(config)));
   }
-  for (Job *job : held) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  submit_and_fetch(env, held);
   for (Job *job : held) env.stream(*job);
   uint32_t consumed = static_cast<uint32_t>(env.driver.completions.size());
   const Job &waiting = *held[2];
