@@ -228,8 +228,6 @@ std::string status_text(uint32_t word) {
   return std::string(code < 5 ? names[code] : "?") + " flags " + flag_text(LM_CPL_FLAGS(word));
 }
 
-namespace {
-
 void busy_traffic(Env &env, double sink_ready) {
   env.memory.timing.read_latency_min = 6;
   env.memory.timing.read_latency_max = 40;
@@ -241,6 +239,8 @@ void busy_traffic(Env &env, double sink_ready) {
   env.layer_sink.ready = sink_ready;
   env.antenna_sink.ready = sink_ready;
 }
+
+namespace {
 
 // Memory timing and output back-pressure drawn afresh
 void random_traffic(Env &env) {

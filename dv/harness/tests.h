@@ -38,6 +38,9 @@ CancelledOutputs check_cancelled(Env &env, const Job &job, bool may_stop_early);
 void expect_status(Env &env, const lm::Expected &want, const Job &job, int code, uint32_t flags,
                    uint32_t forbidden = 0);
 
+// Slow memory responses and the given chance of tready on both outputs
+void busy_traffic(Env &env, double sink_ready);
+
 // Ticks until done() holds, and fails naming `what` after limit cycles
 void wait_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done);
 

@@ -193,18 +193,6 @@ class Sensitivity {
 
 // Running
 
-void traffic(Env &env) {
-  env.memory.timing.read_latency_min = 6;
-  env.memory.timing.read_latency_max = 40;
-  env.memory.timing.r_valid = 0.8;
-  env.memory.timing.ar_ready = 0.7;
-  env.memory.timing.aw_ready = 0.7;
-  env.memory.timing.w_ready = 0.8;
-  env.memory.timing.b_valid = 0.8;
-  env.layer_sink.ready = 0.8;
-  env.antenna_sink.ready = 0.8;
-}
-
 void submit(Env &env, const std::vector<Job *> &jobs) {
   submit_and_fetch(env, jobs);
   for (Job *job : jobs) env.stream(*job, 0.0, 0.1);
@@ -243,7 +231,7 @@ void next_epoch(Env &env) {
 }  // namespace
 
 void test_dlcol_own_diag(Env &env) {
-  traffic(env);
+  busy_traffic(env, 0.8);
   env.reset(10);
   env.start();
   CopyLayers layers;
