@@ -257,9 +257,7 @@ void random_traffic(Env &env) {
 
 // Submits the jobs, rings the doorbell once and streams them in ring order
 void run_batch(Env &env, const std::vector<Job *> &batch, double idle) {
-  for (Job *job : batch) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  submit_and_fetch(env, batch);
   for (Job *job : batch)
     if (!job->symbols.empty()) env.stream(*job, 0.0, idle);
 }
