@@ -265,22 +265,22 @@ Progress        Registers on the way                                    Cycles
 ==============  ======================================================  ======
 RE sent out     report (loaded with the output register), 2 stages      3
                 between the units, watchdog input
-RE taken in     input slice, report (loaded when framing takes the      5
-                beat), 2 stages between the units, watchdog input
+RE taken in     input slice, report (loaded when framing takes the      4
+                beat), 1 stage between the units, watchdog input
 ==============  ======================================================  ======
 
 The cycles are counted from the first cycle in which the RE is on the
 output port, or from the transfer at the input port. An RE taken in waits
-longer while the FIFO is full. A block leaving the weight build passes 2
-registers after its report and a matrix entering the decomposition 1.
+longer while the FIFO is full. A block leaving the weight build and a
+matrix entering the decomposition each pass 1 register after the report.
 
 A job whose last progress is an RE sent out therefore times out
 WDOG_LIMIT + 3 cycles after that RE, and one whose last progress is an
-RE taken in, WDOG_LIMIT + 5 cycles after it. A report that arrives in the
+RE taken in, WDOG_LIMIT + 4 cycles after it. A report that arrives in the
 cycle of the timeout still restarts the count. For example, with
 WDOG_LIMIT = 1003 and the last output RE in cycle 0, the timeout falls in
-cycle 1006, so an RE taken in by cycle 1001 keeps the job running and
-one taken in at cycle 1002 comes too late. Between two REs on the same
+cycle 1006, so an RE taken in by cycle 1002 keeps the job running and
+one taken in at cycle 1003 comes too late. Between two REs on the same
 side the delays cancel, so the stages do not change how long the input
 may pause without a timeout.
 
@@ -300,7 +300,8 @@ PROGRESS describes the oldest job whose completion has not been started.
 Bit 9 is set once the first time block (t = 0) of that job is in a full
 bank, and bits [19:16] count the time blocks of that job that have turned
 full so far, saturating at 15. The
-register reads 0 while no job is in the queue.
+register reads 0 while every job in the queue has started its completion,
+so also while the queue is empty.
 
 When two requests meet in one cycle, the outcome is:
 
@@ -358,12 +359,16 @@ Word     Bits       Field
 =======  =========  =================================================
 
 Other words and bits are ignored. A descriptor is malformed, and its job
-runs nothing and takes no stream, when any of these holds: algorithm 3;
-M not a multiple of 8 in 8 to 64; K outside 1 to 16 or above M; nb outside
-1 to 16; nt outside 1 to 14; nsym outside 1 to 14; nsc zero; more than 207
-frequency blocks (``ceil(nsc/nb) > 207``); H base not a multiple of 32; H
-stride not a multiple of 32 or below ``4 K M`` bytes; record base not a
-multiple of 128.
+runs nothing and takes no stream, when any of these holds:
+
+* algorithm 3,
+* M not a multiple of 8 in 8 to 64,
+* K outside 1 to 16 or above M,
+* nb outside 1 to 16, nt outside 1 to 14 or nsym outside 1 to 14,
+* nsc zero, or more than 207 frequency blocks (``ceil(nsc/nb) > 207``),
+* H base not a multiple of 32, or H stride not a multiple of 32 or below
+  ``4 K M`` bytes,
+* record base not a multiple of 128.
 
 H for block ``(t, f)`` is at ``H_base + (t nfb + f) stride``, layer-major,
 layer ``j`` occupying ``M/8`` beats of 32 bytes with antenna ``8b + n`` in
@@ -377,11 +382,13 @@ written as one beat. Completions are written in ring order, oldest queue
 entry first. A job whose descriptor was malformed or unreadable completes
 as soon as it is the oldest. Any other job completes once its weight path
 has finished (every block built and every record write acknowledged) and
-its stream has finished, in whichever order those two arrive. When the
-ring is full (CPL_HEAD - CPL_TAIL equals its size) the block waits, and a
-job that waits for room does not time out. CPL_HEAD advances and the queue
-entry is freed when the write response returns, also for an error
-response, which sets IRQ_STATUS.ERROR.
+its stream has finished, in whichever order those two arrive. A record
+takes its place in the ring when its write is issued, so the ring is full
+when the records issued, counting those still waiting for their write
+response, run the size of the ring ahead of CPL_TAIL. The block then
+waits, and a job that waits for room does not time out. CPL_HEAD advances
+and the queue entry is freed when the write response returns, also for an
+error response, which sets IRQ_STATUS.ERROR.
 
 =======  ==========  ================================================
 Word     Bits        Field
@@ -395,14 +402,16 @@ Word     Bits        Field
 =======  ==========  ================================================
 
 The flags are the OR of every status event that the units reported for
-the job before its record was issued.
+the job before its record was issued. The cookie of a DESC_ERR completion
+is whatever the failed read returned and must be ignored.
 
 =====  ==========  ====================================================
 Code   Name        Meaning
 =====  ==========  ====================================================
 0      OK          the job ran, see the flags
 1      MALFORMED   the descriptor broke a rule above, nothing ran
-2      DESC_ERR    the descriptor read returned an error response
+2      DESC_ERR    the descriptor read returned an error response,
+                   whatever its fields
 3      ABORTED     the job was aborted by software
 4      TIMEOUT     the watchdog ended the job
 =====  ==========  ====================================================

@@ -790,6 +790,20 @@ top_drop_abort         loose beats on both inputs around an abort   DROPPED,
                        other direction waits, each case led by
                        either direction; every job's DROPPED and
                        DROP_COUNT against the model
+top_robust_events      800 random jobs of both directions, each     aborts,
+                       drawing one event: an abort in the queue,    timeouts,
+                       at its descriptor read, in the weight        cut streams,
+                       path, mid-stream or after its stream, a      stale beats
+                       timeout mid-stream or before its stream,
+                       a stream cut short or missing, or a bad
+                       descriptor; stale beats on both inputs,
+                       held outputs and a held completion ring
+                       (section Events among random jobs)
+top_abort_first_re     ABORT swept cycle by cycle over 0 to 24      abort at the
+                       cycles after the first 1, 2 or 3 beats of    first RE
+                       an uplink 48x4 job whose weights are
+                       built, a downlink job behind it each time;
+                       listed as a known issue
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
@@ -860,10 +874,12 @@ top_sizes           pass    42,078       11.1      ZF residual on 2 blocks,
                                                    20 probe REs
 top_faults          pass    9,329        2.5       9 unfaulted jobs identical
                                                    to the fault-free run
-top_precode_207     pass    52,950       12.5      45,900 cycles to the first
-                                                   time block (limit 54,000)
-top_linerate_slot   pass    221,925      65        46,200 REs in 175,559
-                                                   cycles, 0 stall cycles
+top_precode_207     pass    54,703       8.7       present RTL, 45,990 cycles
+                                                   to the first time block
+                                                   (limit 54,000)
+top_linerate_slot   pass    222,207      35        present RTL, 46,200 REs in
+                                                   175,559 cycles, 0 stall
+                                                   cycles
 top_abort_switch    pass    15,113       3.9       4 followers identical to a
                                                    fault-free run
 top_watchdog        pass    33,110       4.9       present RTL, completion
@@ -892,7 +908,7 @@ top_accuracy        pass    242,523      128       worst layer -68.3 dB at
                                                    10^3, -45.2 dB at 10^5
 top_gain            pass    47,714       19        58 carried gains, ties and
                                                    both rails in 154 jobs
-top_narrow_blocks   pass    210,820      33        present RTL, 1,328 visits
+top_narrow_blocks   pass    210,870      32        present RTL, 1,328 visits
                                                    of 41 cycles, the 32 into
                                                    the second bank included
 top_apb_strobes     pass    5,667        1.1       present RTL, 208 partial
@@ -911,6 +927,9 @@ top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
                                                    after the last output RE
                                                    saves the job at a limit
                                                    of 1,003
+top_robust_events   pass    1,208,473    182       800 jobs, 194 ABORTED and
+                                                   78 TIMEOUT, see Events
+                                                   among random jobs
 regs_header         pass                           170 comparisons, no
                                                    mismatch
 ==================  ======  ===========  ========  ===========================
@@ -970,6 +989,75 @@ model's record, whether the block retries or not. Of the 10,000 jobs,
 the model's, and all 4,971 unfaulted jobs were identical to a fault-free
 run. The shards took 1,189 s of CPU in all and at most 168 s of wall
 time. On 2 cores they take about 8 minutes.
+
+Events among random jobs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_robust_events`` runs random jobs of both directions and all three
+algorithms, up to 64x16 and 14 symbols, in batches of 4 to 20 jobs and two
+closing jobs, one of each direction, that take the dropped-beat records the
+batch leaves. Each job draws one event: an abort in the queue, at its
+descriptor read, in the weight path or mid-stream, an abort once its whole
+stream is in, a watchdog timeout mid-stream or before its stream (also after
+an abort), a stream cut short by the next job's start of job or missing
+altogether, a malformed or unreadable descriptor, a pause in its stream
+shorter than the limit, or nothing. Cuts may fall inside an uplink RE.
+Between jobs, beats that name an ended job or carry no start of job arrive
+on either input, and ABORT is written for job numbers that are not in the
+queue. Memory timing, output back-pressure and holds of up to a third of
+the limit, the watchdog limit (off in one batch of five, whose pauses then
+run to 9,000 cycles) and interrupt coalescing are drawn for each batch.
+Every fourth batch stops taking completions until the four-entry ring is
+full and the jobs behind it have finished, aborts those jobs, which must
+keep status OK, and holds them past the limit, while a job behind them
+with a stopped stream must time out only a whole limit after the ring is
+released. Batch b reseeds with the seed plus b, and the test prints each
+batch's plan and the cycle of every abort.
+
+The test tells the model the status of every aborted or timed-out job and
+where its stream ended, so DROPPED, DROP_COUNT and every other job are
+compared exactly. An aborted or timed-out job must give the model's beats
+up to some point and zero beats with the aborted flag after it, nothing
+computed after an abort that came before its stream, and one RE out for
+every RE it took before a timeout. A timeout's completion must come at
+least the limit after the job's last RE in or out, counting an output RE
+from its first cycle on the port. The upper bound we check is loose (twice
+the limit and 3,000 cycles) because later blocks of the job and its
+cancelled weight path may still delay the completion. After each batch
+STATUS must read idle, PROGRESS 0, DESC_HEAD and CPL_HEAD the ring tail, and
+ERROR must have been seen exactly in the batches with an error completion.
+Decomposition and build cannot be told apart at the ports, so an abort in
+the weight path is only sorted by the H reads and by ``PROGRESS``.
+
+``make test-top_robust_events`` runs 800 jobs from seed 81 (batch seeds 81
+to 167) in 1,208,473 cycles and 182 s of CPU. The jobs drew 401 without an
+event, 45 aborts in the queue, 16 at the descriptor read (25 aborts in all
+landed while a descriptor read was under way), 35 in the weight path, 41
+mid-stream and 32 after the whole stream (31 took effect), 63 timeouts
+mid-stream and 15 before the stream, 26 aborts followed by a timeout, 43 cut
+and 24 missing streams, 15 malformed descriptors, 13 descriptor read errors
+and 31 aborts of jobs waiting for ring room. They completed 500 OK, 194
+ABORTED and 78 TIMEOUT, and with 354 stale beats 172 jobs had DROPPED. Every
+code, flag, output, record and counter equalled the model or the event's
+rule. Copies of the model that let an aborted job pass its dropped-beat
+record on, that drop the RE a start of job cuts open instead of completing
+it with zero lanes, or that let a job skipped by a newer start of job leave
+the record to the named job, and a copy of the testbench that expects the
+zero-block bit on aborted REs, each failed the default run. These are
+deliberate test bugs in copies outside the repository.
+
+While the test was being written, a run with seed 16000 stopped at cycle
+579,221 on the top's assertion that a weight bank is never opened and freed
+in one cycle, two cycles after an ABORT of an uplink job whose first beats
+had just been taken. The present version draws its batches differently and
+passes that seed, and ``top_abort_first_re`` repeats the failure in a few
+seconds. It sweeps the ABORT cycle by cycle across the first RE of a job
+whose weights are built and fails with the cut after half of the first RE
+and the abort taking effect 7 cycles after that beat. With the assertion
+switched off at run time in a copy of the testbench, all 75 cases of the
+sweep pass, with the aborted and the following jobs equal to the model, so
+at the ports the failure shows as the assertion only. It is listed as a
+known issue.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1888,13 +1976,15 @@ Dropped-beat records           Each input keeps its own record of dropped
                                beats, charged to the next job of that input
                                (interface chapter, section Jobs on the
                                stream). top_robust has no aborts or
-                               timeouts, so the records across those are
-                               checked by top_drop_abort, top_pack_shapes,
-                               top_other_input_drop and the ingress tests
-                               only. Where a test does not tell the model
-                               where an aborted or timed-out job's stream
-                               ended (top_pack_shapes), DROPPED of the next
-                               job of that input is not checked.
+                               timeouts. top_robust_events checks the
+                               records across aborts, timeouts and cut
+                               streams with exact DROPPED flags and drop
+                               counts, beside top_drop_abort,
+                               top_pack_shapes, top_other_input_drop and the
+                               ingress tests. Where a test does not tell the
+                               model where an aborted or timed-out job's
+                               stream ended (top_pack_shapes), DROPPED of the
+                               next job of that input is not checked.
 Logic between blocks           ``lm_top`` holds register stages on the job
                                events, the egress credit, the record response
                                and the time block full. The cancel and drop
@@ -1957,6 +2047,16 @@ Interface rules at the top     The last row of the table of two requests in
                                event. top_same_cycle places the other
                                requests against the port events around them,
                                not against the events inside the block.
+Completion flags width         ``stat_flags_t`` in ``lm_pkg`` is 17 bits
+                               (five reserved), while the flags field of a
+                               completion record is 16 bits. ``lm_regs_jobq``
+                               writes the flags into bits 16 to 32 of the
+                               record and then sets bit 32 to the ring
+                               index, so the top reserved bit never reaches
+                               memory. No record is wrong while the reserved
+                               bits stay zero. A struct of 16 bits would
+                               also narrow the status-event bundle to 22
+                               bits.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
                                thresholds (2,048 bits) are flops with several
                                write ports, within the 4,096-bit limit but not
