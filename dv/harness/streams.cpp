@@ -10,6 +10,19 @@ void put_lanes(Wide &wide, const std::vector<uint32_t> &lanes, int count) {
   for (int i = 0; i < count; ++i) wide[i] = i < static_cast<int>(lanes.size()) ? lanes[static_cast<size_t>(i)] : 0;
 }
 
+// Data, tlast and tuser of one input, lanes a beat does not carry driven zero
+void put_beat(Vlm_top &top, StreamPort port, const Beat &beat) {
+  if (port == PORT_ANTENNA) {
+    put_lanes(top.i_sant_tdata, beat.lanes, kAntennaLanes);
+    top.i_sant_tlast = beat.last;
+    top.i_sant_tuser = beat.user;
+  } else {
+    put_lanes(top.i_slyr_tdata, beat.lanes, kLayerLanes);
+    top.i_slyr_tlast = beat.last;
+    top.i_slyr_tuser = beat.user;
+  }
+}
+
 template <typename Wide>
 std::vector<uint32_t> get_lanes(const Wide &wide, int count) {
   std::vector<uint32_t> lanes(static_cast<size_t>(count));
@@ -64,16 +77,7 @@ void StreamSource::drive(Vlm_top &top) {
       if (bench_.cycle() < due || bench_.chance(segment.idle)) go = false;
     }
     if (go) {
-      const Beat &beat = segment.beats[position_];
-      if (segment.port == PORT_ANTENNA) {
-        put_lanes(top.i_sant_tdata, beat.lanes, kAntennaLanes);
-        top.i_sant_tlast = beat.last;
-        top.i_sant_tuser = beat.user;
-      } else {
-        put_lanes(top.i_slyr_tdata, beat.lanes, kLayerLanes);
-        top.i_slyr_tlast = beat.last;
-        top.i_slyr_tuser = beat.user;
-      }
+      put_beat(top, segment.port, segment.beats[position_]);
       valid_ = true;
     }
   }
@@ -106,16 +110,7 @@ void SideSource::drive(Vlm_top &top) {
     valid_ = false;
   }
   if (!valid_ && !queue_.empty() && !bench_.in_reset()) {
-    const Beat &beat = queue_.front();
-    if (port_ == PORT_ANTENNA) {
-      put_lanes(top.i_sant_tdata, beat.lanes, kAntennaLanes);
-      top.i_sant_tlast = beat.last;
-      top.i_sant_tuser = beat.user;
-    } else {
-      put_lanes(top.i_slyr_tdata, beat.lanes, kLayerLanes);
-      top.i_slyr_tlast = beat.last;
-      top.i_slyr_tuser = beat.user;
-    }
+    put_beat(top, port_, queue_.front());
     valid_ = true;
   }
 
