@@ -100,8 +100,12 @@ with an H slot and a read of the job's first block like any other, so
 every unit passes it on like a block of a cancelled job and the job's
 weight path always ends with a ``last_in_job`` block. Once that block has left
 ``lm_wbuild``, ``lm_seq`` frees the job's filling or full bank. Its reading bank is
-freed when its last RE has been issued, as always. On the stream, an
-aborted job's REs still pass and come out as zeros with the aborted flag.
+freed when its last RE has been issued, as always. The free follows the cancel bit
+itself, while the filter sees the head job's cancel a cycle late, so ``lm_seq`` also
+checks the cancel bit before it opens a bank and never opens one for a cancelled job.
+Otherwise an open and a free could reach a full bank together, and the store lets
+the free win. On the stream, an aborted job's REs still pass and come out as zeros
+with the aborted flag.
 
 Weight path
 -----------

@@ -169,6 +169,11 @@ module lm_seq
       o_load_valid |-> i_bank_state[o_load_bank] == BANK_READING)
   else $error("lm_seq: load from bank %0d, which is not reading", o_load_bank);
 
+  a_open_free_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_open_valid && o_free_job_valid |-> i_bank_job[o_rd_open_bank] != o_free_job)
+  else $error("lm_seq: bank %0d opened for job %0d as the job is freed", o_rd_open_bank, o_free_job);
+
   a_short_from_marker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stream_short_valid |-> o_issue_valid && o_issue.first && o_issue.last && o_issue.pop)

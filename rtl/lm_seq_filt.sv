@@ -372,7 +372,11 @@ module lm_seq_filt
       && next_known && !i_job_cancel[i_bank_job[next_bank]]
       && !(head_valid && head_tag.marker);
   assign preload_next = wrap_in_last && !need_load && next_valid_r && shadow_r == SHADOW_EMPTY;
-  assign open = need_load && !read_valid_r && full_hit && !close_pending_r;
+  // The head's cancel bit lags the broadcast by a cycle, and lm_seq_fetch frees a cancelled job's
+  // full bank from the broadcast itself. The open therefore checks the broadcast too, or a bank
+  // could be opened and freed in the same cycle.
+  assign open = need_load && !read_valid_r && full_hit && !close_pending_r
+      && !i_job_cancel[head_tag.job];
   // The swap frees the shadow set, so the block after the new active one loads from the swap
   // cycle on. A wrap to the next bank is left to the preload of the next bank.
   assign swap_load = swap_issue && head_in_read && head_next_f != head_tag.f
@@ -589,6 +593,26 @@ module lm_seq_filt
 
   a_one_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(open && pre_open));
+
+  // Banks we read against the store's reading banks, apart from a bank with a command on its way
+  logic [BANKS-1:0] seq_reads;
+  logic [BANKS-1:0] store_reads;
+  logic [BANKS-1:0] command_out;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      seq_reads[b] = (read_valid_r && read_bank_r == BANK_W'(b))
+          || (next_valid_r && next_bank_r == BANK_W'(b));
+      store_reads[b] = i_bank_state[b] == BANK_READING;
+      command_out[b] = (o_rd_open_valid && o_rd_open_bank == BANK_W'(b))
+          || (o_rd_close_valid && o_rd_close_bank == BANK_W'(b));
+    end
+  end
+
+  a_banks_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((seq_reads ^ store_reads) & ~command_out) == '0)
+  else $error("lm_seq_filt: reading banks %b, the store's %b", seq_reads, store_reads);
 
   a_weights_for_re :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
