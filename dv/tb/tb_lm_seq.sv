@@ -2,7 +2,7 @@
 // array, ingress and egress. +rate runs one 64x16 uplink time block at full input, +issue the same
 // block with a check of the issue loop at one beat per cycle, +cross two narrow-block time blocks
 // at full input, +credit_hold holds egress credits off, +wide gives every job M = 64 and mostly the
-// downlink.
+// downlink, +abort_head aborts jobs while their first RE waits at the head.
 module tb_lm_seq;
   import lm_pkg::*;
 
@@ -44,6 +44,9 @@ module tb_lm_seq;
   localparam int RESUME_LAT = 3;
   // A tag that enters lm_seq in cycle p can issue from p + 3
   localparam int TAG_ISSUE_LAT = 3;
+  // Head aborts land 0 to HEAD_ABORT_SPAN - 1 cycles after the first RE was sent
+  localparam int HEAD_ABORT_SPAN = 10;
+  localparam int HEAD_HOLD_MAX = 3000;
 
   typedef enum int {
     K_NORMAL,
@@ -198,6 +201,7 @@ module tb_lm_seq;
   bit cross_run;
   bit cross_go;
   bit wide_run;
+  bit abort_head_run;
   int njobs;
   kind_e kind[MAX_JOBS];
   job_cfg_t cfg[MAX_JOBS];
@@ -205,6 +209,7 @@ module tb_lm_seq;
   job_load_t load_terms[MAX_JOBS];
   int poison_salt[MAX_JOBS];
   int abort_after[MAX_JOBS];
+  int abort_head[MAX_JOBS];
   int slot_job[JOBS];
 
   function automatic bit poisoned(input int j, input int t, input int f);
@@ -269,6 +274,7 @@ module tb_lm_seq;
       int r;
       r = draw(100);
       kind[j] = r < 62 ? K_NORMAL : r < 76 ? K_SHORT : r < 86 ? K_MISSING : K_ABORT;
+      if (abort_head_run && r < 62 && r % 2 == 0) kind[j] = K_ABORT;
       // Every kind before and after the tags wrap
       case (j % JOBS)
         3: kind[j] = K_SHORT;
@@ -285,6 +291,15 @@ module tb_lm_seq;
       load_terms[j].reg_term = 32'(draw(1 << 30));
       poison_salt[j] = draw(1000);
       abort_after[j] = kind[j] != K_ABORT ? -1 : draw(3) == 0 ? 0 : 1 + draw(int'(cfg[j].nsc) * 2);
+      // The cancel lands a few cycles after the first RE reached the head, around its bank's open.
+      // One or two time blocks let the whole weight path end first, so the cancel frees at once.
+      abort_head[j] = -1;
+      if (abort_head_run && kind[j] == K_ABORT) begin
+        abort_after[j] = -1;
+        abort_head[j] = draw(HEAD_ABORT_SPAN);
+        cfg[j].nsym = NSYM_W'(int'(cfg[j].nt) * (1 + draw(2)));
+        cfg[j].ntb = TB_W'((int'(cfg[j].nsym) + int'(cfg[j].nt) - 1) / int'(cfg[j].nt));
+      end
     end
   endtask
 
@@ -465,6 +480,10 @@ module tb_lm_seq;
   int short_res;
   int short_events;
   int aborts;
+  int head_since;
+  int hold_since;
+  int head_aborts;
+  int head_aborts_full;
   bit pass_pending;
   logic [AXI_ADDR_W-1:0] expected_addr[HSLOTS];
   logic [AXI_ADDR_W-1:0] read_addr[HSLOTS];
@@ -558,6 +577,13 @@ module tb_lm_seq;
     return 1'b0;
   endfunction
 
+  function automatic bit bank_full_for(input int j);
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_st[b] == BANK_FULL && bank_jb[b] == j && bank_tb[b] == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   initial begin
     int seed;
     string name;
@@ -576,6 +602,7 @@ module tb_lm_seq;
     rate_run = $test$plusargs("rate") || issue_run || cross_run;
     credit_hold = $test$plusargs("credit_hold");
     wide_run = $test$plusargs("wide");
+    abort_head_run = $test$plusargs("abort_head");
     if (rate_run) begin
       njobs = 1;
     end else if (njobs <= JOBS || njobs > MAX_JOBS) begin
@@ -690,6 +717,10 @@ module tb_lm_seq;
     short_res = 0;
     short_events = 0;
     aborts = 0;
+    head_since = 0;
+    hold_since = -1;
+    head_aborts = 0;
+    head_aborts_full = 0;
     pass_pending = 1'b0;
     re_open = 1'b0;
     for (int n = 0; n < HSLOTS; n++) begin
@@ -718,6 +749,11 @@ module tb_lm_seq;
     load_zero_valid = 1'b0;
     load_done = 1'b0;
     fifo_level = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      bank_state[b] = BANK_FREE;
+      bank_job[b] = '0;
+      bank_t[b] = '0;
+    end
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -907,6 +943,7 @@ module tb_lm_seq;
           void'(head_q.pop_front());
           tags_sent--;
           tag_credits++;
+          head_since = cycle;
         end
 
         // Filter beat at the array input
@@ -978,7 +1015,12 @@ module tb_lm_seq;
       end
 
       // Weight store commands
-      // Two banks may read only while the older one has no loads left
+      // The store frees a full bank ahead of an open, so an open and a free of one job never meet.
+      // Two banks may read only while the older one has no loads left.
+      if (rd_open_valid && free_job_valid && bank_jb[rd_open_bank] == slot_job[free_job]) begin
+        $fatal(1, "tb_lm_seq: bank %0d of job %0d opened and freed together", rd_open_bank,
+               slot_job[free_job]);
+      end
       if (rd_open_valid) begin
         if (bank_st[rd_open_bank] != BANK_FULL) $fatal(1, "tb_lm_seq: open of a bank not full");
         bank_st[rd_open_bank] = BANK_READING;
@@ -1256,6 +1298,20 @@ module tb_lm_seq;
           aborts++;
         end
       end
+      if (tags_sent > 0 && head_q[0].tag.job_first && !head_q[0].tag.marker) begin
+        int tag;
+        int j;
+        tag = int'(head_q[0].tag.job);
+        j = slot_job[tag];
+        if (abort_head[j] >= 0 && !tb_cancel[tag] && res_issued[j] == 0
+            && cycle >= head_q[0].sent_at + abort_head[j] && cycle >= head_since + abort_head[j])
+        begin
+          tb_cancel[tag] = 1'b1;
+          aborts++;
+          head_aborts++;
+          if (bank_full_for(j) && path_done[j]) head_aborts_full++;
+        end
+      end
 
       // Retire in ring order, then refill the entry after a delay. The stream counts as done once
       // the end marker could have left the array and has left the egress FIFO.
@@ -1298,6 +1354,16 @@ module tb_lm_seq;
       end
 
       // Ingress tags, sent while a tag credit is in hand
+      // A head abort job's first RE waits for its weight path to end, a while at most
+      if (abort_head_run && tags_sent < head_q.size() && head_q[tags_sent].tag.job_first
+          && !head_q[tags_sent].tag.marker && abort_head[slot_job[head_q[tags_sent].tag.job]] >= 0
+          && !(bank_full_for(slot_job[head_q[tags_sent].tag.job])
+          && path_done[slot_job[head_q[tags_sent].tag.job]])) begin
+        if (hold_since < 0) hold_since = cycle;
+        if (cycle < hold_since + HEAD_HOLD_MAX) head_percent = 0;
+      end else begin
+        hold_since = -1;
+      end
       if (tags_sent < head_q.size() && tag_credits > 0 && draw(100) < head_percent) begin
         tag_valid <= 1'b1;
         sent_tag <= '{
@@ -1459,6 +1525,11 @@ module tb_lm_seq;
     $display("tb_lm_seq: %0d short stream reports, %0d REs of short streams, %0d aborts",
              short_events, short_res, aborts);
     $display("tb_lm_seq: %0d zeroed REs, %0d zero-block beats", zero_res, zero_blocks);
+    if (abort_head_run) begin
+      $display("tb_lm_seq: %0d aborts at the head, %0d with the weights built and unread",
+               head_aborts, head_aborts_full);
+      if (head_aborts_full == 0) $fatal(1, "tb_lm_seq: no abort at the head met a full bank");
+    end
     $display("tb_lm_seq: at most %0d of %0d egress entries, %0d holds, %0d cycles with all spent",
              egress_max, EGRESS_CREDITS, holds, full_hold_cycles);
     $display("tb_lm_seq: %0d two-pass downlink REs, %0d started on two credits, passes %0d apart",

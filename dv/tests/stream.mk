@@ -111,3 +111,10 @@ seq_wide_credit_KIND := sv
 seq_wide_credit_TOP := tb_lm_seq
 seq_wide_credit_FILES := $(SEQ_FILES)
 seq_wide_credit_ARGS := +seed=7 +jobs=48 +wide +credit_hold +name=seq_wide_credit
+
+# Aborts that land while a job's first RE waits at the head, some in the cycle its full bank opens
+TESTS += seq_abort_head
+seq_abort_head_KIND := sv
+seq_abort_head_TOP := tb_lm_seq
+seq_abort_head_FILES := $(SEQ_FILES)
+seq_abort_head_ARGS := +seed=9 +jobs=160 +abort_head +name=seq_abort_head
