@@ -172,7 +172,8 @@ module lm_seq
   a_open_free_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_open_valid && o_free_job_valid |-> i_bank_job[o_rd_open_bank] != o_free_job)
-  else $error("lm_seq: bank %0d opened for job %0d as the job is freed", o_rd_open_bank, o_free_job);
+  else $error("lm_seq: bank %0d opened for job %0d as the job is freed", $sampled(o_rd_open_bank),
+      $sampled(o_free_job));
 
   a_short_from_marker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
