@@ -1015,11 +1015,23 @@ module tb_lm_seq;
       end
 
       // Weight store commands
-      // The store frees a full bank ahead of an open, so an open and a free of one job never meet.
-      // Two banks may read only while the older one has no loads left.
+      // As in the store, a free wins over an open of the same full bank, so the two must never
+      // meet. Two banks may read only while the older one has no loads left.
       if (rd_open_valid && free_job_valid && bank_jb[rd_open_bank] == slot_job[free_job]) begin
         $fatal(1, "tb_lm_seq: bank %0d of job %0d opened and freed together", rd_open_bank,
                slot_job[free_job]);
+      end
+      if (free_job_valid) begin
+        int j;
+        j = slot_job[free_job];
+        if (!job_cancel[free_job]) $fatal(1, "tb_lm_seq: banks of job %0d freed, not cancelled", j);
+        if (!path_done[j]) $fatal(1, "tb_lm_seq: banks of job %0d freed before its path ended", j);
+        for (int b = 0; b < BANKS; b++) begin
+          if (bank_jb[b] == j && (bank_st[b] == BANK_FILLING || bank_st[b] == BANK_FULL)) begin
+            bank_st[b] = BANK_FREE;
+          end
+        end
+        freed[j] = 1'b1;
       end
       if (rd_open_valid) begin
         if (bank_st[rd_open_bank] != BANK_FULL) $fatal(1, "tb_lm_seq: open of a bank not full");
@@ -1037,18 +1049,6 @@ module tb_lm_seq;
           $fatal(1, "tb_lm_seq: close of bank %0d with a load from it in flight", rd_close_bank);
         bank_st[rd_close_bank] = BANK_FREE;
         if (ahead_bank == int'(rd_close_bank)) ahead_bank = -1;
-      end
-      if (free_job_valid) begin
-        int j;
-        j = slot_job[free_job];
-        if (!job_cancel[free_job]) $fatal(1, "tb_lm_seq: banks of job %0d freed, not cancelled", j);
-        if (!path_done[j]) $fatal(1, "tb_lm_seq: banks of job %0d freed before its path ended", j);
-        for (int b = 0; b < BANKS; b++) begin
-          if (bank_jb[b] == j && (bank_st[b] == BANK_FILLING || bank_st[b] == BANK_FULL)) begin
-            bank_st[b] = BANK_FREE;
-          end
-        end
-        freed[j] = 1'b1;
       end
       load_zero_valid <= 1'b0;
       load_done <= 1'b0;
