@@ -102,7 +102,7 @@ Unit           Cells     Registers  Macros Area       Slack      RTL
 ============== ========= ========== ====== ========== ========== =======
 lm_regs_jobq   50,428    11,907     0      7,282.4    +10 ps     7854321
 lm_dma         11,957    3,447      0      1,783.9    +143 ps    7854321
-lm_seq         4,418     979        0      601.8      +564 ps    7854321
+lm_seq         4,436     979        0      602.6      +575 ps    7b257f3
 lm_gram        196,232   31,045     40     58,769.1   **-18 ps** b5abb21
 lm_chol        383,463   67,293     48     65,525.3   +53 ps     earlier
 lm_sfu         22,117    3,814      0      2,999.6    +19 ps     earlier
@@ -309,8 +309,8 @@ later commits it is the largest resident size of a single process
 ============== ================= ======= ============= ======== ========
 Unit           Check             RTL     Result        Time     Peak
 ============== ================= ======= ============= ======== ========
-lm_seq         netlist vs RTL    7854321 proved        51 s     0.2 GB
-lm_seq         routed vs netlist 7854321 proved        19 s     0.1 GB
+lm_seq         netlist vs RTL    7b257f3 proved        3 s      0.2 GB
+lm_seq         routed vs netlist 7b257f3 proved        1 s      0.1 GB
 lm_dma         netlist vs RTL    7854321 proved        60 s     0.3 GB
 lm_dma         routed vs netlist 7854321 proved        29 s     0.1 GB
 lm_regs_jobq   netlist vs RTL    7854321 proved        349 s    1.0 GB
@@ -516,7 +516,7 @@ Slacks are in ps. The reset columns give the worst path from ``i_rst_n``.
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
                                                  WC / BC       WC / BC
 ============== ======== ======= ======== ======= ============= =============
-lm_seq         +787.8   +42.5   +1413.6  +12.6   +1457 / +1674 +90 / +46
+lm_seq         +721.0   +36.3   +1432.0  +11.6   +1321 / +1612 +116 / +64
 lm_dma         +677.1   +29.6   +1491.7  +19.5   +1479 / +1674 +72 / +44
 lm_regs_jobq   +634.1   +16.5   +1281.6  +8.2    +975 / +1411  +187 / +95
 lm_ingress     +1197.3  +32.8   +1540.0  +5.0    +1291 / +1602 +100 / +54
@@ -531,7 +531,7 @@ lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ========= ====== ========== =========== ========== ======== =========== =======
 Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory RTL
 ============== ========= ====== ========== =========== ========== ======== =========== =======
-lm_seq         5,241     0      687        23 %        0          6 min    0.4 GB      7854321
+lm_seq         5,264     0      689        23 %        0          1 min    0.4 GB      7b257f3
 lm_dma         15,747    0      2,124      36 %        0          6 min    0.6 GB      7854321
 lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.4 GB      7854321
 lm_ingress     22,637    18     8,137      33 %        0          3 min    0.9 GB      67a414f
@@ -548,7 +548,7 @@ that the flow added. Area is the area of those cells and the macros, and
 utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow,
 and the peak is the largest resident size of one step
-(``/usr/bin/time -v``). The rows of ``7854321``, ``ad1202a`` and
+(``/usr/bin/time -v``). The rows of ``7b257f3``, ``7854321``, ``ad1202a`` and
 ``67a414f`` ran with two threads (``PNR_CORES=2``) while simulations,
 syntheses and other layouts shared the 8 cores at a load of up to 28. The older rows ran
 with four threads beside up to nine layouts and the coverage and
