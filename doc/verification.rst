@@ -174,6 +174,13 @@ seq_wide               48 jobs at M = 64, three in four on the downlink,
                        and such waits were timed
 seq_wide_credit        the jobs of seq_wide with the egress holds of
                        seq_credit
+seq_abort_head         160 jobs, aborted ones of one or two time blocks
+                       holding their first RE until the weight path has
+                       ended and cancelled 0 to 9 cycles after it reaches
+                       the head, around the open of its full bank; the
+                       store model fails on an open and a free of one job
+                       in the same cycle, and the run fails unless some
+                       abort met a full bank of built weights
 regs_jobq_basic        register map, fetch, every malformed rule, completion
                        order, ring full, abort, watchdog, interrupts, races;
                        the table read through its ports, including an entry
@@ -802,8 +809,7 @@ top_robust_events      800 random jobs of both directions, each     aborts,
 top_abort_first_re     ABORT swept cycle by cycle over 0 to 24      abort at the
                        cycles after the first 1, 2 or 3 beats of    first RE
                        an uplink 48x4 job whose weights are
-                       built, a downlink job behind it each time;
-                       listed as a known issue
+                       built, a downlink job behind it each time
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
@@ -1056,8 +1062,14 @@ whose weights are built and fails with the cut after half of the first RE
 and the abort taking effect 7 cycles after that beat. With the assertion
 switched off at run time in a copy of the testbench, all 75 cases of the
 sweep pass, with the aborted and the following jobs equal to the model, so
-at the ports the failure shows as the assertion only. It is listed as a
-known issue.
+at the ports the failure shows as the assertion only. The sequencer had
+opened the bank of a job in the cycle in which its cancel freed that bank.
+It now checks the cancel before it opens a bank (Microarchitecture chapter,
+section on cancelled jobs), ``make test-top_abort_first_re`` passes (75
+aborts, 120,785 cycles), and seq_abort_head repeats the window in the
+sequencer's own testbench, where ``a_open_free_apart`` and
+``a_banks_agree`` in ``lm_seq`` also check it. A build of the RTL before
+the fix still fails at cycle 5,901.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
