@@ -1065,7 +1065,7 @@ sweep pass, with the aborted and the following jobs equal to the model, so
 at the ports the failure shows as the assertion only. The sequencer had
 opened the bank of a job in the cycle in which its cancel freed that bank.
 It now checks the cancel before it opens a bank (Microarchitecture chapter,
-section on cancelled jobs), ``make test-top_abort_first_re`` passes (75
+section Jobs and tags), ``make test-top_abort_first_re`` passes (75
 aborts, 120,785 cycles), and seq_abort_head repeats the window in the
 sequencer's own testbench, where ``a_open_free_apart`` and
 ``a_banks_agree`` in ``lm_seq`` also check it. A build of the RTL before
