@@ -721,11 +721,11 @@ top_watchdog_cycle     uplink jobs of one-beat REs stopped          watchdog
                        limits for completion-ring room must
                        complete OK
 top_watchdog_late      the same jobs with the stream resumed        watchdog
-                       WDOG_LIMIT - 4 to WDOG_LIMIT + 4 cycles      restart,
+                       WDOG_LIMIT - 3 to WDOG_LIMIT + 4 cycles      restart,
                        after the last output RE: the job must go    PS-10
-                       on up to WDOG_LIMIT - 2, whose RE reaches
+                       on up to WDOG_LIMIT - 1, whose RE reaches
                        the watchdog in the cycle of the timeout,
-                       and time out from WDOG_LIMIT - 1, and then
+                       and time out from WDOG_LIMIT, and then
                        the late beats taken before the timeout
                        must come out and the rest be dropped
 regs_header            a script reads the register, descriptor,     register
@@ -929,7 +929,7 @@ top_watchdog_cycle  pass    30,669       4.5       present RTL, ABORT wins up
                                                    last RE with a limit of
                                                    1,000
 top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
-                                                   in up to 1,001 cycles
+                                                   in up to 1,002 cycles
                                                    after the last output RE
                                                    saves the job at a limit
                                                    of 1,003
@@ -1998,32 +1998,27 @@ Dropped-beat records           Each input keeps its own record of dropped
                                stream ended (top_pack_shapes), DROPPED of the
                                next job of that input is not checked.
 Logic between blocks           ``lm_top`` holds register stages on the job
-                               events, the egress credit, the record response
-                               and the time block full. The cancel and drop
-                               bits (about 1.9 mm to ``lm_ingress``), the
-                               beat tags, FIFO level and issues between
-                               ``lm_ingress`` and ``lm_seq``, and the build
-                               grant, request and slot release have no stage,
-                               for the reasons that the Microarchitecture
-                               chapter gives (section Bundles between units).
+                               events of ``lm_ingress`` (1) and ``lm_egress``
+                               (2), the egress credit (2), the time block
+                               full (1) and the egress view (1 each way).
+                               The events of ``lm_wbuild`` and the record
+                               response join neighbours and pass no stage.
+                               In the top's floorplan (``syn/top_place.tcl``)
+                               the job control stands at the array's input
+                               end, so every narrow bundle without a stage
+                               runs at most about 0.9 mm between its blocks:
+                               the cancel and drop bits, the ingress view,
+                               and the beat tags, FIFO level and issues
+                               between ``lm_ingress`` and ``lm_seq``, for the
+                               reasons that the Microarchitecture chapter
+                               gives (section Bundles between units). The
+                               distances are gaps between block edges from
+                               the abstract sizes, and wires run longer (the
+                               block token about 1.1 mm, because the pins of
+                               ``lm_gram`` sit on its far edge).
                                top_watchdog bounds the timeout from below
                                only, and top_watchdog_cycle and
-                               top_watchdog_late check its exact cycle. In
-                               the top's floorplan around the array column
-                               (``syn/top_place.tcl``) several bundles run
-                               1.1 mm to 2.6 mm between their blocks: the
-                               views, events and activity of ``lm_ingress``,
-                               ``lm_egress`` and ``lm_wbuild`` to
-                               ``lm_regs_jobq``, the beat tags, level and
-                               issues between ``lm_ingress`` and ``lm_seq``,
-                               the build request, grant, slot release and
-                               block done between ``lm_wbuild`` and
-                               ``lm_seq``, the egress credit, the inverse,
-                               the H store read and data and the record
-                               writes. The stages in ``lm_top`` were sized
-                               for at most 1.9 mm and several of these have
-                               none, so the stages or the floorplan must
-                               change before the top is laid out.
+                               top_watchdog_late check its exact cycle.
 Sequencer credit return        The interface and Microarchitecture chapters do
                                not say how soon a returned egress credit lets
                                a waiting head issue. The seq tests allow 3
