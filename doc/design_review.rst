@@ -359,9 +359,10 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        2.7 ns).
      - ``lm_regs_jobq`` registers the activity at its input and decodes
        it there, and ``lm_top`` passes the activity of ``lm_ingress``,
-       ``lm_egress`` and ``lm_wbuild`` through 2, 2 and 1 register stages
-       (PS-10). A timeout comes up to 3 cycles later, as the interface
-       chapter states.
+       ``lm_egress`` and ``lm_wbuild`` through 1, 2 and 0 register stages
+       on the floorplan that puts the job control at the array's input
+       end (PS-10). The interface chapter gives the timeout's exact cycles
+       with these stages.
      - top_watchdog, top_watchdog_cycle and top_watchdog_late (the
        timeout cycles), regs_jobq_basic, regs_jobq_sva, top_faults,
        top_abort_switch, top_robust_shard0. ``make pnr
@@ -413,11 +414,13 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
      - ``lm_top`` holds register stages with no logic on the narrow
        bundles of about 1 mm or more whose loops allow a delay, named in
        the package and counted in the Top column of the bundle tables:
-       the job events of ``lm_ingress`` and ``lm_egress`` (2 stages),
-       those of ``lm_wbuild`` (1), the time block full (1), the egress
-       credit (2) and the record write response (1). ``lm_regs_jobq``
-       registers the activity again at its input. The bundles left
-       without a stage are listed with their reason in the
+       the job events of ``lm_ingress`` (1 stage) and ``lm_egress`` (2),
+       the time block full (1), the egress credit (2) and the egress view
+       (1 each way, with ``lm_egress`` waiting for its view). On the
+       floorplan with the job control at the array's input end the events
+       of ``lm_wbuild`` and the record write response join neighbours and
+       pass none. ``lm_regs_jobq`` registers the activity again at its
+       input. The bundles left without a stage are listed with their reason in the
        Microarchitecture chapter.
      - top_watchdog, top_faults, top_abort_switch, top_robust_shard0,
        top_linerate_slot, regs_jobq_basic, ``make portpaths``, ``make pnr
