@@ -146,8 +146,11 @@ ingress_other          stale beats on the other input while a job waits,
                        layer record on; DROPPED checked exactly per input
 egress_random,         rounding and saturation against the model, lane
 egress_macros          zeroing, tuser and tlast, markers, one credit for
-                       every entry; egress_macros also holds the output for
-                       1,000 cycles at one result per cycle
+                       every entry, the job view answered
+                       ``EGRESS_VIEW_LAT`` cycles after the job is shown,
+                       and the first credit 11 cycles after its result;
+                       egress_macros also holds the output for 1,000
+                       cycles at one result per cycle
 seq_smoke, seq_random  44 and 160 jobs with short, missing and aborted
                        streams, tag reuse, flush tokens, bank rules, swap
                        counts of the loads, no build step meeting a filter
