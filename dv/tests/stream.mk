@@ -30,7 +30,8 @@ egress_macros_FILES := dv/tb/lm_macros.f $(EGRESS_FILES)
 SEQ_FILES := rtl/lm_pkg.sv rtl/lm_seq_fetch.sv rtl/lm_seq_tagq.sv rtl/lm_seq_filt.sv rtl/lm_seq.sv \
   dv/tb/tb_lm_seq.sv
 
-SEQ_TESTS := seq_smoke seq_random seq_rate seq_cross seq_issue seq_credit seq_wide seq_wide_credit
+SEQ_TESTS := seq_smoke seq_random seq_rate seq_cross seq_issue seq_credit seq_wide seq_wide_credit \
+  seq_abort_head
 TESTS += $(SEQ_TESTS)
 seq_smoke_ARGS := +seed=1 +jobs=44 +name=seq_smoke
 seq_random_ARGS := +seed=2 +jobs=160 +name=seq_random
@@ -46,4 +47,6 @@ seq_credit_ARGS := +seed=5 +jobs=48 +credit_hold +name=seq_credit
 seq_wide_ARGS := +seed=6 +jobs=48 +wide +name=seq_wide
 # The same jobs with the egress output stopped, so first passes wait on one credit and resume
 seq_wide_credit_ARGS := +seed=7 +jobs=48 +wide +credit_hold +name=seq_wide_credit
+# Aborts that land while a job's first RE waits at the head, some in the cycle its full bank opens
+seq_abort_head_ARGS := +seed=9 +jobs=160 +abort_head +name=seq_abort_head
 $(foreach t,$(SEQ_TESTS),$(eval $(t)_KIND := sv)$(eval $(t)_TOP := tb_lm_seq)$(eval $(t)_FILES := $(SEQ_FILES)))
