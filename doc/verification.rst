@@ -146,8 +146,11 @@ ingress_other          stale beats on the other input while a job waits,
                        layer record on; DROPPED checked exactly per input
 egress_random,         rounding and saturation against the model, lane
 egress_macros          zeroing, tuser and tlast, markers, one credit for
-                       every entry; egress_macros also holds the output for
-                       1,000 cycles at one result per cycle
+                       every entry, the job view answered
+                       ``EGRESS_VIEW_LAT`` cycles after the job is shown,
+                       and the first credit 11 cycles after its result;
+                       egress_macros also holds the output for 1,000
+                       cycles at one result per cycle
 seq_smoke, seq_random  44 and 160 jobs with short, missing and aborted
                        streams, tag reuse, flush tokens, bank rules, swap
                        counts of the loads, no build step meeting a filter
@@ -174,6 +177,13 @@ seq_wide               48 jobs at M = 64, three in four on the downlink,
                        and such waits were timed
 seq_wide_credit        the jobs of seq_wide with the egress holds of
                        seq_credit
+seq_abort_head         160 jobs, aborted ones of one or two time blocks
+                       holding their first RE until the weight path has
+                       ended and cancelled 0 to 9 cycles after it reaches
+                       the head, around the open of its full bank; the
+                       store model fails on an open and a free of one job
+                       in the same cycle, and the run fails unless some
+                       abort met a full bank of built weights
 regs_jobq_basic        register map, fetch, every malformed rule, completion
                        order, ring full, abort, watchdog, interrupts, races;
                        the table read through its ports, including an entry
@@ -714,11 +724,11 @@ top_watchdog_cycle     uplink jobs of one-beat REs stopped          watchdog
                        limits for completion-ring room must
                        complete OK
 top_watchdog_late      the same jobs with the stream resumed        watchdog
-                       WDOG_LIMIT - 4 to WDOG_LIMIT + 4 cycles      restart,
+                       WDOG_LIMIT - 3 to WDOG_LIMIT + 4 cycles      restart,
                        after the last output RE: the job must go    PS-10
-                       on up to WDOG_LIMIT - 2, whose RE reaches
+                       on up to WDOG_LIMIT - 1, whose RE reaches
                        the watchdog in the cycle of the timeout,
-                       and time out from WDOG_LIMIT - 1, and then
+                       and time out from WDOG_LIMIT, and then
                        the late beats taken before the timeout
                        must come out and the rest be dropped
 regs_header            a script reads the register, descriptor,     register
@@ -802,8 +812,7 @@ top_robust_events      800 random jobs of both directions, each     aborts,
 top_abort_first_re     ABORT swept cycle by cycle over 0 to 24      abort at the
                        cycles after the first 1, 2 or 3 beats of    first RE
                        an uplink 48x4 job whose weights are
-                       built, a downlink job behind it each time;
-                       listed as a known issue
+                       built, a downlink job behind it each time
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
@@ -923,7 +932,7 @@ top_watchdog_cycle  pass    30,669       4.5       present RTL, ABORT wins up
                                                    last RE with a limit of
                                                    1,000
 top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
-                                                   in up to 1,001 cycles
+                                                   in up to 1,002 cycles
                                                    after the last output RE
                                                    saves the job at a limit
                                                    of 1,003
@@ -1056,8 +1065,14 @@ whose weights are built and fails with the cut after half of the first RE
 and the abort taking effect 7 cycles after that beat. With the assertion
 switched off at run time in a copy of the testbench, all 75 cases of the
 sweep pass, with the aborted and the following jobs equal to the model, so
-at the ports the failure shows as the assertion only. It is listed as a
-known issue.
+at the ports the failure shows as the assertion only. The sequencer had
+opened the bank of a job in the cycle in which its cancel freed that bank.
+It now checks the cancel before it opens a bank (Microarchitecture chapter,
+section Jobs and tags), ``make test-top_abort_first_re`` passes (75
+aborts, 120,785 cycles), and seq_abort_head repeats the window in the
+sequencer's own testbench, where ``a_open_free_apart`` and
+``a_banks_agree`` in ``lm_seq`` also check it. A build of the RTL before
+the fix still fails at cycle 5,901.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1986,32 +2001,27 @@ Dropped-beat records           Each input keeps its own record of dropped
                                stream ended (top_pack_shapes), DROPPED of the
                                next job of that input is not checked.
 Logic between blocks           ``lm_top`` holds register stages on the job
-                               events, the egress credit, the record response
-                               and the time block full. The cancel and drop
-                               bits (about 1.9 mm to ``lm_ingress``), the
-                               beat tags, FIFO level and issues between
-                               ``lm_ingress`` and ``lm_seq``, and the build
-                               grant, request and slot release have no stage,
-                               for the reasons that the Microarchitecture
-                               chapter gives (section Bundles between units).
+                               events of ``lm_ingress`` (1) and ``lm_egress``
+                               (2), the egress credit (2), the time block
+                               full (1) and the egress view (1 each way).
+                               The events of ``lm_wbuild`` and the record
+                               response join neighbours and pass no stage.
+                               In the top's floorplan (``syn/top_place.tcl``)
+                               the job control stands at the array's input
+                               end, so every narrow bundle without a stage
+                               runs at most about 0.9 mm between its blocks:
+                               the cancel and drop bits, the ingress view,
+                               and the beat tags, FIFO level and issues
+                               between ``lm_ingress`` and ``lm_seq``, for the
+                               reasons that the Microarchitecture chapter
+                               gives (section Bundles between units). The
+                               distances are gaps between block edges from
+                               the abstract sizes, and wires run longer (the
+                               block token about 1.1 mm, because the pins of
+                               ``lm_gram`` sit on its far edge).
                                top_watchdog bounds the timeout from below
                                only, and top_watchdog_cycle and
-                               top_watchdog_late check its exact cycle. In
-                               the top's floorplan around the array column
-                               (``syn/top_place.tcl``) several bundles run
-                               1.1 mm to 2.6 mm between their blocks: the
-                               views, events and activity of ``lm_ingress``,
-                               ``lm_egress`` and ``lm_wbuild`` to
-                               ``lm_regs_jobq``, the beat tags, level and
-                               issues between ``lm_ingress`` and ``lm_seq``,
-                               the build request, grant, slot release and
-                               block done between ``lm_wbuild`` and
-                               ``lm_seq``, the egress credit, the inverse,
-                               the H store read and data and the record
-                               writes. The stages in ``lm_top`` were sized
-                               for at most 1.9 mm and several of these have
-                               none, so the stages or the floorplan must
-                               change before the top is laid out.
+                               top_watchdog_late check its exact cycle.
 Sequencer credit return        The interface and Microarchitecture chapters do
                                not say how soon a returned egress credit lets
                                a waiting head issue. The seq tests allow 3

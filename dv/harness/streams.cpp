@@ -10,6 +10,19 @@ void put_lanes(Wide &wide, const std::vector<uint32_t> &lanes, int count) {
   for (int i = 0; i < count; ++i) wide[i] = i < static_cast<int>(lanes.size()) ? lanes[static_cast<size_t>(i)] : 0;
 }
 
+// Data, tlast and tuser of one input, lanes a beat does not carry driven zero
+void put_beat(Vlm_top &top, StreamPort port, const Beat &beat) {
+  if (port == PORT_ANTENNA) {
+    put_lanes(top.i_sant_tdata, beat.lanes, kAntennaLanes);
+    top.i_sant_tlast = beat.last;
+    top.i_sant_tuser = beat.user;
+  } else {
+    put_lanes(top.i_slyr_tdata, beat.lanes, kLayerLanes);
+    top.i_slyr_tlast = beat.last;
+    top.i_slyr_tuser = beat.user;
+  }
+}
+
 template <typename Wide>
 std::vector<uint32_t> get_lanes(const Wide &wide, int count) {
   std::vector<uint32_t> lanes(static_cast<size_t>(count));
@@ -64,16 +77,7 @@ void StreamSource::drive(Vlm_top &top) {
       if (bench_.cycle() < due || bench_.chance(segment.idle)) go = false;
     }
     if (go) {
-      const Beat &beat = segment.beats[position_];
-      if (segment.port == PORT_ANTENNA) {
-        put_lanes(top.i_sant_tdata, beat.lanes, kAntennaLanes);
-        top.i_sant_tlast = beat.last;
-        top.i_sant_tuser = beat.user;
-      } else {
-        put_lanes(top.i_slyr_tdata, beat.lanes, kLayerLanes);
-        top.i_slyr_tlast = beat.last;
-        top.i_slyr_tuser = beat.user;
-      }
+      put_beat(top, segment.port, segment.beats[position_]);
       valid_ = true;
     }
   }
@@ -81,6 +85,41 @@ void StreamSource::drive(Vlm_top &top) {
   StreamPort port = segments_.empty() ? PORT_ANTENNA : segments_.front().port;
   top.i_sant_tvalid = valid_ && port == PORT_ANTENNA;
   top.i_slyr_tvalid = valid_ && port == PORT_LAYER;
+}
+
+// Side source
+
+SideSource::SideSource(Bench &bench, StreamSource &source, StreamPort port)
+    : bench_(bench), source_(source), port_(port) {
+  bench.add(this);
+}
+
+void SideSource::sample(Vlm_top &top) {
+  fired_ = valid_ && (port_ == PORT_ANTENNA ? top.o_sant_tready : top.o_slyr_tready);
+  if (fired_) {
+    cycles.push_back(bench_.cycle());
+    bench_.note_activity();
+  }
+}
+
+void SideSource::drive(Vlm_top &top) {
+  if (fired_) {
+    if (source_.on_accept) source_.on_accept(queue_.front());
+    queue_.pop_front();
+    ++accepted_;
+    valid_ = false;
+  }
+  if (!valid_ && !queue_.empty() && !bench_.in_reset()) {
+    put_beat(top, port_, queue_.front());
+    valid_ = true;
+  }
+
+  // Idle, it leaves the port to the harness's source
+  if (!valid_) return;
+  if (port_ == PORT_ANTENNA)
+    top.i_sant_tvalid = 1;
+  else
+    top.i_slyr_tvalid = 1;
 }
 
 // Sink

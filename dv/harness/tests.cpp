@@ -203,7 +203,31 @@ void expect_status(Env &env, const lm::Expected &want, const Job &job, int code,
   env.bench.fail("cover: no completion expected for job " + std::to_string(job.ring_index));
 }
 
-namespace {
+void wait_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
+  uint64_t deadline = env.bench.cycle() + limit;
+  while (!done()) {
+    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
+    env.bench.tick();
+  }
+}
+
+void submit_and_fetch(Env &env, const std::vector<Job *> &jobs) {
+  for (Job *job : jobs) env.submit(*job);
+  env.driver.doorbell();
+  env.driver.wait_fetched();
+}
+
+const Completion *find_completion(Env &env, const Job &job) {
+  for (const Completion &completion : env.driver.completions)
+    if (completion.words[1] == static_cast<uint32_t>(job.ring_index)) return &completion;
+  return nullptr;
+}
+
+std::string status_text(uint32_t word) {
+  static const char *names[] = {"OK", "MALFORMED", "DESC_ERR", "ABORTED", "TIMEOUT"};
+  uint32_t code = LM_CPL_CODE(word);
+  return std::string(code < 5 ? names[code] : "?") + " flags " + flag_text(LM_CPL_FLAGS(word));
+}
 
 void busy_traffic(Env &env, double sink_ready) {
   env.memory.timing.read_latency_min = 6;
@@ -216,6 +240,8 @@ void busy_traffic(Env &env, double sink_ready) {
   env.layer_sink.ready = sink_ready;
   env.antenna_sink.ready = sink_ready;
 }
+
+namespace {
 
 // Memory timing and output back-pressure drawn afresh
 void random_traffic(Env &env) {
@@ -232,9 +258,7 @@ void random_traffic(Env &env) {
 
 // Submits the jobs, rings the doorbell once and streams them in ring order
 void run_batch(Env &env, const std::vector<Job *> &batch, double idle) {
-  for (Job *job : batch) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  submit_and_fetch(env, batch);
   for (Job *job : batch)
     if (!job->symbols.empty()) env.stream(*job, 0.0, idle);
 }
@@ -737,14 +761,6 @@ void test_linerate_slot(Env &env) {
 
 // Helpers for cancelled and repeated jobs
 
-void wait_until(Env &env, uint64_t limit, const std::string &what, const std::function<bool()> &done) {
-  uint64_t deadline = env.bench.cycle() + limit;
-  while (!done()) {
-    if (env.bench.cycle() > deadline) env.bench.fail("timed out waiting for " + what);
-    env.bench.tick();
-  }
-}
-
 uint32_t read_progress(Env &env) { return env.driver.read(LM_REG_PROGRESS); }
 
 std::string progress_text(uint32_t progress) {
@@ -1058,9 +1074,7 @@ void test_watchdog(Env &env) {
     JobConfig config = shape(i % 2 ? DIR_DOWNLINK : DIR_UPLINK, ALG_MMSE, 16, 4, 8, 8, 2, 2);
     held.push_back(&env.make_job(config, {}, stream_options(config)));
   }
-  for (Job *job : held) env.submit(*job);
-  env.driver.doorbell();
-  env.driver.wait_fetched();
+  submit_and_fetch(env, held);
   for (Job *job : held) env.stream(*job, 0.0, 0.1);
   uint32_t consumed = static_cast<uint32_t>(env.driver.completions.size());
   const Job &waiting = *held[2];
