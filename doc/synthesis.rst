@@ -335,6 +335,7 @@ lm_wstore      routed vs netlist 6769dcb proved        4 s      0.4 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   netlist vs RTL    c44adb9 proved        245 s    2.2 GB
 lm_array_row   routed vs netlist c44adb9 proved        9 s      0.3 GB
+lm_array_group netlist vs RTL    216aca8 proved        728 s    9.8 GB
 lm_array_group routed vs netlist 216aca8 proved        19 s     1.3 GB
 lm_array       netlist vs RTL    216aca8 proved        4 s      0.3 GB
 lm_array       routed vs netlist 216aca8 proved        2 s      0.2 GB
@@ -374,12 +375,11 @@ abstracts of all its unit blocks laid out from the present RTL, and
 those layouts do not exist yet.
 
 The rows of ``216aca8`` and ``841a3b1`` ran with the default thread count
-and without ``nice``, beside the layouts. The routed group is proved
-against its netlist, but the flat check of ``lm_array_group`` against its
-RTL (515,492 cells) was not run. It needs most of the machine, which the
-other units' layouts held until the end of the session. The logic inside
-the groups is therefore not proved on the present RTL, and the checks of
-``lm_array`` cover only the logic around them.
+and without ``nice``, beside the layouts. The flat check of
+``lm_array_group`` (515,492 cells) read the RTL of ``8ce3199``, which
+differs from ``216aca8`` only in the top's stage constants of ``lm_pkg``,
+which the group does not use. With it the logic inside the groups is
+proved on this RTL, from the RTL to the routed group.
 
 ``lm_sfu`` and ``lm_fp32_fma`` have no rows of their own, because the flat
 checks of ``lm_chol`` and ``lm_wbuild`` contain them. On ``b5141ea``,
@@ -1040,14 +1040,8 @@ the pairs have 29,564 free tracks on the left and right edges against
 violation, and the top would then need a floorplan with the array lying
 down.
 
-Not done:
-
-* A layout of ``lm_array`` on ``841a3b1`` with ``syn/array_seed.tcl``, so
-  the array has no layout that meets timing.
-* ``make equiv EQ_UNIT=lm_array_group``, the flat check of the group
-  against its RTL. It needs most of the machine, which the other units'
-  layouts held until the end of the session, so the logic inside the
-  groups is not proved on this RTL.
+No layout of ``lm_array`` on ``841a3b1`` with ``syn/array_seed.tcl`` was
+run, so the array has no layout that meets timing.
 
 Before the column, the groups stood in two columns of two, each turning
 its results and drain words to a middle channel that held the gather and
