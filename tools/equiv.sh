@@ -12,8 +12,8 @@ source "$(dirname "$0")/libs.sh"
 # eqcheck refuses inputs in its own folder and paths through links, so the
 # inputs are copied one folder below a real working folder
 case $kind in
-  rtl) golden_from=$1; candidate=$1/$top.v; work=$2; shift 2 ;;
-  net) golden_from=$1; candidate=$2; work=$3; shift 3 ;;
+  rtl) golden_from=$1; netlist_dir=$1; candidate=$1/$top.v; work=$2; shift 2 ;;
+  net) golden_from=$1; netlist_dir=$(dirname "$1"); candidate=$2; work=$3; shift 3 ;;
   *) echo "equiv: kind must be rtl or net, not $kind" >&2; exit 5 ;;
 esac
 [ -f "$candidate" ] || { echo "equiv: no netlist $candidate" >&2; exit 5; }
@@ -66,18 +66,29 @@ check_boxes() {
   fi
 }
 
-# The pins of each block's abstract must be its module's port bits, which the proof takes on trust
+# The blocks named must be those that synthesis kept, as listed beside the netlist
+check_netlist_blocks() {
+  local listed=$1/blocks
+  [ -f "$listed" ] || { echo "equiv: no list of blocks $listed beside the netlist" >&2; exit 5; }
+  if [ "$(sed '/^$/d' "$listed" | sort | tr '\n' ' ')" != "$(printf '%s\n' "${blocks[@]}" | sed '/^$/d' | sort | tr '\n' ' ')" ]; then
+    echo "equiv: the netlist was synthesized with the blocks ($(tr '\n' ' ' < "$listed")), not with EQ_BLOCKS (${blocks[*]})" >&2
+    exit 5
+  fi
+}
+
+# The pins of each block's abstract must be its module's port bits, which the proof takes on trust,
+# so a block without an abstract fails the check
 check_pins() {
   local block lef
   for block in "${blocks[@]}"; do
     lef=${EQ_BLOCK_DIR:-}/$block.lef
-    if [ -n "${EQ_BLOCK_DIR:-}" ] && [ -f "$lef" ]; then
-      "${PYTHON:-python3}" "$(dirname "$0")/../syn/block_ports.py" "$lef" "$1" "$block" || exit 4
-    else
-      echo "equiv: the pins of $block were not checked, there is no abstract $lef"
-    fi
+    [ -n "${EQ_BLOCK_DIR:-}" ] && [ -f "$lef" ] \
+      || { echo "equiv: the pins of $block cannot be checked, there is no abstract $lef" >&2; exit 4; }
+    "${PYTHON:-python3}" "$(dirname "$0")/../syn/block_ports.py" "$lef" "$1" "$block" || exit 4
   done
 }
+
+check_netlist_blocks "$netlist_dir"
 
 if [ "$kind" = rtl ]; then
   [ -d "$golden_from/stages" ] || { echo "equiv: no stages folder in $golden_from" >&2; exit 5; }
