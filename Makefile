@@ -179,10 +179,11 @@ gatesim:
 # equiv proves the netlist of make synth for $(EQ_UNIT) against its RTL, and equiv-pnr proves the
 # routed netlist of make pnr against the synthesized one. Only a proof passes. The modules in
 # $(EQ_BLOCKS) stay black boxes in both designs and are compared at their pins, so each of them
-# needs a proof of its own. The pins of their abstracts in $(BLOCK_DIR) are checked against the
-# RTL ports.
+# needs a proof of its own. They default to the blocks that synthesis kept, and must be exactly
+# those. The pins of their abstracts in $(BLOCK_DIR) are checked against the RTL ports, and a
+# block without an abstract fails the check.
 EQ_UNIT ?= $(SYNTH_TOP)
-EQ_BLOCKS ?= $(SYNTH_BLOCKS)
+EQ_BLOCKS ?= $(strip $(file < $(BUILD)/synth/$(EQ_UNIT)/blocks))
 EQ_DIR := $(BUILD)/equiv/$(EQ_UNIT)
 # EQ_GOLDEN_X=dont_care lets an X of the RTL take any value, which proves less than the default
 EQ_GOLDEN_X ?= free

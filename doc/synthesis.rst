@@ -406,8 +406,8 @@ module and holds the routed netlist that was proved for that child. The
 checker cannot see either. For the first, both targets run
 ``syn/block_ports.py``, which compares the pins of each abstract in
 ``BLOCK_DIR`` with the port bits of the module by name and direction, and
-fails on any difference. A block without an abstract is reported as not
-checked. The second is taken from the layout flow. An earlier run showed
+fails on any difference. A block without an abstract fails the check, and
+so does a list of blocks that is not the one synthesis kept. The second is taken from the layout flow. An earlier run showed
 that the block pins are really compared: two bits swapped at a row's input
 or output in a copy of the array's netlist were each found as a
 difference.
