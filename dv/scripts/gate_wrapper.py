@@ -282,62 +282,70 @@ def assemble(args):
     library = library_modules(args.libs)
     defined = {}
     block_ports = {}
-    top_text = None
+    texts = {}
     for label, path in [("top", args.netlist)] + sorted(blocks.items()):
         if not os.path.isfile(path):
             raise AssemblyError(f"no netlist {path} for {label}")
-        text = open(path, errors="replace").read()
+        if path in texts:
+            raise AssemblyError(f"the netlist {path} is given twice")
+        text = texts[path] = open(path, errors="replace").read()
         for name, start, end in modules(text):
             if name in defined:
                 raise AssemblyError(f"module {name} is defined in {defined[name]} and in {path}")
             if name in library:
                 raise AssemblyError(f"module {name} of {path} is also a library cell")
-            defined[name] = path
+            defined[name] = (path, start, end)
             if name in blocks and path == blocks[name]:
                 ports, _ = declarations(text[start:end])
                 listed = header_ports(text[start:end])
                 if sorted(listed) != sorted(ports):
                     raise AssemblyError(f"{name} in {path}: the port list and the declarations differ")
                 block_ports[name] = ports
-            if name == args.top and path == args.netlist:
-                top_text = text[start:end]
     for name, path in blocks.items():
         if name not in block_ports:
             raise AssemblyError(f"the netlist {path} does not define block {name}")
-    if top_text is None:
+    if defined.get(args.top, (None,))[0] != args.netlist:
         raise AssemblyError(f"the netlist {args.netlist} does not define {args.top}")
 
-    # Every block instance of the top connects each port of the block by name at its full width
-    _, nets = declarations(top_text)
+    # Every block instance, in the top or inside another block, connects each port of its block by
+    # name at its full width
     pattern = re.compile(r"^\s*(" + "|".join(map(re.escape, sorted(blocks))) + r")\s+(?=[\\A-Za-z_])", re.M)
     counts = dict.fromkeys(blocks, 0)
     pins = 0
     open_outputs = 0
-    for match in pattern.finditer(top_text) if blocks else []:
-        block = match.group(1)
-        instance, connections = instance_connections(top_text, match.start(1))
-        ports = block_ports[block]
-        for pin in sorted(set(connections) - set(ports)):
-            raise AssemblyError(f"{instance}: {block} has no port {pin}")
-        for port in sorted(ports):
-            direction, width = ports[port]
-            items = connections.get(port)
-            if not items:
-                if direction == "output":
-                    open_outputs += 1
-                    continue
-                raise AssemblyError(f"{instance}: {direction} {port} of {block} is not connected")
-            try:
-                got = expression_width(items, nets)
-            except (AssemblyError, IndexError, ValueError) as error:
-                raise AssemblyError(f"{instance}: cannot size the connection of {port}: {error}")
-            if got != width:
-                raise AssemblyError(f"{instance}: {port} of {block} has {width} bits, connected to {got}")
-            pins += width
-        counts[block] += 1
+    for parent, (path, start, end) in sorted(defined.items()) if blocks else []:
+        text = texts[path][start:end]
+        if not any(block in text for block in blocks):
+            continue
+        nets = None
+        for match in pattern.finditer(text):
+            if nets is None:
+                _, nets = declarations(text)
+            block = match.group(1)
+            instance, connections = instance_connections(text, match.start(1))
+            instance = f"{parent}.{instance}"
+            ports = block_ports[block]
+            for pin in sorted(set(connections) - set(ports)):
+                raise AssemblyError(f"{instance}: {block} has no port {pin}")
+            for port in sorted(ports):
+                direction, width = ports[port]
+                items = connections.get(port)
+                if not items:
+                    if direction == "output":
+                        open_outputs += 1
+                        continue
+                    raise AssemblyError(f"{instance}: {direction} {port} of {block} is not connected")
+                try:
+                    got = expression_width(items, nets)
+                except (AssemblyError, IndexError, ValueError) as error:
+                    raise AssemblyError(f"{instance}: cannot size the connection of {port}: {error}")
+                if got != width:
+                    raise AssemblyError(f"{instance}: {port} of {block} has {width} bits, connected to {got}")
+                pins += width
+            counts[block] += 1
     for block, count in sorted(counts.items()):
         if count == 0:
-            raise AssemblyError(f"{args.top} has no instance of block {block}")
+            raise AssemblyError(f"no netlist of the assembly has an instance of block {block}")
 
     with open(args.out, "w") as out:
         for path in [args.netlist] + [blocks[name] for name in sorted(blocks)]:

@@ -68,23 +68,29 @@ gate_top_dl_SOURCE := top_dl_small
 
 # A top synthesized with blocks names them in the file blocks beside its netlist, and each block is then
 # read from its own netlist, of make synth or, with GATE_BLOCK_NETLISTS=routed, of make pnr.
-# GATE_NETLIST_<block> names another netlist for one block.
+# GATE_NETLIST_<block> names another netlist for one block. A block with blocks of its own (lm_array
+# with its groups) names them the same way, in the file blocks beside its netlist or else beside its
+# synthesized netlist, and GATE_BLOCKS_<block> overrides that list.
 GATE_TOP_BLOCKS ?= $(strip $(file < $(dir $(GATE_TOP_NETLIST))blocks))
 GATE_BLOCK_NETLISTS ?= synth
 gate_routed_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 gate_stage_netlist = $(if $(filter routed,$(GATE_BLOCK_NETLISTS)),$(gate_routed_netlist),$(gate_netlist))
 gate_block_netlist = $(or $(GATE_NETLIST_$(1)),$(call gate_stage_netlist,$(1)))
+gate_block_file = $(firstword $(wildcard $(dir $(call gate_block_netlist,$(1)))blocks $(dir $(call gate_netlist,$(1)))blocks))
+gate_inner_blocks = $(if $(filter-out undefined,$(origin GATE_BLOCKS_$(1))),$(GATE_BLOCKS_$(1)),$(if $(call gate_block_file,$(1)),$(strip $(file < $(call gate_block_file,$(1))))))
+gate_all_blocks = $(foreach b,$(1),$(b) $(call gate_all_blocks,$(call gate_inner_blocks,$(b))))
+GATE_BLOCKS = $(sort $(call gate_all_blocks,$(GATE_TOP_BLOCKS)))
 GATE_TOP_LIST := $(GATE_DIR)/lm_top.f
 
 # The list is written only when every module is defined once, in the netlists and the libraries
-# together, and every block instance connects every port of its block at the port's width. The
-# simulator would take a second definition of a module with a warning and leave an unconnected or
-# narrower port at Z, so this check runs before every replay.
+# together, and every block instance, in the top or in another block, connects every port of its block
+# at the port's width. The simulator would take a second definition of a module with a warning and
+# leave an unconnected or narrower port at Z, so this check runs before every replay.
 .PHONY: gate-top-list
 gate-top-list: $(GATE_LIBS)
-	@echo "gate-level top: $(GATE_TOP_NETLIST)$(if $(GATE_TOP_BLOCKS), with $(GATE_BLOCK_NETLISTS) blocks)"
+	@echo "gate-level top: $(GATE_TOP_NETLIST)$(if $(GATE_BLOCKS), with $(GATE_BLOCK_NETLISTS) blocks $(GATE_BLOCKS))"
 	@$(PYTHON) dv/scripts/gate_wrapper.py assemble --top lm_top --netlist $(GATE_TOP_NETLIST) \
-	  $(foreach b,$(GATE_TOP_BLOCKS),--block $(b)=$(call gate_block_netlist,$(b))) --libs $(GATE_LIBS) \
+	  $(foreach b,$(GATE_BLOCKS),--block $(b)=$(call gate_block_netlist,$(b))) --libs $(GATE_LIBS) \
 	  $(GATE_TOP_LIST)
 
 .PHONY: gatesim-top
