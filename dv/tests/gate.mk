@@ -60,7 +60,7 @@ test-gate_seq: $(GATE_DIR)/lm_seq.sv
 # Top-level replays: the C++ testbench runs one small job on the RTL and writes every port in every cycle,
 # and the netlist of lm_top is then driven with those inputs and compared with those outputs from X. The
 # trace is written again on every run, so it always follows the RTL and model of the working tree. The
-# netlist is large (8 to 10 GB in the simulator), so run one replay at a time.
+# netlist is large (8 to 10 GB in the simulator), so gatesim-top runs one replay at a time under any -j.
 GATE_TOP_NETLIST ?= $(call gate_netlist,lm_top)
 GATE_TOP_TESTS := gate_top_ul gate_top_dl
 gate_top_ul_SOURCE := top_ul_small
@@ -96,7 +96,7 @@ gate-top-list: $(GATE_LIBS)
 .PHONY: gatesim-top
 gatesim-top:
 	@rm -f $(foreach t,$(GATE_TOP_TESTS),$(TEST_DIR)/$(t)/result)
-	-@$(MAKE) --no-print-directory -k $(addprefix test-,$(GATE_TOP_TESTS))
+	-@$(MAKE) --no-print-directory -k -j1 $(addprefix test-,$(GATE_TOP_TESTS))
 	@$(PYTHON) dv/scripts/test_summary.py --dir $(TEST_DIR) --known dv/tests/known_issues.txt $(GATE_TOP_TESTS)
 
 ifneq ($(filter gatesim-top $(addprefix test-,$(GATE_TOP_TESTS)),$(MAKECMDGOALS)),)
