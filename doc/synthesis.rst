@@ -946,43 +946,44 @@ reach, from which the die in ``syn/unit_lm_top.mk`` is set. Every block
 keeps R0, because the track offsets of M4 to M6 are not symmetric in a
 block, so a mirrored abstract would put its pins off the top's tracks.
 
-The array column stands with its input end down on ``lm_wbuild``, which
-is centred below it. ``lm_wstore`` stands to the left, its right edge
-facing the array's input stage, ``lm_ingress`` to the right of the input
-stage and ``lm_egress`` above the output end. The job control and the
-weight path keep one row above the store. A trial of the placement
-script on block outlines, with the sizes of the last unit abstracts and
-the column of the prepared second group layout, gave:
+The array column stands with its input end down on ``lm_wbuild``, 21 µm
+right of the column's centre. ``lm_gram`` and ``lm_chol`` stand in the
+bottom row at the left, and ``lm_wstore`` stands on them, its right edge
+facing the array's input stage. A narrow column between ``lm_chol`` and
+``lm_wbuild`` holds the job control. ``lm_ingress`` stands to the right of
+the input stage and ``lm_egress`` above the output end. A trial of the
+placement script on block outlines gave the places below. The sizes are
+those of the abstracts in use, except ``lm_wstore`` and ``lm_wbuild``,
+whose outlines came from their settings files before their present
+layouts.
 
 ================ ==================== ================ ==========================================
 Block            Size (µm)            Lower left (µm)  Place
 ================ ==================== ================ ==========================================
-``lm_wstore``    1,235.2 x 1,235.2    20.7, 25.9       Lower left, load words to the array
-``lm_wbuild``    597.7 x 597.7        1,432.5, 25.9    Below the array, build and drain pins on
+``lm_gram``      386.9 x 386.9        428.5, 25.9      Bottom row, start of the weight path
+``lm_chol``      407.6 x 407.6        846.7, 25.9      Bottom row after ``lm_gram``, under the
+                                                       store's right edge
+``lm_wstore``    1,235.2 x 1,235.2    20.7, 466.6      On the row, load words to the array,
+                                                       writes and bank traffic on its bottom edge
+``lm_dma``       79.1 x 79.1          1,287.4, 25.9    Job control column, AXI at the die's
+                                                       bottom edge
+``lm_regs_jobq`` 136.9 x 136.9        1,287.4, 388.8   Above the DMA, APB at the die's bottom edge
+``lm_seq``       56.9 x 56.9          1,287.4, 561.6   Top of the column, under the array's corner
+``lm_wbuild``    597.7 x 597.7        1,455.0, 25.9    Below the array, build and drain pins on
                                                        its top edge
 ``lm_array``     889.9 x 1,676.2      1,287.4, 656.6   Input end down
-``lm_ingress``   159.5 x 159.5        2,208.4, 656.6   Right of the input stage, filter beats on
+``lm_ingress``   159.6 x 159.6        2,208.4, 656.6   Right of the input stage, filter beats on
                                                        its left edge
 ``lm_egress``    254.1 x 254.1        1,605.3, 2,367.4 Above the output end
-``lm_dma``       79.1 x 79.1          20.7, 1,296.0    Row above the store, AXI at the die edge
-``lm_seq``       56.8 x 56.8          131.3, 1,296.0   Right of the DMA, over the store
-``lm_regs_jobq`` 136.8 x 136.8        20.7, 1,408.3    Above the DMA, APB at the die edge
-``lm_gram``      386.9 x 386.9        217.7, 1,296.0   Start of the weight path
-``lm_chol``      407.5 x 407.5        634.2, 1,296.0   After ``lm_gram``
 ================ ==================== ================ ==========================================
 
 The blocks reach 2,367.9 µm across and 2,621.5 µm up, so the die is
-2,388.10 µm by 2,643.84 µm (6.31 mm²). The blocks take 3.81 mm² of it
-and the space above the job row is empty. Every bundle of the array
-crosses one channel (section Bundles between units of the
-microarchitecture), but the job row stands far from the units at the
-array. The views, events and activity of ``lm_ingress``, ``lm_egress``
-and ``lm_wbuild`` run 2.1 to 2.6 mm to ``lm_regs_jobq``, the beat tags
-and issues 2.5 mm between ``lm_ingress`` and ``lm_seq``, the build
-handshake 1.9 mm between ``lm_wbuild`` and ``lm_seq``, and the egress
-credits 2.4 mm. Those stages and bundles were sized for the old
-floorplan, where they ran at most 1.9 mm, so this floorplan needs more
-register stages in the RTL, or the job row moved nearer the array.
+2,388.10 µm by 2,643.84 µm (6.31 mm²), and the space above the store is
+empty. Every bundle except the egress view runs at most about 0.9 mm
+without a stage (section Bundles between units of the
+microarchitecture). The second layout of ``lm_wbuild`` is on a wider die
+(about 863 µm by 531 µm), so the script will move the blocks to its right
+once that abstract is in use.
 
 The top routes on M2 to M9. A unit obstructs M1 to M6 and the array M1
 to M7, so the top crosses the units on M7 to M9 and the array on M8 and
@@ -995,9 +996,17 @@ there stops the run. The rails and the M5 and M6 straps come from
 ``syn/cell_grid.tcl``, which the grid of ``lm_array``
 (``syn/block_pdn.tcl``) shares.
 
-The top was not laid out on this floorplan. It needs the abstract of
-``lm_array``, which needs a routed group, and the group's second layout
-did not run in this session (section Array row and array).
+Since the array's input and output stages moved into ``lm_array``, the
+top's own logic is small. Its synthesis with blocks,
+``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_seq lm_dma lm_regs_jobq
+lm_ingress lm_egress lm_gram lm_chol lm_wbuild lm_wstore lm_array"``,
+needs the slow-corner model of every block in ``BLOCK_DIR``, and
+``make equiv EQ_UNIT=lm_top`` then keeps the same ten modules as boxes.
+``lm_wbuild`` had no abstract from a layout of the present RTL when these
+figures were taken, so neither was run with figures on this RTL. A trial
+on commit ``99990ca`` with models that give only the ports of
+``lm_wbuild`` and ``lm_wstore`` ran both targets through, which gives no
+figures. The top was not laid out in this session.
 
 Before the column, the top held the 16 array rows as blocks in two
 columns with a 250 µm middle channel for the gather, on a die of
@@ -1019,7 +1028,8 @@ Not done:
 * A routed layout of ``lm_top`` and its measurement by
   ``syn/pnr_report.py``, so there are no slacks, reset slacks or routing
   violations of the whole top.
-* The equivalence check of the top's netlist with blocks.
+* The top's synthesis with blocks and its equivalence check on the
+  present RTL, which wait for the abstract of ``lm_wbuild``.
 
 Reset distribution
 ------------------
@@ -1084,20 +1094,23 @@ passes on a netlist of that RTL (``make test-gate_seq``).
 the top-level tests on the synthesized top from X and compares the outputs
 cycle by cycle (verification chapter, section Gate-level replay). The top
 is simulated as it is laid out: the netlist of
-``make synth SYNTH_TOP=lm_top`` with the array rows and the nine other
-units as blocks, together with each block's own netlist, of
-``make synth SYNTH_TOP=<unit>`` or, with ``GATE_BLOCK_NETLISTS=routed``,
-of its layout. A check before the replay fails if a module is defined
-twice or a block port is left open or connected at another width. On the
-RTL of commit ``5db23a0`` both replays pass with the synthesized blocks
-and with the routed ones.
+``make synth SYNTH_TOP=lm_top`` with ``lm_array`` and the nine units as
+blocks, the netlist of ``lm_array`` with its four groups as blocks, and
+each block's own netlist, of ``make synth SYNTH_TOP=<unit>`` or, with
+``GATE_BLOCK_NETLISTS=routed``, of its layout. A check before the replay
+fails if a module is defined twice or a block port is left open or
+connected at another width. On the RTL of commit ``5db23a0``, where the
+16 array rows were the blocks, both replays passed with the synthesized
+blocks and with the routed ones, so every unit ran at gate level inside
+the top. On the present RTL they were not run with figures, because the
+top's netlist waits for the abstract of ``lm_wbuild``.
 
-Every unit therefore runs at gate level inside the top. On their own,
-``lm_array_row``, ``lm_chol``, ``lm_wbuild``, ``lm_ingress``,
-``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and ``lm_fp32_fma`` were not
-run at gate level. The testbenches of ``lm_chol``, ``lm_ingress`` and
-``lm_wstore`` read internal signals, ``lm_regs_jobq`` and ``lm_sfu`` set
-parameters of the unit, and the FMA testbench prints a fixed pass line.
+On their own, ``lm_array_group``, ``lm_chol``, ``lm_wbuild``,
+``lm_ingress``, ``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and
+``lm_fp32_fma`` were not run at gate level. The testbenches of
+``lm_chol``, ``lm_ingress`` and ``lm_wstore`` read internal signals,
+``lm_regs_jobq`` and ``lm_sfu`` set parameters of the unit, and the FMA
+testbench prints a fixed pass line.
 
 Other findings
 --------------

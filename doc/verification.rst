@@ -1154,16 +1154,19 @@ come from the trace, so a netlist that is correct but a cycle later than
 the RTL fails as well. ``make gatesim-top`` runs both tests one after the
 other, because each needs 8 to 10 GB.
 
-The top is laid out with its units as blocks (Synthesis chapter, section
+The top is laid out with its units and the array as blocks, and the
+array with its four groups as blocks (Synthesis chapter, section
 Hierarchical layout), so its final netlist comes in pieces.
-``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_array_row lm_seq lm_dma
-lm_regs_jobq lm_ingress lm_egress lm_gram lm_chol lm_wbuild lm_wstore"``
-gives the top's own cells, the array's stages among them, with one cell
-for each of the 16 rows and the nine other units, and
-``make synth SYNTH_TOP=<unit>`` gives the netlist of each block. The
-replay reads the file ``blocks`` that synthesis writes beside the top
-netlist and simulates the top netlist together with the netlist of every
-block named there. A top netlist without blocks is simulated alone.
+``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_seq lm_dma lm_regs_jobq
+lm_ingress lm_egress lm_gram lm_chol lm_wbuild lm_wstore lm_array"``
+gives the top's own cells with one cell for each of the ten blocks,
+``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group`` gives the
+array's input and output stages with one cell for each group, and
+``make synth SYNTH_TOP=<unit>`` gives the netlist of every other block.
+The replay reads the file ``blocks`` that synthesis writes beside the top
+netlist, then the same file beside each block's netlist, and simulates
+the top netlist together with the netlist of every block it finds, at
+any depth. A top netlist without blocks is simulated alone.
 
 =======================  ====================================================
 Variable                 Meaning
@@ -1177,71 +1180,46 @@ Variable                 Meaning
                          the ``6_final.v`` of ``make pnr PNR_UNIT=<unit>``
 ``GATE_NETLIST_<unit>``  Another netlist for one block, such as a copy with a
                          planted fault
+``GATE_BLOCKS_<unit>``   The blocks inside one block, where no file
+                         ``blocks`` lies beside its netlist or its
+                         synthesized netlist
 =======================  ====================================================
 
 Before the replays, ``dv/scripts/gate_wrapper.py assemble`` checks the
 assembly and writes the list of netlists that the testbench reads
 (``build/gate/lm_top.f``). It fails, and no replay runs, if a module is
 defined twice among the netlists and the cell and macro models, if a
-block has no netlist or no instance, or if a block instance has
-parameters, names a port that its block lacks, or leaves an input port
-open or connects a port with a different number of bits. We check this
-ourselves because the simulator keeps the last of two definitions with
-only a warning, and leaves a port that is open or connected to fewer bits
-at Z. On the assembly below it counted 25 block instances and 102,974
-connected pin bits.
+block has no netlist or no instance, or if a block instance, in the top
+or in another block, has parameters, names a port that its block lacks,
+or leaves an input port open or connects a port with a different number
+of bits. We check this ourselves because the simulator keeps the last of
+two definitions with only a warning, and leaves a port that is open or
+connected to fewer bits at Z. On the trial assembly below it counted 14
+block instances of 11 blocks and 98,855 connected pin bits.
 
-The replays were run on the RTL of commit ``5db23a0``. The top netlist is
-that of ``make synth SYNTH_TOP=lm_top`` with the ten blocks above, timed
-by the abstracts of the unit layouts of that RTL (141,305 cells, 44,189 of
-them registers). The synthesized blocks are the netlists of
-``make synth SYNTH_TOP=<unit>`` on the same RTL, with 1,990,208 cells in
-the 16 rows and 1,564,964 in the nine other units, so that assembly holds
-3,696,477 cells, 574,872 of them registers. The routed blocks are the
-``6_final.v`` of ``make pnr PNR_UNIT=<unit>`` on the same RTL
-(``GATE_BLOCK_NETLISTS=routed``), 4,567,747 cells with the buffers of the
-layouts. The wall time includes writing the trace and reading the
-netlists, and the memory is the largest resident size of the simulator
-(``/usr/bin/time -v``). Each row was measured with ``make test-gate_top_ul``
-or ``make test-gate_top_dl``, and ``make gatesim-top`` then passed both
-again on the synthesized blocks in 181 s. The row's last change (its
-rounding bit read from the widened shifter input) came after these runs,
-so both replays were run once more on the RTL with that change and the
-row's new netlist in place of the old one
-(``GATE_NETLIST_lm_array_row``), and both passed.
+The replays were not run with figures on the present RTL. The top's
+netlist needs the timing model of every block, and ``lm_wbuild`` had no
+abstract from a layout of this RTL when these figures were taken. A trial
+on commit ``99990ca`` used a top netlist synthesized against models that
+give only the ports of ``lm_wbuild`` and ``lm_wstore``, the netlists of
+the unit layouts and the array netlist with its four group netlists. It
+ran gate_top_ul past cycle 1,000 without a mismatch before we stopped it
+at 9.0 GB (summed proportional set size) to keep memory for the layouts
+beside it. That run gives no figures, but it shows that the array's
+netlist is read together with its groups.
 
-===========  ====================  ======  ===========  =========  =======  ======
-Test         Run on the RTL        Cycles  Blocks       Wall time  Memory   Result
-===========  ====================  ======  ===========  =========  =======  ======
-gate_top_ul  top_ul_small, seed 2  2,263   synthesized  129 s      7.7 GB   pass
-gate_top_dl  top_dl_small, seed 4  1,947   synthesized  114 s      7.5 GB   pass
-gate_top_ul  top_ul_small, seed 2  2,263   routed       117 s      8.4 GB   pass
-gate_top_dl  top_dl_small, seed 4  1,947   routed       112 s      9.4 GB   pass
-===========  ====================  ======  ===========  =========  =======  ======
-
-No handshake or interrupt output was X after the first reset edge. The
-AXI address, length and write data and the data, tlast and tuser of both
-output streams were X in 39 to 1,179 cycles where their valid was low,
-which the interfaces allow. These counts are the same with synthesized
-and routed blocks. Before the top netlist existed, both replays also
-passed on a trial top netlist, synthesized with the same blocks against
-models that give only their ports.
-
-To see that the block netlists are really simulated, the interrupt status
-bit ``u_irq.status_r[0]`` of a copy of the ``lm_regs_jobq`` netlist had
-its clock pin tied low, so that the flop keeps its start value, and
-gate_top_dl ran with that copy (``GATE_NETLIST_lm_regs_jobq``) and the
-other synthesized blocks. It failed with ``o_irq`` at X from cycle 33,
-once the driver had enabled the interrupt, and 1,913 mismatches in all.
+On the RTL of ``5db23a0``, with the 16 array rows as blocks of the top,
+both replays passed with the synthesized block netlists (2,263 and 1,947
+cycles in 129 s and 114 s, at 7.7 GB and 7.5 GB) and with the routed ones
+(117 s and 112 s, at 8.4 GB and 9.4 GB). There a copy of the
+``lm_regs_jobq`` netlist whose interrupt status flop had its clock pin
+tied low failed gate_top_dl with ``o_irq`` at X from cycle 33, which
+showed that the block netlists are really simulated.
 
 The cells run without their specify blocks, so these runs say nothing of
-timing. The routed netlists of ``lm_gram`` and ``lm_wstore`` come from
-layouts that miss timing (``lm_gram`` hold at the fast corner by 65 ps,
-``lm_wstore`` setup at the slow corner by 442 ps and hold at the fast
-corner by 9 ps), which a replay cannot show. The routed top itself, the
-other top-level tests and other seeds were not run at gate level. A
-register that reset misses is found only if its X reaches a compared
-output within these two short jobs.
+timing. A register that reset misses is found only if its X reaches a
+compared output within these two short jobs. The routed top itself, the
+other top-level tests and other seeds were not run at gate level.
 
 Formal proofs
 -------------
