@@ -47,7 +47,7 @@ gate_egress_TOP := tb_lm_egress
 gate_egress_FILES := $(GATE_LIBS) rtl/lm_pkg.sv $(GATE_DIR)/lm_egress.sv dv/tb/tb_lm_egress.sv
 gate_egress_CSRC := dv/model/lm_model.cpp
 gate_egress_CFLAGS := -Idv/model
-gate_egress_ARGS := $(SIM_GATE_FLAGS) +seed=2 +results=500 +name=gate_egress
+gate_egress_ARGS := $(SIM_GATE_FLAGS) +seed=2 +results=2000 +name=gate_egress
 gate_egress_TIMEOUT := 3600
 test-gate_egress: $(GATE_DIR)/lm_egress.sv
 
