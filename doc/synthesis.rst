@@ -1042,11 +1042,11 @@ right of the column's centre. ``lm_gram`` and ``lm_chol`` stand in the
 bottom row at the left, and ``lm_wstore`` stands on them, its right edge
 facing the array's input stage. A narrow column between ``lm_chol`` and
 ``lm_wbuild`` holds the job control. ``lm_ingress`` stands to the right of
-the input stage and ``lm_egress`` above the output end. A trial of the
-placement script on block outlines gave the places below. The sizes are
-those of the abstracts in use, except ``lm_wstore`` and ``lm_wbuild``,
-whose outlines came from their settings files before their present
-layouts.
+the input stage and ``lm_egress`` above the output end. The floorplan
+stage of ``make pnr PNR_UNIT=lm_top`` placed the blocks as below, on the
+abstracts in use and, for ``lm_wbuild``, a stand-in with the outline of
+its second layout's die (865.3 µm by 532.9 µm) and its pins on the edges
+that its settings give.
 
 ================ ==================== ================ ==========================================
 Block            Size (µm)            Lower left (µm)  Place
@@ -1058,23 +1058,23 @@ Block            Size (µm)            Lower left (µm)  Place
                                                        writes and bank traffic on its bottom edge
 ``lm_dma``       79.1 x 79.1          1,287.4, 25.9    Job control column, AXI at the die's
                                                        bottom edge
-``lm_regs_jobq`` 136.9 x 136.9        1,287.4, 388.8   Above the DMA, APB at the die's bottom edge
-``lm_seq``       56.9 x 56.9          1,287.4, 561.6   Top of the column, under the array's corner
-``lm_wbuild``    597.7 x 597.7        1,455.0, 25.9    Below the array, build and drain pins on
+``lm_regs_jobq`` 136.9 x 136.9        1,287.4, 328.3   Above the DMA, APB at the die's bottom edge
+``lm_seq``       56.9 x 56.9          1,287.4, 501.1   Top of the column, under the array's corner
+``lm_wbuild``    865.3 x 532.9        1,455.0, 25.9    Below the array, build and drain pins on
                                                        its top edge
-``lm_array``     889.9 x 1,676.2      1,287.4, 656.6   Input end down
-``lm_ingress``   159.6 x 159.6        2,208.4, 656.6   Right of the input stage, filter beats on
+``lm_array``     889.9 x 1,676.2      1,287.4, 596.2   Input end down
+``lm_ingress``   159.6 x 159.6        2,208.4, 596.2   Right of the input stage, filter beats on
                                                        its left edge
-``lm_egress``    254.1 x 254.1        1,605.3, 2,367.4 Above the output end
+``lm_egress``    269.4 x 269.4        1,598.4, 2,306.9 Above the output end
 ================ ==================== ================ ==========================================
 
-The blocks reach 2,367.9 µm across and 2,621.5 µm up, so the die is
-2,388.10 µm by 2,643.84 µm (6.31 mm²), and the space above the store is
-empty. Every bundle except the egress view runs at most about 0.9 mm
-without a stage (section Bundles between units of the
-microarchitecture). The second layout of ``lm_wbuild`` is on a wider die
-(about 863 µm by 531 µm), so the script will move the blocks to its right
-once that abstract is in use.
+The blocks reach 2,368.0 µm across and 2,576.2 µm up. The die stays
+2,388.10 µm by 2,643.84 µm (6.31 mm²), which leaves 67.6 µm above
+``lm_egress`` and empty space above the store. Every bundle except the
+egress view runs at most about 0.9 mm without a stage (section Bundles
+between units of the microarchitecture). The same run wrote the supply
+grid without a fault. Global placement was not reached, because the run
+was held under 2 GB beside the layout of ``lm_wbuild``.
 
 The top routes on M2 to M9. A unit obstructs M1 to M6 and the array M1
 to M7, so the top crosses the units on M7 to M9 and the array on M8 and
