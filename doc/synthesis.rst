@@ -1037,8 +1037,9 @@ reach, from which the die in ``syn/unit_lm_top.mk`` is set. Every block
 keeps R0, because the track offsets of M4 to M6 are not symmetric in a
 block, so a mirrored abstract would put its pins off the top's tracks.
 
-The array column stands with its input end down on ``lm_wbuild``, 21 µm
-right of the column's centre. ``lm_gram`` and ``lm_chol`` stand in the
+The array column stands with its input end down on ``lm_wbuild``, which
+starts right of the job control and reaches 143 µm past the column's
+right edge. ``lm_gram`` and ``lm_chol`` stand in the
 bottom row at the left, and ``lm_wstore`` stands on them, its right edge
 facing the array's input stage. A narrow column between ``lm_chol`` and
 ``lm_wbuild`` holds the job control. ``lm_ingress`` stands to the right of
