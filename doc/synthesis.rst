@@ -339,7 +339,7 @@ lm_array_group routed vs netlist 216aca8 proved        19 s     1.3 GB
 lm_array       netlist vs RTL    216aca8 proved        4 s      0.3 GB
 lm_array       routed vs netlist 216aca8 proved        2 s      0.2 GB
 lm_array       netlist vs RTL    841a3b1 proved        4 s      0.3 GB
-lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
+lm_top         netlist vs RTL    9d77960 proved        3 s      0.1 GB
 ============== ================= ======= ============= ======== ========
 
 The rows of ``7854321``, ``ad1202a``, ``67a414f`` and ``bd32f53`` were run
@@ -363,16 +363,14 @@ in the table of section Layout holds a netlist that is the same byte for
 byte as the one of ``6769dcb``, and its routed row was run after it
 finished.
 
-The rows of ``lm_gram``, ``lm_chol``, ``lm_wbuild`` and ``lm_top`` are
-still those of ``b5141ea``, although the RTL of all four has changed
+The rows of ``lm_gram``, ``lm_chol`` and ``lm_wbuild`` are
+still those of ``b5141ea``, although the RTL of all three has changed
 since. The check of the weight build needed 13.3 GB on the earlier RTL
 and must follow its new layout, which held up to about 19.8 GB and had
 not finished when these figures were taken. The check of ``lm_gram`` on
 ``b5abb21`` was stopped after 7 minutes at 3.3 GB, when the free memory
 beside that layout fell to 2.1 GB, and ``lm_chol`` on ``391fab6`` was not
-run. The top was not checked again, because its check needs the
-abstracts of all its unit blocks laid out from the present RTL, and
-those layouts do not exist yet.
+run.
 
 The rows of ``216aca8`` and ``841a3b1`` ran with the default thread count
 and without ``nice``, beside the layouts. The routed group is proved
@@ -443,17 +441,18 @@ own check and the top's layout attempts below used the abstract of the
 ``b5141ea`` row, whose pins and outline are the same.
 
 ``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top``
-with the nine other units and the 16 array rows as blocks (141,305 cells
-and 25 blocks), made from the abstracts of the unit layouts of ``b5141ea``.
-``make equiv EQ_UNIT=lm_top`` with the same ten block modules and a copy
-of those abstracts as ``BLOCK_DIR`` proved it in 82 s, comparing 47,580
-block pins. The pins of all ten abstracts matched the ports of their
-modules. The abstract of ``lm_wbuild`` was written from its layout after
-the clock tree, before routing, and the LEF written later from the routed
-layout is the same file byte for byte. This proof covers the logic of
-``lm_top`` and ``lm_array`` between the blocks. The chip is covered only
-as far as each block's own checks are, and the array row's netlist is not
-proved under the standard check.
+with ``lm_array`` and the nine units as blocks (675 cells, section Whole
+top), on the RTL of ``9d77960``. ``make equiv EQ_UNIT=lm_top`` with
+``BLOCK_DIR`` holding the abstracts of section Whole top proved it in
+3 s with four threads, comparing the ten blocks at their pins. The
+34,655 pins of the ten abstracts matched the port bits of their modules.
+This proof covers the logic of ``lm_top`` between the blocks, and the
+``lm_array`` row above covers the array's logic between its groups. The
+chip is covered only as far as each block's own checks are. The abstract
+of ``lm_array`` comes from a layout of ``216aca8``, before the array's
+reset wave, and its ports are the same on ``9d77960``. The proof of the
+top on ``b5141ea``, when the 16 array rows were its blocks, took 82 s
+for 141,305 cells and 47,580 block pins.
 
 ``make equiv EQ_UNIT=lm_wbuild`` proved the netlist of ``b5141ea``
 (758,265 cells) in 948 s with a peak of 13.3 GB, more than the 10.6 GB
@@ -1089,16 +1088,38 @@ there stops the run. The rails and the M5 and M6 straps come from
 (``syn/block_pdn.tcl``) shares.
 
 Since the array's input and output stages moved into ``lm_array``, the
-top's own logic is small. Its synthesis with blocks,
-``make synth SYNTH_TOP=lm_top SYNTH_BLOCKS="lm_seq lm_dma lm_regs_jobq
-lm_ingress lm_egress lm_gram lm_chol lm_wbuild lm_wstore lm_array"``,
-needs the slow-corner model of every block in ``BLOCK_DIR``, and
-``make equiv EQ_UNIT=lm_top`` then keeps the same ten modules as boxes.
-``lm_wbuild`` had no abstract from a layout of the present RTL when these
-figures were taken, so neither was run with figures on this RTL. A trial
-on commit ``99990ca`` with models that give only the ports of
-``lm_wbuild`` and ``lm_wstore`` ran both targets through, which gives no
-figures. The top was not laid out in this session.
+top's own logic is small. ``make synth SYNTH_TOP=lm_top
+SYNTH_BLOCKS="lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress lm_gram
+lm_chol lm_wbuild lm_wstore lm_array" BLOCK_DIR=<abstracts>`` on the RTL
+of ``9d77960`` gave 675 cells, 237 of them registers, around the ten
+block cells, in 3 s and 0.4 GB. The estimate meets the clock with 240 ps
+to spare. Its latest path is a wire between two blocks, from
+``u_wstore/o_wload_valid`` to ``u_array/i_wload_valid``, timed by the
+models of both. The abstracts came from these layouts:
+
+================ ======= ==================================================
+Block            RTL     Note
+================ ======= ==================================================
+``lm_seq``       7b257f3
+``lm_dma``       7854321
+``lm_regs_jobq`` 7854321
+``lm_ingress``   67a414f
+``lm_egress``    f99469e
+``lm_gram``      bd32f53
+``lm_chol``      bd32f53
+``lm_wbuild``    b5abb21 Second layout, on the wide die
+``lm_wstore``    8c56a84
+``lm_array``     216aca8 First layout, before the reset wave, with the
+                         same ports. Its model has no timing arcs on
+                         ``o_drain_data``
+================ ======= ==================================================
+
+The RTL of every unit but ``lm_array`` is the same on ``9d77960`` as on
+the commit of its layout. ``lm_array`` passes the drain words of group 0
+to ``o_drain_data`` through wires only, and the model of a block that
+holds blocks has no arc through them, so the drain word path from the
+array to ``lm_wbuild`` is not timed in the top. ``make equiv
+EQ_UNIT=lm_top`` proves this netlist (section Equivalence).
 
 Before the column, the top held the 16 array rows as blocks in two
 columns with a 250 µm middle channel for the gather, on a die of
@@ -1120,8 +1141,8 @@ Not done:
 * A routed layout of ``lm_top`` and its measurement by
   ``syn/pnr_report.py``, so there are no slacks, reset slacks or routing
   violations of the whole top.
-* The top's synthesis with blocks and its equivalence check on the
-  present RTL, which wait for the abstract of ``lm_wbuild``.
+* Timing of the drain words from ``lm_array`` to ``lm_wbuild`` in the
+  top, whose model of ``lm_array`` has no arc for them.
 
 Reset distribution
 ------------------
