@@ -1212,11 +1212,11 @@ blocks, the netlist of ``lm_array`` with its four groups as blocks, and
 each block's own netlist, of ``make synth SYNTH_TOP=<unit>`` or, with
 ``GATE_BLOCK_NETLISTS=routed``, of its layout. A check before the replay
 fails if a module is defined twice or a block port is left open or
-connected at another width. On the RTL of commit ``5db23a0``, where the
-16 array rows were the blocks, both replays passed with the synthesized
-blocks and with the routed ones, so every unit ran at gate level inside
-the top. On the present RTL they were not run with figures, because the
-top's netlist waits for the abstract of ``lm_wbuild``.
+connected at another width. On the RTL of commit ``9d77960`` both
+replays pass with the synthesized blocks (``make gatesim-top``), so every
+unit and the four groups run at gate level inside the top. On
+``5db23a0``, where the 16 array rows were the blocks, they also passed
+with the routed block netlists.
 
 On their own, ``lm_array_group``, ``lm_chol``, ``lm_wbuild``,
 ``lm_ingress``, ``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and
@@ -1271,9 +1271,8 @@ What was not run
   its units or rows as blocks and stopped before detailed routing (section
   Hierarchical layout), and no routed netlist of either exists.
 * Synthesis of ``lm_array`` alone as one flat netlist on the current RTL.
-* The top-level gate-level runs on a routed top (the routed blocks ran
-  inside the synthesized top), or with more than one small job per
-  direction.
+* The top-level gate-level runs on a routed top, on the routed blocks of
+  the present RTL, or with more than one small job per direction.
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
   their latest paths were read.
 * Synthesis at a higher effort or for speed.

@@ -1295,27 +1295,49 @@ or in another block, has parameters, names a port that its block lacks,
 or leaves an input port open or connects a port with a different number
 of bits. We check this ourselves because the simulator keeps the last of
 two definitions with only a warning, and leaves a port that is open or
-connected to fewer bits at Z. On the trial assembly below it counted 14
-block instances of 11 blocks and 98,855 connected pin bits.
+connected to fewer bits at Z. On the assembly below it counted 14 block
+instances of 11 blocks and 98,855 connected pin bits.
 
-The replays were not run with figures on the present RTL. The top's
-netlist needs the timing model of every block, and ``lm_wbuild`` had no
-abstract from a layout of this RTL when these figures were taken. A trial
-on commit ``99990ca`` used a top netlist synthesized against models that
-give only the ports of ``lm_wbuild`` and ``lm_wstore``, the netlists of
-the unit layouts and the array netlist with its four group netlists. It
-ran gate_top_ul past cycle 1,000 without a mismatch before we stopped it
-at 9.0 GB (summed proportional set size) to keep memory for the layouts
-beside it. That run gives no figures, but it shows that the array's
-netlist is read together with its groups.
+The replays were run on the RTL of commit ``9d77960``. The top netlist
+is that of ``make synth SYNTH_TOP=lm_top`` with the ten blocks above
+(675 cells), timed by the abstracts listed in the Synthesis chapter,
+section Whole top. ``lm_array`` is its netlist of ``make synth
+SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group`` on the same RTL (20,907
+cells). Every other block is the synthesized netlist that its layout
+read (``GATE_NETLIST_<unit>``), made from RTL that is the same for that
+unit on ``9d77960``. The assembly holds 3,788,710 cells, 580,706 of them
+registers. The four groups hold 2,061,968 of the cells.
+``make gatesim-top`` passed both replays in 107 s, which includes the
+assembly check, writing both traces and reading the netlists, beside the
+top's layout. The simulator's largest resident size was 8.3 GB
+(``/usr/bin/time -v``). For a while after reading the netlist it runs a
+forked second process, and the proportional set size of both together
+peaked at 9.6 GB.
+
+===========  ====================  ======  ===========  ======
+Test         Run on the RTL        Cycles  Blocks       Result
+===========  ====================  ======  ===========  ======
+gate_top_ul  top_ul_small, seed 2  2,275   synthesized  pass
+gate_top_dl  top_dl_small, seed 4  2,165   synthesized  pass
+===========  ====================  ======  ===========  ======
+
+No handshake or interrupt output was X after the first reset edge. The
+AXI address, length and write data and the data, tlast and tuser of both
+output streams were X in 39 to 1,291 cycles where their valid was low,
+which the interfaces allow.
+
+To see that the group netlists inside the array netlist are really
+simulated, the flop behind ``o_filt_valid`` (``filt_stage_r[1]``) in a
+copy of the ``lm_array_group`` netlist had its clock pin tied low, so
+that it keeps its start value, and gate_top_ul ran with that copy
+(``GATE_NETLIST_lm_array_group``). It failed with ``o_mant_tvalid`` and
+``o_mlyr_tvalid`` at X from cycle 36 and 9,043 mismatches in all.
 
 On the RTL of ``5db23a0``, with the 16 array rows as blocks of the top,
-both replays passed with the synthesized block netlists (2,263 and 1,947
-cycles in 129 s and 114 s, at 7.7 GB and 7.5 GB) and with the routed ones
-(117 s and 112 s, at 8.4 GB and 9.4 GB). There a copy of the
-``lm_regs_jobq`` netlist whose interrupt status flop had its clock pin
-tied low failed gate_top_dl with ``o_irq`` at X from cycle 33, which
-showed that the block netlists are really simulated.
+both replays also passed with the routed block netlists
+(``GATE_BLOCK_NETLISTS=routed``, up to 9.4 GB). On the present RTL they
+were not run on routed netlists, because the array's only layout is of
+the RTL before its reset wave.
 
 The cells run without their specify blocks, so these runs say nothing of
 timing. A register that reset misses is found only if its X reaches a
