@@ -1121,6 +1121,43 @@ holds blocks has no arc through them, so the drain word path from the
 array to ``lm_wbuild`` is not timed in the top. ``make equiv
 EQ_UNIT=lm_top`` proves this netlist (section Equivalence).
 
+``make pnr PNR_UNIT=lm_top PNR_BLOCKS="<the ten blocks>"
+BLOCK_DIR=<abstracts> PNR_CORES=8`` then laid this netlist out on the
+floorplan above, a first attempt on the RTL of ``9d77960``. It routed in
+18.5 minutes with a peak of 9.7 GB in detailed routing. Global routing
+started with 2.41 million tracks of overflow and ended its 30 extra
+iterations with about 12,000, and the detailed router left 11
+violations, all minimum-step faults on M8 at the lower edge of
+``lm_array``. The flow's IR-drop analysis stopped the final report,
+because the platform gives M8 and M9 no resistance. The report step was
+run again with that analysis off (``PWR_NETS_VOLTAGES`` and
+``GND_NETS_VOLTAGES`` empty in ``PNR_ARGS``), so the IR drop of the
+top's grid was not analysed. The GDS merge that follows fails because
+the blocks have no GDS of their own in ``BLOCK_DIR``, so the figures
+below come from ``syn/pnr_report.py`` run by hand on the finished
+layout.
+
+====== ====== =========== ===========
+Corner Check  Worst slack Reset slack
+====== ====== =========== ===========
+WC     setup  -2,266.9 ps -2,223.2 ps
+WC     hold   -25.6 ps    +1,153.4 ps
+BC     setup  -757.6 ps   -255.9 ps
+BC     hold   +17.6 ps    +580.3 ps
+====== ====== =========== ===========
+
+The layout misses timing at both corners. The worst paths carry the
+reset: from ``i_rst_n`` through the reset gate of the port handshakes to
+``o_sant_tready`` (-2,266.9 ps), and through about 60 buffers across the
+die into ``lm_wstore`` (-2,223.2 ps), whose model wants the reset 527 ps
+before its clock pin. The clock tree reached 1,769 ps of setup skew. The
+worst path between two blocks runs from ``lm_wbuild`` into ``lm_wstore``
+(-1,311.5 ps). Hold misses by 25.6 ps at the slow corner on a stream
+input into ``lm_ingress``. The registered reset per unit of section Reset
+distribution is the first fix, and the other paths were not read one by
+one. The top has 144,912 cells without fillers and taps and 10 blocks on
+3.94 mm² of placed area (63 %).
+
 Before the column, the top held the 16 array rows as blocks in two
 columns with a 250 µm middle channel for the gather, on a die of
 2,251.44 µm by 1,920.24 µm. Two attempts of ``make pnr PNR_UNIT=lm_top``
@@ -1138,9 +1175,9 @@ stages of the watchdog events answer these findings.
 
 Not done:
 
-* A routed layout of ``lm_top`` and its measurement by
-  ``syn/pnr_report.py``, so there are no slacks, reset slacks or routing
-  violations of the whole top.
+* A layout of ``lm_top`` that meets timing and routes without
+  violations, the IR drop of its grid, its GDS with the blocks merged in,
+  and a check of its routed netlist (``make equiv-pnr EQ_UNIT=lm_top``).
 * Timing of the drain words from ``lm_array`` to ``lm_wbuild`` in the
   top, whose model of ``lm_array`` has no arc for them.
 
@@ -1165,10 +1202,10 @@ the slow corner.
 
 The reset columns of the layout table show that the distributed reset
 meets the clock at both corners in every unit that was laid out, with at
-least 100 ps for setup and 14 ps for hold. For
-``lm_top`` the same check has not been run, because the top was not laid
-out. If its reset tree cannot meet the clock, the fix is a registered
-reset distribution per unit, where each unit retimes ``i_rst_n`` through
+least 100 ps for setup and 14 ps for hold. In the first layout of
+``lm_top`` the reset misses setup by up to 2,223 ps at the slow corner
+(section Whole top), so the top needs a registered reset distribution
+per unit, where each unit retimes ``i_rst_n`` through
 one or two flops of its own before its fanout. That adds a cycle or two
 of reset latency and is an RTL change.
 
