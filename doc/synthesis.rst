@@ -1304,9 +1304,8 @@ lm_wbuild      ``i_inv_first``
 What was not run
 ----------------
 
-* A complete layout of ``lm_top`` or ``lm_array``. Each was tried with
-  its units or rows as blocks and stopped before detailed routing (section
-  Hierarchical layout), and no routed netlist of either exists.
+* A layout of ``lm_top`` or ``lm_array`` that meets timing. The first
+  layout of each routed and missed timing (section Hierarchical layout).
 * Synthesis of ``lm_array`` alone as one flat netlist on the current RTL.
 * The top-level gate-level runs on a routed top, on the routed blocks of
   the present RTL, or with more than one small job per direction.
