@@ -330,8 +330,8 @@ lm_chol        netlist vs RTL    bd32f53 proved        150 s    6.7 GB
 lm_chol        routed vs netlist bd32f53 proved        16 s     0.8 GB
 lm_wbuild      netlist vs RTL    bd32f53 proved        506 s    15.6 GB
 lm_wbuild      routed vs netlist b5abb21 proved        43 s     2.3 GB
-lm_wstore      netlist vs RTL    6769dcb proved        21 s     1.2 GB
-lm_wstore      routed vs netlist 6769dcb proved        4 s      0.4 GB
+lm_wstore      netlist vs RTL    8c56a84 proved        39 s     --
+lm_wstore      routed vs netlist 8c56a84 proved        11 s     --
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   netlist vs RTL    c44adb9 proved        245 s    2.2 GB
 lm_array_row   routed vs netlist c44adb9 proved        9 s      0.3 GB
@@ -340,7 +340,7 @@ lm_array_group routed vs netlist 216aca8 proved        19 s     1.3 GB
 lm_array       netlist vs RTL    216aca8 proved        4 s      0.3 GB
 lm_array       routed vs netlist 216aca8 proved        2 s      0.2 GB
 lm_array       netlist vs RTL    841a3b1 proved        4 s      0.3 GB
-lm_top         netlist vs RTL    b5141ea proved        82 s     1.7 GB
+lm_top         netlist vs RTL    9d77960 proved        3 s      0.1 GB
 ============== ================= ======= ============= ======== ========
 
 The rows of ``7854321``, ``ad1202a``, ``67a414f`` and ``bd32f53`` were run
@@ -358,21 +358,10 @@ longer times against the earlier rows. The check against the RTL of
 ``lm_regs_jobq`` read the RTL of ``dcc1db4``, which differs from
 ``7854321`` in that unit only by a type and a constant added to
 ``lm_pkg``. The rows of ``lm_egress`` were run on ``f99469e`` with two
-threads beside the layout of ``lm_wbuild``. The rows of ``6769dcb`` were run
-on that commit with the RTL of these units unmodified in the tree, and
-each netlist was synthesized again from it. The layout of ``lm_wstore``
-in the table of section Layout holds a netlist that is the same byte for
-byte as the one of ``6769dcb``, and its routed row was run after it
-finished.
-
-The rows of ``lm_gram``, ``lm_chol`` and ``lm_top`` are
-still those of ``b5141ea``, although the RTL of all three has changed
-since. The check of ``lm_gram`` on
-``b5abb21`` was stopped after 7 minutes at 3.3 GB, when the free memory
-beside that layout fell to 2.1 GB, and ``lm_chol`` on ``391fab6`` was not
-run. The top was not checked again, because its check needs the
-abstracts of all its unit blocks laid out from the present RTL, and
-those layouts do not exist yet.
+threads beside the layout of ``lm_wbuild``. The rows of ``lm_wstore``
+were run on ``8c56a84`` (the RTL of ``216aca8`` with its pins turned to
+the bottom edge) right after its layout, beside the array's layouts,
+and their peak memory was not measured.
 
 The rows of ``216aca8`` and ``841a3b1`` ran with the default thread count
 and without ``nice``, beside the layouts. The flat check of
@@ -412,8 +401,8 @@ module and holds the routed netlist that was proved for that child. The
 checker cannot see either. For the first, both targets run
 ``syn/block_ports.py``, which compares the pins of each abstract in
 ``BLOCK_DIR`` with the port bits of the module by name and direction, and
-fails on any difference. A block without an abstract is reported as not
-checked. The second is taken from the layout flow. An earlier run showed
+fails on any difference. A block without an abstract fails the check, and
+so does a list of blocks that is not the one synthesis kept. The second is taken from the layout flow. An earlier run showed
 that the block pins are really compared: two bits swapped at a row's input
 or output in a copy of the array's netlist were each found as a
 difference.
@@ -442,17 +431,18 @@ own check and the top's layout attempts below used the abstract of the
 ``b5141ea`` row, whose pins and outline are the same.
 
 ``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top``
-with the nine other units and the 16 array rows as blocks (141,305 cells
-and 25 blocks), made from the abstracts of the unit layouts of ``b5141ea``.
-``make equiv EQ_UNIT=lm_top`` with the same ten block modules and a copy
-of those abstracts as ``BLOCK_DIR`` proved it in 82 s, comparing 47,580
-block pins. The pins of all ten abstracts matched the ports of their
-modules. The abstract of ``lm_wbuild`` was written from its layout after
-the clock tree, before routing, and the LEF written later from the routed
-layout is the same file byte for byte. This proof covers the logic of
-``lm_top`` and ``lm_array`` between the blocks. The chip is covered only
-as far as each block's own checks are, and the array row's netlist is not
-proved under the standard check.
+with ``lm_array`` and the nine units as blocks (675 cells, section Whole
+top), on the RTL of ``9d77960``. ``make equiv EQ_UNIT=lm_top`` with
+``BLOCK_DIR`` holding the abstracts of section Whole top proved it in
+3 s with four threads, comparing the ten blocks at their pins. The
+34,655 pins of the ten abstracts matched the port bits of their modules.
+This proof covers the logic of ``lm_top`` between the blocks, and the
+``lm_array`` row above covers the array's logic between its groups. The
+chip is covered only as far as each block's own checks are. The abstract
+of ``lm_array`` comes from a layout of ``216aca8``, before the array's
+reset wave, and its ports are the same on ``9d77960``. The proof of the
+top on ``b5141ea``, when the 16 array rows were its blocks, took 82 s
+for 141,305 cells and 47,580 block pins.
 
 ``make equiv EQ_UNIT=lm_wbuild`` needs most of the machine to itself.
 On the netlist of ``b5141ea`` four runs beside the unit layouts were
@@ -500,7 +490,7 @@ lm_regs_jobq   left: APB and the interrupt. Bottom: descriptors and completions.
 lm_gram        right: matrices and the H store reads. Left: the rest
 lm_chol        right: inverses. Left: the rest
 lm_wbuild      top: build steps and drains. Left: the rest
-lm_wstore      right: load words and the swap pulse. Top: the rest
+lm_wstore      right: load words and the swap pulse. Bottom: the rest
 lm_ingress     right: input streams. Left: filter beats and the rest
 lm_egress      bottom: results. Right: output streams. Left: the rest
 lm_array_row   left: all inputs. Right: all outputs
@@ -531,7 +521,7 @@ lm_egress      +259.6   +2.6    +1239.8  +6.2    +1011 / +1485 +137 / +66
 lm_gram        +357.6   +37.9   +1210.8  +6.9    +1077 / +1472 +293 / +148
 lm_chol        +281.3   +43.2   +1278.1  +12.9   +738 / +1278  +82 / +55
 lm_wbuild      -118.0   +28.5   +211.8   +3.1    +505 / +1181  +318 / +166
-lm_wstore      +148.0   +48.6   +907.1   +7.6    +370 / +1104  +396 / +218
+lm_wstore      +94.8    +26.0   +1033.2  +8.7    +385 / +1173  +266 / +109
 lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ======== ======= ======== ======= ============= =============
 
@@ -546,7 +536,7 @@ lm_egress      146,333   17     23,282     33 %        0          14 min   3.2 G
 lm_gram        220,863   40     61,766     42 %        0          9 min    5.6 GB      bd32f53
 lm_chol        441,061   48     70,813     43 %        0          13 min   8.7 GB      bd32f53
 lm_wbuild      1,068,593 130    176,753    39 %        0          54 min   19.4 GB     b5abb21
-lm_wstore      133,081   216    622,907    41 %        0          38 min   8.7 GB      6769dcb
+lm_wstore      132,673   216    622,856    41 %        0          33 min   8.9 GB      8c56a84
 lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB      c44adb9
 ============== ========= ====== ========== =========== ========== ======== =========== =======
 
@@ -575,10 +565,11 @@ present RTL came out with exactly the figures of their earlier rows, and
 so did ``lm_ingress`` on ``7854321`` before its dropped-beat records
 were added. On ``67a414f`` it has 429 more cells, and its filter beats
 leave on the left edge. ``lm_seq`` changed a little with its RTL (30 more
-cells). ``lm_wstore`` was not laid out again, because its RTL has not
-changed since ``6769dcb``. A layout of its netlist of ``7854321`` was
-stopped after 67 minutes in the timing repair after global routing, to
-leave the machine to the array, so its row stays that of ``6769dcb``.
+cells). ``lm_wstore`` was laid out again on ``8c56a84``, whose RTL has
+not changed since ``6769dcb``, with its write, bank and time block full
+pins on the bottom edge, where the top's floorplan now puts ``lm_gram``,
+``lm_chol``, ``lm_seq`` and ``lm_wbuild``. It ran with four threads beside
+the array's layouts and meets both corners with no violation.
 
 ``lm_gram`` (the diagonal output) and ``lm_chol`` (the cancelled zero
 block, which now leaves only after its last input beat) were laid out
@@ -1085,42 +1076,44 @@ keeps R0, because the track offsets of M4 to M6 are not symmetric in a
 block, so a mirrored abstract would put its pins off the top's tracks.
 
 The array column stands with its input end down on ``lm_wbuild``, which
-is centred below it. ``lm_wstore`` stands to the left, its right edge
-facing the array's input stage, ``lm_ingress`` to the right of the input
-stage and ``lm_egress`` above the output end. The job control and the
-weight path keep one row above the store. A trial of the placement
-script on block outlines, with the sizes of the last unit abstracts and
-the column of the prepared second group layout, gave:
+starts right of the job control and reaches 143 µm past the column's
+right edge. ``lm_gram`` and ``lm_chol`` stand in the
+bottom row at the left, and ``lm_wstore`` stands on them, its right edge
+facing the array's input stage. A narrow column between ``lm_chol`` and
+``lm_wbuild`` holds the job control. ``lm_ingress`` stands to the right of
+the input stage and ``lm_egress`` above the output end. The floorplan
+stage of ``make pnr PNR_UNIT=lm_top`` placed the blocks as below, on the
+abstracts in use and, for ``lm_wbuild``, a stand-in with the outline of
+its second layout's die (865.3 µm by 532.9 µm) and its pins on the edges
+that its settings give.
 
 ================ ==================== ================ ==========================================
 Block            Size (µm)            Lower left (µm)  Place
 ================ ==================== ================ ==========================================
-``lm_wstore``    1,235.2 x 1,235.2    20.7, 25.9       Lower left, load words to the array
-``lm_wbuild``    597.7 x 597.7        1,432.5, 25.9    Below the array, build and drain pins on
+``lm_gram``      386.9 x 386.9        428.5, 25.9      Bottom row, start of the weight path
+``lm_chol``      407.6 x 407.6        846.7, 25.9      Bottom row after ``lm_gram``, under the
+                                                       store's right edge
+``lm_wstore``    1,235.2 x 1,235.2    20.7, 466.6      On the row, load words to the array,
+                                                       writes and bank traffic on its bottom edge
+``lm_dma``       79.1 x 79.1          1,287.4, 25.9    Job control column, AXI at the die's
+                                                       bottom edge
+``lm_regs_jobq`` 136.9 x 136.9        1,287.4, 328.3   Above the DMA, APB at the die's bottom edge
+``lm_seq``       56.9 x 56.9          1,287.4, 501.1   Top of the column, under the array's corner
+``lm_wbuild``    865.3 x 532.9        1,455.0, 25.9    Below the array, build and drain pins on
                                                        its top edge
-``lm_array``     889.9 x 1,676.2      1,287.4, 656.6   Input end down
-``lm_ingress``   159.5 x 159.5        2,208.4, 656.6   Right of the input stage, filter beats on
+``lm_array``     889.9 x 1,676.2      1,287.4, 596.2   Input end down
+``lm_ingress``   159.6 x 159.6        2,208.4, 596.2   Right of the input stage, filter beats on
                                                        its left edge
-``lm_egress``    254.1 x 254.1        1,605.3, 2,367.4 Above the output end
-``lm_dma``       79.1 x 79.1          20.7, 1,296.0    Row above the store, AXI at the die edge
-``lm_seq``       56.8 x 56.8          131.3, 1,296.0   Right of the DMA, over the store
-``lm_regs_jobq`` 136.8 x 136.8        20.7, 1,408.3    Above the DMA, APB at the die edge
-``lm_gram``      386.9 x 386.9        217.7, 1,296.0   Start of the weight path
-``lm_chol``      407.5 x 407.5        634.2, 1,296.0   After ``lm_gram``
+``lm_egress``    269.4 x 269.4        1,598.4, 2,306.9 Above the output end
 ================ ==================== ================ ==========================================
 
-The blocks reach 2,367.9 µm across and 2,621.5 µm up, so the die is
-2,388.10 µm by 2,643.84 µm (6.31 mm²). The blocks take 3.81 mm² of it
-and the space above the job row is empty. Every bundle of the array
-crosses one channel (section Bundles between units of the
-microarchitecture), but the job row stands far from the units at the
-array. The views, events and activity of ``lm_ingress``, ``lm_egress``
-and ``lm_wbuild`` run 2.1 to 2.6 mm to ``lm_regs_jobq``, the beat tags
-and issues 2.5 mm between ``lm_ingress`` and ``lm_seq``, the build
-handshake 1.9 mm between ``lm_wbuild`` and ``lm_seq``, and the egress
-credits 2.4 mm. Those stages and bundles were sized for the old
-floorplan, where they ran at most 1.9 mm, so this floorplan needs more
-register stages in the RTL, or the job row moved nearer the array.
+The blocks reach 2,368.0 µm across and 2,576.2 µm up. The die stays
+2,388.10 µm by 2,643.84 µm (6.31 mm²), which leaves 67.6 µm above
+``lm_egress`` and empty space above the store. Every bundle except the
+egress view runs at most about 0.9 mm without a stage (section Bundles
+between units of the microarchitecture). The same run wrote the supply
+grid without a fault. Global placement was not reached, because the run
+was held under 2 GB beside the layout of ``lm_wbuild``.
 
 The top routes on M2 to M9. A unit obstructs M1 to M6 and the array M1
 to M7, so the top crosses the units on M7 to M9 and the array on M8 and
@@ -1133,9 +1126,76 @@ there stops the run. The rails and the M5 and M6 straps come from
 ``syn/cell_grid.tcl``, which the grid of ``lm_array``
 (``syn/block_pdn.tcl``) shares.
 
-The top was not laid out on this floorplan. It needs the abstract of
-``lm_array``, which needs a routed group, and the group's second layout
-did not run in this session (section Array row and array).
+Since the array's input and output stages moved into ``lm_array``, the
+top's own logic is small. ``make synth SYNTH_TOP=lm_top
+SYNTH_BLOCKS="lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress lm_gram
+lm_chol lm_wbuild lm_wstore lm_array" BLOCK_DIR=<abstracts>`` on the RTL
+of ``9d77960`` gave 675 cells, 237 of them registers, around the ten
+block cells, in 3 s and 0.4 GB. The estimate meets the clock with 240 ps
+to spare. Its latest path is a wire between two blocks, from
+``u_wstore/o_wload_valid`` to ``u_array/i_wload_valid``, timed by the
+models of both. The abstracts came from these layouts:
+
+================ ======= ==================================================
+Block            RTL     Note
+================ ======= ==================================================
+``lm_seq``       7b257f3
+``lm_dma``       7854321
+``lm_regs_jobq`` 7854321
+``lm_ingress``   67a414f
+``lm_egress``    f99469e
+``lm_gram``      bd32f53
+``lm_chol``      bd32f53
+``lm_wbuild``    b5abb21 Second layout, on the wide die
+``lm_wstore``    8c56a84
+``lm_array``     216aca8 First layout, before the reset wave, with the
+                         same ports. Its model has no timing arcs on
+                         ``o_drain_data``
+================ ======= ==================================================
+
+The RTL of every unit but ``lm_array`` is the same on ``9d77960`` as on
+the commit of its layout. ``lm_array`` passes the drain words of group 0
+to ``o_drain_data`` through wires only, and the model of a block that
+holds blocks has no arc through them, so the drain word path from the
+array to ``lm_wbuild`` is not timed in the top. ``make equiv
+EQ_UNIT=lm_top`` proves this netlist (section Equivalence).
+
+``make pnr PNR_UNIT=lm_top PNR_BLOCKS="<the ten blocks>"
+BLOCK_DIR=<abstracts> PNR_CORES=8`` then laid this netlist out on the
+floorplan above, a first attempt on the RTL of ``9d77960``. It routed in
+18.5 minutes with a peak of 9.7 GB in detailed routing. Global routing
+started with 2.41 million tracks of overflow and ended its 30 extra
+iterations with about 12,000, and the detailed router left 11
+violations, all minimum-step faults on M8 at the lower edge of
+``lm_array``. The flow's IR-drop analysis stopped the final report,
+because the platform gives M8 and M9 no resistance. The report step was
+run again with that analysis off (``PWR_NETS_VOLTAGES`` and
+``GND_NETS_VOLTAGES`` empty in ``PNR_ARGS``), so the IR drop of the
+top's grid was not analysed. The GDS merge that follows fails because
+the blocks have no GDS of their own in ``BLOCK_DIR``, so the figures
+below come from ``syn/pnr_report.py`` run by hand on the finished
+layout.
+
+====== ====== =========== ===========
+Corner Check  Worst slack Reset slack
+====== ====== =========== ===========
+WC     setup  -2,266.9 ps -2,223.2 ps
+WC     hold   -25.6 ps    +1,153.4 ps
+BC     setup  -757.6 ps   -255.9 ps
+BC     hold   +17.6 ps    +580.3 ps
+====== ====== =========== ===========
+
+The layout misses timing at both corners. The worst paths carry the
+reset: from ``i_rst_n`` through the reset gate of the port handshakes to
+``o_sant_tready`` (-2,266.9 ps), and through about 60 buffers across the
+die into ``lm_wstore`` (-2,223.2 ps), whose model wants the reset 527 ps
+before its clock pin. The clock tree reached 1,769 ps of setup skew. The
+worst path between two blocks runs from ``lm_wbuild`` into ``lm_wstore``
+(-1,311.5 ps). Hold misses by 25.6 ps at the slow corner on a stream
+input into ``lm_ingress``. The registered reset per unit of section Reset
+distribution is the first fix, and the other paths were not read one by
+one. The top has 144,912 cells without fillers and taps and 10 blocks on
+3.94 mm² of placed area (63 %).
 
 Before the column, the top held the 16 array rows as blocks in two
 columns with a 250 µm middle channel for the gather, on a die of
@@ -1154,10 +1214,11 @@ stages of the watchdog events answer these findings.
 
 Not done:
 
-* A routed layout of ``lm_top`` and its measurement by
-  ``syn/pnr_report.py``, so there are no slacks, reset slacks or routing
-  violations of the whole top.
-* The equivalence check of the top's netlist with blocks.
+* A layout of ``lm_top`` that meets timing and routes without
+  violations, the IR drop of its grid, its GDS with the blocks merged in,
+  and a check of its routed netlist (``make equiv-pnr EQ_UNIT=lm_top``).
+* Timing of the drain words from ``lm_array`` to ``lm_wbuild`` in the
+  top, whose model of ``lm_array`` has no arc for them.
 
 Reset distribution
 ------------------
@@ -1180,10 +1241,10 @@ the slow corner.
 
 The reset columns of the layout table show that the distributed reset
 meets the clock at both corners in every unit that was laid out, with at
-least 100 ps for setup and 14 ps for hold. For
-``lm_top`` the same check has not been run, because the top was not laid
-out. If its reset tree cannot meet the clock, the fix is a registered
-reset distribution per unit, where each unit retimes ``i_rst_n`` through
+least 100 ps for setup and 14 ps for hold. In the first layout of
+``lm_top`` the reset misses setup by up to 2,223 ps at the slow corner
+(section Whole top), so the top needs a registered reset distribution
+per unit, where each unit retimes ``i_rst_n`` through
 one or two flops of its own before its fanout. That adds a cycle or two
 of reset latency and is an RTL change.
 
@@ -1222,20 +1283,23 @@ passes on a netlist of that RTL (``make test-gate_seq``).
 the top-level tests on the synthesized top from X and compares the outputs
 cycle by cycle (verification chapter, section Gate-level replay). The top
 is simulated as it is laid out: the netlist of
-``make synth SYNTH_TOP=lm_top`` with the array rows and the nine other
-units as blocks, together with each block's own netlist, of
-``make synth SYNTH_TOP=<unit>`` or, with ``GATE_BLOCK_NETLISTS=routed``,
-of its layout. A check before the replay fails if a module is defined
-twice or a block port is left open or connected at another width. On the
-RTL of commit ``5db23a0`` both replays pass with the synthesized blocks
-and with the routed ones.
+``make synth SYNTH_TOP=lm_top`` with ``lm_array`` and the nine units as
+blocks, the netlist of ``lm_array`` with its four groups as blocks, and
+each block's own netlist, of ``make synth SYNTH_TOP=<unit>`` or, with
+``GATE_BLOCK_NETLISTS=routed``, of its layout. A check before the replay
+fails if a module is defined twice or a block port is left open or
+connected at another width. On the RTL of commit ``9d77960`` both
+replays pass with the synthesized blocks (``make gatesim-top``), so every
+unit and the four groups run at gate level inside the top. On
+``5db23a0``, where the 16 array rows were the blocks, they also passed
+with the routed block netlists.
 
-Every unit therefore runs at gate level inside the top. On their own,
-``lm_array_row``, ``lm_chol``, ``lm_wbuild``, ``lm_ingress``,
-``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and ``lm_fp32_fma`` were not
-run at gate level. The testbenches of ``lm_chol``, ``lm_ingress`` and
-``lm_wstore`` read internal signals, ``lm_regs_jobq`` and ``lm_sfu`` set
-parameters of the unit, and the FMA testbench prints a fixed pass line.
+On their own, ``lm_array_group``, ``lm_chol``, ``lm_wbuild``,
+``lm_ingress``, ``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and
+``lm_fp32_fma`` were not run at gate level. The testbenches of
+``lm_chol``, ``lm_ingress`` and ``lm_wstore`` read internal signals,
+``lm_regs_jobq`` and ``lm_sfu`` set parameters of the unit, and the FMA
+testbench prints a fixed pass line.
 
 Other findings
 --------------
@@ -1279,13 +1343,11 @@ lm_wbuild      ``i_inv_first``
 What was not run
 ----------------
 
-* A complete layout of ``lm_top`` or ``lm_array``. Each was tried with
-  its units or rows as blocks and stopped before detailed routing (section
-  Hierarchical layout), and no routed netlist of either exists.
+* A layout of ``lm_top`` or ``lm_array`` that meets timing. The first
+  layout of each routed and missed timing (section Hierarchical layout).
 * Synthesis of ``lm_array`` alone as one flat netlist on the current RTL.
-* The top-level gate-level runs on a routed top (the routed blocks ran
-  inside the synthesized top), or with more than one small job per
-  direction.
+* The top-level gate-level runs on a routed top, on the routed blocks of
+  the present RTL, or with more than one small job per direction.
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
   their latest paths were read.
 * Synthesis at a higher effort or for speed.

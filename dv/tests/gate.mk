@@ -47,7 +47,7 @@ gate_egress_TOP := tb_lm_egress
 gate_egress_FILES := $(GATE_LIBS) rtl/lm_pkg.sv $(GATE_DIR)/lm_egress.sv dv/tb/tb_lm_egress.sv
 gate_egress_CSRC := dv/model/lm_model.cpp
 gate_egress_CFLAGS := -Idv/model
-gate_egress_ARGS := $(SIM_GATE_FLAGS) +seed=2 +results=500 +name=gate_egress
+gate_egress_ARGS := $(SIM_GATE_FLAGS) +seed=2 +results=2000 +name=gate_egress
 gate_egress_TIMEOUT := 3600
 test-gate_egress: $(GATE_DIR)/lm_egress.sv
 
@@ -60,7 +60,7 @@ test-gate_seq: $(GATE_DIR)/lm_seq.sv
 # Top-level replays: the C++ testbench runs one small job on the RTL and writes every port in every cycle,
 # and the netlist of lm_top is then driven with those inputs and compared with those outputs from X. The
 # trace is written again on every run, so it always follows the RTL and model of the working tree. The
-# netlist is large (8 to 10 GB in the simulator), so run one replay at a time.
+# netlist is large (8 to 10 GB in the simulator), so gatesim-top runs one replay at a time under any -j.
 GATE_TOP_NETLIST ?= $(call gate_netlist,lm_top)
 GATE_TOP_TESTS := gate_top_ul gate_top_dl
 gate_top_ul_SOURCE := top_ul_small
@@ -68,29 +68,35 @@ gate_top_dl_SOURCE := top_dl_small
 
 # A top synthesized with blocks names them in the file blocks beside its netlist, and each block is then
 # read from its own netlist, of make synth or, with GATE_BLOCK_NETLISTS=routed, of make pnr.
-# GATE_NETLIST_<block> names another netlist for one block.
+# GATE_NETLIST_<block> names another netlist for one block. A block with blocks of its own (lm_array
+# with its groups) names them the same way, in the file blocks beside its netlist or else beside its
+# synthesized netlist, and GATE_BLOCKS_<block> overrides that list.
 GATE_TOP_BLOCKS ?= $(strip $(file < $(dir $(GATE_TOP_NETLIST))blocks))
 GATE_BLOCK_NETLISTS ?= synth
 gate_routed_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 gate_stage_netlist = $(if $(filter routed,$(GATE_BLOCK_NETLISTS)),$(gate_routed_netlist),$(gate_netlist))
 gate_block_netlist = $(or $(GATE_NETLIST_$(1)),$(call gate_stage_netlist,$(1)))
+gate_block_file = $(firstword $(wildcard $(dir $(call gate_block_netlist,$(1)))blocks $(dir $(call gate_netlist,$(1)))blocks))
+gate_inner_blocks = $(if $(filter-out undefined,$(origin GATE_BLOCKS_$(1))),$(GATE_BLOCKS_$(1)),$(if $(call gate_block_file,$(1)),$(strip $(file < $(call gate_block_file,$(1))))))
+gate_all_blocks = $(foreach b,$(1),$(b) $(call gate_all_blocks,$(call gate_inner_blocks,$(b))))
+GATE_BLOCKS = $(sort $(call gate_all_blocks,$(GATE_TOP_BLOCKS)))
 GATE_TOP_LIST := $(GATE_DIR)/lm_top.f
 
 # The list is written only when every module is defined once, in the netlists and the libraries
-# together, and every block instance connects every port of its block at the port's width. The
-# simulator would take a second definition of a module with a warning and leave an unconnected or
-# narrower port at Z, so this check runs before every replay.
+# together, and every block instance, in the top or in another block, connects every port of its block
+# at the port's width. The simulator would take a second definition of a module with a warning and
+# leave an unconnected or narrower port at Z, so this check runs before every replay.
 .PHONY: gate-top-list
 gate-top-list: $(GATE_LIBS)
-	@echo "gate-level top: $(GATE_TOP_NETLIST)$(if $(GATE_TOP_BLOCKS), with $(GATE_BLOCK_NETLISTS) blocks)"
+	@echo "gate-level top: $(GATE_TOP_NETLIST)$(if $(GATE_BLOCKS), with $(GATE_BLOCK_NETLISTS) blocks $(GATE_BLOCKS))"
 	@$(PYTHON) dv/scripts/gate_wrapper.py assemble --top lm_top --netlist $(GATE_TOP_NETLIST) \
-	  $(foreach b,$(GATE_TOP_BLOCKS),--block $(b)=$(call gate_block_netlist,$(b))) --libs $(GATE_LIBS) \
+	  $(foreach b,$(GATE_BLOCKS),--block $(b)=$(call gate_block_netlist,$(b))) --libs $(GATE_LIBS) \
 	  $(GATE_TOP_LIST)
 
 .PHONY: gatesim-top
 gatesim-top:
 	@rm -f $(foreach t,$(GATE_TOP_TESTS),$(TEST_DIR)/$(t)/result)
-	-@$(MAKE) --no-print-directory -k $(addprefix test-,$(GATE_TOP_TESTS))
+	-@$(MAKE) --no-print-directory -k -j1 $(addprefix test-,$(GATE_TOP_TESTS))
 	@$(PYTHON) dv/scripts/test_summary.py --dir $(TEST_DIR) --known dv/tests/known_issues.txt $(GATE_TOP_TESTS)
 
 ifneq ($(filter gatesim-top $(addprefix test-,$(GATE_TOP_TESTS)),$(MAKECMDGOALS)),)
