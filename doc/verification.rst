@@ -1352,12 +1352,17 @@ control 1 --every-unit`` and an ``--exclude`` for the files of the other control
 place with m056 (lm_ingress 357, ``&&`` to ``||``), and the table was committed before it ran.
 
 The rows of lm_chol moved when zero blocks were made to leave lm_chol only after their last matrix
-beat, and were re-anchored too. The last run of ``make mutants JOBS=2`` was on 21 December 2026, on
-the RTL of commit 391fab6 (that change) with m056 in the table. Every row was found on its recorded
-line. 26 rows were killed, m056 among them, and the four equivalent rows survived. Their four
-proofs passed, so the target passed. The rows took 2 minutes and the whole target 16 minutes on the
-shared machine. The same run on the RTL before the change, commit 42f09bc, gave the same outcomes.
-The table gives the lines of the last run.
+beat, and were re-anchored too. On commit 216aca8, whose unit RTL is that of 391fab6 (that change)
+but for a comment in lm_wbuild, every row still holds its old text on its recorded line. We read
+each line in its context to check that the fault still changes the statement it was drawn on, in
+particular the row adder of lm_array_row, now inside a group of the array column, the diagonal
+registers of lm_gram, which now sends the unloaded diagonal, the counters of lm_chol and the beat
+pushes, the drops of the other input and the job starts of lm_ingress.
+
+The last run of ``make mutants JOBS=3`` was on 21 December 2026, on commit 216aca8. 26 rows were
+killed and the four equivalent rows survived. Their four proofs passed, so the target passed. The
+rows took 2 minutes and the whole target 15 minutes on the shared machine. The table gives the
+lines of that run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
@@ -1419,20 +1424,35 @@ being redesigned and its lines will not last.
 
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
-to shorten the build, and runs the 16 tests of the top-level test list
-(top_regs to top_sizes_100) in their order, then the seven structure tests
-(top_pack_shapes to top_swap_reset), the script tests top_num_ul,
-top_num_store, top_num_dl, top_dl_direction, top_accuracy and top_gain,
-which run the same harness and compare every job bit for bit, the tests
-of the array column, the Gram diagonal and the dropped-beat records
-(top_column_stress, top_dlcol_own_diag and top_drop_abort), and last
-top_robust_shard0, 33 tests in all. The other seven shards repeat the
-jobs of the first with other seeds and are left out, and so are the
-other top-level tests. ``--top-tests`` runs a subset of them. Make starts
-no further test after the first failure, so a killed row usually costs a
-build and a few short tests. The unmutated copy runs first and must pass
-every test. It is not in CI because every row needs its own build of the
-top.
+to shorten the build, and runs every top-level test of ``make test``, 56
+in all, in this order:
+
+- the 16 tests of the top-level test list (top_regs to top_sizes_100)
+- the seven structure tests (top_pack_shapes to top_swap_reset)
+- the six interface tests (top_apb_error_phase to top_other_input_drop)
+- the seven checks of what a user relies on (top_narrow_blocks to
+  top_watchdog_late)
+- the script tests top_num_ul, top_num_store, top_num_dl,
+  top_dl_direction, top_accuracy and top_gain, which run the same harness
+  and compare every job bit for bit
+- the tests of the array column, the Gram diagonal and the dropped-beat
+  records (top_column_stress, top_dlcol_own_diag and top_drop_abort)
+- the downlink column tests top_dlcol_faint and top_dlcol_ordinary
+- the eight robustness shards, then top_robust, which adds them up
+
+On the unmutated harness of commit ``216aca8`` the 56 tests took 11
+minutes at two jobs (``make mutants-top-run MUTANT_TEST_JOBS=2``) on the
+shared machine. Of the 23 tests that joined the list last, a shard took
+about 95 seconds alone, top_narrow_blocks 68 and each of the others less
+than a minute. The one top-level test left out is
+top_sizes_500 of ``make test-long``. It took 152 seconds alone and
+repeats the random sizes of top_sizes_100 over more jobs, and it would
+run on the unmutated copy and on every row that survives, which would
+take the run close to an hour. ``--top-tests`` runs a subset of the list.
+Make starts no further test after the first failure, so a killed row
+usually costs a build and a few short tests. The unmutated copy runs
+first and must pass every test. It is not in CI because every row needs
+its own build of the top.
 
 m037 and m038 were removed when their lines went (``head_known`` in
 lm_seq_filt now also checks the cancel register, and ``read_busy_r`` is
@@ -1449,7 +1469,7 @@ the row was re-anchored to it. No row was redrawn.
 The rows were last run on 21 December 2026, on the RTL of commit
 ``391fab6`` (the late release of zero blocks from lm_chol), with ``make
 mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``.
-The unmutated copy passed all 33 tests. Every row was found on its
+The list then held its first 33 tests, and the unmutated copy passed them all. Every row was found on its
 recorded line. 17 rows were killed, and m047 passed all 33 tests and is
 equivalent (below). A row that ran two tests at a time can fail both of them, and the table
 gives each failing test:
@@ -1798,12 +1818,11 @@ Coverage                       The array cells, the FMA cores and the Gram
                                only, because the top's build with their
                                counters does not finish. Robustness shards 1
                                to 7 are not counted.
-Top-level mutation rows        Of the top-level tests only the 33 of the
-                               Top-level rows section are in the test list
-                               of ``make mutants-top``. The other 23, among
-                               them the interface tests, top_dlcol_faint,
-                               top_dlcol_ordinary and robustness shards 1
-                               to 7, were never run against the rows.
+Top-level mutation rows        ``make mutants-top`` runs every top-level
+                               test of ``make test`` but not top_sizes_500
+                               of ``make test-long``. The 18 rows were drawn
+                               with lm_wbuild left out, so none of them
+                               lies in the weight build.
 Sweep of m047                  The sweep covers the inverse square root
                                only. That the reciprocal never takes the
                                result of ``halve()`` and that lm_sfu keeps no
