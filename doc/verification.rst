@@ -1469,12 +1469,12 @@ a negative pivot against a positive threshold, now stands on line 169, and
 the row was re-anchored to it. No row was redrawn.
 
 The rows were last run on 21 December 2026, on the RTL of commit
-``391fab6`` (the late release of zero blocks from lm_chol), with ``make
+``99990ca`` (the register stages of lm_top between blocks), with ``make
 mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``.
-The list then held its first 33 tests, and the unmutated copy passed them all. Every row was found on its
-recorded line. 17 rows were killed, and m047 passed all 33 tests and is
-equivalent (below). A row that ran two tests at a time can fail both of them, and the table
-gives each failing test:
+The unmutated copy passed all 56 tests. Every row was found on its
+recorded line. 17 rows were killed, and m047 passed all 56 tests and is
+equivalent (below). A row that ran two tests at a time can fail both of
+them, and the table gives each failing test:
 
 =====  =========  ==============================  ========  ==================
 Row    Unit       Line and fault                  Outcome   Failing tests
@@ -1516,18 +1516,23 @@ m052   chol       lm_chol_pivot 169, ``1'b0`` to  killed    top_faults
                   ``1'b1``
 =====  =========  ==============================  ========  ==================
 
-The run took 36 minutes on the shared machine, 8 of them for the
-unmutated copy. A killed row took 2 to 4 minutes and m047 about 8.
+The run took 48 minutes on the shared machine, beside the layout of
+lm_wbuild, and 13 of them went to the unmutated copy. A killed row took 3
+to 5 minutes and m047 about 14. The 23 tests that joined the list last
+changed no outcome, because every killed row fails within the first nine
+tests and m047 is equivalent.
 
-An earlier run on commit ``42f09bc`` was stopped at its unmutated copy,
-which failed top_abort_switch on the assertion in lm_top that a block
-reaches lm_wbuild only after its diagonal. A cancelled block could leave
-lm_chol before its diagonal was complete, which ``391fab6`` fixed. With
-top_abort_switch left out (``--top-tests`` with the other 32 tests) the
-unmutated copy passed, the same 17 rows were killed, and m047 passed all
-32. Runs before that, on ``b5141ea`` with 21 tests and on ``2dc605f``
-with 30, gave the same outcomes, except that m052 was not reached in the
-second.
+The run before, on commit ``391fab6`` (the late release of zero blocks
+from lm_chol) with the first 33 tests of the list, gave the same outcomes
+and the same failing tests. A run on commit ``42f09bc`` was stopped at
+its unmutated copy, which failed top_abort_switch on the assertion in
+lm_top that a block reaches lm_wbuild only after its diagonal. A
+cancelled block could leave lm_chol before its diagonal was complete,
+which ``391fab6`` fixed. With top_abort_switch left out (``--top-tests``
+with the other 32 tests) the unmutated copy passed, the same 17 rows were
+killed, and m047 passed all 32. Runs before that, on ``b5141ea`` with 21
+tests and on ``2dc605f`` with 30, gave the same outcomes, except that
+m052 was not reached in the second.
 
 m047 passes every top-level test, and an exhaustive sweep of lm_sfu shows
 that it cannot change a result. ``halve()`` halves y by its exponent and
@@ -1556,13 +1561,14 @@ It found the branch taken on y0 and on y1 for 33,554,432 of the
 
 The sweep ran on 21 December 2026 on the RTL of commit ``815eaf7``.
 lm_sfu, lm_fp32_fma and lm_sfu_table have not changed since, and lm_pkg
-only in the array's constants and the diagonal beat. Each of the
-three parts compared all of its 1,431,655,765 or 1,431,655,766 results in
-order, FMA 3 and FMA 6 took ``halve()`` once for every x, and the flush
-branch was never taken on y0 or on y1. The run took 63 minutes on the
-shared machine. The outcome agrees with the argument that drew the row.
-y0 is the seed, whose biased exponent stays between 62 and 191, and y1
-approximates x^-1/2, which stays between 2^-64 and 2^64.
+only in the array's constants, the diagonal beat and the register stages
+of lm_top. Each of the three parts compared all of its 1,431,655,765 or
+1,431,655,766 results in order, FMA 3 and FMA 6 took ``halve()`` once
+for every x, and the flush branch was never taken on y0 or on y1. The
+run took 63 minutes on the shared machine. The outcome agrees with the
+argument that drew the row. y0 is the seed, whose biased exponent stays
+between 62 and 191, and y1 approximates x^-1/2, which stays between
+2^-64 and 2^64.
 
 m052 lets a negative pivot pass against a positive threshold, which
 happens only when rounding takes a pivot below zero. On the present RTL it
