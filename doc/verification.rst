@@ -1354,17 +1354,19 @@ control 1 --every-unit`` and an ``--exclude`` for the files of the other control
 place with m056 (lm_ingress 357, ``&&`` to ``||``), and the table was committed before it ran.
 
 The rows of lm_chol moved when zero blocks were made to leave lm_chol only after their last matrix
-beat, and were re-anchored too. On commit 216aca8, whose unit RTL is that of 391fab6 (that change)
-but for a comment in lm_wbuild, every row still holds its old text on its recorded line. We read
-each line in its context to check that the fault still changes the statement it was drawn on, in
-particular the row adder of lm_array_row, now inside a group of the array column, the diagonal
-registers of lm_gram, which now sends the unloaded diagonal, the counters of lm_chol and the beat
-pushes, the drops of the other input and the job starts of lm_ingress.
+beat, and were re-anchored too. Since that change (commit 391fab6) only a comment of lm_wbuild,
+lm_top, lm_pipe and the stage constants of lm_top in lm_pkg have changed, and no row lies in them.
+On commit 99990ca every row still holds its old text on its recorded line. We read each line in its
+context to check that the fault still changes the statement it was drawn on, in particular the row
+adder of lm_array_row, now inside a group of the array column, the diagonal registers of lm_gram,
+which now sends the unloaded diagonal, the counters of lm_chol and the beat pushes, the drops of
+the other input and the job starts of lm_ingress.
 
-The last run of ``make mutants JOBS=3`` was on 21 December 2026, on commit 216aca8. 26 rows were
-killed and the four equivalent rows survived. Their four proofs passed, so the target passed. The
-rows took 2 minutes and the whole target 15 minutes on the shared machine. The table gives the
-lines of that run.
+The last run of ``make mutants JOBS=1`` was on 21 December 2026, on commit 99990ca, with one job
+because the layout of lm_wbuild was running beside it. 26 rows were killed and the four equivalent
+rows survived. Their four proofs passed, so the target passed. The rows took 3 minutes and the
+whole target 13 minutes on the shared machine. ``make mutants JOBS=3`` on commit 216aca8, before
+the stages of lm_top, gave the same outcomes. The table gives the lines of the last run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
@@ -1583,9 +1585,9 @@ The ingress now has its own beat FIFO with a data RAM and a tag RAM,
 so the proof of m014 was rewritten for it. It still uses a 4-entry FIFO
 and leaves the pushed tag unmatched, so that every word of both RAMs is
 compared with its write enable in view. In the last run the four proofs
-took 18 minutes at two jobs on the shared machine: m014 4 minutes, m019
-12, and m023 and m053 under a minute each. The proof of m014 also fails as it should
-on a copy in which the last-beat flag of a data beat is wrong.
+took 11 minutes at one job on the shared machine, m014 2 minutes, m019 8,
+and m023 and m053 under a minute each. The proof of m014 also fails as it
+should on a copy in which the last-beat flag of a data beat is wrong.
 
 Coverage
 --------
