@@ -146,8 +146,11 @@ ingress_other          stale beats on the other input while a job waits,
                        layer record on; DROPPED checked exactly per input
 egress_random,         rounding and saturation against the model, lane
 egress_macros          zeroing, tuser and tlast, markers, one credit for
-                       every entry; egress_macros also holds the output for
-                       1,000 cycles at one result per cycle
+                       every entry, the job view answered
+                       ``EGRESS_VIEW_LAT`` cycles after the job is shown,
+                       and the first credit 11 cycles after its result;
+                       egress_macros also holds the output for 1,000
+                       cycles at one result per cycle
 seq_smoke, seq_random  44 and 160 jobs with short, missing and aborted
                        streams, tag reuse, flush tokens, bank rules, swap
                        counts of the loads, no build step meeting a filter
@@ -174,6 +177,13 @@ seq_wide               48 jobs at M = 64, three in four on the downlink,
                        and such waits were timed
 seq_wide_credit        the jobs of seq_wide with the egress holds of
                        seq_credit
+seq_abort_head         160 jobs, aborted ones of one or two time blocks
+                       holding their first RE until the weight path has
+                       ended and cancelled 0 to 9 cycles after it reaches
+                       the head, around the open of its full bank; the
+                       store model fails on an open and a free of one job
+                       in the same cycle, and the run fails unless some
+                       abort met a full bank of built weights
 regs_jobq_basic        register map, fetch, every malformed rule, completion
                        order, ring full, abort, watchdog, interrupts, races;
                        the table read through its ports, including an entry
@@ -714,11 +724,11 @@ top_watchdog_cycle     uplink jobs of one-beat REs stopped          watchdog
                        limits for completion-ring room must
                        complete OK
 top_watchdog_late      the same jobs with the stream resumed        watchdog
-                       WDOG_LIMIT - 4 to WDOG_LIMIT + 4 cycles      restart,
+                       WDOG_LIMIT - 3 to WDOG_LIMIT + 4 cycles      restart,
                        after the last output RE: the job must go    PS-10
-                       on up to WDOG_LIMIT - 2, whose RE reaches
+                       on up to WDOG_LIMIT - 1, whose RE reaches
                        the watchdog in the cycle of the timeout,
-                       and time out from WDOG_LIMIT - 1, and then
+                       and time out from WDOG_LIMIT, and then
                        the late beats taken before the timeout
                        must come out and the rest be dropped
 regs_header            a script reads the register, descriptor,     register
@@ -790,6 +800,19 @@ top_drop_abort         loose beats on both inputs around an abort   DROPPED,
                        other direction waits, each case led by
                        either direction; every job's DROPPED and
                        DROP_COUNT against the model
+top_robust_events      800 random jobs of both directions, each     aborts,
+                       drawing one event: an abort in the queue,    timeouts,
+                       at its descriptor read, in the weight        cut streams,
+                       path, mid-stream or after its stream, a      stale beats
+                       timeout mid-stream or before its stream,
+                       a stream cut short or missing, or a bad
+                       descriptor; stale beats on both inputs,
+                       held outputs and a held completion ring
+                       (section Events among random jobs)
+top_abort_first_re     ABORT swept cycle by cycle over 0 to 24      abort at the
+                       cycles after the first 1, 2 or 3 beats of    first RE
+                       an uplink 48x4 job whose weights are
+                       built, a downlink job behind it each time
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
@@ -909,10 +932,13 @@ top_watchdog_cycle  pass    30,669       4.5       present RTL, ABORT wins up
                                                    last RE with a limit of
                                                    1,000
 top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
-                                                   in up to 1,001 cycles
+                                                   in up to 1,002 cycles
                                                    after the last output RE
                                                    saves the job at a limit
                                                    of 1,003
+top_robust_events   pass    1,208,473    182       800 jobs, 194 ABORTED and
+                                                   78 TIMEOUT, see Events
+                                                   among random jobs
 regs_header         pass                           170 comparisons, no
                                                    mismatch
 ==================  ======  ===========  ========  ===========================
@@ -972,6 +998,81 @@ model's record, whether the block retries or not. Of the 10,000 jobs,
 the model's, and all 4,971 unfaulted jobs were identical to a fault-free
 run. The shards took 1,189 s of CPU in all and at most 168 s of wall
 time. On 2 cores they take about 8 minutes.
+
+Events among random jobs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_robust_events`` runs random jobs of both directions and all three
+algorithms, up to 64x16 and 14 symbols, in batches of 4 to 20 jobs and two
+closing jobs, one of each direction, that take the dropped-beat records the
+batch leaves. Each job draws one event: an abort in the queue, at its
+descriptor read, in the weight path or mid-stream, an abort once its whole
+stream is in, a watchdog timeout mid-stream or before its stream (also after
+an abort), a stream cut short by the next job's start of job or missing
+altogether, a malformed or unreadable descriptor, a pause in its stream
+shorter than the limit, or nothing. Cuts may fall inside an uplink RE.
+Between jobs, beats that name an ended job or carry no start of job arrive
+on either input, and ABORT is written for job numbers that are not in the
+queue. Memory timing, output back-pressure and holds of up to a third of
+the limit, the watchdog limit (off in one batch of five, whose pauses then
+run to 9,000 cycles) and interrupt coalescing are drawn for each batch.
+Every fourth batch stops taking completions until the four-entry ring is
+full and the jobs behind it have finished, aborts those jobs, which must
+keep status OK, and holds them past the limit, while a job behind them
+with a stopped stream must time out only a whole limit after the ring is
+released. Batch b reseeds with the seed plus b, and the test prints each
+batch's plan and the cycle of every abort.
+
+The test tells the model the status of every aborted or timed-out job and
+where its stream ended, so DROPPED, DROP_COUNT and every other job are
+compared exactly. An aborted or timed-out job must give the model's beats
+up to some point and zero beats with the aborted flag after it, nothing
+computed after an abort that came before its stream, and one RE out for
+every RE it took before a timeout. A timeout's completion must come at
+least the limit after the job's last RE in or out, counting an output RE
+from its first cycle on the port. The upper bound we check is loose (twice
+the limit and 3,000 cycles) because later blocks of the job and its
+cancelled weight path may still delay the completion. After each batch
+STATUS must read idle, PROGRESS 0, DESC_HEAD and CPL_HEAD the ring tail, and
+ERROR must have been seen exactly in the batches with an error completion.
+Decomposition and build cannot be told apart at the ports, so an abort in
+the weight path is only sorted by the H reads and by ``PROGRESS``.
+
+``make test-top_robust_events`` runs 800 jobs from seed 81 (batch seeds 81
+to 167) in 1,208,473 cycles and 182 s of CPU. The jobs drew 401 without an
+event, 45 aborts in the queue, 16 at the descriptor read (25 aborts in all
+landed while a descriptor read was under way), 35 in the weight path, 41
+mid-stream and 32 after the whole stream (31 took effect), 63 timeouts
+mid-stream and 15 before the stream, 26 aborts followed by a timeout, 43 cut
+and 24 missing streams, 15 malformed descriptors, 13 descriptor read errors
+and 31 aborts of jobs waiting for ring room. They completed 500 OK, 194
+ABORTED and 78 TIMEOUT, and with 354 stale beats 172 jobs had DROPPED. Every
+code, flag, output, record and counter equalled the model or the event's
+rule. Copies of the model that let an aborted job pass its dropped-beat
+record on, that drop the RE a start of job cuts open instead of completing
+it with zero lanes, or that let a job skipped by a newer start of job leave
+the record to the named job, and a copy of the testbench that expects the
+zero-block bit on aborted REs, each failed the default run. These are
+deliberate test bugs in copies outside the repository.
+
+While the test was being written, a run with seed 16000 stopped at cycle
+579,221 on the top's assertion that a weight bank is never opened and freed
+in one cycle, two cycles after an ABORT of an uplink job whose first beats
+had just been taken. The present version draws its batches differently and
+passes that seed, and ``top_abort_first_re`` repeats the failure in a few
+seconds. It sweeps the ABORT cycle by cycle across the first RE of a job
+whose weights are built and fails with the cut after half of the first RE
+and the abort taking effect 7 cycles after that beat. With the assertion
+switched off at run time in a copy of the testbench, all 75 cases of the
+sweep pass, with the aborted and the following jobs equal to the model, so
+at the ports the failure shows as the assertion only. The sequencer had
+opened the bank of a job in the cycle in which its cancel freed that bank.
+It now checks the cancel before it opens a bank (Microarchitecture chapter,
+section Jobs and tags), ``make test-top_abort_first_re`` passes (75
+aborts, 120,785 cycles), and seq_abort_head repeats the window in the
+sequencer's own testbench, where ``a_open_free_apart`` and
+``a_banks_agree`` in ``lm_seq`` also check it. A build of the RTL before
+the fix still fails at cycle 5,901.
 
 Weights read at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1917,40 +2018,37 @@ Dropped-beat records           Each input keeps its own record of dropped
                                beats, charged to the next job of that input
                                (interface chapter, section Jobs on the
                                stream). top_robust has no aborts or
-                               timeouts, so the records across those are
-                               checked by top_drop_abort, top_pack_shapes,
-                               top_other_input_drop and the ingress tests
-                               only. Where a test does not tell the model
-                               where an aborted or timed-out job's stream
-                               ended (top_pack_shapes), DROPPED of the next
-                               job of that input is not checked.
+                               timeouts. top_robust_events checks the
+                               records across aborts, timeouts and cut
+                               streams with exact DROPPED flags and drop
+                               counts, beside top_drop_abort,
+                               top_pack_shapes, top_other_input_drop and the
+                               ingress tests. Where a test does not tell the
+                               model where an aborted or timed-out job's
+                               stream ended (top_pack_shapes), DROPPED of the
+                               next job of that input is not checked.
 Logic between blocks           ``lm_top`` holds register stages on the job
-                               events, the egress credit, the record response
-                               and the time block full. The cancel and drop
-                               bits (about 1.9 mm to ``lm_ingress``), the
-                               beat tags, FIFO level and issues between
-                               ``lm_ingress`` and ``lm_seq``, and the build
-                               grant, request and slot release have no stage,
-                               for the reasons that the Microarchitecture
-                               chapter gives (section Bundles between units).
+                               events of ``lm_ingress`` (1) and ``lm_egress``
+                               (2), the egress credit (2), the time block
+                               full (1) and the egress view (1 each way).
+                               The events of ``lm_wbuild`` and the record
+                               response join neighbours and pass no stage.
+                               In the top's floorplan (``syn/top_place.tcl``)
+                               the job control stands at the array's input
+                               end, so every narrow bundle without a stage
+                               runs at most about 0.9 mm between its blocks:
+                               the cancel and drop bits, the ingress view,
+                               and the beat tags, FIFO level and issues
+                               between ``lm_ingress`` and ``lm_seq``, for the
+                               reasons that the Microarchitecture chapter
+                               gives (section Bundles between units). The
+                               distances are gaps between block edges from
+                               the abstract sizes, and wires run longer (the
+                               block token about 1.1 mm, because the pins of
+                               ``lm_gram`` sit on its far edge).
                                top_watchdog bounds the timeout from below
                                only, and top_watchdog_cycle and
-                               top_watchdog_late check its exact cycle. In
-                               the top's floorplan around the array column
-                               (``syn/top_place.tcl``) several bundles run
-                               1.1 mm to 2.6 mm between their blocks: the
-                               views, events and activity of ``lm_ingress``,
-                               ``lm_egress`` and ``lm_wbuild`` to
-                               ``lm_regs_jobq``, the beat tags, level and
-                               issues between ``lm_ingress`` and ``lm_seq``,
-                               the build request, grant, slot release and
-                               block done between ``lm_wbuild`` and
-                               ``lm_seq``, the egress credit, the inverse,
-                               the H store read and data and the record
-                               writes. The stages in ``lm_top`` were sized
-                               for at most 1.9 mm and several of these have
-                               none, so the stages or the floorplan must
-                               change before the top is laid out.
+                               top_watchdog_late check its exact cycle.
 Sequencer credit return        The interface and Microarchitecture chapters do
                                not say how soon a returned egress credit lets
                                a waiting head issue. The seq tests allow 3
@@ -1986,6 +2084,16 @@ Interface rules at the top     The last row of the table of two requests in
                                event. top_same_cycle places the other
                                requests against the port events around them,
                                not against the events inside the block.
+Completion flags width         ``stat_flags_t`` in ``lm_pkg`` is 17 bits
+                               (five reserved), while the flags field of a
+                               completion record is 16 bits. ``lm_regs_jobq``
+                               writes the flags into bits 16 to 32 of the
+                               record and then sets bit 32 to the ring
+                               index, so the top reserved bit never reaches
+                               memory. No record is wrong while the reserved
+                               bits stay zero. A struct of 16 bits would
+                               also narrow the status-event bundle to 22
+                               bits.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
                                thresholds (2,048 bits) are flops with several
                                write ports, within the 4,096-bit limit but not
