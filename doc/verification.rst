@@ -1455,19 +1455,22 @@ control 1 --every-unit`` and an ``--exclude`` for the files of the other control
 place with m056 (lm_ingress 357, ``&&`` to ``||``), and the table was committed before it ran.
 
 The rows of lm_chol moved when zero blocks were made to leave lm_chol only after their last matrix
-beat, and were re-anchored too. Since that change (commit 391fab6) only a comment of lm_wbuild,
-lm_top, lm_pipe and the stage constants of lm_top in lm_pkg have changed, and no row lies in them.
-On commit 99990ca every row still holds its old text on its recorded line. We read each line in its
-context to check that the fault still changes the statement it was drawn on, in particular the row
-adder of lm_array_row, now inside a group of the array column, the diagonal registers of lm_gram,
-which now sends the unloaded diagonal, the counters of lm_chol and the beat pushes, the drops of
-the other input and the job starts of lm_ingress.
+beat, and were re-anchored too. When lm_egress came to take its job view a set number of cycles
+after it shows the job, its event block moved down 36 lines, and m031 was re-anchored from line 444
+to 480 (and m034, a top-level row, from 446 to 482). The cancel check that lm_seq_filt now makes
+before it opens a bank moved m009 from line 421 to 425. On commit 9d77960 every row holds its old
+text on its recorded line. We read each line in its context to check that the fault still changes
+the statement it was drawn on, in particular the row adder of lm_array_row, now inside a group of
+the array column, the diagonal registers of lm_gram, which now sends the unloaded diagonal, the
+counters of lm_chol, the beat pushes, the drops of the other input and the job starts of
+lm_ingress, and the event registers of lm_egress.
 
-The last run of ``make mutants JOBS=1`` was on 21 December 2026, on commit 99990ca, with one job
+The last run of ``make mutants JOBS=1`` was on 21 December 2026, on commit 9d77960, with one job
 because the layout of lm_wbuild was running beside it. 26 rows were killed and the four equivalent
 rows survived. Their four proofs passed, so the target passed. The rows took 3 minutes and the
-whole target 13 minutes on the shared machine. ``make mutants JOBS=3`` on commit 216aca8, before
-the stages of lm_top, gave the same outcomes. The table gives the lines of the last run.
+whole target 14 minutes on the shared machine. The runs on commit 99990ca (the register stages of
+lm_top, ``JOBS=1``) and 216aca8 (``JOBS=3``) gave the same outcomes. The table gives the lines of
+the last run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
@@ -1478,13 +1481,13 @@ m004  regs_jobq  control   lm_regs_jobq_decode 236, ``1'b1`` to ``1'b0``   kille
 m005  seq        control   lm_seq_fetch 237, ``+`` to ``-``                killed
 m006  ingress    control   lm_ingress 319, ``&&`` to ``||``                killed
 m007  ingress    control   lm_ingress 395, ``&&`` to ``||``                killed
-m009  seq        control   lm_seq_filt 421, ``1'b1`` to ``1'b0``           killed
+m009  seq        control   lm_seq_filt 425, ``1'b1`` to ``1'b0``           killed
 m010  ingress    control   lm_ingress 570, ``<`` to ``<=``                 killed
 m011  regs_jobq  control   lm_regs_jobq_counters 41, ``1'b0`` to ``1'b1``  killed
 m013  ingress    control   lm_ingress 514, ``1'b0`` to ``1'b1``            killed
 m014  ingress    control   lm_ingress 273, ``1'b1`` to ``1'b0``            equivalent
 m015  regs_jobq  control   lm_regs_jobq_apb 233, ``1'b1`` to ``1'b0``      killed
-m031  egress     control   lm_egress 444, ``1'b0`` to ``1'b1``             killed
+m031  egress     control   lm_egress 480, ``1'b0`` to ``1'b1``             killed
 m053  dma        control   lm_dma_write 165, ``+`` to ``-``                equivalent
 m056  ingress    control   lm_ingress 357, ``&&`` to ``||``                killed
 m016  gram       datapath  lm_gram_energy 67, ``+`` to ``-``               killed
@@ -1529,31 +1532,37 @@ being redesigned and its lines will not last.
 
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
-to shorten the build, and runs every top-level test of ``make test``, 56
+to shorten the build, and runs every top-level test of ``make test``, 58
 in all, in this order:
 
 - the 16 tests of the top-level test list (top_regs to top_sizes_100)
 - the seven structure tests (top_pack_shapes to top_swap_reset)
 - the six interface tests (top_apb_error_phase to top_other_input_drop)
 - the seven checks of what a user relies on (top_narrow_blocks to
-  top_watchdog_late)
+  top_watchdog_late), then the abort sweep top_abort_first_re
 - the script tests top_num_ul, top_num_store, top_num_dl,
   top_dl_direction, top_accuracy and top_gain, which run the same harness
   and compare every job bit for bit
 - the tests of the array column, the Gram diagonal and the dropped-beat
   records (top_column_stress, top_dlcol_own_diag and top_drop_abort)
 - the downlink column tests top_dlcol_faint and top_dlcol_ordinary
+- the random events of top_robust_events
 - the eight robustness shards, then top_robust, which adds them up
 
-On the unmutated harness of commit ``216aca8`` the 56 tests took 11
-minutes at two jobs (``make mutants-top-run MUTANT_TEST_JOBS=2``) on the
-shared machine. Of the 23 tests that joined the list last, a shard took
-about 95 seconds alone, top_narrow_blocks 68 and each of the others less
-than a minute. The one top-level test left out is
-top_sizes_500 of ``make test-long``. It took 152 seconds alone and
-repeats the random sizes of top_sizes_100 over more jobs, and it would
-run on the unmutated copy and on every row that survives, which would
-take the run close to an hour. ``--top-tests`` runs a subset of the list.
+On the unmutated copy of the last run the build and the 58 tests took 11
+minutes at two jobs on the shared machine. Of the 23 tests that joined
+the list with the interface tests, measured alone on commit ``216aca8``,
+a shard took about 95 seconds, top_narrow_blocks 68 and each of the
+others less than a minute. top_robust_events takes 182 CPU seconds
+(Results table).
+
+The one top-level test left out is top_sizes_500, because the list
+follows ``make test`` and that test belongs to ``make test-long``. It
+repeats the random sizes of top_sizes_100 over more jobs and took 152
+seconds alone. It would run on the unmutated copy and on every row that
+survives, so it would add about 5 minutes to a run, which still fits in
+the hour. ``--top-tests`` runs a subset of the list.
+
 Make starts no further test after the first failure, so a killed row
 usually costs a build and a few short tests. The unmutated copy runs
 first and must pass every test. It is not in CI because every row needs
@@ -1572,19 +1581,24 @@ a negative pivot against a positive threshold, now stands on line 169, and
 the row was re-anchored to it. No row was redrawn.
 
 The rows were last run on 21 December 2026, on the RTL of commit
-``99990ca`` (the register stages of lm_top between blocks), with ``make
-mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``.
-The unmutated copy passed all 56 tests. Every row was found on its
-recorded line. 17 rows were killed, and m047 passed all 56 tests and is
-equivalent (below). A row that ran two tests at a time can fail both of
-them, and the table gives each failing test:
+``9d77960`` (the staged job view of lm_egress and the cancel check of
+lm_seq), with ``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2
+MUTANT_TEST_JOBS=2`` beside the layout of lm_wbuild. The unmutated copy
+passed all 58 tests and every row was found on its recorded line. The
+memory guard of the shared machine stopped the harness build of m034, so
+the target failed with no result for that row. m034 was then run alone
+(``dv/scripts/mutants.py run --ids m034 --work build/mutants-top-m034``
+with the same build and test jobs), its own unmutated copy passed all 58
+tests, and it was killed. 17 rows were killed in all, and m047 passed all
+58 tests and is equivalent (below). A row that ran two tests at a time can
+fail both of them, and the table gives each failing test:
 
 =====  =========  ==============================  ========  ==================
 Row    Unit       Line and fault                  Outcome   Failing tests
 =====  =========  ==============================  ========  ==================
 m033   dma        lm_dma_write 133, ``&&`` to     killed    top_ul_small
                   ``||``
-m034   egress     lm_egress 446, ``1'b0`` to      killed    top_ul_64x16,
+m034   egress     lm_egress 482, ``1'b0`` to      killed    top_ul_64x16,
                   ``1'b1``                                  top_dl_64x16
 m035   ingress    lm_ingress 504, ``||`` to       killed    top_faults
                   ``&&``
@@ -1619,15 +1633,17 @@ m052   chol       lm_chol_pivot 169, ``1'b0`` to  killed    top_faults
                   ``1'b1``
 =====  =========  ==============================  ========  ==================
 
-The run took 48 minutes on the shared machine, beside the layout of
-lm_wbuild, and 13 of them went to the unmutated copy. A killed row took 3
-to 5 minutes and m047 about 14. The 23 tests that joined the list last
-changed no outcome, because every killed row fails within the first nine
-tests and m047 is equivalent.
+The run took 36 minutes on the shared machine, and 11 of them went to the
+unmutated copy. A killed row took 2 to 3 minutes and m047 about 14. The
+rerun of m034 took 17 minutes, 15 of them for its unmutated copy. The 25
+tests that joined the list last changed no outcome, because every killed
+row fails within the first nine tests and m047 is equivalent.
 
-The run before, on commit ``391fab6`` (the late release of zero blocks
-from lm_chol) with the first 33 tests of the list, gave the same outcomes
-and the same failing tests. A run on commit ``42f09bc`` was stopped at
+The runs before, on commit ``99990ca`` (the register stages of lm_top)
+with the 56 tests of the list then and on commit ``391fab6`` (the late
+release of zero blocks from lm_chol) with the first 33, gave the same
+outcomes and the same failing tests. The run on ``99990ca`` took 48
+minutes and passed as a whole. A run on commit ``42f09bc`` was stopped at
 its unmutated copy, which failed top_abort_switch on the assertion in
 lm_top that a block reaches lm_wbuild only after its diagonal. A
 cancelled block could leave lm_chol before its diagonal was complete,
@@ -1664,14 +1680,14 @@ It found the branch taken on y0 and on y1 for 33,554,432 of the
 
 The sweep ran on 21 December 2026 on the RTL of commit ``815eaf7``.
 lm_sfu, lm_fp32_fma and lm_sfu_table have not changed since, and lm_pkg
-only in the array's constants, the diagonal beat and the register stages
-of lm_top. Each of the three parts compared all of its 1,431,655,765 or
-1,431,655,766 results in order, FMA 3 and FMA 6 took ``halve()`` once
-for every x, and the flush branch was never taken on y0 or on y1. The
-run took 63 minutes on the shared machine. The outcome agrees with the
-argument that drew the row. y0 is the seed, whose biased exponent stays
-between 62 and 191, and y1 approximates x^-1/2, which stays between
-2^-64 and 2^64.
+only in the array's constants, the diagonal beat, the register stages of
+lm_top and the egress view's latency. Each of the three parts compared
+all of its 1,431,655,765 or 1,431,655,766 results in order, FMA 3 and
+FMA 6 took ``halve()`` once for every x, and the flush branch was never
+taken on y0 or on y1. The run took 63 minutes on the shared machine. The
+outcome agrees with the argument that drew the row. y0 is the seed,
+whose biased exponent stays between 62 and 191, and y1 approximates
+x^-1/2, which stays between 2^-64 and 2^64.
 
 m052 lets a negative pivot pass against a positive threshold, which
 happens only when rounding takes a pivot below zero. On the present RTL it
@@ -1686,7 +1702,7 @@ The ingress now has its own beat FIFO with a data RAM and a tag RAM,
 so the proof of m014 was rewritten for it. It still uses a 4-entry FIFO
 and leaves the pushed tag unmatched, so that every word of both RAMs is
 compared with its write enable in view. In the last run the four proofs
-took 11 minutes at one job on the shared machine, m014 2 minutes, m019 8,
+took 12 minutes at one job on the shared machine, m014 2 minutes, m019 9,
 and m023 and m053 under a minute each. The proof of m014 also fails as it
 should on a copy in which the last-beat flag of a data beat is wrong.
 
@@ -1931,7 +1947,10 @@ Coverage                       The array cells, the FMA cores and the Gram
                                to 7 are not counted.
 Top-level mutation rows        ``make mutants-top`` runs every top-level
                                test of ``make test`` but not top_sizes_500
-                               of ``make test-long``. The 18 rows were drawn
+                               of ``make test-long``. Every killed row
+                               fails within the first nine tests and make
+                               then stops, so the later tests have run
+                               against m047 alone. The 18 rows were drawn
                                with lm_wbuild left out, so none of them
                                lies in the weight build.
 Sweep of m047                  The sweep covers the inverse square root
