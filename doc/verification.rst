@@ -1458,19 +1458,19 @@ The rows of lm_chol moved when zero blocks were made to leave lm_chol only after
 beat, and were re-anchored too. When lm_egress came to take its job view a set number of cycles
 after it shows the job, its event block moved down 36 lines, and m031 was re-anchored from line 444
 to 480 (and m034, a top-level row, from 446 to 482). The cancel check that lm_seq_filt now makes
-before it opens a bank moved m009 from line 421 to 425. On commit 9d77960 every row holds its old
+before it opens a bank moved m009 from line 421 to 425. On commit e4d2a69 every row holds its old
 text on its recorded line. We read each line in its context to check that the fault still changes
 the statement it was drawn on, in particular the row adder of lm_array_row, now inside a group of
 the array column, the diagonal registers of lm_gram, which now sends the unloaded diagonal, the
 counters of lm_chol, the beat pushes, the drops of the other input and the job starts of
 lm_ingress, and the event registers of lm_egress.
 
-The last run of ``make mutants JOBS=1`` was on 21 December 2026, on commit 9d77960, with one job
-because the layout of lm_wbuild was running beside it. 26 rows were killed and the four equivalent
-rows survived. Their four proofs passed, so the target passed. The rows took 3 minutes and the
-whole target 14 minutes on the shared machine. The runs on commit 99990ca (the register stages of
-lm_top, ``JOBS=1``) and 216aca8 (``JOBS=3``) gave the same outcomes. The table gives the lines of
-the last run.
+The last run of ``make mutants JOBS=3`` was on 21 December 2026, on commit e4d2a69, whose RTL is
+that of 9d77960 and whose testbenches were then refactored. 26 rows were killed and the four
+equivalent rows survived. Their four proofs passed, so the target passed. The rows took 1 minute and
+the whole target 5 minutes on the shared machine. The runs on commits 9d77960 and 99990ca (the
+register stages of lm_top), at ``JOBS=1`` beside the layout of lm_wbuild, and on 216aca8 at
+``JOBS=3`` gave the same outcomes. The table gives the lines of the last run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
@@ -1702,8 +1702,9 @@ The ingress now has its own beat FIFO with a data RAM and a tag RAM,
 so the proof of m014 was rewritten for it. It still uses a 4-entry FIFO
 and leaves the pushed tag unmatched, so that every word of both RAMs is
 compared with its write enable in view. In the last run the four proofs
-took 12 minutes at one job on the shared machine, m014 2 minutes, m019 9,
-and m023 and m053 under a minute each. The proof of m014 also fails as it
+took 4 minutes at three jobs on the shared machine, m019 the longest, and
+12 minutes at one job beside the layout of lm_wbuild, m014 2 minutes,
+m019 9, and m023 and m053 under a minute each. The proof of m014 also fails as it
 should on a copy in which the last-beat flag of a data beat is wrong.
 
 Coverage
