@@ -1698,14 +1698,15 @@ before, when every pivot was checked against its own diagonal, it passed
 the first 16 tests and was first caught by top_num_ul, on the 8x2 ZF
 block whose layer 1 is layer 0 divided by 4.
 
-The ingress now has its own beat FIFO with a data RAM and a tag RAM,
-so the proof of m014 was rewritten for it. It still uses a 4-entry FIFO
-and leaves the pushed tag unmatched, so that every word of both RAMs is
+The ingress now has its own beat FIFO with a data RAM and a tag RAM, so
+the proof of m014 was rewritten for it. It still uses a 4-entry FIFO and
+leaves the pushed tag unmatched, so that every word of both RAMs is
 compared with its write enable in view. In the last run the four proofs
-took 4 minutes at three jobs on the shared machine, m019 the longest, and
-12 minutes at one job beside the layout of lm_wbuild, m014 2 minutes,
-m019 9, and m023 and m053 under a minute each. The proof of m014 also fails as it
-should on a copy in which the last-beat flag of a data beat is wrong.
+took 4 minutes at three jobs on the shared machine, m019 the longest. At
+one job beside the layout of lm_wbuild they took 12 minutes, m014 2
+minutes, m019 9, and m023 and m053 under a minute each. The proof of
+m014 also fails as it should on a copy in which the last-beat flag of a
+data beat is wrong.
 
 Coverage
 --------
