@@ -2010,26 +2010,31 @@ Uplink gains in the array      Loads carry their layer gains down the array
                                under Unit tests).
 Layout                         On this RTL ``lm_seq``, ``lm_dma``,
                                ``lm_regs_jobq``, ``lm_ingress``,
-                               ``lm_egress``, ``lm_gram`` and ``lm_chol``
-                               meet both corners with no routing violation
+                               ``lm_egress``, ``lm_gram``, ``lm_chol``,
+                               ``lm_wstore`` and ``lm_array_group`` meet
+                               both corners with no routing violation
                                (synthesis chapter, section Layout).
-                               ``lm_wstore`` has not changed since its last
-                               layout, which met both corners.
-                               ``lm_wbuild``, with its build and drain pins
-                               turned towards the column, did not finish
-                               detailed routing (37,268 violations after
-                               four iterations when it was stopped). The
-                               first layout of
-                               ``lm_array_group`` for the column stopped in
-                               global routing with 345,623 tracks of
-                               overflow, and its second attempt was not run,
-                               so ``lm_array`` and the whole top were not
-                               laid out on this RTL.
-Whole-top synthesis            ``make synth SYNTH_TOP=lm_top`` was not run
-                               on this RTL. On the RTL before the array
-                               column its estimate missed the clock by 23 ps
-                               on the accumulator loop of one array cell,
-                               which met the clock in the row's own layout.
+                               ``lm_wbuild`` routes with no violation and
+                               meets hold but misses setup at the slow
+                               corner by 118.0 ps on input paths of
+                               ``i_hrd_data`` into its H buffer RAMs, in
+                               its second layout on this RTL. ``lm_array``
+                               with its groups routed in its first layout
+                               but missed setup by 1,018.9 ps, the reset
+                               by 528.5 ps and hold by 68.5 ps, and its
+                               second stopped in global routing. Its reset
+                               wave and placement start have not been laid
+                               out. The whole top routed once with 11
+                               violations on M8 and missed setup at the
+                               slow corner by 2,266.9 ps on the reset
+                               from the input port to the blocks, which
+                               needs a registered reset per block. The
+                               array's abstract has no timing on its drain
+                               words, which pass from group 0 to the port
+                               through wires, so the drain path to
+                               ``lm_wbuild`` is untimed at the top. IR drop
+                               was not analysed and the top's GDS was not
+                               merged.
 Result bundle                  The results from ``lm_array`` to ``lm_egress``
                                are 3,102 bits wide (32 lanes of accumulators,
                                exponents and gains), a little over the 3,000
@@ -2089,13 +2094,14 @@ Probe read latency             The probe's own tests run at both ``HRD_LAT``
                                copy one cycle later than its ``READ_LAT``
                                failed both.
 Gate-level run of the top      ``make gatesim-top`` joins the top's netlist
-                               with blocks to each block's own netlist, so it
-                               needs every unit and the array synthesized as
-                               blocks, and it was not run on this RTL. On an
-                               earlier RTL one small uplink and one small
-                               downlink job passed from X with the
-                               synthesized and with the routed block
-                               netlists.
+                               with the array's netlist, its four group
+                               netlists and every unit's own netlist. On
+                               ``9d77960`` one small uplink and one small
+                               downlink job pass from X with the
+                               synthesized blocks. The routed blocks of
+                               this RTL were not run, because the array's
+                               only routed netlist predates its reset
+                               wave.
 Interface rules at the top     The last row of the table of two requests in
                                one cycle, a status event for a job whose
                                completion record is issued in that cycle or
@@ -2105,6 +2111,22 @@ Interface rules at the top     The last row of the table of two requests in
                                event. top_same_cycle places the other
                                requests against the port events around them,
                                not against the events inside the block.
+Egress credit margin           The staged egress view lengthens the credit
+                               round trip to 32 cycles, and
+                               ``EGRESS_CREDITS`` is 32, so the line rate
+                               holds with no credit to spare.
+                               top_linerate_slot reports 0 stall cycles on
+                               this RTL, and any further stage on that loop
+                               needs a deeper egress FIFO.
+Array reset wave               Each group leaves reset from a register of
+                               its own, which powers up random. The groups'
+                               assertions are held off only by that
+                               register, so in simulation it starts in
+                               reset (a start value that synthesis does not
+                               read). Without it every top-level test
+                               fails at cycle 0 on ``a_drain_lane_free``.
+                               The gate-level run of the top starts that
+                               register from X and passes.
 Completion flags width         ``stat_flags_t`` in ``lm_pkg`` is 17 bits
                                (five reserved), while the flags field of a
                                completion record is 16 bits. ``lm_regs_jobq``
