@@ -501,9 +501,14 @@ and a wrong sum in the plan's text.
        portpaths``, top_column_stress. The first layout of the group on this
        change (``make pnr PNR_UNIT=lm_array_group``) stopped in global
        routing with 345,623 tracks of overflow, most of it vertical
-       across the group where the 8,023 chain wires pass, so ``make pnr
-       PNR_UNIT=lm_array`` and ``PNR_UNIT=lm_top`` were not run (synthesis
-       chapter, section Array row and array).
+       across the group where the 8,023 chain wires pass. The second, on
+       a group of 864 µm by 388.8 µm, meets both corners with no routing
+       violation. ``make pnr PNR_UNIT=lm_array`` with the four groups
+       routed with no violation but missed setup at the slow corner by
+       1,018.9 ps, and its second layout stopped in global routing.
+       ``make pnr PNR_UNIT=lm_top`` routed once and missed setup, mostly
+       on the reset (synthesis chapter, sections Array row and array and
+       Whole top).
    * - AC-2
      - low
      - The plan counted the load-bound visit as 3 + 4 + 2 + 32 + 1, which
