@@ -1580,18 +1580,14 @@ the first-attempt floor. The same branch, which sets ``at_least`` to 0 for
 a negative pivot against a positive threshold, now stands on line 169, and
 the row was re-anchored to it. No row was redrawn.
 
-The rows were last run on 21 December 2026, on the RTL of commit
-``9d77960`` (the staged job view of lm_egress and the cancel check of
-lm_seq), with ``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2
-MUTANT_TEST_JOBS=2`` beside the layout of lm_wbuild. The unmutated copy
-passed all 58 tests and every row was found on its recorded line. The
-memory guard of the shared machine stopped the harness build of m034, so
-the target failed with no result for that row. m034 was then run alone
-(``dv/scripts/mutants.py run --ids m034 --work build/mutants-top-m034``
-with the same build and test jobs), its own unmutated copy passed all 58
-tests, and it was killed. 17 rows were killed in all, and m047 passed all
-58 tests and is equivalent (below). A row that ran two tests at a time can
-fail both of them, and the table gives each failing test:
+The rows were last run on 21 December 2026, on commit ``e4d2a69``, whose
+RTL is that of ``9d77960`` (the staged job view of lm_egress and the
+cancel check of lm_seq) and whose top-level tests were then refactored,
+with ``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2
+MUTANT_TEST_JOBS=2``. The unmutated copy passed all 58 tests and every
+row was found on its recorded line. 17 rows were killed, and m047 passed
+all 58 tests and is equivalent (below). A row that ran two tests at a
+time can fail both of them, and the table gives each failing test:
 
 =====  =========  ==============================  ========  ==================
 Row    Unit       Line and fault                  Outcome   Failing tests
@@ -1633,25 +1629,30 @@ m052   chol       lm_chol_pivot 169, ``1'b0`` to  killed    top_faults
                   ``1'b1``
 =====  =========  ==============================  ========  ==================
 
-The run took 36 minutes on the shared machine, and 11 of them went to the
-unmutated copy. A killed row took 2 to 3 minutes and m047 about 14. The
-rerun of m034 took 17 minutes, 15 of them for its unmutated copy. The 25
-tests that joined the list last changed no outcome, because every killed
-row fails within the first nine tests and m047 is equivalent.
+The run took 32 minutes on the shared machine, and 11 of them went to
+the unmutated copy. A killed row took 1 to 2 minutes and m047 about 11.
+The 25 tests that joined the list last changed no outcome, because every
+killed row fails within the first nine tests and m047 is equivalent.
 
-The runs before, on commit ``99990ca`` (the register stages of lm_top)
-with the 56 tests of the list then and on commit ``391fab6`` (the late
-release of zero blocks from lm_chol) with the first 33, gave the same
-outcomes and the same failing tests. The run on ``99990ca`` took 48
-minutes and passed as a whole. A run on commit ``42f09bc`` was stopped at
-its unmutated copy, which failed top_abort_switch on the assertion in
-lm_top that a block reaches lm_wbuild only after its diagonal. A
-cancelled block could leave lm_chol before its diagonal was complete,
-which ``391fab6`` fixed. With top_abort_switch left out (``--top-tests``
-with the other 32 tests) the unmutated copy passed, the same 17 rows were
-killed, and m047 passed all 32. Runs before that, on ``b5141ea`` with 21
-tests and on ``2dc605f`` with 30, gave the same outcomes, except that
-m052 was not reached in the second.
+The run before, on ``9d77960`` beside the layout of lm_wbuild, gave the
+same outcomes and failing tests, but the memory guard of the shared
+machine stopped the harness build of m034, so that the target failed
+with no result for the row. m034 was then run alone on that commit
+(``dv/scripts/mutants.py run --ids m034 --work build/mutants-top-m034``
+with the same build and test jobs), its own unmutated copy passed all 58
+tests, and it was killed. The runs on ``99990ca`` (the register stages
+of lm_top) with the 56 tests of the list then, in 48 minutes, and on
+``391fab6`` (the late release of zero blocks from lm_chol) with the
+first 33, gave the same outcomes and failing tests as well. A run on
+commit ``42f09bc`` was stopped at its unmutated copy, which failed
+top_abort_switch on the assertion in lm_top that a block reaches
+lm_wbuild only after its diagonal. A cancelled block could leave lm_chol
+before its diagonal was complete, which ``391fab6`` fixed. With
+top_abort_switch left out (``--top-tests`` with the other 32 tests) the
+unmutated copy passed, the same 17 rows were killed, and m047 passed all
+32. Runs before that, on ``b5141ea`` with 21 tests and on ``2dc605f``
+with 30, gave the same outcomes, except that m052 was not reached in the
+second.
 
 m047 passes every top-level test, and an exhaustive sweep of lm_sfu shows
 that it cannot change a result. ``halve()`` halves y by its exponent and
