@@ -936,8 +936,8 @@ top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
                                                    after the last output RE
                                                    saves the job at a limit
                                                    of 1,003
-top_robust_events   pass    1,208,473    182       800 jobs, 194 ABORTED and
-                                                   78 TIMEOUT, see Events
+top_robust_events   pass    1,193,003    182       800 jobs, 199 ABORTED and
+                                                   71 TIMEOUT, see Events
                                                    among random jobs
 regs_header         pass                           170 comparisons, no
                                                    mismatch
@@ -1039,14 +1039,15 @@ Decomposition and build cannot be told apart at the ports, so an abort in
 the weight path is only sorted by the H reads and by ``PROGRESS``.
 
 ``make test-top_robust_events`` runs 800 jobs from seed 81 (batch seeds 81
-to 167) in 1,208,473 cycles and 182 s of CPU. The jobs drew 401 without an
-event, 45 aborts in the queue, 16 at the descriptor read (25 aborts in all
-landed while a descriptor read was under way), 35 in the weight path, 41
-mid-stream and 32 after the whole stream (31 took effect), 63 timeouts
-mid-stream and 15 before the stream, 26 aborts followed by a timeout, 43 cut
-and 24 missing streams, 15 malformed descriptors, 13 descriptor read errors
-and 31 aborts of jobs waiting for ring room. They completed 500 OK, 194
-ABORTED and 78 TIMEOUT, and with 354 stale beats 172 jobs had DROPPED. Every
+to 167) in 1,193,003 cycles. In the ``.ci/run`` of ``42d3f99`` the jobs drew
+412 without an event, 42 aborts in the queue, 17 at the descriptor read (26
+aborts in all landed while a descriptor read was under way), 37 in the
+weight path, 47 mid-stream and 35 after the whole stream (33 took effect),
+57 timeouts mid-stream and 14 before the stream, 23 aborts followed by a
+timeout, 38 cut and 18 missing streams, 12 malformed descriptors, 14
+descriptor read errors and 34 aborts of jobs waiting for ring room. They
+completed 504 OK, 199 ABORTED and 71 TIMEOUT, and with 410 stale beats 190
+jobs had DROPPED. Every
 code, flag, output, record and counter equalled the model or the event's
 rule. Copies of the model that let an aborted job pass its dropped-beat
 record on, that drop the RE a start of job cuts open instead of completing
