@@ -997,7 +997,7 @@ layout was then stopped in global routing, where the first routes had
 11.1 million tracks of overflow. After its clock tree (skew 672 ps) the
 worst setup slack was -12.9 ns and the worst hold slack -1.78 ns, on the
 result chain into group 3. We did not find the cause, and no third layout
-of the array was run in this session.
+of the array was run.
 
 Two changes for the next layout are committed but not laid out.
 ``52d57f4`` replaces the fences by a start of global placement
