@@ -10,6 +10,15 @@ void put_lanes(Wide &wide, const std::vector<uint32_t> &lanes, int count) {
   for (int i = 0; i < count; ++i) wide[i] = i < static_cast<int>(lanes.size()) ? lanes[static_cast<size_t>(i)] : 0;
 }
 
+template <typename Wide>
+std::vector<uint32_t> get_lanes(const Wide &wide, int count) {
+  std::vector<uint32_t> lanes(static_cast<size_t>(count));
+  for (int i = 0; i < count; ++i) lanes[static_cast<size_t>(i)] = wide[i];
+  return lanes;
+}
+
+}  // namespace
+
 // Data, tlast and tuser of one input, lanes a beat does not carry driven zero
 void put_beat(Vlm_top &top, StreamPort port, const Beat &beat) {
   if (port == PORT_ANTENNA) {
@@ -22,15 +31,6 @@ void put_beat(Vlm_top &top, StreamPort port, const Beat &beat) {
     top.i_slyr_tuser = beat.user;
   }
 }
-
-template <typename Wide>
-std::vector<uint32_t> get_lanes(const Wide &wide, int count) {
-  std::vector<uint32_t> lanes(static_cast<size_t>(count));
-  for (int i = 0; i < count; ++i) lanes[static_cast<size_t>(i)] = wide[i];
-  return lanes;
-}
-
-}  // namespace
 
 // Source
 

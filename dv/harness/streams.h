@@ -50,6 +50,9 @@ struct StreamSegment {
 };
 
 // Both input ports, fed from one ordered list of segments
+// Data, tlast and tuser of one input, lanes a beat does not carry driven zero
+void put_beat(Vlm_top &top, StreamPort port, const Beat &beat);
+
 class StreamSource : public Component {
  public:
   explicit StreamSource(Bench &bench) : bench_(bench) {}

@@ -95,16 +95,7 @@ class Feed : public Component {
       valid_ = false;
     }
     if (!valid_ && !queue_.empty() && !env_.bench.in_reset() && !env_.bench.chance(gap)) {
-      const Beat &beat = queue_.front().beat;
-      if (port_ == PORT_ANTENNA) {
-        for (int i = 0; i < kAntennaLanes; ++i) top.i_sant_tdata[i] = beat.lanes[static_cast<size_t>(i)];
-        top.i_sant_tlast = beat.last;
-        top.i_sant_tuser = beat.user;
-      } else {
-        for (int i = 0; i < kLayerLanes; ++i) top.i_slyr_tdata[i] = beat.lanes[static_cast<size_t>(i)];
-        top.i_slyr_tlast = beat.last;
-        top.i_slyr_tuser = beat.user;
-      }
+      put_beat(top, port_, queue_.front().beat);
       valid_ = true;
     }
     if (!valid_) return;
