@@ -333,7 +333,7 @@ module lm_array
   logic drain_out_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !rst_wave_r[0]) begin
+    if (!rst_wave_r[0]) begin
       drain_out_valid_r <= 1'b0;
     end else begin
       drain_out_valid_r <= drain_valid[0];
@@ -345,7 +345,7 @@ module lm_array
 
   // Beat line of the output stage, from the last group's chain stage to its results
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !rst_wave_r[GROUPS]) begin
+    if (!rst_wave_r[GROUPS]) begin
       out_stage_r <= '0;
     end else begin
       out_stage_r <= {out_stage_r[BEAT_STAGES-1:1], filt_valid[GROUPS]};
@@ -374,7 +374,7 @@ module lm_array
   // this stage in the order they reached the rows, a load writes a staging copy by row, and a swap
   // copies it into the new active set, so the set that earlier beats still use stays intact.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !rst_wave_r[GROUPS]) begin
+    if (!rst_wave_r[GROUPS]) begin
       out_active_r <= 1'b0;
     end else begin
       out_active_r <= active[GROUPS];
@@ -393,7 +393,7 @@ module lm_array
   // Output stage
   // Uplink rows give layers 0 to 15, downlink rows give two antennas each.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !rst_wave_r[GROUPS]) begin
+    if (!rst_wave_r[GROUPS]) begin
       res_valid_r <= 1'b0;
     end else begin
       res_valid_r <= out_stage_r[BEAT_STAGES] && (out_beat_r[BEAT_STAGES].dir == DIR_DL
