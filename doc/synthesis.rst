@@ -340,6 +340,7 @@ lm_array_group routed vs netlist 216aca8 proved        19 s     1.3 GB
 lm_array       netlist vs RTL    216aca8 proved        4 s      0.3 GB
 lm_array       routed vs netlist 216aca8 proved        2 s      0.2 GB
 lm_array       netlist vs RTL    841a3b1 proved        4 s      0.3 GB
+lm_array       netlist vs RTL    f5e5c25 proved        4 s      0.3 GB
 lm_top         netlist vs RTL    9d77960 proved        3 s      0.1 GB
 ============== ================= ======= ============= ======== ========
 
@@ -385,7 +386,10 @@ EQ_BLOCKS=lm_array_group`` and ``make equiv-pnr`` with the same
 16,050 port pins of the abstract matched the port bits of the module. The
 routed row is that of the array's first layout, on ``216aca8``. The
 reset wave of ``4412c74`` and ``841a3b1`` was checked against a new
-netlist only, because it was not laid out.
+netlist only, because it was not laid out, and so was ``f5e5c25``, where
+the drain output and the output stage take their reset from the wave
+alone, so the port's reset no longer has to reach the output end in one
+cycle.
 
 The array and the top are too large to check flat (2 and 3.5 million
 cells), so we check them in pieces, the same way they are laid out
@@ -1031,8 +1035,8 @@ the pairs have 29,564 free tracks on the left and right edges against
 violation, and the top would then need a floorplan with the array lying
 down.
 
-No layout of ``lm_array`` on ``841a3b1`` with ``syn/array_seed.tcl`` was
-run, so the array has no layout that meets timing.
+No layout of ``lm_array`` on its reset wave (``841a3b1`` or
+``f5e5c25``) with ``syn/array_seed.tcl`` was run, so the array has no layout that meets timing.
 
 Before the column, the groups stood in two columns of two, each turning
 its results and drain words to a middle channel that held the gather and
