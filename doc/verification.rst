@@ -1039,7 +1039,7 @@ Decomposition and build cannot be told apart at the ports, so an abort in
 the weight path is only sorted by the H reads and by ``PROGRESS``.
 
 ``make test-top_robust_events`` runs 800 jobs from seed 81 (batch seeds 81
-to 167) in 1,193,003 cycles. In the ``.ci/run`` of ``42d3f99`` the jobs drew
+to 167) in 1,193,003 cycles. In the ``.ci/run`` of ``53b274d`` the jobs drew
 412 without an event, 42 aborts in the queue, 17 at the descriptor read (26
 aborts in all landed while a descriptor read was under way), 37 in the
 weight path, 47 mid-stream and 35 after the whole stream (33 took effect),
