@@ -113,15 +113,15 @@ is held by back-pressure once up to two of its beats have entered its
 input buffer, except that beats on it whose start of job names an ended
 job are dropped. A start of job on the other input never ends the
 waiting job, because the two sources may legitimately overlap. A job's
-stream therefore ends early only at a start of job on its own input or at
-a watchdog timeout. Some further rules, with the outcome:
+stream therefore ends early only at a start of job on its own input, an
+abort or a watchdog timeout. Some further rules, with the outcome:
 
 =======================================  =====================================
 Case                                     Outcome
 =======================================  =====================================
-``tlast``, a start of job or a timeout   the RE is completed with zero lanes
-in the middle of an uplink RE (after     and comes out as one RE
-half 0)
+``tlast``, a start of job, an abort or   the RE is completed with zero lanes
+a timeout in the middle of an uplink RE  and comes out as one RE
+(after half 0)
 an excess RE with a clipped sample       it is flagged and counted as clipped
 beats dropped before a job's start       DROPPED is set for the next job of
                                          that input to meet a start of job,
@@ -144,21 +144,35 @@ dropped on the other input while a job waits never flag the waiting job.
 A job that leaves without meeting a start of job on its input passes the
 record on to the next job of that input. This happens to a job whose
 descriptor was malformed or unreadable, and to a job that a watchdog
-timeout ends before its stream starts, also when it was aborted first.
-An aborted job whose stream does start takes the record like any other
-job, because an abort only zeroes its lanes. Cancelling a job's weight
-path, after an abort, a timeout or a short stream, touches neither record,
-and a change of direction between jobs moves or clears nothing, so a
-record waits for the next job of its own direction. Reset clears both
-records.
+timeout or an abort ends before its stream starts. An aborted job's own
+start of job that arrives after the job has ended clears the record of
+its input, as it would have at the job's start, and flags no job.
+Cancelling a job's weight path, after an abort, a timeout or a short
+stream, touches neither record, and a change of direction between jobs
+moves or clears nothing, so a record waits for the next job of its own
+direction. Reset clears both records.
+
+An abort ends the job's stream as soon as it takes effect, so an aborted
+job never waits for its stream or for the watchdog. A job that waits for
+its stream ends at once, a job that is taking its stream ends after its
+open RE has been completed, and a job that ingress reaches after its
+abort ends without a stream. Its blocks then drain and it completes
+ABORTED. The part of its stream that arrives later is taken and
+discarded: the rest of a stream that the abort cut, up to the next start
+of job, and a start of job that names the aborted job with the beats
+behind it. Ingress knows the aborted job by its number until its queue
+entry holds a later job. These beats are not counted in DROP_COUNT and
+flag no job, so the jobs behind an aborted job see the same outcome
+whether its stream comes or not.
 
 For example, take uplink job 4 and downlink job 5, with job 4's antenna
 stream late. Five beats of ended job 3 that arrive on the layer input
 while job 4 waits are dropped and counted. Job 4 completes without
-DROPPED and job 5 with it. If job 4 had instead been aborted in the queue
-and timed out before its stream arrived, that stream would be dropped as
-the beats of an ended job, and the next uplink job, not job 5, would get
-DROPPED.
+DROPPED and job 5 with it. If job 4 had instead timed out before its
+stream arrived, that stream would be dropped and counted as the beats of
+an ended job, and the next uplink job, not job 5, would get DROPPED. Had
+job 4 been aborted, its late stream would be discarded without a count and
+no job would get DROPPED for it.
 
 Registers
 ---------
@@ -236,7 +250,8 @@ idle is set when that count is 0.
 A job number is the low 8 bits of the descriptor's ring index, and its low
 5 bits name the queue entry. Writing ABORT with go set cancels the named
 job if it is in the queue and its weight path or stream is still running.
-Its blocks then drain without computing and it completes with status
+Ingress stops taking the job's stream at once (section Jobs on the
+stream), its blocks drain without computing and it completes with status
 ABORTED. An abort of a job number that is not in the queue, of a job whose
 descriptor was malformed or unreadable, or of a job that has finished its
 work and only waits for its completion, is ignored. If the descriptor of an
@@ -318,7 +333,7 @@ When two requests meet in one cycle, the outcome is:
    * - ABORT of a job whose completion record is issued in that cycle or earlier
      - The abort is ignored and the record keeps the job's status.
    * - ABORT and a watchdog timeout of the same job
-     - The job completes ABORTED, and its remaining input beats are still dropped.
+     - The job completes ABORTED, and the rest of its stream is discarded as that of an aborted job.
    * - ABORT of a job number that is not in the queue
      - Ignored.
    * - Counter read whose setup phase is the cycle of an increment
