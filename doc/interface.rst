@@ -62,7 +62,8 @@ the last beat of the last RE of every OFDM symbol.
 An uplink job reads antenna beats on ``sant`` and writes layer beats on
 ``mlyr``. A downlink job reads layer beats on ``slyr`` and writes antenna
 beats on ``mant``. Input lanes at or beyond M (antenna) or K (layer) are
-ignored. Output lanes at or beyond K or M are 0.
+ignored. Output lanes at or beyond K or M are 0. A sample is clipped when
+its I or Q is -32768 or 32767, in a lane below M (antenna) or K (layer).
 
 ``tuser`` on the inputs:
 
@@ -81,7 +82,7 @@ Bits       Meaning
 0          start of job, on the first beat of a job's first RE
 1          excess RE (after the nsc-th RE of its symbol), lanes 0
 2          zeroed block (failed or poisoned weights), lanes 0
-3          aborted job, lanes 0
+3          job cancelled by an abort or a watchdog timeout, lanes 0
 4          at least one input sample of this RE was clipped
 15:8       job number
 =========  ========================================================
@@ -105,31 +106,34 @@ start of job with it, modulo 256:
 A job takes exactly ``nsym`` symbols, counted by ``tlast``. A start of job
 before that ends the job short. REs after the ``nsc``-th and before
 ``tlast`` are excess. Beats that arrive while no job is waiting for a
-stream, or before the first start of job, are dropped and counted. A job
+stream, or before the first start of job, are dropped and counted, except
+that a start of job that names the next job in ring order or a newer one
+is held, with the beats behind it, until that job is in the queue. A job
 whose descriptor is malformed or could not be read takes no stream.
 
 Only the stream of the waiting job's direction is read. The other input
 is held by back-pressure once up to two of its beats have entered its
 input buffer, except that beats on it whose start of job names an ended
-job are dropped. A start of job on the other input never ends the
-waiting job, because the two sources may legitimately overlap. A job's
-stream therefore ends early only at a start of job on its own input, an
-abort or a watchdog timeout. Some further rules, with the outcome:
+job or the waiting job are dropped. A start of job on the other input
+never ends the waiting job, because the two sources may legitimately
+overlap. A job's stream therefore ends early only at a start of job on its
+own input, an abort or a watchdog timeout. Some further rules, with the
+outcome:
 
 =======================================  =====================================
 Case                                     Outcome
 =======================================  =====================================
-``tlast``, a start of job, an abort or   the RE is completed with zero lanes
-a timeout in the middle of an uplink RE  and comes out as one RE
-(after half 0)
+``tlast``, a start of job, an abort or   the RE is completed with zero
+a timeout in the middle of an uplink RE  samples for its missing antennas
+(after half 0)                           and is filtered as one RE
 an excess RE with a clipped sample       it is flagged and counted as clipped
 beats dropped before a job's start       DROPPED is set for the next job of
                                          that input to meet a start of job,
                                          as described below
 a job skipped by a newer job number      MISSING is set for it, not SHORT
-an RE of an aborted job                  lanes 0, tuser bit 3 with its own
-                                         start-of-job, excess and clip bits,
-                                         bit 2 clear
+an RE of an aborted or timed-out job     lanes 0, tuser bit 3 with its own
+that is filtered after the cancel takes  start-of-job, excess and clip bits,
+effect                                   bit 2 clear
 =======================================  =====================================
 
 Each input keeps its own record of dropped beats, whatever the reason for
@@ -180,9 +184,10 @@ Registers
 All registers are 32 bits wide and word aligned, and address bits [1:0]
 are ignored. An access to an address outside this map completes with
 ``o_pslverr`` set and reads 0. A write to a read-only register is ignored
-without error, and a write-only register reads 0. ``o_pready`` is low in
-the first cycle after reset and high in every cycle after that, so every
-access takes two cycles, also one whose setup phase is that first cycle.
+without error, and a write-only register reads 0. Bits outside the named
+fields read 0 and ignore writes. ``o_pready`` is low in the first cycle
+after reset and high in every cycle after that, so every access takes two
+cycles, also one whose setup phase is that first cycle.
 ``o_pslverr`` is valid in the access phase and keeps its value until the
 next setup phase. Read data is sampled in the setup phase and a write
 takes effect at the end of the access phase.
@@ -222,8 +227,11 @@ Offset   Name              Access  Reset        Fields
                                                 at 0x080 + 4k
 0x0C0    CLIP_COUNT        RO      0            clipped input REs
 0x0C4    DROP_COUNT        RO      0            dropped input beats
-0x0C8    RETRY_COUNT       RO      0            decomposition retries
-0x0CC    FAIL_COUNT        RO      0            failed blocks
+0x0C8    RETRY_COUNT       RO      0            decomposition retries (a block
+                                                that fails counts 2)
+0x0CC    FAIL_COUNT        RO      0            blocks that failed after two
+                                                retries (poisoned blocks do not
+                                                count)
 0x0D0    DL_SAT_COUNT      RO      0            downlink antenna saturations
 0x0FC    COUNTER_CLEAR     WO      0            any write clears 0x080-0x0D0
 =======  ================  ======  ===========  ===================================
@@ -259,7 +267,7 @@ aborted job turns out malformed or unreadable, that status is reported
 instead.
 
 The watchdog watches the oldest job whose completion has not yet been
-started. While WDOG_LIMIT is not 0, that job is decoded, and its weight
+issued. While WDOG_LIMIT is not 0, that job is decoded, and its weight
 path or its stream is still running, the watchdog counts the cycles in
 which no unit reports progress for it and restarts at every report.
 Progress is an RE taken in or sent out for that job, a matrix entering
@@ -303,19 +311,19 @@ A completion is counted for the interrupt when its write response returns.
 IRQ_STATUS.COMPLETE is set when IRQ_COAL_COUNT completions are pending (a
 count of 0 acts as 1), or IRQ_COAL_TIMER cycles after the first pending
 completion when the timer is not 0. Either event clears the pending count
-and the timer. ERROR is set at once for a completion whose code is not OK
-or whose flags include PIVOT_FAIL, H_ERR or REC_ERR, and for an error
-response on a completion write. TB_READY is set every time a weight bank
-turns full. ``o_irq`` leaves a register that follows the status as it is
+and the timer. A new IRQ_COAL_COUNT takes effect at the next completion.
+ERROR is set at once for a completion whose code is not OK or whose flags
+include PIVOT_FAIL, H_ERR or REC_ERR, and for an error response on a
+completion write. TB_READY is set every time a weight bank turns full. ``o_irq`` leaves a register that follows the status as it is
 written, so it rises and falls in the same cycle as the IRQ_STATUS bits
 that set or clear it. A write to IRQ_ENABLE shows on ``o_irq`` one cycle
 after the register takes it.
 
-PROGRESS describes the oldest job whose completion has not been started.
+PROGRESS describes the oldest job whose completion has not been issued.
 Bit 9 is set once the first time block (t = 0) of that job is in a full
 bank, and bits [19:16] count the time blocks of that job that have turned
 full so far, saturating at 15. The
-register reads 0 while every job in the queue has started its completion,
+register reads 0 while every job in the queue has issued its completion,
 so also while the queue is empty.
 
 When two requests meet in one cycle, the outcome is:
@@ -397,13 +405,16 @@ written as one beat. Completions are written in ring order, oldest queue
 entry first. A job whose descriptor was malformed or unreadable completes
 as soon as it is the oldest. Any other job completes once its weight path
 has finished (every block built and every record write acknowledged) and
-its stream has finished, in whichever order those two arrive. A record
-takes its place in the ring when its write is issued, so the ring is full
-when the records issued, counting those still waiting for their write
-response, run the size of the ring ahead of CPL_TAIL. The block then
-waits, and a job that waits for room does not time out. CPL_HEAD advances
-and the queue entry is freed when the write response returns, also for an
-error response, which sets IRQ_STATUS.ERROR.
+its stream has finished (its last output beat has been transferred), in
+whichever order those two arrive. A completion is issued when the block
+queues its write, which can be before its address is on the bus. From
+then on it takes its place in the ring and PROGRESS no longer describes
+its job. The ring is full when the records issued, counting those still
+waiting for their write response, run the size of the ring ahead of
+CPL_TAIL. The block then waits, and a job that waits for room does not
+time out. CPL_HEAD advances and the queue entry is freed when the write
+response returns, also for an error response, which sets
+IRQ_STATUS.ERROR.
 
 =======  ==========  ================================================
 Word     Bits        Field
@@ -494,7 +505,9 @@ Every read uses ARID 0 and every write AWID 0, so responses return in
 order. Bursts are INCR of 32-byte beats (size 5), at most 16 beats, and
 never cross a 4 KiB boundary. AxCACHE is 0b0011, AxPROT 0b000, AxLOCK 0
 and AxQOS 0. All write strobes are set. At most 32 read bursts are
-outstanding.
+outstanding. RREADY can stay low on H read data for as long as the weight
+banks hold time blocks that wait for their streams, and every read issued
+behind that data, descriptor reads included, waits with it.
 
 =====================  ==========================================
 Response error on      Effect

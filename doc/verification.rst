@@ -252,9 +252,9 @@ and counters are given as a minimum and a maximum.
 
 The job model reads ingress as serving one job at a time in ring order,
 on the stream of that job's direction, with the other input stream held
-by back-pressure. A test must send a job's beats only once its descriptor
-can have been fetched, because beats that arrive while no job waits are
-dropped.
+by back-pressure. A test may offer a job's stream before its descriptor
+is fetched, because ingress holds a start of job that names a job not yet
+in the queue until that job is there.
 
 Model tests
 -----------
