@@ -278,6 +278,14 @@ that is merely queued behind the oldest one, or that has finished and
 waits for room in the completion ring, is never counted, so it never
 times out. The count restarts when the oldest job changes.
 
+A job whose ports are not held reports progress at least every 4,000
+cycles, so a WDOG_LIMIT of at least 4,000 never ends it. The ports are
+not held when the job's stream is offered and its output taken without
+pause, and the memory accepts every transfer at once and answers within
+3,000 cycles. The longest gap is one block with two late retries passing
+the decomposition and the weight build alone (microarchitecture chapter,
+section Bundles between units).
+
 Each unit reports progress from a register, and the report passes
 further registers on its way to the watchdog, whose count restarts in the
 cycle the report arrives. The registers from an RE at the port to the

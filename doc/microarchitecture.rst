@@ -1160,6 +1160,37 @@ nothing between them, which is a plain wire when its count is 0. A
 change of the event counts moves the watchdog's timeout cycles in the
 interface chapter.
 
+The interface chapter bounds the gap between two progress reports of a
+job whose ports are not held. The longest gap is a block that passes
+``lm_chol`` and ``lm_wbuild`` alone while its job's REs wait for its
+weights, as in a job with one frequency block. Nothing reports for the
+job from the matrix's first beat into ``lm_chol`` to the block's exit from
+``lm_wbuild``. At K = 16, with two retries that both fail at the check of
+the last pivot, that takes:
+
+===================================================  ======
+Step                                                 Cycles
+===================================================  ======
+matrix in, context start and drain start (136        181
+beats and about 45 cycles of registers)
+two failed attempts, each 809 cycles from its L0 to  1,648
+the check of ``d_15`` and 15 more to the next L0
+the attempt that succeeds (decomposition chapter)    857
+weight build from the first G^-1 beat to the exit    700
+(136 beats, up to 169 in post-processing, two pass
+pairs with their drains, measurement, factors and
+the scaling walk)
+total                                                3,386
+===================================================  ======
+
+The other gaps are shorter. A job's first matrix enters ``lm_chol`` about
+200 cycles plus the memory's read latency after the job is decoded, the
+first RE of a full bank reaches the output about 80 cycles after the
+bank's last block has left (sections Loads and swaps and Egress), and the
+last record write response follows the last block by the memory's write
+latency. With the memory answering within 3,000 cycles, the interface
+chapter's 4,000 cycles leave about 600 to spare over the table.
+
 The egress view runs about 2 mm, because ``lm_regs_jobq`` must stay with
 the job control at the input end, and it passes ``EGRESS_VIEW_STAGES``
 (1) each way in ``u_egress_view_job_pipe`` and ``u_egress_view_pipe``.
