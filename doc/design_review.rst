@@ -519,3 +519,141 @@ and a wrong sum in the plan's text.
      - top_narrow_blocks against the derived count (41 cycles for every
        one of its 1,328 visits bound by their load), top_linerate_slot
        with 0 stall cycles
+
+Abort at ingress and reset of one cycle
+---------------------------------------
+
+The change lets an abort end a job's stream at ingress at once, with a
+mask per input of aborted jobs ended before their start of job and a
+discard flag per input for the rest of a cut stream. It also puts the
+port reset back on the valids of the array's output stage and relaxes
+two assertions that look one or ``ISSUE_LAT`` cycles back at the reset.
+The plan was read against the interface chapter and the present RTL of
+``lm_ingress``, ``lm_regs_jobq`` and ``lm_array``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - AB-1
+     - high
+     - Uplink job 4 of 14 symbols at 3,300 subcarriers is aborted in
+       symbol 1, with WDOG_LIMIT = 20,000 and a single-block uplink job 5
+       behind it. Job 4 completes long before the rest of its stream,
+       about 160,000 cycles of beats, has been discarded. A discarded
+       beat is no progress, so job 5 times out while it waits, its own
+       stream is then dropped and counted, and job 6 gets DROPPED. Before
+       the change job 4 took that stream as zero REs, and its progress
+       kept the watchdog quiet.
+     - Ingress reports every discarded beat as activity without a job,
+       and the watchdog restarts on it as on progress of the job it
+       watches. The interface chapter adds it to the list of progress.
+     - not yet covered
+   * - AB-2
+     - medium
+     - A full ring holds jobs 4 to 35, and uplink job 4 is aborted while
+       it waits, with uplink job 5 behind it. Job 4 completes, and its
+       entry is freed and refilled with job 36 at once. Its stream, one
+       symbol late, then names a job whose entry holds a later job, so by
+       the interface it is dropped and counted and job 5 gets DROPPED,
+       which it would not without that stream. The cycle of the reuse
+       follows the completion write and the descriptor read, which no
+       port of ``lm_ingress`` shows and the model does not follow. The
+       plan also clears no mask bit, so a bit left from job 4 would
+       discard the late stream of a timed-out job 36.
+     - Bound the window by the ingress walk, which ingress and the model
+       both know. A start of job is an aborted job's when its entry's
+       mask bit is set and it is 1 to 31 older than the job that ingress
+       waits for, and the walk clears the bit when it reaches that entry
+       again. The interface chapter says so in place of the queue entry.
+     - not yet covered
+   * - AB-3
+     - medium
+     - ABORT of uplink job 4 takes effect in the cycle of its watchdog
+       timeout while it waits for its stream. ``lm_regs_jobq`` sets cancel
+       and drop, as for a timeout alone, and ingress sees nothing else,
+       so it ends the job as timed out, drops and counts its late stream
+       and charges it to job 5. The table of requests that meet says
+       that stream is discarded. A timeout one cycle after the abort does
+       the same if the end marker waits for FIFO room and ingress tests
+       drop first, as ``ST_SEEK`` does now.
+     - ``lm_regs_jobq`` sets drop only on a timeout of a job that is not
+       aborted, and ingress keeps an abort once it has seen it.
+     - not yet covered
+   * - AB-4
+     - medium
+     - Uplink jobs 4 and 5, and five beats of ended job 3 dropped on the
+       antenna input while job 4 waits. ABORT of job 4 is written near
+       the cycle in which job 5's start of job arrives. If the abort
+       reaches ingress first, job 4 ends without a stream and job 5 gets
+       DROPPED. If the start of job comes first, job 4 ends MISSING and
+       takes DROPPED, and job 5 has none. The interface chapter gives no
+       cycle at which an abort takes effect at ingress, so the testbench
+       cannot tell which outcome of job 5, which is compared exactly, is
+       right. Before the change job 4 always ended MISSING.
+     - Give the cycles from the access phase of the ABORT write to the
+       first input beat that ingress no longer takes for the job, as the
+       watchdog section does for progress.
+     - not yet covered
+   * - AB-5
+     - low
+     - Uplink jobs 4 and 6 and downlink job 5. Job 4 is aborted in the
+       queue and ends without a stream. While job 5 waits, five beats of
+       ended job 2 are dropped and counted on the antenna input, and
+       then job 4's late start of job clears that input's record. Job 6
+       completes without DROPPED, and with it if job 4's stream never
+       comes, against the chapter's aim that the jobs behind an aborted
+       job see the same outcome. The five counted beats flag no job.
+     - A late start of job of an aborted job touches neither record, so
+       the record goes to the next job of its input, as for any job that
+       leaves without a start of job.
+     - not yet covered
+   * - AB-6
+     - low
+     - Job 4 is aborted during its descriptor read, the read returns an
+       error and it completes DESC_ERR, while the source still sends its
+       stream (SR-1). The chapter now discards an aborted job's late
+       stream but drops and counts that of a job with an unreadable
+       descriptor, and a mask per input cannot hold a job whose direction
+       is unknown. Job 5 of that input gets DROPPED under one reading and
+       not the other. A job that ends MISSING or by a timeout and is
+       aborted later reads both ways too, and a second start of job of a
+       stream cut by its abort is discarded by the chapter but not by a
+       mask of jobs ended before their start of job.
+     - The chapter limits the discard to a job that ingress ended because
+       of its abort and whose descriptor was read and well formed, on the
+       input of its direction, and every other job keeps the rules of an
+       ended job. The mask bit is also set for a job whose stream the
+       abort cut.
+     - not yet covered
+   * - AB-7
+     - medium
+     - ``i_rst_n`` is low for one edge, in cycle c, and a filter beat,
+       build step, load word or drain request entered ``lm_array`` in
+       cycle c - 1. In cycle c + 1 group 0 still drives that valid to
+       group 1, because its outputs took it at the edge while its wave
+       bit was still high, and group 1's ``rst_wave_r`` bit is low with
+       ``i_rst_n`` high. ``a_group_in_reset`` fails. It is held off only by
+       ``i_rst_n`` in the same cycle and is not one of the two assertions
+       that the plan relaxes.
+     - Hold ``a_group_in_reset`` off also in the first cycle after
+       ``i_rst_n`` rises, from a flop of ``i_rst_n``. From the second cycle
+       every group output has taken its wave reset.
+     - not yet covered
+
+These cases showed no fault beyond the rows above: an abort of a waiting
+job, of a job in the middle of a two-beat uplink RE and of a job in the
+queue, two aborted jobs in a row, the rest of a cut stream on the job's
+own input and on the other input while a job of the other direction
+waits, job numbers wrapping at 256 under the number check of AB-2, and
+the end marker of an aborted job with a full FIFO. With the port reset on
+the two output valids, a reset of one edge lets no result, drain word or
+swap-done pulse from before it leave the array, the drain chain is clear
+before the first drain request after it can reach any group, and a stale
+load word or build step written during the group's reset is overwritten
+by the first whole load or first step of a pass pair.
