@@ -148,10 +148,9 @@ dropped on the other input while a job waits never flag the waiting job.
 A job that leaves without meeting a start of job on its input passes the
 record on to the next job of that input. This happens to a job whose
 descriptor was malformed or unreadable, and to a job that a watchdog
-timeout or an abort ends before its stream starts. An aborted job's own
-start of job that arrives after the job has ended clears the record of
-its input, as it would have at the job's start, and flags no job.
-Cancelling a job's weight path, after an abort, a timeout or a short
+timeout ends before its stream starts. A job that ingress ends because
+of its abort takes the record of its input at that point, as a start of
+job would, so a set record gives the aborted job DROPPED. Cancelling a job's weight path, after an abort, a timeout or a short
 stream, touches neither record, and a change of direction between jobs
 moves or clears nothing, so a record waits for the next job of its own
 direction. Reset clears both records.
@@ -164,10 +163,20 @@ abort ends without a stream. Its blocks then drain and it completes
 ABORTED. The part of its stream that arrives later is taken and
 discarded: the rest of a stream that the abort cut, up to the next start
 of job, and a start of job that names the aborted job with the beats
-behind it. Ingress knows the aborted job by its number until its queue
-entry holds a later job. These beats are not counted in DROP_COUNT and
-flag no job, so the jobs behind an aborted job see the same outcome
-whether its stream comes or not.
+behind it. Ingress knows the aborted job by its number until it takes up
+the job 32 numbers later, which uses the same queue entry. These beats
+are not counted in DROP_COUNT, touch neither record and flag no job, so
+the jobs behind an aborted job see the same outcome whether its stream
+comes or not. Each of them counts as progress for the job that ingress
+waits for (section Registers, watchdog).
+
+Only a job that ingress ends because of its abort is known this way. A
+job whose stream ended short, missing or by a timeout before the abort,
+and a job whose descriptor turned out malformed or unreadable, keep the
+usual rules for beats that arrive later. Where an abort and a start of
+job that names a newer job reach ingress close together, either may end
+the aborted job, so its flags may include MISSING. The jobs behind it see
+the same outcome either way.
 
 For example, take uplink job 4 and downlink job 5, with job 4's antenna
 stream late. Five beats of ended job 3 that arrive on the layer input
@@ -271,7 +280,9 @@ issued. While WDOG_LIMIT is not 0, that job is decoded, and its weight
 path or its stream is still running, the watchdog counts the cycles in
 which no unit reports progress for it and restarts at every report.
 Progress is an RE taken in or sent out for that job, a matrix entering
-the decomposition, or a block leaving the weight build. At the
+the decomposition, a block leaving the weight build, or, while ingress
+waits for the job's stream, a beat of an aborted job's stream that
+ingress discards. At the
 limit the job is cancelled, its remaining input beats are dropped and it
 completes with status TIMEOUT (or ABORTED, if it was aborted first). A job
 that is merely queued behind the oldest one, or that has finished and
@@ -349,7 +360,7 @@ When two requests meet in one cycle, the outcome is:
    * - ABORT of a job whose completion record is issued in that cycle or earlier
      - The abort is ignored and the record keeps the job's status.
    * - ABORT and a watchdog timeout of the same job
-     - The job completes ABORTED, and the rest of its stream is discarded as that of an aborted job.
+     - The job completes ABORTED, and the rest of its stream is dropped and counted as after a timeout.
    * - ABORT of a job number that is not in the queue
      - Ignored.
    * - Counter read whose setup phase is the cycle of an increment
