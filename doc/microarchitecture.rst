@@ -789,12 +789,45 @@ stage. When it rises, the input stage leaves reset at once and group g
 ``g + 1`` cycles later, which is the cycle in which the first beat, step,
 load or drain request taken after reset can reach it. The drain register
 at group 0 leaves reset one cycle after the input stage and the output
-stage five cycles after it, each with the group that feeds it, so no
-result or drain word from before the reset leaves the array. Because every
-group is in reset before the first one leaves it, a drain word that a
-later group sent just before its reset cannot reach a group that has
-already left reset, whatever the length of the reset. ``a_group_in_reset``
-asserts that no valid input reaches a group while its reset holds.
+stage five cycles after it, each with the group that feeds it. Because
+every group is in reset before the first one leaves it, a drain word that
+a later group sent just before its reset cannot reach a group that has
+already left reset, whatever the length of the reset.
+
+A reset that holds for a single edge needs one more step. At that edge
+the wave is still high, so every group and the output stage load once
+more from the stage before them. For example, with ``i_rst_n`` low only
+at the edge of cycle t, group 2 finds in cycle t + 1 a beat that group 1
+registered at t. Every group and the output stage are in reset at the
+edge of t + 1 and drop what they loaded, but ``lm_egress`` and
+``lm_wbuild`` already run again from that edge and would take a result or
+drain word shown in cycle t + 1. The two output valids
+(``res_valid_r`` and ``drain_out_valid_r``) therefore take the port reset
+as well as their wave bit. They sit beside the first and last flops of
+the wave, which take the port reset anyway, and the data registers and
+the rest of the output stage stay on the wave alone. The array asserts
+the reset rules at every group and at its outputs:
+
+========================  ====================================================
+Assertion                 Rule
+========================  ====================================================
+``a_group_in_reset``      No beat, step, load or request taken after the last
+                          reset reaches a group that is still in reset.
+``a_group_input``         A group out of reset sees a valid input exactly
+                          when one was taken after the last reset, g + 1
+                          cycles earlier.
+``a_result_after_reset``  A result leaves exactly ``ARRAY_FILT_LAT`` cycles
+                          after every downlink beat, marker and last uplink
+                          beat, and only for beats taken after the last
+                          reset.
+``a_drain_after_reset``   A drain word leaves exactly ``ARRAY_DRAIN_LAT``
+                          cycles after its request, and only for requests
+                          taken after the last reset.
+========================  ====================================================
+
+Inputs cut off by a reset of one edge may still reach a group in its
+reset, which drops them, so the group rules look only at inputs taken
+after the reset.
 
 ``lm_array`` stops at elaboration if the package latencies do not match
 its stages or if the drain offset or build gap is too short for any

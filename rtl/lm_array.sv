@@ -332,8 +332,11 @@ module lm_array
   // Drain words leave the first group a cycle behind their requests
   logic drain_out_valid_r;
 
+  // The two output valids also take the port reset, because a reset of one edge finds the wave
+  // still high, and what they loaded at that edge would reach units that already run again. The
+  // rest of the output stage needs only the wave, which clears it at the next edge beside them.
   always_ff @(posedge i_clk) begin
-    if (!rst_wave_r[0]) begin
+    if (!i_rst_n || !rst_wave_r[0]) begin
       drain_out_valid_r <= 1'b0;
     end else begin
       drain_out_valid_r <= drain_valid[0];
@@ -393,7 +396,7 @@ module lm_array
   // Output stage
   // Uplink rows give layers 0 to 15, downlink rows give two antennas each.
   always_ff @(posedge i_clk) begin
-    if (!rst_wave_r[GROUPS]) begin
+    if (!i_rst_n || !rst_wave_r[GROUPS]) begin
       res_valid_r <= 1'b0;
     end else begin
       res_valid_r <= out_stage_r[BEAT_STAGES] && (out_beat_r[BEAT_STAGES].dir == DIR_DL
@@ -511,13 +514,55 @@ module lm_array
     end
   end
 
-  // Nothing reaches a group while its reset holds
+  // Inputs taken since the last port reset, entry g in the cycle in which they reach group g
+  logic taken;
+  logic res_due;
+  logic [GROUPS-1:0] taken_r;
+  logic [ARRAY_FILT_LAT:1] res_due_r;
+  logic [ARRAY_DRAIN_LAT:1] drain_due_r;
+
+  assign taken   = i_filt_valid || i_bld_valid || i_wload_valid || i_drain_valid;
+  assign res_due = i_filt_valid && (i_filt_dir == DIR_DL || i_filt_last || i_filt_tag.marker);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= '0;
+      res_due_r <= '0;
+      drain_due_r <= '0;
+    end else begin
+      taken_r <= {taken_r[GROUPS-2:0], taken};
+      res_due_r <= {res_due_r[ARRAY_FILT_LAT-1:1], res_due};
+      drain_due_r <= {drain_due_r[ARRAY_DRAIN_LAT-1:1], i_drain_valid};
+    end
+  end
+
+  // Group inputs against the reset wave
+  // A beat, step, load or request cut off by a reset of one edge can still reach a group in the
+  // next cycle, while the group is in its reset and drops it. So we check only that nothing taken
+  // after the reset finds a group still in reset, and that a group out of reset sees exactly what
+  // was taken after the reset.
   for (genvar g = 0; g < GROUPS; g++) begin : g_wave_check
     a_group_in_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !rst_wave_r[g] |-> !taken_r[g])
+    else $error("lm_array: group %0d is still in reset when an input taken after it arrives", g);
+
+    a_group_input :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !rst_wave_r[g] |-> !(filt_valid[g] || bld_valid[g] || load_valid[g] || request_valid[g]))
-    else $error("lm_array: group %0d takes a valid input in its reset", g);
+        rst_wave_r[g] |-> (filt_valid[g] || bld_valid[g] || load_valid[g] || request_valid[g])
+        == taken_r[g])
+    else $error("lm_array: group %0d takes an input from before the reset or misses one", g);
   end
+
+  // Results and drain words leave only for beats and requests taken since the last reset, exactly
+  // ARRAY_FILT_LAT and ARRAY_DRAIN_LAT cycles after them
+  a_result_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid == res_due_r[ARRAY_FILT_LAT])
+  else $error("lm_array: result out of step with the beats taken since the reset");
+
+  a_drain_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drain_valid == drain_due_r[ARRAY_DRAIN_LAT])
+  else $error("lm_array: drain word out of step with the requests taken since the reset");
 
   // Filter and build share the operand bus and the multipliers
   a_one_owner :

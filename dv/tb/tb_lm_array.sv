@@ -227,13 +227,30 @@ module tb_lm_array;
   int back_to_back_builds;
   int same_cycle_loads;
 
+  // Resets in traffic
+  localparam int RESETS = 9;
+  int resets;
+  bit build_after_reset;
+  int first_edge_builds;
+  int short_resets;
+  int next_reset;
+  int cut_results;
+  int cut_drains;
+  int cut_swaps;
+  int drain_resets;
+  int build_resets;
+  int load_resets;
+  int inputs_in_reset;
+
   // Traffic mix: random, narrow (one RE per block, every RE swaps, loads at full rate), tight
-  // (builds at the tightest spacing, drains from the earliest cycle) or order (word 0 of a load in
+  // (builds at the tightest spacing, drains from the earliest cycle), order (word 0 of a load in
   // the cycle of its swap, which the column keeps in order although lm_wstore waits for o_swap_done)
+  // or reset (random traffic cut by resets, most of them one edge long)
   string mix;
   bit narrow;
   bit tight;
   bit order;
+  bit resets_on;
   int re_count;
   int build_count;
 
@@ -829,6 +846,67 @@ module tb_lm_array;
   bit build_now;
   bit re_now;
 
+  // Port reset in the middle of traffic
+  // Inputs at the reset edges carry random values, as units reset at the same edge may still show
+  // a valid from before it. Whatever was in flight is dropped from the expected queues, so any
+  // result, drain word or swap-done pulse from before the reset shows up as unexpected. The reset
+  // changes a moment after the clock edge, because the simulator evaluates disable iff after the
+  // edge's updates, and the checks at that edge must see the reset that the design sampled.
+  task automatic cut_reset(input int edges);
+    if (drain_queue.size() != 0 && res_queue.size() != 0) drain_resets++;
+    if (bstate == B_STEPS && bld_step > 0) build_resets++;
+    if (load_active && load_count > 0) load_resets++;
+    if (edges == 1) short_resets++;
+    cut_results += res_queue.size();
+    cut_drains += drain_queue.size();
+    cut_swaps += swap_done_due.size();
+    resets++;
+    rst_n <= #1 1'b0;
+    repeat (edges) begin
+      logic [3:0] valids = 4'(draw());
+      filt_valid  <= valids[0];
+      filt_swap   <= valids[1];
+      bld_valid   <= valids[2] && !valids[0];
+      wload_valid <= valids[3];
+      drain_valid <= valids[1];
+      if (valids != '0) inputs_in_reset++;
+      filt_dir   <= dir_e'(draw() % 2);
+      filt_first <= 1'(draw());
+      filt_last  <= 1'(draw());
+      filt_tag   <= $bits(re_tag_t)'(draw());
+      for (int n = 0; n < LANES; n++) begin
+        filt_data[n] <= $bits(cplx16_t)'(draw());
+        bld_col[n] <= $bits(cplx16_t)'(draw());
+        wload_data[n] <= $bits(cplx16_t)'(draw());
+      end
+      wload_index <= WORD_W'(draw());
+      drain_index <= KIDX_W'(draw());
+      @(posedge clk);
+    end
+    rst_n <= #1 1'b1;
+    filt_valid <= 1'b0;
+    filt_swap <= 1'b0;
+    bld_valid <= 1'b0;
+    wload_valid <= 1'b0;
+    drain_valid <= 1'b0;
+
+    // The array comes out of reset with set 0 active and nothing in flight
+    res_queue.delete();
+    drain_queue.delete();
+    swap_done_due.delete();
+    active = 0;
+    have_active = 1'b0;
+    set_ready = 1'b0;
+    re_active = 1'b0;
+    bstate = B_IDLE;
+    last_drain_cycle = -ARRAY_BUILD_GAP;
+    filter_busy = 1'b0;
+    steps_done_now = 1'b0;
+    swaps_done = swaps;
+    start_load(1'b0);
+    next_reset = cycle + 100 + int'(draw() % 150);
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       state = state ^ (32'(seed) * 32'h85eb_ca6b);
@@ -840,13 +918,15 @@ module tb_lm_array;
       mix = "random";
     end
     narrow = mix == "narrow";
-    tight  = mix == "tight";
-    order  = mix == "order";
-    if (!narrow && !tight && !order && mix != "random") begin
+    tight = mix == "tight";
+    order = mix == "order";
+    resets_on = mix == "reset";
+    if (!narrow && !tight && !order && !resets_on && mix != "random") begin
       $fatal(1, "unknown mix %s", mix);
     end
-    re_count = narrow ? 150 : 600;
-    build_count = tight ? 40 : 10;
+    re_count = narrow ? 150 : resets_on ? 1000 : 600;
+    build_count = tight ? 40 : resets_on ? 50 : 10;
+    next_reset = 300;
     if (tb_array_model_linked() == 0) begin
       $fatal(1, "the reference model is not linked");
     end
@@ -872,6 +952,18 @@ module tb_lm_array;
     start_load(1'b0);
 
     while (re_left > 0 || re_active || builds_left > 0 || bstate != B_IDLE) begin
+      // Resets take turns to cut a drain run beside filter beats, a run of build steps and a swap
+      // on its way to o_swap_done, and every fourth one holds for a few edges. After every other
+      // reset a build starts at the first edge out of it.
+      build_after_reset = 1'b0;
+      if (resets_on && resets < RESETS && cycle >= next_reset && (resets % 3 == 0
+          ? bstate == B_DRAIN && drain_queue.size() != 0 && res_queue.size() != 0
+          : resets % 3 == 1 ? bstate == B_STEPS && bld_step > 0 : swap_done_due.size() != 0))
+          begin
+        cut_reset(resets % 4 == 3 ? 2 + int'(draw() % 3) : 1);
+        build_after_reset = resets % 2 == 0 && builds_left > 0;
+        if (build_after_reset) first_edge_builds++;
+      end
       filt_valid  <= 1'b0;
       filt_swap   <= 1'b0;
       wload_valid <= 1'b0;
@@ -901,7 +993,7 @@ module tb_lm_array;
           steps_done_now = 1'b1;
         end
       end else if (build_now && (bld_tight && cycle - last_drain_cycle == ARRAY_BUILD_GAP || tight
-                                 || chance(4))) begin
+                                 || build_after_reset || chance(4))) begin
         if (cycle - last_drain_cycle == ARRAY_BUILD_GAP) back_to_back_builds++;
         if (beat_before) beat_before_build++;
         start_build();
@@ -1009,6 +1101,20 @@ module tb_lm_array;
                earliest_group_beside[1][g]);
     end
     $display("loads with word 0 in the cycle of their swap %0d", same_cycle_loads);
+    if (resets_on) begin
+      $display("resets %0d (one edge %0d, inputs at a reset edge %0d)", resets, short_resets,
+               inputs_in_reset);
+      $display("resets cutting drains and results %0d, build steps %0d, loads %0d", drain_resets,
+               build_resets, load_resets);
+      $display("cut results %0d, drain words %0d, swap-done pulses %0d", cut_results, cut_drains,
+               cut_swaps);
+      $display("builds from the first edge after a reset %0d", first_edge_builds);
+      if (resets != RESETS || short_resets == 0 || short_resets == resets || drain_resets == 0
+          || build_resets == 0 || load_resets == 0 || cut_drains == 0 || cut_swaps == 0
+          || inputs_in_reset == 0 || first_edge_builds == 0) begin
+        $fatal(1, "traffic missed a case: resets");
+      end
+    end
     $display("model comparisons %0d", model_checks);
     if (one_beat_ul == 0 || two_beat_ul == 0 || dl_passes == 0 || markers == 0 || swaps < 5
         || mode_drains[0] == 0 || mode_drains[1] == 0 || overlapped_drains == 0 || big_shifts == 0

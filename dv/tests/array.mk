@@ -20,6 +20,7 @@ $(eval $(call array_test,random,1))
 $(eval $(call array_test,narrow,2,narrow))
 $(eval $(call array_test,tight,3,tight))
 $(eval $(call array_test,order,4,order))
+$(eval $(call array_test,reset,5,reset))
 
 # $(call wstore_test,name) registers wstore_<name>, which runs the testbench's case of that name
 define wstore_test
