@@ -105,7 +105,7 @@ array_random           all three modes, exponent alignment, both build
                        passes, drains beside filter beats from a random
                        first row, swaps with loads, word 0 of every load
                        held until ``o_swap_done``; in this test and the
-                       three below, every pulse exactly
+                       four below, every pulse exactly
                        ``ARRAY_SWAP_DONE_LAT`` (4) cycles after its swap
                        beat reaches the input, every result and drain word
                        in the one cycle its latency gives, and a count per
@@ -124,6 +124,14 @@ array_order            word 0 of a load in the cycle of its swap and the
                        load at full rate, which the column keeps in order
                        although ``lm_wstore`` waits for ``o_swap_done``; the
                        input's ``a_load_after_swap_done`` is turned off
+array_reset            random traffic cut by nine resets, seven of them one
+                       edge long, in a drain run beside filter beats, in a
+                       run of build steps or while a swap waits for
+                       ``o_swap_done``, with random inputs at the reset
+                       edges and a build from the first edge after every
+                       other reset; what was in flight leaves the expected
+                       queues, so anything from before a reset fails as
+                       unexpected, and the traffic after it must be exact
 wstore_normal,         bank sequences including the early open at a time
 wstore_rules           block boundary, and wrong sequences that must raise
                        the bank-rule flags; ``o_wr_ready`` against a
@@ -214,6 +222,11 @@ group 0, one cycle ahead of its beats                     2 and 3, then an uplin
 the same                                    array_random  passes, its loads trail their swaps
                                                           by 5 cycles or more
 ``o_swap_done`` one cycle late              all four      fails, a pulse missing in its cycle
+the result and drain output valids reset    array_reset   fails, a result in the first cycle
+by the wave alone                                         after a one-edge reset, with
+                                                          ``a_result_after_reset``
+group 1 reset from the wave bit of group 2  array_reset   fails, ``a_group_input`` in group 2,
+                                                          then a drain word
 ==========================================  ============  ======================================
 
 Reference model
