@@ -5,8 +5,9 @@
 // stream, older ones are dropped and a newer one ends the job without a stream. Every accepted beat
 // goes into a 128-entry FIFO with a tag naming its job, time block and frequency block, the tag
 // goes ahead to the sequencer, and the beat follows to the array when the sequencer issues it. An
-// RE cut off in the middle (tlast on its first beat, a start of job or a timeout) is completed with
-// a zero beat, and every ready job ends with one end marker.
+// RE cut off in the middle (tlast on its first beat, a start of job, an abort or a timeout) is
+// completed with a zero beat, and every ready job ends with one end marker. The part of an aborted
+// job's stream that comes after its end is taken and discarded without a count.
 module lm_ingress
   import lm_pkg::*;
 #(
@@ -20,6 +21,8 @@ module lm_ingress
     input  job_view_t             i_view,
     input  logic      [ JOBS-1:0] i_job_cancel,
     input  logic      [ JOBS-1:0] i_job_drop,
+    input  logic                  i_alloc_valid,
+    input  logic      [JOB_W-1:0] i_alloc_job,
 
     // Antenna samples in
     input  logic                  i_sant_tvalid,
@@ -101,6 +104,8 @@ module lm_ingress
   logic [JOBNUM_W-1:0] jobnum_r;
   logic cancel_r;
   logic drop_r;
+  logic abort;
+  logic cut;
   logic view_current;
   logic view_ours;
   job_state_e job_state;
@@ -130,6 +135,24 @@ module lm_ingress
   stat_flags_t flags_r;
   logic ant_dropped_r;
   logic lyr_dropped_r;
+
+  // Late streams of aborted jobs
+  logic [JOBS-1:0] ant_aborted_r;
+  logic [JOBS-1:0] lyr_aborted_r;
+  logic [JOBS-1:0] ant_aborted_nxt;
+  logic [JOBS-1:0] lyr_aborted_nxt;
+  logic ant_discard_r;
+  logic lyr_discard_r;
+  logic [JOBNUM_W-1:0] ant_behind;
+  logic [JOBNUM_W-1:0] lyr_behind;
+  logic ant_late;
+  logic lyr_late;
+  logic ant_toss;
+  logic lyr_toss;
+  logic ant_late_start;
+  logic lyr_late_start;
+  logic abort_seek;
+  logic abort_cut;
 
   // Decisions
   logic own_valid;
@@ -228,6 +251,11 @@ module lm_ingress
     end
   end
 
+  // A timeout sets both bits and an abort the cancel bit alone. The job we walk gets its cancel bit
+  // from nothing else, because a short stream is cancelled only after its end marker has left.
+  assign abort = cancel_r && !drop_r;
+  assign cut   = cancel_r || drop_r;
+
   // Own stream
   always_comb begin
     if (dir_r == DIR_UL) begin
@@ -282,6 +310,8 @@ module lm_ingress
     flags_add = '0;
     short_event = 1'b0;
     claim_drops = 1'b0;
+    abort_seek = 1'b0;
+    abort_cut = 1'b0;
 
     case (state_r)
       ST_WAIT: begin
@@ -294,10 +324,11 @@ module lm_ingress
       end
 
       ST_SEEK: begin
-        if (drop_r) begin
+        if (cut) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
+          abort_seek = fifo_ready && abort;
         end else if (own_valid && own_soj && own_equal) begin
           data_beat   = 1'b1;
           state_nxt   = fifo_ready ? ST_RUN : ST_SEEK;
@@ -316,15 +347,16 @@ module lm_ingress
       end
 
       ST_RUN: begin
-        if (half_r && (pad_tlast_r || drop_r || (own_valid && own_soj))) begin
+        if (half_r && (pad_tlast_r || cut || (own_valid && own_soj))) begin
           push = 1'b1;
           push_kind = PUSH_PAD;
           push_sym_last = pad_tlast_r;
           re_end = fifo_ready;
-        end else if (drop_r) begin
+        end else if (cut) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
+          abort_cut = fifo_ready && abort;
         end else if (own_valid && own_soj) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
@@ -399,11 +431,69 @@ module lm_ingress
     end
   end
 
+  // Late streams of aborted jobs
+  // A start of job is late when it names an aborted job that ended before meeting it on this input.
+  // Such a job is 1 to 32 jobs behind the walk until its entry takes a later job, and the window
+  // keeps an older occupant of the same entry out. The beats behind a late start of job, and the
+  // rest of a stream that an abort cut, are late up to the next start of job on that input. Late
+  // beats are taken wherever other beats would be dropped, but are not counted or recorded.
+  assign ant_behind = jobnum_r - ant_user[TUSER_JOBNUM_LSB+:JOBNUM_W];
+  assign lyr_behind = jobnum_r - lyr_user[TUSER_JOBNUM_LSB+:JOBNUM_W];
+  assign ant_late = ant_user[TUSER_SOJ] ? JOBNUM_W'(ant_behind - 1'b1) < JOBNUM_W'(JOBS)
+      && ant_aborted_r[ant_user[TUSER_JOBNUM_LSB+:JOB_W]] : ant_discard_r;
+  assign lyr_late = lyr_user[TUSER_SOJ] ? JOBNUM_W'(lyr_behind - 1'b1) < JOBNUM_W'(JOBS)
+      && lyr_aborted_r[lyr_user[TUSER_JOBNUM_LSB+:JOB_W]] : lyr_discard_r;
+
   assign own_accept = own_take && !own_drop;
-  assign ant_drop   = (own_drop && dir_r == DIR_UL) || ant_other_take;
-  assign lyr_drop   = (own_drop && dir_r == DIR_DL) || lyr_other_take;
-  assign ant_take   = (own_take && dir_r == DIR_UL) || ant_other_take;
-  assign lyr_take   = (own_take && dir_r == DIR_DL) || lyr_other_take;
+  assign ant_toss = (own_drop && dir_r == DIR_UL) || ant_other_take;
+  assign lyr_toss = (own_drop && dir_r == DIR_DL) || lyr_other_take;
+  assign ant_drop = ant_toss && !ant_late;
+  assign lyr_drop = lyr_toss && !lyr_late;
+  assign ant_late_start = ant_toss && ant_late && ant_user[TUSER_SOJ];
+  assign lyr_late_start = lyr_toss && lyr_late && lyr_user[TUSER_SOJ];
+  assign ant_take = (own_take && dir_r == DIR_UL) || ant_other_take;
+  assign lyr_take = (own_take && dir_r == DIR_DL) || lyr_other_take;
+
+  // An aborted job that ends in its seek has its late start of job recognized on its own input
+  // until its entry takes the next job
+  always_comb begin
+    ant_aborted_nxt = ant_aborted_r;
+    lyr_aborted_nxt = lyr_aborted_r;
+    if (i_alloc_valid) begin
+      ant_aborted_nxt[i_alloc_job] = 1'b0;
+      lyr_aborted_nxt[i_alloc_job] = 1'b0;
+    end
+    if (abort_seek && dir_r == DIR_UL) begin
+      ant_aborted_nxt[job_r] = 1'b1;
+    end
+    if (abort_seek && dir_r == DIR_DL) begin
+      lyr_aborted_nxt[job_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ant_aborted_r <= '0;
+      lyr_aborted_r <= '0;
+      ant_discard_r <= 1'b0;
+      lyr_discard_r <= 1'b0;
+    end else begin
+      ant_aborted_r <= ant_aborted_nxt;
+      lyr_aborted_r <= lyr_aborted_nxt;
+      if (ant_take && ant_user[TUSER_SOJ]) begin
+        ant_discard_r <= ant_late_start;
+      end
+      if (lyr_take && lyr_user[TUSER_SOJ]) begin
+        lyr_discard_r <= lyr_late_start;
+      end
+      if (abort_cut && dir_r == DIR_UL) begin
+        ant_discard_r <= 1'b1;
+      end
+      if (abort_cut && dir_r == DIR_DL) begin
+        lyr_discard_r <= 1'b1;
+      end
+    end
+  end
 
   // FIFO entry
   always_comb begin
@@ -478,11 +568,12 @@ module lm_ingress
       flags_r <= flags_r | flags_add;
 
       // Dropped beats wait for the next job of their own input. A job that leaves without a start
-      // of job on its input (a timeout in ST_SEEK, a skipped entry) passes them on.
-      if (claim_drops && dir_r == DIR_UL) begin
+      // of job on its input (a timeout or an abort in ST_SEEK, a skipped entry) passes them on. The
+      // late start of job of an aborted job clears them as it would have at the job's start.
+      if ((claim_drops && dir_r == DIR_UL) || ant_late_start) begin
         ant_dropped_r <= 1'b0;
       end
-      if (claim_drops && dir_r == DIR_DL) begin
+      if ((claim_drops && dir_r == DIR_DL) || lyr_late_start) begin
         lyr_dropped_r <= 1'b0;
       end
       if (ant_drop) begin
@@ -587,7 +678,7 @@ module lm_ingress
     end else begin
       o_stat_valid <= finish && (flags_r | flags_add) != '0;
       o_cnt_clip <= re_end && beat_tag.clip;
-      o_cnt_drop <= own_drop || ant_other_take || lyr_other_take;
+      o_cnt_drop <= ant_drop || lyr_drop;
       o_activity_valid <= own_accept;
     end
   end
@@ -630,7 +721,7 @@ module lm_ingress
   // Dropped beats per input
   a_dropped_at_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flags_add.dropped |-> claim_drops && state_r == ST_SEEK && own_valid && own_soj && !drop_r);
+      flags_add.dropped |-> claim_drops && state_r == ST_SEEK && own_valid && own_soj && !cut);
 
   a_ant_drop_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ant_drop |=> ant_dropped_r);
@@ -648,15 +739,75 @@ module lm_ingress
 
   a_ant_cleared_by_uplink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ant_dropped_r && !(claim_drops && dir_r == DIR_UL) |=> ant_dropped_r);
+      ant_dropped_r && !(claim_drops && dir_r == DIR_UL) && !ant_late_start
+      |=> ant_dropped_r);
 
   a_lyr_cleared_by_downlink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) |=> lyr_dropped_r);
+      lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) && !lyr_late_start
+      |=> lyr_dropped_r);
 
   a_claim_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim_drops |=> !(dir_r == DIR_UL ? ant_dropped_r : lyr_dropped_r));
+
+  // Aborts
+  a_abort_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abort && (state_r == ST_SEEK || state_r == ST_RUN) |-> !own_accept && !claim_drops);
+
+  a_abort_ends_seek :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_SEEK && abort && fifo_ready |-> finish && abort_seek);
+
+  a_abort_ends_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_RUN && abort && fifo_ready |-> half_r ? re_end && push_kind == PUSH_PAD
+      : finish && abort_cut);
+
+  // Late streams
+  a_late_not_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ant_late && ant_drop) && !(lyr_late && lyr_drop));
+
+  a_late_start_clears_ant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ant_late_start |=> !ant_dropped_r);
+
+  a_late_start_clears_lyr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lyr_late_start |=> !lyr_dropped_r);
+
+  a_aborted_one_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ant_aborted_r & lyr_aborted_r) == '0);
+
+  // An entry takes its next job before we can walk it, so the walk never meets its own mark
+  a_aborted_gone_at_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load || skip |-> !ant_aborted_r[job_r] && !lyr_aborted_r[job_r]);
+
+  a_aborted_set_by_seek :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ant_aborted_nxt & ~ant_aborted_r) != '0 || (lyr_aborted_nxt & ~lyr_aborted_r) != '0
+      |-> abort_seek);
+
+  a_aborted_cleared_by_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ant_aborted_r & ~ant_aborted_nxt) != '0 || (lyr_aborted_r & ~lyr_aborted_nxt) != '0
+      |-> i_alloc_valid);
+
+  a_ant_discard_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ant_discard_r && !(abort_cut && dir_r == DIR_UL) && !ant_late_start
+      |=> !ant_discard_r);
+
+  a_lyr_discard_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !lyr_discard_r && !(abort_cut && dir_r == DIR_DL) && !lyr_late_start
+      |=> !lyr_discard_r);
+
+  // A stream starts only at a start of job, which ends the discard on its input
+  a_no_discard_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_RUN |-> !(dir_r == DIR_UL ? ant_discard_r : lyr_discard_r));
 
 `endif
 

@@ -10,6 +10,7 @@ module tb_lm_ingress;
   localparam int LINE_RATE_SKIP = 8;
   localparam int RATE_HOLD_CYCLES = 400;
   localparam int RATE_WARMUP = 4;
+  localparam int STALL_CYCLES = 100_000;
 
   typedef enum int {
     K_NORMAL,
@@ -27,6 +28,8 @@ module tb_lm_ingress;
     logic [USER_W-1:0]     user;
     int                    gate;
     int                    after;
+    int                    fill_gate;
+    int                    free_gate;
   } beat_t;
 
   typedef struct {
@@ -53,6 +56,8 @@ module tb_lm_ingress;
   job_view_t view;
   logic [JOBS-1:0] job_cancel;
   logic [JOBS-1:0] job_drop;
+  logic alloc_valid;
+  logic [JOB_W-1:0] alloc_job;
   logic sant_tvalid;
   logic sant_tready;
   logic [ANT_DATA_W-1:0] sant_tdata;
@@ -91,6 +96,8 @@ module tb_lm_ingress;
       .i_view          (view),
       .i_job_cancel    (job_cancel),
       .i_job_drop      (job_drop),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc_job     (alloc_job),
       .i_sant_tvalid   (sant_tvalid),
       .o_sant_tready   (sant_tready),
       .i_sant_tdata    (sant_tdata),
@@ -156,6 +163,20 @@ module tb_lm_ingress;
   bit rate_mode;
   bit ring_mode;
   bit other_mode;
+  bit abort_mode;
+
+  // Aborts while the walk is at a job, in its seek or once it has taken cut_at beats of its stream.
+  // An aborted job's start of job that comes after the job has ended, and the beats behind it up to
+  // the next start of job, are late and discarded. late_end is the input's beat count up to and
+  // including the late start of job, which must be taken before the entry takes its next job,
+  // unless the test sends it after that on purpose (late_after_reuse).
+  bit abort_seek[MAX_JOBS];
+  int cut_at[MAX_JOBS];
+  bit late_after_reuse[MAX_JOBS];
+  bit late_found[MAX_JOBS];
+  int late_end[MAX_JOBS];
+  int exp_discards;
+  int gate_next[2];
 
   // Observed
   bit marker_seen[MAX_JOBS];
@@ -173,6 +194,11 @@ module tb_lm_ingress;
   bit drop_pad_seen[MAX_JOBS];
   bit drop_mid[MAX_JOBS];
   bit timeout_raised[MAX_JOBS];
+  bit abort_raised[MAX_JOBS];
+  int accepted[MAX_JOBS];
+  int ant_taken;
+  int lyr_taken;
+  int idle_cycles;
   int line_stalls;
   bit line_phase;
   int line_beats;
@@ -199,8 +225,10 @@ module tb_lm_ingress;
     if (soj) begin
       b.user[TUSER_JOBNUM_LSB+:JOBNUM_W] = JOBNUM_W'(jobnum);
     end
-    b.gate  = -1;
+    b.gate = -1;
     b.after = 0;
+    b.fill_gate = -1;
+    b.free_gate = -1;
     return b;
   endfunction
 
@@ -225,7 +253,7 @@ module tb_lm_ingress;
         default: ;
       endcase
       cut_half = beats == 2 && draw(10) == 0;
-      if (i == line_job || rate_mode) begin
+      if (i == line_job || rate_mode || cut_at[i] >= 0) begin
         nre = int'(c.nsc);
         cut_half = 1'b0;
       end
@@ -267,6 +295,36 @@ module tb_lm_ingress;
     else gen_stream(i, keep, lyr_q);
   endfunction
 
+  function automatic int queue_size(input int s);
+    return s == 0 ? ant_q.size() : lyr_q.size();
+  endfunction
+
+  // Beat index of input s waits for the end marker of job
+  function automatic void gate_beat(input int s, input int index, input int job);
+    if (s == 0 && ant_q[index].gate < job) ant_q[index].gate = job;
+    if (s == 1 && lyr_q[index].gate < job) lyr_q[index].gate = job;
+  endfunction
+
+  // A job's own stream. Its start of job waits for the end of an aborted job before it on the same
+  // input that has no stream, so that it cannot end that job as missing before the abort does.
+  function automatic int own_stream(input int s, input int i, input int keep);
+    int first;
+    first = queue_size(s);
+    stream_on(s, i, keep);
+    if (gate_next[s] >= 0 && queue_size(s) > first) begin
+      gate_beat(s, first, gate_next[s]);
+      gate_next[s] = -1;
+    end
+    return first;
+  endfunction
+
+  // Regular streams, as generated for the line-rate job and for jobs cut by an abort
+  function automatic int regular_len(input int i);
+    job_cfg_t c;
+    c = cfg[i];
+    return int'(c.nsym) * int'(c.nsc) * (c.dir == DIR_UL && c.m > M_W'(LANES) ? 2 : 1);
+  endfunction
+
   function automatic void set_blocks(input int i, input job_cfg_t c);
     c.nfb  = FB_W'((int'(c.nsc) + int'(c.nb) - 1) / int'(c.nb));
     c.ntb  = TB_W'((int'(c.nsym) + int'(c.nt) - 1) / int'(c.nt));
@@ -279,6 +337,9 @@ module tb_lm_ingress;
     abort[i] = 1'b0;
     kind[i] = K_NORMAL;
     drop_after[i] = -1;
+    abort_seek[i] = 1'b0;
+    cut_at[i] = -1;
+    late_after_reuse[i] = 1'b0;
   endfunction
 
   // Generation
@@ -288,6 +349,8 @@ module tb_lm_ingress;
     line_job = njobs - 1;
     pending[0] = 1'b0;
     pending[1] = 1'b0;
+    gate_next[0] = -1;
+    gate_next[1] = -1;
     for (int i = 0; i < njobs; i++) begin
       job_cfg_t c;
       int r;
@@ -344,6 +407,21 @@ module tb_lm_ingress;
         abort[i] = 1'b0;
       end
       set_blocks(i, c);
+
+      // Aborts while the walk is at the job. An abort in the seek needs the input free of a job
+      // before it that only a later start of job can end.
+      abort_seek[i] = 1'b0;
+      cut_at[i] = -1;
+      late_after_reuse[i] = 1'b0;
+      if (!skip[i] && !abort[i] && i < njobs - 3) begin
+        r = draw(16);
+        if (r == 0 && !pending[s] && (kind[i] == K_NORMAL || kind[i] == K_JUNK || kind[i] == K_OLD
+            || kind[i] == K_MISSING)) begin
+          abort_seek[i] = 1'b1;
+        end else if (r == 1 && kind[i] == K_NORMAL && regular_len(i) > 1) begin
+          cut_at[i] = 1 + draw(regular_len(i) - 1);
+        end
+      end
       if (skip[i]) begin
         continue;
       end
@@ -352,12 +430,24 @@ module tb_lm_ingress;
       if (kind[i] == K_JUNK) begin
         for (int n = 1 + draw(3); n > 0; n--) push_loose(s);
       end
+      // The older job number never names an aborted job, whose start of job can still be late
+      // while the walk is less than 40 jobs past it
       if (kind[i] == K_OLD) begin
-        push_beat(s, make_beat(1'b1, (i + 256 - 40 - draw(60)) % 256, 1'b0));
+        int old;
+        old = i - 40 - draw(60);
+        if (old >= 0 && (abort[old] || abort_seek[old])) begin
+          old = -1;
+        end
+        push_beat(s, make_beat(1'b1, (old + 256) % 256, 1'b0));
         for (int n = draw(3); n > 0; n--) push_loose(s);
       end
       case (kind[i])
-        K_MISSING: pending[s] = 1'b1;
+        K_MISSING: begin
+          pending[s] = 1'b1;
+          if (abort_seek[i]) begin
+            gate_next[s] = i;
+          end
+        end
         K_DROP_SEEK: begin
           // Beats after this job wait for its end marker, so the next start of job cannot end it
           // as missing before the timeout does.
@@ -368,14 +458,21 @@ module tb_lm_ingress;
           drop_after[i] = 0;
         end
         K_SHORT: begin
-          stream_on(s, i, 1 + draw(stream_len(i) / 2));
+          void'(own_stream(s, i, 1 + draw(stream_len(i) / 2)));
           pending[s] = 1'b1;
         end
         default: begin
           int first;
-          first = ant_q.size();
-          stream_on(s, i, -1);
+          first = own_stream(s, i, -1);
           pending[s] = 1'b0;
+          // An abort in the seek comes before the job's start of job, and one in the stream before
+          // the rest of it
+          if (abort_seek[i]) begin
+            gate_beat(s, first, i);
+          end
+          if (cut_at[i] >= 0) begin
+            gate_beat(s, first + cut_at[i], i);
+          end
           // The line-rate stream waits until the jobs before it have left the FIFO, because a
           // downlink backlog drains at half a beat per cycle.
           if (i == line_job) begin
@@ -386,6 +483,11 @@ module tb_lm_ingress;
           end
         end
       endcase
+
+      // An aborted job ends without waiting for any start of job
+      if (abort[i] || abort_seek[i]) begin
+        pending[s] = 1'b0;
+      end
 
       // Stray beats on either stream, none behind the line-rate job
       if (i != line_job && draw(8) == 0) begin
@@ -491,7 +593,7 @@ module tb_lm_ingress;
     ant_q[first].gate = 4;
     first = lyr_q.size();
     gen_stream(5, -1, lyr_q);
-    lyr_q[first].gate = 4;
+    lyr_q[first].gate  = 4;
     lyr_q[first].after = 2000;
 
     // Layer beats of an ended job while uplink job 6 waits pass over skipped entry 7 to job 8
@@ -506,6 +608,77 @@ module tb_lm_ingress;
     skip[7] = 1'b1;
     gen_stream(8, -1, lyr_q);
     gen_stream(9, -1, ant_q);
+  endtask
+
+  // Aborts at each point of the walk, with and without a stream that comes after the job has ended.
+  // Jobs 1 and 3 are aborted in their seek, 5 and 7 in their stream, 9 and 11 in the queue. Job 1
+  // never gets a stream, and the loose beats dropped in its seek flag job 2. The loose beats in
+  // front of job 3's late stream are cleared by its start of job, which comes once its entry is
+  // free. Job 5 is cut in the middle of an RE and job 7 between two, and the rest of both streams
+  // is discarded. Job 11's stream comes only after its entry holds job 43, so it flags job 12.
+  task automatic generate_abort_jobs();
+    int first;
+    njobs = 48;
+    line_job = -1;
+    gate_next[0] = -1;
+    gate_next[1] = -1;
+    for (int i = 0; i < njobs; i++) begin
+      job_cfg_t c;
+      c = '0;
+      if (i < 13) begin
+        c.dir = i == 3 || i == 4 || i == 7 || i == 8 ? DIR_DL : DIR_UL;
+      end else begin
+        c.dir = dir_e'(i % 2);
+      end
+      c.alg = ALG_MMSE;
+      c.m = c.dir == DIR_UL ? 7'd64 : 7'd32;
+      c.k = 5'd4;
+      c.nb = 5'd2;
+      c.nt = 4'd1;
+      c.nsc = 12'd3;
+      c.nsym = 4'd2;
+      c.jobnum = JOBNUM_W'(i);
+      plain_job(i, c);
+    end
+    abort_seek[1] = 1'b1;
+    abort_seek[3] = 1'b1;
+    cut_at[5] = 5;
+    cut_at[7] = 3;
+    abort[9] = 1'b1;
+    abort[11] = 1'b1;
+    late_after_reuse[11] = 1'b1;
+
+    void'(own_stream(0, 0, -1));
+    for (int n = 0; n < 3; n++) push_loose(0);
+    gate_next[0] = 1;
+    void'(own_stream(0, 2, -1));
+
+    push_loose(1);
+    push_loose(1);
+    first = own_stream(1, 3, -1);
+    lyr_q[first].free_gate = 3;
+    void'(own_stream(1, 4, -1));
+
+    first = own_stream(0, 5, -1);
+    gate_beat(0, first + cut_at[5], 5);
+    push_loose(0);
+    push_loose(0);
+    void'(own_stream(0, 6, -1));
+
+    first = own_stream(1, 7, -1);
+    gate_beat(1, first + cut_at[7], 7);
+    void'(own_stream(1, 8, -1));
+
+    push_loose(0);
+    push_loose(0);
+    void'(own_stream(0, 9, -1));
+    void'(own_stream(0, 10, -1));
+
+    first = own_stream(0, 11, -1);
+    ant_q[first].fill_gate = 43;
+    for (int i = 12; i < njobs; i++) begin
+      void'(own_stream(int'(cfg[i].dir), i, -1));
+    end
   endtask
 
   // Expected FIFO entries
@@ -570,9 +743,52 @@ module tb_lm_ingress;
     exp_count[i]++;
   endfunction
 
+  // The rest of a cut stream, up to the next start of job, is discarded
+  function automatic void model_discard(ref beat_t q[$], ref int p);
+    while (p < q.size() && !q[p].user[TUSER_SOJ]) begin
+      exp_discards++;
+      p++;
+    end
+  endfunction
+
+  // An aborted job that ended before meeting its start of job. If the start of job comes before its
+  // entry takes the next job, the beats in front of it are dropped, it clears the input's record
+  // and it is discarded with the beats behind it. Otherwise the next job of the input meets it as
+  // an older one.
+  function automatic void model_late(input int i, ref beat_t q[$], ref int p);
+    int at;
+    int distance;
+    late_found[i] = 1'b0;
+    late_end[i]   = -1;
+    if (late_after_reuse[i]) begin
+      return;
+    end
+    for (at = p; at < q.size(); at++) begin
+      if (q[at].user[TUSER_SOJ]) begin
+        distance = (int'(q[at].user[TUSER_JOBNUM_LSB+:JOBNUM_W]) - i % 256 + 256) % 256;
+        if (distance == 0) begin
+          break;
+        end
+        if (distance < 128) begin
+          return;
+        end
+      end
+    end
+    if (at == q.size()) begin
+      return;
+    end
+    late_found[i] = 1'b1;
+    late_end[i] = at + 1;
+    p = at + 1;
+    exp_discards++;
+    model_discard(q, p);
+  endfunction
+
   function automatic void model_job(input int i, ref beat_t q[$], ref int p);
     job_cfg_t c;
     bit two;
+    int taken;
+    bit cutting;
     int sc;
     int sym;
     bit half;
@@ -588,6 +804,11 @@ module tb_lm_ingress;
 
     if (kind[i] == K_DROP_SEEK) begin
       push_marker(i, 1'b0);
+      return;
+    end
+    if (abort[i] || abort_seek[i]) begin
+      push_marker(i, 1'b0);
+      model_late(i, q, p);
       return;
     end
 
@@ -623,6 +844,8 @@ module tb_lm_ingress;
     pad_tlast = 1'b0;
     started = 1'b0;
     done = 1'b0;
+    taken = 0;
+    cutting = 1'b0;
     while (!done) begin
       re_tag_t tag;
       bit pad;
@@ -630,7 +853,17 @@ module tb_lm_ingress;
       bit sym_end;
       bit clip;
       pad = 1'b0;
-      if (half && pad_tlast) begin
+      // An abort after cut_at beats completes an open RE with a zero half, then ends the job
+      if (cut_at[i] >= 0 && taken == cut_at[i]) begin
+        if (!half) begin
+          push_marker(i, 1'b0);
+          model_discard(q, p);
+          return;
+        end
+        pad = 1'b1;
+        sym_end = 1'b0;
+        cutting = 1'b1;
+      end else if (half && pad_tlast) begin
         pad = 1'b1;
         sym_end = 1'b1;
       end else begin
@@ -657,7 +890,7 @@ module tb_lm_ingress;
       tag.f = FB_W'((sc < int'(c.nsc) ? sc : int'(c.nsc) - 1) / int'(c.nb));
       tag.job_first = job_first;
       tag.excess = sc >= int'(c.nsc);
-      tag.zero = abort[i];
+      tag.zero = abort[i] || cutting;
       if (pad) begin
         entry_t e;
         tag.sym_last = sym_end;
@@ -678,6 +911,7 @@ module tb_lm_ingress;
       end else begin
         started = 1'b1;
         p++;
+        taken++;
         last = !two || half;
         sym_end = b.last && last;
         clip = clip_acc || beat_clip(i, b, half);
@@ -712,6 +946,11 @@ module tb_lm_ingress;
           sc++;
         end
       end
+      if (cutting) begin
+        push_marker(i, 1'b0);
+        model_discard(q, p);
+        return;
+      end
     end
     push_marker(i, 1'b0);
   endfunction
@@ -724,11 +963,14 @@ module tb_lm_ingress;
     pl = 0;
     open_drop[0] = 1'b0;
     open_drop[1] = 1'b0;
+    exp_discards = 0;
     for (int i = 0; i < njobs; i++) begin
       exp_count[i] = 0;
       exp_pad_count[i] = 0;
       seek_drops[i] = 0;
       exp_short[i] = 1'b0;
+      late_found[i] = 1'b0;
+      late_end[i] = -1;
     end
     for (int i = 0; i < njobs; i++) begin
       int s;
@@ -741,14 +983,19 @@ module tb_lm_ingress;
 
       // A beat dropped on an input belongs to the next job of that input to meet a start of job,
       // so the flag is exact unless a timed-out job of that input left beats behind. A job timed
-      // out in its seek meets none and leaves its drops to the next job of its input.
-      if (open_drop[s]) begin
+      // out or aborted in its seek meets none and leaves its drops to the next job of its input,
+      // unless its late start of job clears them.
+      if (abort[i] || abort_seek[i]) begin
+        exp_drop_flag[i] = 0;
+      end else if (open_drop[s]) begin
         exp_drop_flag[i] = -1;
       end else begin
         exp_drop_flag[i] = seek_drops[i] == 0 ? 0 : 1;
       end
       if (kind[i] == K_DROP_RUN) begin
         open_drop[s] = 1'b1;
+      end else if (abort[i] || abort_seek[i]) begin
+        if (late_found[i]) open_drop[s] = 1'b0;
       end else if (kind[i] != K_DROP_SEEK) begin
         open_drop[s] = 1'b0;
       end
@@ -765,12 +1012,28 @@ module tb_lm_ingress;
   job_state_e job_state[JOBS];
   job_cfg_t job_cfg[JOBS];
   int stray_percent;
+  int alloc_q[$];
 
+  // Like the register block, the table empties in reset. An entry that takes a new job is named on
+  // the allocation port, one entry per cycle.
   always @(posedge clk) begin
-    job_state <= tb_state;
+    if (!rst_n) begin
+      for (int t = 0; t < JOBS; t++) begin
+        job_state[t] <= JOB_EMPTY;
+      end
+      job_cancel  <= '0;
+      job_drop    <= '0;
+      alloc_valid <= 1'b0;
+    end else begin
+      job_state   <= tb_state;
+      job_cancel  <= tb_cancel;
+      job_drop    <= tb_drop;
+      alloc_valid <= alloc_q.size() > 0;
+      if (alloc_q.size() > 0) begin
+        alloc_job <= JOB_W'(alloc_q.pop_front());
+      end
+    end
     job_cfg <= tb_cfg;
-    job_cancel <= tb_cancel;
-    job_drop <= tb_drop;
   end
 
   // Read port
@@ -783,7 +1046,7 @@ module tb_lm_ingress;
       job = view_job + JOB_W'(1 + draw(JOBS - 1));
     end
     view.job   <= job;
-    view.state <= job_state[job];
+    view.state <= rst_n ? job_state[job] : JOB_EMPTY;
     view.cfg   <= job_cfg[job];
   end
 
@@ -823,8 +1086,20 @@ module tb_lm_ingress;
   int ant_percent;
   int lyr_percent;
 
+  // A beat may also wait until a job has been placed in the table, or until the entry of a job is
+  // free and not yet taken by the next one
   function automatic bit gate_open(input beat_t b);
-    return (b.gate < 0 || marker_seen[b.gate]) && cycle >= b.after;
+    return (b.gate < 0 || marker_seen[b.gate]) && cycle >= b.after
+        && (b.fill_gate < 0 || next_fill > b.fill_gate) && (b.free_gate < 0
+        || (slot_job[b.free_gate%JOBS] == b.free_gate && tb_state[b.free_gate%JOBS] == JOB_EMPTY));
+  endfunction
+
+  // The late start of job of an aborted job has been taken from its input
+  function automatic bit late_taken(input int i);
+    if (late_end[i] < 0 || late_after_reuse[i]) begin
+      return 1'b1;
+    end
+    return (cfg[i].dir == DIR_UL ? ant_taken : lyr_taken) >= late_end[i];
   endfunction
 
   // Checking of the FIFO head
@@ -887,6 +1162,7 @@ module tb_lm_ingress;
     end
     void'(exp_q.pop_front());
     seen_count[i]++;
+    idle_cycles = 0;
     drop_mid[i] = !e.tag.marker && !e.last;
     if (e.tag.marker) begin
       marker_seen[i] = 1'b1;
@@ -983,6 +1259,7 @@ module tb_lm_ingress;
   // Job events and counter pulses
   task automatic count_events();
     if (stat_valid) seen_flags[slot_job[stat_job]] |= stat_flags;
+    if (activity_valid && slot_job[activity_job] >= 0) accepted[slot_job[activity_job]]++;
     clip_count += int'(cnt_clip);
     drop_count += int'(cnt_drop);
     activity_count += int'(activity_valid);
@@ -1037,36 +1314,19 @@ module tb_lm_ingress;
   int rate_window;
   int rate_bubbles;
 
-  initial begin
-    int seed;
-    if ($value$plusargs("seed=%d", seed)) begin
-      state = state ^ (32'(seed) * 32'h9e37_79b9);
-    end
-    rate_mode  = $test$plusargs("rate");
-    ring_mode  = $test$plusargs("ring");
-    other_mode = $test$plusargs("other");
+  // Jobs, expected entries and the state of one run
+  task automatic prepare();
     if (rate_mode) begin
       generate_rate_jobs();
     end else if (other_mode) begin
       generate_other_jobs();
+    end else if (abort_mode) begin
+      generate_abort_jobs();
     end else begin
       generate_jobs();
     end
     build_expected();
     total_entries = exp_q.size();
-    stray_percent = rate_mode ? 0 : 12;
-
-    rst_n = 1'b0;
-    sant_tvalid = 1'b0;
-    slyr_tvalid = 1'b0;
-    sant_tdata = '0;
-    slyr_tdata = '0;
-    sant_tlast = 1'b0;
-    slyr_tlast = 1'b0;
-    sant_tuser = '0;
-    slyr_tuser = '0;
-    issue_valid = 1'b0;
-    issue = '0;
     tags_received = 0;
     tag_q_peak = 0;
     issues = 0;
@@ -1093,6 +1353,8 @@ module tb_lm_ingress;
       drop_pad_seen[i] = 1'b0;
       drop_mid[i] = 1'b0;
       timeout_raised[i] = 1'b0;
+      abort_raised[i] = 1'b0;
+      accepted[i] = 0;
     end
     real_entries = 0;
     clip_entries = 0;
@@ -1108,10 +1370,38 @@ module tb_lm_ingress;
     line_beats = 0;
     next_fill = 0;
     old_entry_waits = 0;
+    ant_taken = 0;
+    lyr_taken = 0;
+    idle_cycles = 0;
     for (int i = 0; i < JOBS && i < njobs; i++) begin
       fill_entry(i);
       next_fill++;
     end
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      state = state ^ (32'(seed) * 32'h9e37_79b9);
+    end
+    rate_mode = $test$plusargs("rate");
+    ring_mode = $test$plusargs("ring");
+    other_mode = $test$plusargs("other");
+    abort_mode = $test$plusargs("abort");
+    stray_percent = rate_mode ? 0 : 12;
+
+    rst_n = 1'b0;
+    sant_tvalid = 1'b0;
+    slyr_tvalid = 1'b0;
+    sant_tdata = '0;
+    slyr_tdata = '0;
+    sant_tlast = 1'b0;
+    slyr_tlast = 1'b0;
+    sant_tuser = '0;
+    slyr_tuser = '0;
+    issue_valid = 1'b0;
+    issue = '0;
+    prepare();
 
     // Reset with traffic offered
     sant_tvalid <= 1'b1;
@@ -1165,6 +1455,15 @@ module tb_lm_ingress;
 
       @(posedge clk);
 
+      // Beats that the DUT takes from its input slices
+      ant_taken += int'(u_dut.ant_valid && u_dut.ant_take);
+      lyr_taken += int'(u_dut.lyr_valid && u_dut.lyr_take);
+      idle_cycles++;
+      if (idle_cycles > STALL_CYCLES) begin
+        $fatal(1, "tb_lm_ingress: no FIFO entry in %0d cycles, walk at job %0d in state %0d",
+               STALL_CYCLES, u_dut.jobnum_r, u_dut.state_r);
+      end
+
       // Transfers at this edge
       if (sant_tvalid && sant_tready) begin
         ant_index++;
@@ -1197,6 +1496,16 @@ module tb_lm_ingress;
         end
       end
 
+      // Aborts while the walk is at the job, in its seek or after cut_at beats of its stream
+      for (int i = 0; i < njobs; i++) begin
+        if (!abort_raised[i] && slot_job[i%JOBS] == i && ((abort_seek[i]
+            && int'(u_dut.state_r) == 1 && int'(u_dut.jobnum_r) == i % 256)
+            || (cut_at[i] >= 0 && accepted[i] == cut_at[i]))) begin
+          tb_cancel[i%JOBS] = 1'b1;
+          abort_raised[i]   = 1'b1;
+        end
+      end
+
       // Entry reuse
       if (reuse_timer[view_job] > REUSE_DELAY) begin
         old_entry_waits++;
@@ -1214,6 +1523,8 @@ module tb_lm_ingress;
           if (draw(2) == 0) begin
             reuse_timer[t] += draw(4 * REUSE_DELAY);
           end
+        end else if (reuse_timer[t] == REUSE_DELAY / 2 + 1 && !late_taken(i)) begin
+          // The free entry waits for the late start of job of its aborted job
         end else if (reuse_timer[t] > 0) begin
           reuse_timer[t]--;
           if (reuse_timer[t] == REUSE_DELAY) begin
@@ -1222,6 +1533,7 @@ module tb_lm_ingress;
             tb_drop[t]   = 1'b0;
           end else if (reuse_timer[t] == REUSE_DELAY / 2) begin
             tb_state[t] = JOB_FETCH;
+            alloc_q.push_back(t);
           end
         end else if (reuse_timer[t] == 0) begin
           reuse_timer[t] = -1;
@@ -1319,9 +1631,9 @@ module tb_lm_ingress;
       $fatal(1, "tb_lm_ingress: %0d clipped REs counted, %0d in the FIFO", clip_count,
              clip_entries);
     end
-    if (drop_count != ant_sent + lyr_sent - real_entries) begin
-      $fatal(1, "tb_lm_ingress: %0d drops counted, %0d beats in and %0d kept", drop_count,
-             ant_sent + lyr_sent, real_entries);
+    if (drop_count != ant_sent + lyr_sent - real_entries - exp_discards) begin
+      $fatal(1, "tb_lm_ingress: %0d drops counted, %0d beats in, %0d kept and %0d discarded",
+             drop_count, ant_sent + lyr_sent, real_entries, exp_discards);
     end
     if (activity_count != real_entries) begin
       $fatal(1, "tb_lm_ingress: %0d activity events for %0d beats", activity_count, real_entries);
@@ -1342,6 +1654,19 @@ module tb_lm_ingress;
     if (ring_mode && old_entry_waits == 0) begin
       $fatal(1, "tb_lm_ingress: the walk never met an entry that still holds its old job");
     end
+    if (abort_mode && (!seen_flags[2].dropped || seen_flags[4].dropped || seen_flags[6].dropped
+        || seen_flags[8].dropped || seen_flags[10].dropped || !seen_flags[12].dropped)) begin
+      $fatal(1, "tb_lm_ingress: beats around aborted jobs flagged the wrong jobs");
+    end
+    if (abort_mode && (!late_found[3] || !late_found[9] || late_found[1] || exp_pad_count[5] != 1
+        || exp_pad_count[7] != 0)) begin
+      $fatal(1, "tb_lm_ingress: the aborts of the directed jobs are not where they should be");
+    end
+    for (int i = 0; i < njobs; i++) begin
+      if ((abort_seek[i] || cut_at[i] >= 0) && !abort_raised[i]) begin
+        $fatal(1, "tb_lm_ingress: the abort of job %0d was never raised", i);
+      end
+    end
     if (rate_mode && (rate_window < 10_000 || rate_bubbles != 0)) begin
       $fatal(1, "tb_lm_ingress: %0d cycles without a tag to issue in %0d at full rate",
              rate_bubbles, rate_window);
@@ -1352,8 +1677,12 @@ module tb_lm_ingress;
       int cut;
       int flagged;
       int open_flags;
+      int aborts[3];
+      int late;
+      aborts = '{0, 0, 0};
+      late = 0;
       pads = 0;
-      cut  = 0;
+      cut = 0;
       flagged = 0;
       open_flags = 0;
       for (int n = 0; n < 7; n++) kinds[n] = 0;
@@ -1362,6 +1691,10 @@ module tb_lm_ingress;
         if (drop_pad_seen[i]) cut++;
         if (!skip[i] && kind[i] != K_DROP_RUN && exp_drop_flag[i] == 1) flagged++;
         if (!skip[i] && kind[i] != K_DROP_RUN && exp_drop_flag[i] < 0) open_flags++;
+        if (!skip[i] && abort[i]) aborts[0]++;
+        if (!skip[i] && abort_seek[i]) aborts[1]++;
+        if (!skip[i] && cut_at[i] >= 0) aborts[2]++;
+        if (late_found[i]) late++;
       end
       foreach (exp_pad_count[n]) pads += exp_pad_count[n];
       $display("tb_lm_ingress: %0d jobs, %0d beats in, %0d kept, %0d dropped, %0d clipped REs",
@@ -1370,6 +1703,9 @@ module tb_lm_ingress;
                pads, cut);
       $display("tb_lm_ingress: DROPPED expected on %0d jobs, left open on %0d", flagged,
                open_flags);
+      $display("tb_lm_ingress: aborts %0d in the queue, %0d in the seek, %0d in the stream",
+               aborts[0], aborts[1], aborts[2]);
+      $display("tb_lm_ingress: %0d late starts of job, %0d beats discarded", late, exp_discards);
       $display("tb_lm_ingress: %0d issues, %0d first passes, %0d swaps, at most %0d tags held",
                issues, two_pass_beats, swaps, tag_q_peak);
       $display("tb_lm_ingress: %0d cycles with the walk at an entry that still holds its old job",

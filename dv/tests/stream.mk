@@ -3,7 +3,7 @@
 INGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_skid.sv rtl/lm_ingress_fifo.sv \
   rtl/lm_ingress.sv dv/tb/tb_lm_ingress.sv
 
-INGRESS_TESTS := ingress_random ingress_macros ingress_ring ingress_rate ingress_other
+INGRESS_TESTS := ingress_random ingress_macros ingress_ring ingress_rate ingress_other ingress_abort
 TESTS += $(INGRESS_TESTS)
 ingress_random_ARGS := +seed=1 +name=ingress_random
 ingress_macros_ARGS := +seed=2 +name=ingress_macros
@@ -13,6 +13,8 @@ ingress_ring_ARGS := +seed=4 +ring +name=ingress_ring
 ingress_rate_ARGS := +seed=3 +rate +name=ingress_rate
 # Stale beats on the input that the waiting job does not read flag the next job of that input
 ingress_other_ARGS := +seed=5 +other +name=ingress_other
+# Aborts in the seek, in the stream and in the queue, with late streams before and after the reuse
+ingress_abort_ARGS := +seed=6 +abort +name=ingress_abort
 $(foreach t,$(INGRESS_TESTS),$(eval $(t)_KIND := sv)$(eval $(t)_TOP := tb_lm_ingress)$(eval $(t)_FILES := $(INGRESS_FILES)))
 ingress_macros_FILES := dv/tb/lm_macros.f $(INGRESS_FILES)
 
