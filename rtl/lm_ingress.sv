@@ -694,6 +694,8 @@ module lm_ingress
   assign unused_cfg = ^{job_cfg.alg, job_cfg.nfb, job_cfg.ntb, job_cfg.out_shift};
 
   // Assertions
+  // A reset may last a single edge, and disable iff sees it released by the time the edge is
+  // checked, so a property that spans two cycles samples the reset in its antecedent too.
 `ifndef SYNTHESIS
   // The ready flops clear at the first clock edge of a reset
   a_tready_low_in_reset :
@@ -724,32 +726,32 @@ module lm_ingress
       flags_add.dropped |-> claim_drops && state_r == ST_SEEK && own_valid && own_soj && !cut);
 
   a_ant_drop_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ant_drop |=> ant_dropped_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ant_drop |=> ant_dropped_r);
 
   a_lyr_drop_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lyr_drop |=> lyr_dropped_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && lyr_drop |=> lyr_dropped_r);
 
   a_ant_set_by_ant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !ant_dropped_r && !ant_drop |=> !ant_dropped_r);
+      i_rst_n && !ant_dropped_r && !ant_drop |=> !ant_dropped_r);
 
   a_lyr_set_by_lyr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !lyr_dropped_r && !lyr_drop |=> !lyr_dropped_r);
+      i_rst_n && !lyr_dropped_r && !lyr_drop |=> !lyr_dropped_r);
 
   a_ant_cleared_by_uplink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ant_dropped_r && !(claim_drops && dir_r == DIR_UL) && !ant_late_start
+      i_rst_n && ant_dropped_r && !(claim_drops && dir_r == DIR_UL) && !ant_late_start
       |=> ant_dropped_r);
 
   a_lyr_cleared_by_downlink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) && !lyr_late_start
+      i_rst_n && lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) && !lyr_late_start
       |=> lyr_dropped_r);
 
   a_claim_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      claim_drops |=> !(dir_r == DIR_UL ? ant_dropped_r : lyr_dropped_r));
+      i_rst_n && claim_drops |=> !(dir_r == DIR_UL ? ant_dropped_r : lyr_dropped_r));
 
   // Aborts
   a_abort_takes_nothing :
@@ -771,10 +773,12 @@ module lm_ingress
       !(ant_late && ant_drop) && !(lyr_late && lyr_drop));
 
   a_late_start_clears_ant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ant_late_start |=> !ant_dropped_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && ant_late_start |=> !ant_dropped_r);
 
   a_late_start_clears_lyr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lyr_late_start |=> !lyr_dropped_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && lyr_late_start |=> !lyr_dropped_r);
 
   a_aborted_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ant_aborted_r & lyr_aborted_r) == '0);
@@ -796,18 +800,23 @@ module lm_ingress
 
   a_ant_discard_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !ant_discard_r && !(abort_cut && dir_r == DIR_UL) && !ant_late_start
+      i_rst_n && !ant_discard_r && !(abort_cut && dir_r == DIR_UL) && !ant_late_start
       |=> !ant_discard_r);
 
   a_lyr_discard_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !lyr_discard_r && !(abort_cut && dir_r == DIR_DL) && !lyr_late_start
+      i_rst_n && !lyr_discard_r && !(abort_cut && dir_r == DIR_DL) && !lyr_late_start
       |=> !lyr_discard_r);
 
   // A stream starts only at a start of job, which ends the discard on its input
   a_no_discard_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_RUN |-> !(dir_r == DIR_UL ? ant_discard_r : lyr_discard_r));
+
+  // Nothing from before a reset leaves after it, also after a reset of one edge
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_tag_valid && !o_filt_valid && !o_stat_valid
+      && !o_cnt_clip && !o_cnt_drop && !o_activity_valid);
 
 `endif
 

@@ -243,12 +243,22 @@ module lm_ingress_fifo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(level_r) <= 32'(stored_r) + 32'(issue_pop_r));
 
+  // An issue comes out ISSUE_LAT cycles later if no reset came in between. A reset may last a
+  // single edge, so reset must be high in every cycle of the wait, and nothing comes out in the
+  // ISSUE_LAT cycles after a reset.
   a_filt_on_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n, ISSUE_LAT
-  ) |-> o_filt_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* ISSUE_LAT] |=> o_filt_valid == $past(
       i_issue_valid, ISSUE_LAT
   ));
+
+  a_filt_quiet_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_filt_valid [* ISSUE_LAT]);
+
+  // Nothing from before a reset is left to leave after it
+  a_empty_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_tag_valid && !send_r && !issue_valid_r
+      && stored_r == '0 && unsent_r == '0 && level_r == '0 && credits_r == CREDIT_W'(TAGQ_DEPTH));
 
   a_tag_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_valid |-> !$isunknown(o_tag));

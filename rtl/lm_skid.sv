@@ -98,9 +98,10 @@ module lm_skid #(
   a_skid_only_when_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> main_valid_r);
 
+  // A reset of one edge is released by the time disable iff looks, so the antecedent samples it
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
 `endif

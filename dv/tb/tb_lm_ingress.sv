@@ -11,6 +11,8 @@ module tb_lm_ingress;
   localparam int RATE_HOLD_CYCLES = 400;
   localparam int RATE_WARMUP = 4;
   localparam int STALL_CYCLES = 100_000;
+  localparam int RESET_AT = 600;
+  localparam int QUIET_CYCLES = 40;
 
   typedef enum int {
     K_NORMAL,
@@ -164,6 +166,7 @@ module tb_lm_ingress;
   bit ring_mode;
   bit other_mode;
   bit abort_mode;
+  bit reset_mode;
 
   // Aborts while the walk is at a job, in its seek or once it has taken cut_at beats of its stream.
   // An aborted job's start of job that comes after the job has ended, and the beats behind it up to
@@ -1314,6 +1317,10 @@ module tb_lm_ingress;
   int rate_window;
   int rate_bubbles;
 
+  int quiet_until;
+  bit reset_done;
+  bit reset_edge;
+
   // Jobs, expected entries and the state of one run
   task automatic prepare();
     if (rate_mode) begin
@@ -1379,6 +1386,23 @@ module tb_lm_ingress;
     end
   endtask
 
+  // A reset of one edge in mid-traffic forgets every job. The table empties with it, and nothing
+  // may leave the DUT until a new run starts.
+  task automatic forget_run();
+    for (int t = 0; t < JOBS; t++) begin
+      tb_state[t]  = JOB_EMPTY;
+      tb_cancel[t] = 1'b0;
+      tb_drop[t]   = 1'b0;
+    end
+    alloc_q.delete();
+    ant_q.delete();
+    lyr_q.delete();
+    exp_q.delete();
+    tag_q.delete();
+    pending_q.delete();
+    njobs = 0;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1388,7 +1412,11 @@ module tb_lm_ingress;
     ring_mode = $test$plusargs("ring");
     other_mode = $test$plusargs("other");
     abort_mode = $test$plusargs("abort");
+    reset_mode = $test$plusargs("reset");
     stray_percent = rate_mode ? 0 : 12;
+    quiet_until = -1;
+    reset_done = 1'b0;
+    reset_edge = 1'b0;
 
     rst_n = 1'b0;
     sant_tvalid = 1'b0;
@@ -1455,6 +1483,18 @@ module tb_lm_ingress;
 
       @(posedge clk);
 
+      // After a reset of one edge, nothing from before it may come out
+      if (quiet_until >= 0) begin
+        if (tag_valid || filt_valid || stat_valid || cnt_clip || cnt_drop || activity_valid) begin
+          $fatal(1, "tb_lm_ingress: output of a beat from before the reset in cycle %0d", cycle);
+        end
+        if (cycle == quiet_until) begin
+          quiet_until = -1;
+          prepare();
+        end
+        continue;
+      end
+
       // Beats that the DUT takes from its input slices
       ant_taken += int'(u_dut.ant_valid && u_dut.ant_take);
       lyr_taken += int'(u_dut.lyr_valid && u_dut.lyr_take);
@@ -1485,6 +1525,18 @@ module tb_lm_ingress;
       take_tag();
 
       count_events();
+
+      // The reset edge has passed: the run is forgotten and the inputs and issues stop
+      if (reset_edge) begin
+        reset_edge = 1'b0;
+        rst_n <= 1'b1;
+        sant_tvalid <= 1'b0;
+        slyr_tvalid <= 1'b0;
+        issue_valid <= 1'b0;
+        forget_run();
+        quiet_until = cycle + QUIET_CYCLES;
+        continue;
+      end
 
       // Timeouts while the stream runs
       for (int i = 0; i < njobs; i++) begin
@@ -1569,6 +1621,16 @@ module tb_lm_ingress;
         slyr_tuser  <= lyr_q[lyr_index].user;
       end else begin
         slyr_tvalid <= 1'b0;
+      end
+
+      // A reset of one edge right after an issue, with beats in the FIFO and a stream running
+      if (reset_mode && !reset_done && cycle >= RESET_AT && issue_valid
+          && u_dut.u_fifo.stored_r != 0 && int'(u_dut.state_r) == 2) begin
+        rst_n <= 1'b0;
+        reset_done = 1'b1;
+        reset_edge = 1'b1;
+        $display("tb_lm_ingress: reset of one edge in cycle %0d with %0d beats in the FIFO",
+                 cycle + 1, u_dut.u_fifo.stored_r);
       end
 
       // Issue, counting the cycles at full rate in which the sequencer has no tag to issue
@@ -1666,6 +1728,9 @@ module tb_lm_ingress;
       if ((abort_seek[i] || cut_at[i] >= 0) && !abort_raised[i]) begin
         $fatal(1, "tb_lm_ingress: the abort of job %0d was never raised", i);
       end
+    end
+    if (reset_mode && !reset_done) begin
+      $fatal(1, "tb_lm_ingress: no reset in mid-traffic");
     end
     if (rate_mode && (rate_window < 10_000 || rate_bubbles != 0)) begin
       $fatal(1, "tb_lm_ingress: %0d cycles without a tag to issue in %0d at full rate",

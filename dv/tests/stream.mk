@@ -3,7 +3,8 @@
 INGRESS_FILES := rtl/lm_pkg.sv rtl/lm_ram_1r1w.sv rtl/lm_skid.sv rtl/lm_ingress_fifo.sv \
   rtl/lm_ingress.sv dv/tb/tb_lm_ingress.sv
 
-INGRESS_TESTS := ingress_random ingress_macros ingress_ring ingress_rate ingress_other ingress_abort
+INGRESS_TESTS := ingress_random ingress_macros ingress_ring ingress_rate ingress_other ingress_abort \
+  ingress_reset
 TESTS += $(INGRESS_TESTS)
 ingress_random_ARGS := +seed=1 +name=ingress_random
 ingress_macros_ARGS := +seed=2 +name=ingress_macros
@@ -15,6 +16,8 @@ ingress_rate_ARGS := +seed=3 +rate +name=ingress_rate
 ingress_other_ARGS := +seed=5 +other +name=ingress_other
 # Aborts in the seek, in the stream and in the queue, with late streams before and after the reuse
 ingress_abort_ARGS := +seed=6 +abort +name=ingress_abort
+# A reset of one edge in mid-traffic, then a new run of random jobs
+ingress_reset_ARGS := +seed=7 +reset +name=ingress_reset
 $(foreach t,$(INGRESS_TESTS),$(eval $(t)_KIND := sv)$(eval $(t)_TOP := tb_lm_ingress)$(eval $(t)_FILES := $(INGRESS_FILES)))
 ingress_macros_FILES := dv/tb/lm_macros.f $(INGRESS_FILES)
 
