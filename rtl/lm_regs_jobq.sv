@@ -487,8 +487,7 @@ module lm_regs_jobq
           drop_r[e]   <= 1'b0;
         end else begin
           if (aborted || timed_out || short_stream) cancel_r[e] <= 1'b1;
-          // Ingress tells an abort from a timeout by the drop bit, so an aborted job never gets it
-          if (timed_out && !aborted && status_r[e] != ST_ABORTED) drop_r[e] <= 1'b1;
+          if (timed_out) drop_r[e] <= 1'b1;
         end
         if (wpath_done) wpath_done_r[e] <= 1'b1;
         if (stream_done) stream_done_r[e] <= 1'b1;
