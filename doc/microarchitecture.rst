@@ -25,8 +25,8 @@ tag = ring index mod 32. The table of the 32 entries stays inside
 fields it needs in one of three ways: through a read port of the table,
 with the work it receives (the weight-path token), or from the two bit
 vectors that every unit may see, ``cancel`` (aborted, timed out or stream
-ended short) and ``drop`` (timed out and not aborted, the rest of its
-stream is dropped).
+ended short) and ``drop`` (timed out, its remaining input beats are
+dropped).
 
 A read port takes a tag and returns the entry ``TAB_LAT`` (1) cycle later.
 The requester drives the tag from a flop, and in cycle n+1 the port shows
@@ -554,42 +554,43 @@ Ingress sees the job it walks through that job's ``cancel`` and ``drop``
 bits, each registered once. While a job waits for its stream or takes it,
 only an abort or a timeout can set its cancel bit, because a short stream
 is cancelled after its end marker has left. A timeout sets both bits and
-an abort sets cancel alone. ``lm_regs_jobq`` never sets drop for a job
-whose abort has taken effect, also when the watchdog fires in the same
-cycle or later, so an aborted job is always handled as aborted.
+an abort sets cancel alone, so both bits in the same cycle are taken as a
+timeout, also when an abort came in that cycle. Cancel seen alone is kept
+in ``abort_r`` until the job ends, so a timeout that follows while the end
+marker waits for FIFO room changes nothing.
 
 Either bit ends the stream. A job in its seek pushes its end marker at
 once, and a job in its stream first completes an open uplink RE with a
 zero half. After a timeout the rest of the stream is dropped and counted,
-as before. After an abort it is discarded, which means it is taken but
-neither counted in ``DROP_COUNT`` nor written into the input's
-dropped-beat record. Ingress keeps two things per input for this:
+as before. A job that its abort ends takes the dropped-beat record of its
+input at that point, as a start of job would, and the part of its stream
+that comes later is discarded. A discarded beat is taken, but is neither
+counted in ``DROP_COUNT`` nor written into a record, and it is reported as
+activity of the job that ingress walks, so a long discarded stream keeps
+the watchdog of the job behind it quiet. Ingress keeps two things per
+input for this:
 
 * a discard flag, set when an abort cuts a stream on that input, which
   discards every beat up to the next start of job
 * a 32-bit mask with one bit per entry, set when an abort ends a job of
-  that input in its seek
+  that input, in its seek or in its stream
 
-A start of job is late when it names a job 1 to 32 behind the walk whose
-bit is set in the mask of its input. A late start of job is discarded,
-clears the input's record as meeting it at the job's start would have,
-and sets the discard flag for the beats behind it. Any other start of job
-taken from the input clears its flag. Discarded beats are taken wherever
-a beat would otherwise be dropped, so they never hold up the walk.
+A start of job is late when it names a job 1 to 31 behind the walk whose
+bit is set in the mask of its input. A late start of job is discarded and
+sets the discard flag for the beats behind it. Any other start of job
+taken from the input clears its flag. The walk clears the bit of an entry
+when it takes up that entry's next job (load or skip), which is 32 jobs
+later, and the window keeps a start of job that names an older job of the
+same entry, or a number that has wrapped at 256, from matching it.
+Discarded beats are taken wherever a beat would otherwise be dropped, so
+they never hold up the walk.
 
 For example, take uplink job 4, aborted while it waits for its stream,
-and uplink job 6 behind it. Job 4 ends at once and sets bit 4 of the
-antenna mask. When its start of job arrives while the walk waits for job
-6, it is 2 jobs behind and its bit is set, so it and its beats are
-discarded and job 6 sees the same record as if they had never come.
-
-A mask bit is cleared when its entry takes the next job. ``lm_regs_jobq``
-requests a descriptor in the cycle after it allocates an entry, so
-``lm_top`` also passes the request's valid and tag to ingress
-(``i_alloc_valid``, ``i_alloc_job``). The walk cannot pass the entry's
-next job before that job is allocated, so a set bit always belongs to the
-one job of its entry that is 1 to 32 behind the walk. The window keeps a
-start of job that names an older job of the same entry from matching it.
+and uplink job 6 behind it. Job 4 ends at once, takes the antenna record
+and sets bit 4 of the antenna mask. When its start of job arrives while
+the walk waits for job 6, it is 2 jobs behind and its bit is set, so it
+and its beats are discarded, and job 6 sees the same record as if they
+had never come.
 
 Build windows
 ~~~~~~~~~~~~~
@@ -1051,8 +1052,6 @@ cancel                  ``lm_regs_jobq``  ``lm_seq``,          32               
                                           ``lm_wbuild``,                           ``lm_chol``, ``lm_ingress``
                                           ``lm_ingress``                           0.9 mm
 drop                    ``lm_regs_jobq``  ``lm_ingress``       32                  0.9 mm
-descriptor request      ``lm_regs_jobq``  ``lm_ingress``       6                   0.9 mm
-valid, tag
 status event            each of           ``lm_regs_jobq``     23                  ``lm_gram`` 0.5 mm across
                         ``lm_gram``,                                  0            ``lm_chol``, ``lm_chol`` and
                         ``lm_chol``,                                  0            ``lm_wbuild`` neighbours,
@@ -1463,8 +1462,6 @@ o_tb_full_valid/job/t       out  ``lm_wstore``: a bank turned full
 o_view_job, i_view          --   ``lm_ingress`` and ``lm_egress``: view
                                  port of the job table
 i_job_cancel, i_job_drop    in   ``lm_ingress``
-i_alloc_valid/job           in   ``lm_ingress``: an entry took a new job
-                                 (the descriptor request)
 i_sant_*, i_slyr_*          in   ``lm_ingress`` stream inputs, the
                                  ``tready`` before the top's reset gate
 o_tag_valid/tag             out  ``lm_ingress`` beat tags to ``lm_seq``

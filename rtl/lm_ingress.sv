@@ -7,7 +7,7 @@
 // goes ahead to the sequencer, and the beat follows to the array when the sequencer issues it. An
 // RE cut off in the middle (tlast on its first beat, a start of job, an abort or a timeout) is
 // completed with a zero beat, and every ready job ends with one end marker. The part of an aborted
-// job's stream that comes after its end is taken and discarded without a count.
+// job's stream that comes after its end is taken and discarded without a count or a record.
 module lm_ingress
   import lm_pkg::*;
 #(
@@ -21,8 +21,6 @@ module lm_ingress
     input  job_view_t             i_view,
     input  logic      [ JOBS-1:0] i_job_cancel,
     input  logic      [ JOBS-1:0] i_job_drop,
-    input  logic                  i_alloc_valid,
-    input  logic      [JOB_W-1:0] i_alloc_job,
 
     // Antenna samples in
     input  logic                  i_sant_tvalid,
@@ -104,6 +102,7 @@ module lm_ingress
   logic [JOBNUM_W-1:0] jobnum_r;
   logic cancel_r;
   logic drop_r;
+  logic abort_r;
   logic abort;
   logic cut;
   logic view_current;
@@ -149,10 +148,11 @@ module lm_ingress
   logic lyr_late;
   logic ant_toss;
   logic lyr_toss;
+  logic ant_late_take;
+  logic lyr_late_take;
   logic ant_late_start;
   logic lyr_late_start;
-  logic abort_seek;
-  logic abort_cut;
+  logic abort_end;
 
   // Decisions
   logic own_valid;
@@ -241,19 +241,27 @@ module lm_ingress
   assign job_state = i_view.state;
   assign job_cfg = i_view.cfg;
 
+  // A timeout sets both bits and an abort the cancel bit alone, so both at once is a timeout, also
+  // when an abort came in the same cycle. The job we walk gets its cancel bit from nothing else,
+  // because a short stream is cancelled only after its end marker has left. An abort seen first is
+  // kept, so a timeout that follows while the end marker waits for room changes nothing.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cancel_r <= 1'b0;
       drop_r   <= 1'b0;
+      abort_r  <= 1'b0;
     end else begin
       cancel_r <= i_job_cancel[job_r];
       drop_r   <= i_job_drop[job_r];
+      if (finish || skip) begin
+        abort_r <= 1'b0;
+      end else if ((state_r == ST_SEEK || state_r == ST_RUN) && cancel_r && !drop_r) begin
+        abort_r <= 1'b1;
+      end
     end
   end
 
-  // A timeout sets both bits and an abort the cancel bit alone. The job we walk gets its cancel bit
-  // from nothing else, because a short stream is cancelled only after its end marker has left.
-  assign abort = cancel_r && !drop_r;
+  assign abort = abort_r || (cancel_r && !drop_r);
   assign cut   = cancel_r || drop_r;
 
   // Own stream
@@ -310,8 +318,7 @@ module lm_ingress
     flags_add = '0;
     short_event = 1'b0;
     claim_drops = 1'b0;
-    abort_seek = 1'b0;
-    abort_cut = 1'b0;
+    abort_end = 1'b0;
 
     case (state_r)
       ST_WAIT: begin
@@ -328,7 +335,7 @@ module lm_ingress
           push = 1'b1;
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
-          abort_seek = fifo_ready && abort;
+          abort_end = fifo_ready && abort;
         end else if (own_valid && own_soj && own_equal) begin
           data_beat   = 1'b1;
           state_nxt   = fifo_ready ? ST_RUN : ST_SEEK;
@@ -356,7 +363,7 @@ module lm_ingress
           push = 1'b1;
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
-          abort_cut = fifo_ready && abort;
+          abort_end = fifo_ready && abort;
         end else if (own_valid && own_soj) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
@@ -375,7 +382,10 @@ module lm_ingress
       end
     endcase
 
-    // Drops on this job's input since the last job of that input
+    // Drops on this job's input since the last job of that input, also when an abort ends the job
+    if (abort_end) begin
+      claim_drops = 1'b1;
+    end
     if (claim_drops) begin
       flags_add.dropped = own_dropped;
     end
@@ -432,16 +442,17 @@ module lm_ingress
   end
 
   // Late streams of aborted jobs
-  // A start of job is late when it names an aborted job that ended before meeting it on this input.
-  // Such a job is 1 to 32 jobs behind the walk until its entry takes a later job, and the window
-  // keeps an older occupant of the same entry out. The beats behind a late start of job, and the
-  // rest of a stream that an abort cut, are late up to the next start of job on that input. Late
-  // beats are taken wherever other beats would be dropped, but are not counted or recorded.
+  // A start of job is late when it names a job that its abort ended on this input, 1 to 31 jobs
+  // behind the walk. The walk clears the job's mark when it takes up the job 32 later in the same
+  // entry, and the window keeps the numbers from aliasing when they wrap. The beats behind a late
+  // start of job, and the rest of a stream that an abort cut, are late up to the next start of job
+  // on that input. Late beats are taken wherever other beats would be dropped, are neither counted
+  // nor recorded, and count as progress of the job we walk.
   assign ant_behind = jobnum_r - ant_user[TUSER_JOBNUM_LSB+:JOBNUM_W];
   assign lyr_behind = jobnum_r - lyr_user[TUSER_JOBNUM_LSB+:JOBNUM_W];
-  assign ant_late = ant_user[TUSER_SOJ] ? JOBNUM_W'(ant_behind - 1'b1) < JOBNUM_W'(JOBS)
+  assign ant_late = ant_user[TUSER_SOJ] ? JOBNUM_W'(ant_behind - 1'b1) < JOBNUM_W'(JOBS - 1)
       && ant_aborted_r[ant_user[TUSER_JOBNUM_LSB+:JOB_W]] : ant_discard_r;
-  assign lyr_late = lyr_user[TUSER_SOJ] ? JOBNUM_W'(lyr_behind - 1'b1) < JOBNUM_W'(JOBS)
+  assign lyr_late = lyr_user[TUSER_SOJ] ? JOBNUM_W'(lyr_behind - 1'b1) < JOBNUM_W'(JOBS - 1)
       && lyr_aborted_r[lyr_user[TUSER_JOBNUM_LSB+:JOB_W]] : lyr_discard_r;
 
   assign own_accept = own_take && !own_drop;
@@ -449,24 +460,25 @@ module lm_ingress
   assign lyr_toss = (own_drop && dir_r == DIR_DL) || lyr_other_take;
   assign ant_drop = ant_toss && !ant_late;
   assign lyr_drop = lyr_toss && !lyr_late;
-  assign ant_late_start = ant_toss && ant_late && ant_user[TUSER_SOJ];
-  assign lyr_late_start = lyr_toss && lyr_late && lyr_user[TUSER_SOJ];
+  assign ant_late_take = ant_toss && ant_late;
+  assign lyr_late_take = lyr_toss && lyr_late;
+  assign ant_late_start = ant_late_take && ant_user[TUSER_SOJ];
+  assign lyr_late_start = lyr_late_take && lyr_user[TUSER_SOJ];
   assign ant_take = (own_take && dir_r == DIR_UL) || ant_other_take;
   assign lyr_take = (own_take && dir_r == DIR_DL) || lyr_other_take;
 
-  // An aborted job that ends in its seek has its late start of job recognized on its own input
-  // until its entry takes the next job
+  // Jobs that their abort ended, per input and entry
   always_comb begin
     ant_aborted_nxt = ant_aborted_r;
     lyr_aborted_nxt = lyr_aborted_r;
-    if (i_alloc_valid) begin
-      ant_aborted_nxt[i_alloc_job] = 1'b0;
-      lyr_aborted_nxt[i_alloc_job] = 1'b0;
+    if (load || skip) begin
+      ant_aborted_nxt[job_r] = 1'b0;
+      lyr_aborted_nxt[job_r] = 1'b0;
     end
-    if (abort_seek && dir_r == DIR_UL) begin
+    if (abort_end && dir_r == DIR_UL) begin
       ant_aborted_nxt[job_r] = 1'b1;
     end
-    if (abort_seek && dir_r == DIR_DL) begin
+    if (abort_end && dir_r == DIR_DL) begin
       lyr_aborted_nxt[job_r] = 1'b1;
     end
   end
@@ -486,10 +498,10 @@ module lm_ingress
       if (lyr_take && lyr_user[TUSER_SOJ]) begin
         lyr_discard_r <= lyr_late_start;
       end
-      if (abort_cut && dir_r == DIR_UL) begin
+      if (abort_end && state_r == ST_RUN && dir_r == DIR_UL) begin
         ant_discard_r <= 1'b1;
       end
-      if (abort_cut && dir_r == DIR_DL) begin
+      if (abort_end && state_r == ST_RUN && dir_r == DIR_DL) begin
         lyr_discard_r <= 1'b1;
       end
     end
@@ -568,12 +580,11 @@ module lm_ingress
       flags_r <= flags_r | flags_add;
 
       // Dropped beats wait for the next job of their own input. A job that leaves without a start
-      // of job on its input (a timeout or an abort in ST_SEEK, a skipped entry) passes them on. The
-      // late start of job of an aborted job clears them as it would have at the job's start.
-      if ((claim_drops && dir_r == DIR_UL) || ant_late_start) begin
+      // of job on its input (a timeout in ST_SEEK, a skipped entry) passes them on.
+      if (claim_drops && dir_r == DIR_UL) begin
         ant_dropped_r <= 1'b0;
       end
-      if ((claim_drops && dir_r == DIR_DL) || lyr_late_start) begin
+      if (claim_drops && dir_r == DIR_DL) begin
         lyr_dropped_r <= 1'b0;
       end
       if (ant_drop) begin
@@ -679,7 +690,7 @@ module lm_ingress
       o_stat_valid <= finish && (flags_r | flags_add) != '0;
       o_cnt_clip <= re_end && beat_tag.clip;
       o_cnt_drop <= ant_drop || lyr_drop;
-      o_activity_valid <= own_accept;
+      o_activity_valid <= own_accept || ant_late_take || lyr_late_take;
     end
   end
 
@@ -723,7 +734,8 @@ module lm_ingress
   // Dropped beats per input
   a_dropped_at_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flags_add.dropped |-> claim_drops && state_r == ST_SEEK && own_valid && own_soj && !cut);
+      flags_add.dropped |-> claim_drops
+      && (abort_end || state_r == ST_SEEK && own_valid && own_soj && !cut));
 
   a_ant_drop_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ant_drop |=> ant_dropped_r);
@@ -741,13 +753,11 @@ module lm_ingress
 
   a_ant_cleared_by_uplink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && ant_dropped_r && !(claim_drops && dir_r == DIR_UL) && !ant_late_start
-      |=> ant_dropped_r);
+      i_rst_n && ant_dropped_r && !(claim_drops && dir_r == DIR_UL) |=> ant_dropped_r);
 
   a_lyr_cleared_by_downlink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) && !lyr_late_start
-      |=> lyr_dropped_r);
+      i_rst_n && lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) |=> lyr_dropped_r);
 
   a_claim_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -756,57 +766,54 @@ module lm_ingress
   // Aborts
   a_abort_takes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      abort && (state_r == ST_SEEK || state_r == ST_RUN) |-> !own_accept && !claim_drops);
+      abort && (state_r == ST_SEEK || state_r == ST_RUN) |-> !own_accept);
+
+  a_abort_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (state_r == ST_SEEK || state_r == ST_RUN) && abort && !finish |=> abort);
 
   a_abort_ends_seek :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_SEEK && abort && fifo_ready |-> finish && abort_seek);
+      state_r == ST_SEEK && abort && fifo_ready |-> finish && abort_end && claim_drops);
 
   a_abort_ends_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_RUN && abort && fifo_ready |-> half_r ? re_end && push_kind == PUSH_PAD
-      : finish && abort_cut);
+      : finish && abort_end && claim_drops);
 
   // Late streams
   a_late_not_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(ant_late && ant_drop) && !(lyr_late && lyr_drop));
 
-  a_late_start_clears_ant :
+  a_late_is_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && ant_late_start |=> !ant_dropped_r);
-
-  a_late_start_clears_lyr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && lyr_late_start |=> !lyr_dropped_r);
+      i_rst_n && (ant_late_take || lyr_late_take) |=> o_activity_valid && o_activity_job == $past(
+      job_r
+  ));
 
   a_aborted_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ant_aborted_r & lyr_aborted_r) == '0);
 
-  // An entry takes its next job before we can walk it, so the walk never meets its own mark
-  a_aborted_gone_at_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load || skip |-> !ant_aborted_r[job_r] && !lyr_aborted_r[job_r]);
-
-  a_aborted_set_by_seek :
+  a_aborted_set_by_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ant_aborted_nxt & ~ant_aborted_r) != '0 || (lyr_aborted_nxt & ~lyr_aborted_r) != '0
-      |-> abort_seek);
+      |-> abort_end);
 
-  a_aborted_cleared_by_alloc :
+  a_aborted_cleared_by_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ant_aborted_r & ~ant_aborted_nxt) != '0 || (lyr_aborted_r & ~lyr_aborted_nxt) != '0
-      |-> i_alloc_valid);
+      |-> load || skip);
 
   a_ant_discard_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && !ant_discard_r && !(abort_cut && dir_r == DIR_UL) && !ant_late_start
-      |=> !ant_discard_r);
+      i_rst_n && !ant_discard_r && !(abort_end && state_r == ST_RUN && dir_r == DIR_UL)
+      && !ant_late_start |=> !ant_discard_r);
 
   a_lyr_discard_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && !lyr_discard_r && !(abort_cut && dir_r == DIR_DL) && !lyr_late_start
-      |=> !lyr_discard_r);
+      i_rst_n && !lyr_discard_r && !(abort_end && state_r == ST_RUN && dir_r == DIR_DL)
+      && !lyr_late_start |=> !lyr_discard_r);
 
   // A stream starts only at a start of job, which ends the discard on its input
   a_no_discard_in_run :

@@ -861,9 +861,6 @@ module lm_top
       .o_swap_done  (swap_done)
   );
 
-  // Ingress
-  // The register block requests a descriptor in the cycle after an entry takes a new job, so the
-  // request also tells ingress that an aborted job of that entry is gone.
   lm_ingress u_ingress (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -871,8 +868,6 @@ module lm_top
       .i_view          (view[VIEW_INGRESS]),
       .i_job_cancel    (job_cancel),
       .i_job_drop      (job_drop),
-      .i_alloc_valid   (dreq_valid),
-      .i_alloc_job     (dreq_job),
       .i_sant_tvalid   (i_sant_tvalid),
       .o_sant_tready   (sant_tready),
       .i_sant_tdata    (i_sant_tdata),

@@ -30,7 +30,6 @@ module tb_lm_ingress;
     logic [USER_W-1:0]     user;
     int                    gate;
     int                    after;
-    int                    fill_gate;
     int                    free_gate;
   } beat_t;
 
@@ -58,8 +57,6 @@ module tb_lm_ingress;
   job_view_t view;
   logic [JOBS-1:0] job_cancel;
   logic [JOBS-1:0] job_drop;
-  logic alloc_valid;
-  logic [JOB_W-1:0] alloc_job;
   logic sant_tvalid;
   logic sant_tready;
   logic [ANT_DATA_W-1:0] sant_tdata;
@@ -98,8 +95,6 @@ module tb_lm_ingress;
       .i_view          (view),
       .i_job_cancel    (job_cancel),
       .i_job_drop      (job_drop),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc_job     (alloc_job),
       .i_sant_tvalid   (sant_tvalid),
       .o_sant_tready   (sant_tready),
       .i_sant_tdata    (sant_tdata),
@@ -169,16 +164,12 @@ module tb_lm_ingress;
   bit reset_mode;
 
   // Aborts while the walk is at a job, in its seek or once it has taken cut_at beats of its stream.
-  // An aborted job's start of job that comes after the job has ended, and the beats behind it up to
-  // the next start of job, are late and discarded. late_end is the input's beat count up to and
-  // including the late start of job, which must be taken before the entry takes its next job,
-  // unless the test sends it after that on purpose (late_after_reuse).
+  // A start of job that names a job its abort ended, 1 to 31 jobs back, and the beats behind it up
+  // to the next start of job are late and discarded, as is the rest of a stream that an abort cut.
   bit abort_seek[MAX_JOBS];
   int cut_at[MAX_JOBS];
-  bit late_after_reuse[MAX_JOBS];
-  bit late_found[MAX_JOBS];
-  int late_end[MAX_JOBS];
   int exp_discards;
+  int exp_late;
   int gate_next[2];
 
   // Observed
@@ -199,8 +190,6 @@ module tb_lm_ingress;
   bit timeout_raised[MAX_JOBS];
   bit abort_raised[MAX_JOBS];
   int accepted[MAX_JOBS];
-  int ant_taken;
-  int lyr_taken;
   int idle_cycles;
   int line_stalls;
   bit line_phase;
@@ -230,7 +219,6 @@ module tb_lm_ingress;
     end
     b.gate = -1;
     b.after = 0;
-    b.fill_gate = -1;
     b.free_gate = -1;
     return b;
   endfunction
@@ -342,7 +330,6 @@ module tb_lm_ingress;
     drop_after[i] = -1;
     abort_seek[i] = 1'b0;
     cut_at[i] = -1;
-    late_after_reuse[i] = 1'b0;
   endfunction
 
   // Generation
@@ -415,9 +402,8 @@ module tb_lm_ingress;
       // before it that only a later start of job can end.
       abort_seek[i] = 1'b0;
       cut_at[i] = -1;
-      late_after_reuse[i] = 1'b0;
       if (!skip[i] && !abort[i] && i < njobs - 3) begin
-        r = draw(16);
+        r = draw(12);
         if (r == 0 && !pending[s] && (kind[i] == K_NORMAL || kind[i] == K_JUNK || kind[i] == K_OLD
             || kind[i] == K_MISSING)) begin
           abort_seek[i] = 1'b1;
@@ -438,8 +424,8 @@ module tb_lm_ingress;
       if (kind[i] == K_OLD) begin
         int old;
         old = i - 40 - draw(60);
-        if (old >= 0 && (abort[old] || abort_seek[old])) begin
-          old = -1;
+        while (old >= 0 && (abort[old] || abort_seek[old] || cut_at[old] >= 0)) begin
+          old--;
         end
         push_beat(s, make_beat(1'b1, (old + 256) % 256, 1'b0));
         for (int n = draw(3); n > 0; n--) push_loose(s);
@@ -614,11 +600,14 @@ module tb_lm_ingress;
   endtask
 
   // Aborts at each point of the walk, with and without a stream that comes after the job has ended.
-  // Jobs 1 and 3 are aborted in their seek, 5 and 7 in their stream, 9 and 11 in the queue. Job 1
-  // never gets a stream, and the loose beats dropped in its seek flag job 2. The loose beats in
-  // front of job 3's late stream are cleared by its start of job, which comes once its entry is
-  // free. Job 5 is cut in the middle of an RE and job 7 between two, and the rest of both streams
-  // is discarded. Job 11's stream comes only after its entry holds job 43, so it flags job 12.
+  // Jobs 1 and 3 are aborted in their seek, 5 and 7 in their stream and 9, 11 and 12 in the queue.
+  // Job 1 never gets a stream, and the loose beats after its end flag job 2. Job 3 takes the loose
+  // beats dropped before its abort, and those after it flag job 4, because its late start of job,
+  // which comes once its entry is free, clears no record. Job 5 is cut in the middle of an RE and
+  // job 7 between two, and the rest of both streams is discarded, with a second start of job of
+  // job 5. Jobs 12 to 43 are downlink jobs, and the late streams of jobs 11 and 12 wait until the
+  // walk has passed job 42. Job 12's is 31 jobs behind and discarded, and job 11's is 32 behind
+  // and flags job 44.
   task automatic generate_abort_jobs();
     int first;
     njobs = 48;
@@ -628,8 +617,10 @@ module tb_lm_ingress;
     for (int i = 0; i < njobs; i++) begin
       job_cfg_t c;
       c = '0;
-      if (i < 13) begin
+      if (i < 12) begin
         c.dir = i == 3 || i == 4 || i == 7 || i == 8 ? DIR_DL : DIR_UL;
+      end else if (i < 44) begin
+        c.dir = DIR_DL;
       end else begin
         c.dir = dir_e'(i % 2);
       end
@@ -649,15 +640,17 @@ module tb_lm_ingress;
     cut_at[7] = 3;
     abort[9] = 1'b1;
     abort[11] = 1'b1;
-    late_after_reuse[11] = 1'b1;
+    abort[12] = 1'b1;
 
     void'(own_stream(0, 0, -1));
     for (int n = 0; n < 3; n++) push_loose(0);
-    gate_next[0] = 1;
+    gate_beat(0, ant_q.size() - 3, 1);
     void'(own_stream(0, 2, -1));
 
     push_loose(1);
     push_loose(1);
+    push_loose(1);
+    gate_beat(1, lyr_q.size() - 1, 3);
     first = own_stream(1, 3, -1);
     lyr_q[first].free_gate = 3;
     void'(own_stream(1, 4, -1));
@@ -666,20 +659,24 @@ module tb_lm_ingress;
     gate_beat(0, first + cut_at[5], 5);
     push_loose(0);
     push_loose(0);
+    push_beat(0, make_beat(1'b1, 5, 1'b0));
+    push_loose(0);
     void'(own_stream(0, 6, -1));
 
     first = own_stream(1, 7, -1);
     gate_beat(1, first + cut_at[7], 7);
     void'(own_stream(1, 8, -1));
 
-    push_loose(0);
-    push_loose(0);
     void'(own_stream(0, 9, -1));
     void'(own_stream(0, 10, -1));
-
     first = own_stream(0, 11, -1);
-    ant_q[first].fill_gate = 43;
-    for (int i = 12; i < njobs; i++) begin
+    gate_beat(0, first, 42);
+    for (int i = 13; i < 43; i++) begin
+      void'(own_stream(1, i, -1));
+    end
+    first = own_stream(1, 12, -1);
+    gate_beat(1, first, 42);
+    for (int i = 43; i < njobs; i++) begin
       void'(own_stream(int'(cfg[i].dir), i, -1));
     end
   endtask
@@ -754,37 +751,14 @@ module tb_lm_ingress;
     end
   endfunction
 
-  // An aborted job that ended before meeting its start of job. If the start of job comes before its
-  // entry takes the next job, the beats in front of it are dropped, it clears the input's record
-  // and it is discarded with the beats behind it. Otherwise the next job of the input meets it as
-  // an older one.
-  function automatic void model_late(input int i, ref beat_t q[$], ref int p);
-    int at;
-    int distance;
-    late_found[i] = 1'b0;
-    late_end[i]   = -1;
-    if (late_after_reuse[i]) begin
-      return;
-    end
-    for (at = p; at < q.size(); at++) begin
-      if (q[at].user[TUSER_SOJ]) begin
-        distance = (int'(q[at].user[TUSER_JOBNUM_LSB+:JOBNUM_W]) - i % 256 + 256) % 256;
-        if (distance == 0) begin
-          break;
-        end
-        if (distance < 128) begin
-          return;
-        end
-      end
-    end
-    if (at == q.size()) begin
-      return;
-    end
-    late_found[i] = 1'b1;
-    late_end[i] = at + 1;
-    p = at + 1;
-    exp_discards++;
-    model_discard(q, p);
+  // A start of job that job i meets in its seek names a job that its abort ended on this input, 1
+  // to 31 jobs back. Ingress may meet it while it walks an earlier job of the other input, which
+  // is also less than 32 jobs past the aborted one.
+  function automatic bit late_start(input int i, input int behind);
+    int n;
+    n = i - behind;
+    return behind >= 1 && behind <= JOBS - 1 && n >= 0 && !skip[n]
+        && (abort[n] || abort_seek[n] || cut_at[n] >= 0) && cfg[n].dir == cfg[i].dir;
   endfunction
 
   function automatic void model_job(input int i, ref beat_t q[$], ref int p);
@@ -811,7 +785,6 @@ module tb_lm_ingress;
     end
     if (abort[i] || abort_seek[i]) begin
       push_marker(i, 1'b0);
-      model_late(i, q, p);
       return;
     end
 
@@ -832,6 +805,13 @@ module tb_lm_ingress;
           exp_short[i] = 1'b1;
           push_marker(i, 1'b1);
           return;
+        end
+        if (late_start(i, 256 - distance)) begin
+          exp_late++;
+          exp_discards++;
+          p++;
+          model_discard(q, p);
+          continue;
         end
       end
       seek_drops[i]++;
@@ -962,18 +942,19 @@ module tb_lm_ingress;
     int pa;
     int pl;
     bit open_drop[2];
+    int aborted  [2] [$];
     pa = 0;
     pl = 0;
     open_drop[0] = 1'b0;
     open_drop[1] = 1'b0;
     exp_discards = 0;
+    exp_late = 0;
     for (int i = 0; i < njobs; i++) begin
       exp_count[i] = 0;
       exp_pad_count[i] = 0;
       seek_drops[i] = 0;
       exp_short[i] = 1'b0;
-      late_found[i] = 1'b0;
-      late_end[i] = -1;
+      exp_drop_flag[i] = -1;
     end
     for (int i = 0; i < njobs; i++) begin
       int s;
@@ -986,19 +967,29 @@ module tb_lm_ingress;
 
       // A beat dropped on an input belongs to the next job of that input to meet a start of job,
       // so the flag is exact unless a timed-out job of that input left beats behind. A job timed
-      // out or aborted in its seek meets none and leaves its drops to the next job of its input,
-      // unless its late start of job clears them.
+      // out in its seek meets none and leaves its drops to the next job of its input. A job that
+      // its abort ends in its seek takes them at that point, so the beats dropped between the
+      // job before it and the next job of its input go to one or the other by their timing.
       if (abort[i] || abort_seek[i]) begin
-        exp_drop_flag[i] = 0;
-      end else if (open_drop[s]) begin
+        aborted[s].push_back(i);
+        continue;
+      end
+      if (open_drop[s]) begin
         exp_drop_flag[i] = -1;
       end else begin
         exp_drop_flag[i] = seek_drops[i] == 0 ? 0 : 1;
       end
+      if (kind[i] != K_DROP_SEEK && aborted[s].size() > 0) begin
+        if (open_drop[s] || seek_drops[i] != 0) begin
+          exp_drop_flag[i] = -1;
+        end
+        for (int n = 0; n < aborted[s].size(); n++) begin
+          exp_drop_flag[aborted[s][n]] = exp_drop_flag[i] == 0 ? 0 : -1;
+        end
+        aborted[s].delete();
+      end
       if (kind[i] == K_DROP_RUN) begin
         open_drop[s] = 1'b1;
-      end else if (abort[i] || abort_seek[i]) begin
-        if (late_found[i]) open_drop[s] = 1'b0;
       end else if (kind[i] != K_DROP_SEEK) begin
         open_drop[s] = 1'b0;
       end
@@ -1015,26 +1006,19 @@ module tb_lm_ingress;
   job_state_e job_state[JOBS];
   job_cfg_t job_cfg[JOBS];
   int stray_percent;
-  int alloc_q[$];
 
-  // Like the register block, the table empties in reset. An entry that takes a new job is named on
-  // the allocation port, one entry per cycle.
+  // Like the register block, the table empties in reset
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < JOBS; t++) begin
         job_state[t] <= JOB_EMPTY;
       end
-      job_cancel  <= '0;
-      job_drop    <= '0;
-      alloc_valid <= 1'b0;
+      job_cancel <= '0;
+      job_drop   <= '0;
     end else begin
-      job_state   <= tb_state;
-      job_cancel  <= tb_cancel;
-      job_drop    <= tb_drop;
-      alloc_valid <= alloc_q.size() > 0;
-      if (alloc_q.size() > 0) begin
-        alloc_job <= JOB_W'(alloc_q.pop_front());
-      end
+      job_state  <= tb_state;
+      job_cancel <= tb_cancel;
+      job_drop   <= tb_drop;
     end
     job_cfg <= tb_cfg;
   end
@@ -1089,20 +1073,10 @@ module tb_lm_ingress;
   int ant_percent;
   int lyr_percent;
 
-  // A beat may also wait until a job has been placed in the table, or until the entry of a job is
-  // free and not yet taken by the next one
+  // A beat may also wait until the entry of a job is free, after the job has completed
   function automatic bit gate_open(input beat_t b);
-    return (b.gate < 0 || marker_seen[b.gate]) && cycle >= b.after
-        && (b.fill_gate < 0 || next_fill > b.fill_gate) && (b.free_gate < 0
+    return (b.gate < 0 || marker_seen[b.gate]) && cycle >= b.after && (b.free_gate < 0
         || (slot_job[b.free_gate%JOBS] == b.free_gate && tb_state[b.free_gate%JOBS] == JOB_EMPTY));
-  endfunction
-
-  // The late start of job of an aborted job has been taken from its input
-  function automatic bit late_taken(input int i);
-    if (late_end[i] < 0 || late_after_reuse[i]) begin
-      return 1'b1;
-    end
-    return (cfg[i].dir == DIR_UL ? ant_taken : lyr_taken) >= late_end[i];
   endfunction
 
   // Checking of the FIFO head
@@ -1262,7 +1236,6 @@ module tb_lm_ingress;
   // Job events and counter pulses
   task automatic count_events();
     if (stat_valid) seen_flags[slot_job[stat_job]] |= stat_flags;
-    if (activity_valid && slot_job[activity_job] >= 0) accepted[slot_job[activity_job]]++;
     clip_count += int'(cnt_clip);
     drop_count += int'(cnt_drop);
     activity_count += int'(activity_valid);
@@ -1377,8 +1350,6 @@ module tb_lm_ingress;
     line_beats = 0;
     next_fill = 0;
     old_entry_waits = 0;
-    ant_taken = 0;
-    lyr_taken = 0;
     idle_cycles = 0;
     for (int i = 0; i < JOBS && i < njobs; i++) begin
       fill_entry(i);
@@ -1394,7 +1365,6 @@ module tb_lm_ingress;
       tb_cancel[t] = 1'b0;
       tb_drop[t]   = 1'b0;
     end
-    alloc_q.delete();
     ant_q.delete();
     lyr_q.delete();
     exp_q.delete();
@@ -1495,9 +1465,10 @@ module tb_lm_ingress;
         continue;
       end
 
-      // Beats that the DUT takes from its input slices
-      ant_taken += int'(u_dut.ant_valid && u_dut.ant_take);
-      lyr_taken += int'(u_dut.lyr_valid && u_dut.lyr_take);
+      // Beats of its stream that the DUT has accepted for each job
+      if (u_dut.own_accept && slot_job[u_dut.job_r] >= 0) begin
+        accepted[slot_job[u_dut.job_r]]++;
+      end
       idle_cycles++;
       if (idle_cycles > STALL_CYCLES) begin
         $fatal(1, "tb_lm_ingress: no FIFO entry in %0d cycles, walk at job %0d in state %0d",
@@ -1575,8 +1546,6 @@ module tb_lm_ingress;
           if (draw(2) == 0) begin
             reuse_timer[t] += draw(4 * REUSE_DELAY);
           end
-        end else if (reuse_timer[t] == REUSE_DELAY / 2 + 1 && !late_taken(i)) begin
-          // The free entry waits for the late start of job of its aborted job
         end else if (reuse_timer[t] > 0) begin
           reuse_timer[t]--;
           if (reuse_timer[t] == REUSE_DELAY) begin
@@ -1585,7 +1554,6 @@ module tb_lm_ingress;
             tb_drop[t]   = 1'b0;
           end else if (reuse_timer[t] == REUSE_DELAY / 2) begin
             tb_state[t] = JOB_FETCH;
-            alloc_q.push_back(t);
           end
         end else if (reuse_timer[t] == 0) begin
           reuse_timer[t] = -1;
@@ -1697,8 +1665,11 @@ module tb_lm_ingress;
       $fatal(1, "tb_lm_ingress: %0d drops counted, %0d beats in, %0d kept and %0d discarded",
              drop_count, ant_sent + lyr_sent, real_entries, exp_discards);
     end
-    if (activity_count != real_entries) begin
-      $fatal(1, "tb_lm_ingress: %0d activity events for %0d beats", activity_count, real_entries);
+    // A discarded beat may share its cycle, and so its event, with a beat that is kept
+    if (activity_count < real_entries + int'(exp_discards > 0)
+        || activity_count > real_entries + exp_discards) begin
+      $fatal(1, "tb_lm_ingress: %0d activity events for %0d beats kept and %0d discarded",
+             activity_count, real_entries, exp_discards);
     end
     if (line_stalls != 0) begin
       $fatal(1, "tb_lm_ingress: %0d stalled cycles at line rate", line_stalls);
@@ -1716,13 +1687,18 @@ module tb_lm_ingress;
     if (ring_mode && old_entry_waits == 0) begin
       $fatal(1, "tb_lm_ingress: the walk never met an entry that still holds its old job");
     end
-    if (abort_mode && (!seen_flags[2].dropped || seen_flags[4].dropped || seen_flags[6].dropped
-        || seen_flags[8].dropped || seen_flags[10].dropped || !seen_flags[12].dropped)) begin
-      $fatal(1, "tb_lm_ingress: beats around aborted jobs flagged the wrong jobs");
-    end
-    if (abort_mode && (!late_found[3] || !late_found[9] || late_found[1] || exp_pad_count[5] != 1
-        || exp_pad_count[7] != 0)) begin
-      $fatal(1, "tb_lm_ingress: the aborts of the directed jobs are not where they should be");
+    if (abort_mode) begin
+      bit dropped[48];
+      for (int i = 0; i < 48; i++) begin
+        dropped[i] = i == 2 || i == 3 || i == 4 || i == 44;
+        if (seen_flags[i].dropped != dropped[i]) begin
+          $fatal(1, "tb_lm_ingress: job %0d DROPPED %0b, expected %0b", i, seen_flags[i].dropped,
+                 dropped[i]);
+        end
+      end
+      if (exp_late != 4 || exp_pad_count[5] != 1 || exp_pad_count[7] != 0) begin
+        $fatal(1, "tb_lm_ingress: %0d late starts of job, the directed jobs expect 4", exp_late);
+      end
     end
     for (int i = 0; i < njobs; i++) begin
       if ((abort_seek[i] || cut_at[i] >= 0) && !abort_raised[i]) begin
@@ -1743,9 +1719,7 @@ module tb_lm_ingress;
       int flagged;
       int open_flags;
       int aborts[3];
-      int late;
       aborts = '{0, 0, 0};
-      late = 0;
       pads = 0;
       cut = 0;
       flagged = 0;
@@ -1759,7 +1733,6 @@ module tb_lm_ingress;
         if (!skip[i] && abort[i]) aborts[0]++;
         if (!skip[i] && abort_seek[i]) aborts[1]++;
         if (!skip[i] && cut_at[i] >= 0) aborts[2]++;
-        if (late_found[i]) late++;
       end
       foreach (exp_pad_count[n]) pads += exp_pad_count[n];
       $display("tb_lm_ingress: %0d jobs, %0d beats in, %0d kept, %0d dropped, %0d clipped REs",
@@ -1770,7 +1743,8 @@ module tb_lm_ingress;
                open_flags);
       $display("tb_lm_ingress: aborts %0d in the queue, %0d in the seek, %0d in the stream",
                aborts[0], aborts[1], aborts[2]);
-      $display("tb_lm_ingress: %0d late starts of job, %0d beats discarded", late, exp_discards);
+      $display("tb_lm_ingress: %0d late starts of job, %0d beats discarded", exp_late,
+               exp_discards);
       $display("tb_lm_ingress: %0d issues, %0d first passes, %0d swaps, at most %0d tags held",
                issues, two_pass_beats, swaps, tag_q_peak);
       $display("tb_lm_ingress: %0d cycles with the walk at an entry that still holds its old job",
