@@ -547,6 +547,51 @@ cycles of age do no harm. Build pass pairs get the array whenever the
 filter cannot issue or the FIFO holds fewer than ``BUILD_LEVEL`` (32)
 beats.
 
+Aborts at ingress
+~~~~~~~~~~~~~~~~~
+
+Ingress sees the job it walks through that job's ``cancel`` and ``drop``
+bits, each registered once. While a job waits for its stream or takes it,
+only an abort or a timeout can set its cancel bit, because a short stream
+is cancelled after its end marker has left. A timeout sets both bits and
+an abort sets cancel alone, so both bits in the same cycle are taken as a
+timeout, also when an abort came in that cycle. Cancel seen alone is kept
+in ``abort_r`` until the job ends, so a timeout that follows while the end
+marker waits for FIFO room changes nothing.
+
+Either bit ends the stream. A job in its seek pushes its end marker at
+once, and a job in its stream first completes an open uplink RE with a
+zero half. After a timeout the rest of the stream is dropped and counted,
+as before. A job that its abort ends takes the dropped-beat record of its
+input at that point, as a start of job would, and the part of its stream
+that comes later is discarded. A discarded beat is taken, but is neither
+counted in ``DROP_COUNT`` nor written into a record, and it is reported as
+activity of the job that ingress walks, so a long discarded stream keeps
+the watchdog of the job behind it quiet. Ingress keeps two things per
+input for this:
+
+* a discard flag, set when an abort cuts a stream on that input, which
+  discards every beat up to the next start of job
+* a 32-bit mask with one bit per entry, set when an abort ends a job of
+  that input, in its seek or in its stream
+
+A start of job is late when it names a job 1 to 31 behind the walk whose
+bit is set in the mask of its input. A late start of job is discarded and
+sets the discard flag for the beats behind it. Any other start of job
+taken from the input clears its flag. The walk clears the bit of an entry
+when it takes up that entry's next job (load or skip), which is 32 jobs
+later, and the window keeps a start of job that names an older job of the
+same entry, or a number that has wrapped at 256, from matching it.
+Discarded beats are taken wherever a beat would otherwise be dropped, so
+they never hold up the walk.
+
+For example, take uplink job 4, aborted while it waits for its stream,
+and uplink job 6 behind it. Job 4 ends at once, takes the antenna record
+and sets bit 4 of the antenna mask. When its start of job arrives while
+the walk waits for job 6, it is 2 jobs behind and its bit is set, so it
+and its beats are discarded, and job 6 sees the same record as if they
+had never come.
+
 Build windows
 ~~~~~~~~~~~~~
 
