@@ -1430,22 +1430,17 @@ rows. m008 and m022 left as line gone when their lines were rewritten, and a sec
 20261221) added m031 and m032 in their place.
 
 When the units were changed to drive every output from a flop, most lines moved by more than the
-five lines the run searches. We looked up each row's exact old text in its file and moved 16 unit
-rows to the nearest line that holds it. Three unit rows lost their text and were removed:
+five lines the run searches. We looked up each row's exact old text in its file and moved each unit
+row to the nearest line that holds it. Two unit rows lost their text and were removed:
 
 - m012, because ``o_axi_rready`` of lm_dma_read now comes from a flop
 - m018, because the read step in lm_wbuild_build now adds ``HRD_TRIP``
-- m028, because the formatter realigned its line in lm_gram
 
-That left 14 control and 13 datapath rows. A fourth draw (seed 20261223, ``--class-count control 1
---class-count datapath 2 --every-unit`` and an ``--exclude`` for the files of every other unit) took
-one line from each unit that had lost a row, and added m053 (lm_dma_write), m054 (lm_gram_fill) and
-m055 (lm_wbuild_post). The table was committed before these rows ran.
-
-``make mutants JOBS=3`` ran the 30 rows in about two minutes. 26 were killed and four survived.
-m014, m019 and m023 are the known equivalent rows. m053 was new and also survived, and was then
-proved equivalent with eqy (see below). The proofs then passed under ``make mutants-equiv``, so no
-row is waived.
+A fourth draw (seed 20261223, ``--class-count control 1 --class-count datapath 2 --every-unit`` and
+an ``--exclude`` for the files of every other unit) took one line each from lm_dma, lm_gram and
+lm_wbuild, and added m053 (lm_dma_write), m054 (lm_gram_fill) and m055 (lm_wbuild_post). The table
+was committed before these rows ran. m053 survived its first run and was proved equivalent with eqy
+(see below), so no row is waived.
 
 When the ingress took the shared skid buffer for its input slices, its seven rows moved two lines
 down, and they were re-anchored in the table to the same text. The rows of lm_ingress moved again
@@ -1459,19 +1454,18 @@ The rows of lm_chol moved when zero blocks were made to leave lm_chol only after
 beat, and were re-anchored too. When lm_egress came to take its job view a set number of cycles
 after it shows the job, its event block moved down 36 lines, and m031 was re-anchored from line 444
 to 480 (and m034, a top-level row, from 446 to 482). The cancel check that lm_seq_filt now makes
-before it opens a bank moved m009 from line 421 to 425. On commit e4d2a69 every row holds its old
+before it opens a bank moved m009 from line 421 to 425. On commit 6ff56eb every row holds its old
 text on its recorded line. We read each line in its context to check that the fault still changes
 the statement it was drawn on, in particular the row adder of lm_array_row, now inside a group of
 the array column, the diagonal registers of lm_gram, which now sends the unloaded diagonal, the
 counters of lm_chol, the beat pushes, the drops of the other input and the job starts of
 lm_ingress, and the event registers of lm_egress.
 
-The last run of ``make mutants JOBS=3`` was on 21 December 2026, on commit e4d2a69, whose RTL is
-that of 9d77960 and whose testbenches were then refactored. 26 rows were killed and the four
-equivalent rows survived. Their four proofs passed, so the target passed. The rows took 1 minute and
-the whole target 5 minutes on the shared machine. The runs on commits 9d77960 and 99990ca (the
-register stages of lm_top), at ``JOBS=1`` beside the layout of lm_wbuild, and on 216aca8 at
-``JOBS=3`` gave the same outcomes. The table gives the lines of the last run.
+The table holds 31 unit rows, 15 control and 16 datapath. The last run of ``make mutants JOBS=4``
+was on 22 December 2026, on commit 6ff56eb, whose RTL and tests are those of d805565. 27 rows were
+killed and the four equivalent rows survived. Their four proofs passed, so the target passed. The
+rows took under a minute and the whole target 3 minutes on the shared machine. The table gives the
+lines of that run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
@@ -1501,6 +1495,7 @@ m024  chol       datapath  lm_chol_sched 108, ``&&`` to ``||``             kille
 m025  fp32_fma   datapath  lm_fp32_fma 68, ``==`` to ``!=``                killed
 m026  chol       datapath  lm_chol_sched 323, ``+`` to ``-``               killed
 m027  gram       datapath  lm_gram 353, ``+`` to ``-``                     killed
+m028  gram       datapath  lm_gram 336, ``&&`` to ``||``                   killed
 m029  chol       datapath  lm_chol_drain 92, ``-`` to ``+``                killed
 m030  chol       datapath  lm_chol_sched 196, ``1'b0`` to ``1'b1``         killed
 m032  array      datapath  lm_array_row 204, ``+`` to ``-``                killed
@@ -1510,7 +1505,9 @@ m055  wbuild     datapath  lm_wbuild_post 117, ``1'b1`` to ``1'b0``        kille
 
 Most kills are a mismatch against the model or a watchdog in the testbench. m016 and m054 are
 caught earlier by concurrent assertions in lm_gram_energy and lm_gram_fill. m024, which only changes which context wins the lanes, is killed by the
-decomposition test's check that an older matrix is never passed over.
+decomposition test's check that an older matrix is never passed over. m028 lets the diagonal
+register of lm_gram take from its two queues while they are empty, and the Gram testbench fails on
+a matrix beat for a block it never sent.
 
 m053 counts the beats of a record down instead of up. The 2-bit count starts at 0 and the last beat
 is 3, and WLAST is set for the next beat when the count plus one equals 3. Counting up, that happens
