@@ -8,6 +8,7 @@
 #include "tests_drop.h"
 #include "tests_events.h"
 #include "tests_iface.h"
+#include "tests_reset.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
 
@@ -1769,5 +1770,6 @@ const TestCase kTests[] = {
     {"top_dlcol_ordinary_jobs", test_jobs_from_file, 2000000},
     {"top_column_stress", test_column_stress, 3000000},
     {"top_dlcol_own_diag", test_dlcol_own_diag, 3000000},
+    {"top_reset_short", test_reset_short, 3000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);

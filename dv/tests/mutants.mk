@@ -33,7 +33,7 @@ mutants-files-%:
 # with their total. Make stops starting tests after the first failure.
 MUTANT_TOP_TESTS ?= $(TOP_TESTS) $(STRUCTURE_TESTS) $(IFACE_TESTS) $(VERIFY_TESTS) top_abort_first_re \
   top_num_ul top_num_store top_num_dl top_dl_direction top_accuracy top_gain top_column_stress \
-  top_dlcol_own_diag top_drop_abort $(DLCOL_TESTS) top_robust_events $(ROBUST_SHARDS) top_robust
+  top_dlcol_own_diag top_drop_abort $(DLCOL_TESTS) top_reset_short top_robust_events $(ROBUST_SHARDS) top_robust
 .PHONY: mutants-top-tests mutants-top-run
 mutants-top-tests:
 	@echo '$(MUTANT_TOP_TESTS)'
