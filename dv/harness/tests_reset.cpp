@@ -170,9 +170,10 @@ void run_cut(Env &env, const Cut &cut, int number) {
   lm::Expected before = env.expected();
   env.check_outputs(before, true);
 
-  std::printf("cut %2d: %s job %d, reset of %d cycle%s in its %s, %s\n", number,
+  std::printf("cut %2d: %s job %d, reset of %d cycle%s from edge %llu in its %s, %s\n", number,
               cut.direction == DIR_UPLINK ? "uplink" : "downlink", cut_job.ring_index, cut.length,
-              cut.length == 1 ? "" : "s", kPhaseNames[cut.phase], state.c_str());
+              cut.length == 1 ? "" : "s", static_cast<unsigned long long>(env.bench.cycle() + 2),
+              kPhaseNames[cut.phase], state.c_str());
   std::fflush(stdout);
   size_t marks[2] = {0, 0};
   uint64_t edge = reset_with_access(env, cut_job, cut.length, marks);
