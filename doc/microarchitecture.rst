@@ -547,6 +547,51 @@ cycles of age do no harm. Build pass pairs get the array whenever the
 filter cannot issue or the FIFO holds fewer than ``BUILD_LEVEL`` (32)
 beats.
 
+Aborts at ingress
+~~~~~~~~~~~~~~~~~
+
+Ingress sees the job it walks through that job's ``cancel`` and ``drop``
+bits, each registered once. While a job waits for its stream or takes it,
+only an abort or a timeout can set its cancel bit, because a short stream
+is cancelled after its end marker has left. A timeout sets both bits and
+an abort sets cancel alone, so both bits in the same cycle are taken as a
+timeout, also when an abort came in that cycle. Cancel seen alone is kept
+in ``abort_r`` until the job ends, so a timeout that follows while the end
+marker waits for FIFO room changes nothing.
+
+Either bit ends the stream. A job in its seek pushes its end marker at
+once, and a job in its stream first completes an open uplink RE with a
+zero half. After a timeout the rest of the stream is dropped and counted,
+as before. A job that its abort ends takes the dropped-beat record of its
+input at that point, as a start of job would, and the part of its stream
+that comes later is discarded. A discarded beat is taken, but is neither
+counted in ``DROP_COUNT`` nor written into a record, and it is reported as
+activity of the job that ingress walks, so a long discarded stream keeps
+the watchdog of the job behind it quiet. Ingress keeps two things per
+input for this:
+
+* a discard flag, set when an abort cuts a stream on that input, which
+  discards every beat up to the next start of job
+* a 32-bit mask with one bit per entry, set when an abort ends a job of
+  that input, in its seek or in its stream
+
+A start of job is late when it names a job 1 to 31 behind the walk whose
+bit is set in the mask of its input. A late start of job is discarded and
+sets the discard flag for the beats behind it. Any other start of job
+taken from the input clears its flag. The walk clears the bit of an entry
+when it takes up that entry's next job (load or skip), which is 32 jobs
+later, and the window keeps a start of job that names an older job of the
+same entry, or a number that has wrapped at 256, from matching it.
+Discarded beats are taken wherever a beat would otherwise be dropped, so
+they never hold up the walk.
+
+For example, take uplink job 4, aborted while it waits for its stream,
+and uplink job 6 behind it. Job 4 ends at once, takes the antenna record
+and sets bit 4 of the antenna mask. When its start of job arrives while
+the walk waits for job 6, it is 2 jobs behind and its bit is set, so it
+and its beats are discarded, and job 6 sees the same record as if they
+had never come.
+
 Build windows
 ~~~~~~~~~~~~~
 
@@ -1192,6 +1237,37 @@ bundle passes its stages in an ``lm_pipe`` of its own
 nothing between them, which is a plain wire when its count is 0. A
 change of the event counts moves the watchdog's timeout cycles in the
 interface chapter.
+
+The interface chapter bounds the gap between two progress reports of a
+job whose ports are not held. The longest gap is a block that passes
+``lm_chol`` and ``lm_wbuild`` alone while its job's REs wait for its
+weights, as in a job with one frequency block. Nothing reports for the
+job from the matrix's first beat into ``lm_chol`` to the block's exit from
+``lm_wbuild``. At K = 16, with two retries that both fail at the check of
+the last pivot, that takes:
+
+===================================================  ======
+Step                                                 Cycles
+===================================================  ======
+matrix in, context start and drain start (136        181
+beats and about 45 cycles of registers)
+two failed attempts, each 809 cycles from its L0 to  1,648
+the check of ``d_15`` and 15 more to the next L0
+the attempt that succeeds (decomposition chapter)    857
+weight build from the first G^-1 beat to the exit    700
+(136 beats, up to 169 in post-processing, two pass
+pairs with their drains, measurement, factors and
+the scaling walk)
+total                                                3,386
+===================================================  ======
+
+The other gaps are shorter. A job's first matrix enters ``lm_chol`` about
+200 cycles plus the memory's read latency after the job is decoded, the
+first RE of a full bank reaches the output about 80 cycles after the
+bank's last block has left (sections Loads and swaps and Egress), and the
+last record write response follows the last block by the memory's write
+latency. With the memory answering within 3,000 cycles, the interface
+chapter's 4,000 cycles leave about 600 to spare over the table.
 
 The egress view runs about 2 mm, because ``lm_regs_jobq`` must stay with
 the job control at the input end, and it passes ``EGRESS_VIEW_STAGES``

@@ -5,8 +5,9 @@
 // stream, older ones are dropped and a newer one ends the job without a stream. Every accepted beat
 // goes into a 128-entry FIFO with a tag naming its job, time block and frequency block, the tag
 // goes ahead to the sequencer, and the beat follows to the array when the sequencer issues it. An
-// RE cut off in the middle (tlast on its first beat, a start of job or a timeout) is completed with
-// a zero beat, and every ready job ends with one end marker.
+// RE cut off in the middle (tlast on its first beat, a start of job, an abort or a timeout) is
+// completed with a zero beat, and every ready job ends with one end marker. The part of an aborted
+// job's stream that comes after its end is taken and discarded without a count or a record.
 module lm_ingress
   import lm_pkg::*;
 #(
@@ -101,6 +102,9 @@ module lm_ingress
   logic [JOBNUM_W-1:0] jobnum_r;
   logic cancel_r;
   logic drop_r;
+  logic abort_r;
+  logic abort;
+  logic cut;
   logic view_current;
   logic view_ours;
   job_state_e job_state;
@@ -130,6 +134,25 @@ module lm_ingress
   stat_flags_t flags_r;
   logic ant_dropped_r;
   logic lyr_dropped_r;
+
+  // Late streams of aborted jobs
+  logic [JOBS-1:0] ant_aborted_r;
+  logic [JOBS-1:0] lyr_aborted_r;
+  logic [JOBS-1:0] ant_aborted_nxt;
+  logic [JOBS-1:0] lyr_aborted_nxt;
+  logic ant_discard_r;
+  logic lyr_discard_r;
+  logic [JOBNUM_W-1:0] ant_behind;
+  logic [JOBNUM_W-1:0] lyr_behind;
+  logic ant_late;
+  logic lyr_late;
+  logic ant_toss;
+  logic lyr_toss;
+  logic ant_late_take;
+  logic lyr_late_take;
+  logic ant_late_start;
+  logic lyr_late_start;
+  logic abort_end;
 
   // Decisions
   logic own_valid;
@@ -218,15 +241,28 @@ module lm_ingress
   assign job_state = i_view.state;
   assign job_cfg = i_view.cfg;
 
+  // A timeout sets both bits and an abort the cancel bit alone, so both at once is a timeout, also
+  // when an abort came in the same cycle. The job we walk gets its cancel bit from nothing else,
+  // because a short stream is cancelled only after its end marker has left. An abort seen first is
+  // kept, so a timeout that follows while the end marker waits for room changes nothing.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cancel_r <= 1'b0;
       drop_r   <= 1'b0;
+      abort_r  <= 1'b0;
     end else begin
       cancel_r <= i_job_cancel[job_r];
       drop_r   <= i_job_drop[job_r];
+      if (finish || skip) begin
+        abort_r <= 1'b0;
+      end else if ((state_r == ST_SEEK || state_r == ST_RUN) && cancel_r && !drop_r) begin
+        abort_r <= 1'b1;
+      end
     end
   end
+
+  assign abort = abort_r || (cancel_r && !drop_r);
+  assign cut   = cancel_r || drop_r;
 
   // Own stream
   always_comb begin
@@ -282,6 +318,7 @@ module lm_ingress
     flags_add = '0;
     short_event = 1'b0;
     claim_drops = 1'b0;
+    abort_end = 1'b0;
 
     case (state_r)
       ST_WAIT: begin
@@ -294,10 +331,11 @@ module lm_ingress
       end
 
       ST_SEEK: begin
-        if (drop_r) begin
+        if (cut) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
+          abort_end = fifo_ready && abort;
         end else if (own_valid && own_soj && own_equal) begin
           data_beat   = 1'b1;
           state_nxt   = fifo_ready ? ST_RUN : ST_SEEK;
@@ -316,15 +354,16 @@ module lm_ingress
       end
 
       ST_RUN: begin
-        if (half_r && (pad_tlast_r || drop_r || (own_valid && own_soj))) begin
+        if (half_r && (pad_tlast_r || cut || (own_valid && own_soj))) begin
           push = 1'b1;
           push_kind = PUSH_PAD;
           push_sym_last = pad_tlast_r;
           re_end = fifo_ready;
-        end else if (drop_r) begin
+        end else if (cut) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
           finish = fifo_ready;
+          abort_end = fifo_ready && abort;
         end else if (own_valid && own_soj) begin
           push = 1'b1;
           push_kind = PUSH_MARKER;
@@ -343,7 +382,10 @@ module lm_ingress
       end
     endcase
 
-    // Drops on this job's input since the last job of that input
+    // Drops on this job's input since the last job of that input, also when an abort ends the job
+    if (abort_end) begin
+      claim_drops = 1'b1;
+    end
     if (claim_drops) begin
       flags_add.dropped = own_dropped;
     end
@@ -399,11 +441,71 @@ module lm_ingress
     end
   end
 
+  // Late streams of aborted jobs
+  // A start of job is late when it names a job that its abort ended on this input, 1 to 31 jobs
+  // behind the walk. The walk clears the job's mark when it takes up the job 32 later in the same
+  // entry, and the window keeps the numbers from aliasing when they wrap. The beats behind a late
+  // start of job, and the rest of a stream that an abort cut, are late up to the next start of job
+  // on that input. Late beats are taken wherever other beats would be dropped, are neither counted
+  // nor recorded, and count as progress of the job we walk.
+  assign ant_behind = jobnum_r - ant_user[TUSER_JOBNUM_LSB+:JOBNUM_W];
+  assign lyr_behind = jobnum_r - lyr_user[TUSER_JOBNUM_LSB+:JOBNUM_W];
+  assign ant_late = ant_user[TUSER_SOJ] ? JOBNUM_W'(ant_behind - 1'b1) < JOBNUM_W'(JOBS - 1)
+      && ant_aborted_r[ant_user[TUSER_JOBNUM_LSB+:JOB_W]] : ant_discard_r;
+  assign lyr_late = lyr_user[TUSER_SOJ] ? JOBNUM_W'(lyr_behind - 1'b1) < JOBNUM_W'(JOBS - 1)
+      && lyr_aborted_r[lyr_user[TUSER_JOBNUM_LSB+:JOB_W]] : lyr_discard_r;
+
   assign own_accept = own_take && !own_drop;
-  assign ant_drop   = (own_drop && dir_r == DIR_UL) || ant_other_take;
-  assign lyr_drop   = (own_drop && dir_r == DIR_DL) || lyr_other_take;
-  assign ant_take   = (own_take && dir_r == DIR_UL) || ant_other_take;
-  assign lyr_take   = (own_take && dir_r == DIR_DL) || lyr_other_take;
+  assign ant_toss = (own_drop && dir_r == DIR_UL) || ant_other_take;
+  assign lyr_toss = (own_drop && dir_r == DIR_DL) || lyr_other_take;
+  assign ant_drop = ant_toss && !ant_late;
+  assign lyr_drop = lyr_toss && !lyr_late;
+  assign ant_late_take = ant_toss && ant_late;
+  assign lyr_late_take = lyr_toss && lyr_late;
+  assign ant_late_start = ant_late_take && ant_user[TUSER_SOJ];
+  assign lyr_late_start = lyr_late_take && lyr_user[TUSER_SOJ];
+  assign ant_take = (own_take && dir_r == DIR_UL) || ant_other_take;
+  assign lyr_take = (own_take && dir_r == DIR_DL) || lyr_other_take;
+
+  // Jobs that their abort ended, per input and entry
+  always_comb begin
+    ant_aborted_nxt = ant_aborted_r;
+    lyr_aborted_nxt = lyr_aborted_r;
+    if (load || skip) begin
+      ant_aborted_nxt[job_r] = 1'b0;
+      lyr_aborted_nxt[job_r] = 1'b0;
+    end
+    if (abort_end && dir_r == DIR_UL) begin
+      ant_aborted_nxt[job_r] = 1'b1;
+    end
+    if (abort_end && dir_r == DIR_DL) begin
+      lyr_aborted_nxt[job_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ant_aborted_r <= '0;
+      lyr_aborted_r <= '0;
+      ant_discard_r <= 1'b0;
+      lyr_discard_r <= 1'b0;
+    end else begin
+      ant_aborted_r <= ant_aborted_nxt;
+      lyr_aborted_r <= lyr_aborted_nxt;
+      if (ant_take && ant_user[TUSER_SOJ]) begin
+        ant_discard_r <= ant_late_start;
+      end
+      if (lyr_take && lyr_user[TUSER_SOJ]) begin
+        lyr_discard_r <= lyr_late_start;
+      end
+      if (abort_end && state_r == ST_RUN && dir_r == DIR_UL) begin
+        ant_discard_r <= 1'b1;
+      end
+      if (abort_end && state_r == ST_RUN && dir_r == DIR_DL) begin
+        lyr_discard_r <= 1'b1;
+      end
+    end
+  end
 
   // FIFO entry
   always_comb begin
@@ -587,8 +689,8 @@ module lm_ingress
     end else begin
       o_stat_valid <= finish && (flags_r | flags_add) != '0;
       o_cnt_clip <= re_end && beat_tag.clip;
-      o_cnt_drop <= own_drop || ant_other_take || lyr_other_take;
-      o_activity_valid <= own_accept;
+      o_cnt_drop <= ant_drop || lyr_drop;
+      o_activity_valid <= own_accept || ant_late_take || lyr_late_take;
     end
   end
 
@@ -603,6 +705,8 @@ module lm_ingress
   assign unused_cfg = ^{job_cfg.alg, job_cfg.nfb, job_cfg.ntb, job_cfg.out_shift};
 
   // Assertions
+  // A reset may last a single edge, and disable iff sees it released by the time the edge is
+  // checked, so a property that spans two cycles samples the reset in its antecedent too.
 `ifndef SYNTHESIS
   // The ready flops clear at the first clock edge of a reset
   a_tready_low_in_reset :
@@ -630,33 +734,96 @@ module lm_ingress
   // Dropped beats per input
   a_dropped_at_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flags_add.dropped |-> claim_drops && state_r == ST_SEEK && own_valid && own_soj && !drop_r);
+      flags_add.dropped |-> claim_drops
+      && (abort_end || state_r == ST_SEEK && own_valid && own_soj && !cut));
 
   a_ant_drop_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ant_drop |=> ant_dropped_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ant_drop |=> ant_dropped_r);
 
   a_lyr_drop_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lyr_drop |=> lyr_dropped_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && lyr_drop |=> lyr_dropped_r);
 
   a_ant_set_by_ant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !ant_dropped_r && !ant_drop |=> !ant_dropped_r);
+      i_rst_n && !ant_dropped_r && !ant_drop |=> !ant_dropped_r);
 
   a_lyr_set_by_lyr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !lyr_dropped_r && !lyr_drop |=> !lyr_dropped_r);
+      i_rst_n && !lyr_dropped_r && !lyr_drop |=> !lyr_dropped_r);
 
   a_ant_cleared_by_uplink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ant_dropped_r && !(claim_drops && dir_r == DIR_UL) |=> ant_dropped_r);
+      i_rst_n && ant_dropped_r && !(claim_drops && dir_r == DIR_UL) |=> ant_dropped_r);
 
   a_lyr_cleared_by_downlink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) |=> lyr_dropped_r);
+      i_rst_n && lyr_dropped_r && !(claim_drops && dir_r == DIR_DL) |=> lyr_dropped_r);
 
   a_claim_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      claim_drops |=> !(dir_r == DIR_UL ? ant_dropped_r : lyr_dropped_r));
+      i_rst_n && claim_drops |=> !(dir_r == DIR_UL ? ant_dropped_r : lyr_dropped_r));
+
+  // Aborts
+  a_abort_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abort && (state_r == ST_SEEK || state_r == ST_RUN) |-> !own_accept);
+
+  a_abort_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (state_r == ST_SEEK || state_r == ST_RUN) && abort && !finish |=> abort);
+
+  a_abort_ends_seek :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_SEEK && abort && fifo_ready |-> finish && abort_end && claim_drops);
+
+  a_abort_ends_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_RUN && abort && fifo_ready |-> half_r ? re_end && push_kind == PUSH_PAD
+      : finish && abort_end && claim_drops);
+
+  // Late streams
+  a_late_not_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ant_late && ant_drop) && !(lyr_late && lyr_drop));
+
+  a_late_is_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (ant_late_take || lyr_late_take) |=> o_activity_valid && o_activity_job == $past(
+      job_r
+  ));
+
+  a_aborted_one_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ant_aborted_r & lyr_aborted_r) == '0);
+
+  a_aborted_set_by_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ant_aborted_nxt & ~ant_aborted_r) != '0 || (lyr_aborted_nxt & ~lyr_aborted_r) != '0
+      |-> abort_end);
+
+  a_aborted_cleared_by_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ant_aborted_r & ~ant_aborted_nxt) != '0 || (lyr_aborted_r & ~lyr_aborted_nxt) != '0
+      |-> load || skip);
+
+  a_ant_discard_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !ant_discard_r && !(abort_end && state_r == ST_RUN && dir_r == DIR_UL)
+      && !ant_late_start |=> !ant_discard_r);
+
+  a_lyr_discard_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !lyr_discard_r && !(abort_end && state_r == ST_RUN && dir_r == DIR_DL)
+      && !lyr_late_start |=> !lyr_discard_r);
+
+  // A stream starts only at a start of job, which ends the discard on its input
+  a_no_discard_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_RUN |-> !(dir_r == DIR_UL ? ant_discard_r : lyr_discard_r));
+
+  // Nothing from before a reset leaves after it, also after a reset of one edge
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_tag_valid && !o_filt_valid && !o_stat_valid
+      && !o_cnt_clip && !o_cnt_drop && !o_activity_valid);
 
 `endif
 
