@@ -558,6 +558,18 @@ top_ul_dl_mix          uplink, then a 40-block downlink job whose   DR-02, mode
 top_reset_mid          reset with the source between the two        DR-07, reset
                        beats of an RE in mid-symbol, STATUS read
                        in the first cycle after reset, a new job
+top_reset_short        24 resets of 1, 2 and 3 to 12 edges, each    reset
+                       cutting an uplink or a downlink 64x16 MMSE
+                       job in its first weight build, in its
+                       stream past the ingress FIFO, with 48 to 60
+                       outputs out, or with an output held; a
+                       STATUS read and a stream beat offered in
+                       the first cycle after reset, no output
+                       while no job is queued for 300 cycles,
+                       then an uplink and a downlink job with the
+                       outputs ready in 2 % of cycles, each output
+                       starting at its new job's first RE, exact
+                       against the model
 top_sizes              32 jobs of random M, K, nb, nt, nsc, nsym,   case 4, DR-04
                        direction and algorithm, large and small
                        alternating, random lanes beyond M and K,
@@ -892,6 +904,8 @@ top_dl_64x16        pass    4,430        1.3
 top_ul_dl_mix       pass    12,288       3.7       ZF residual on 3 blocks,
                                                    24 probe REs
 top_reset_mid       pass    4,840        1.3
+top_reset_short     pass    805,671      112       RTL with the one-edge
+                                                   reset fixes, 24 resets
 top_sizes           pass    42,078       11.1      ZF residual on 2 blocks,
                                                    20 probe REs
 top_faults          pass    9,329        2.5       9 unfaulted jobs identical
@@ -959,6 +973,13 @@ regs_header         pass                           170 comparisons, no
 Beyond the fixed seeds, seeds 100 to 115 of top_sizes, top_faults,
 top_ul_dl_mix, top_dl_64x16, top_reset_mid and top_ul_64x16 were run once
 and all passed.
+
+top_reset_short also passed with seeds 92 to 99. Before the one-edge reset
+fixes it stopped at its third cut, a reset of one edge in the uplink
+stream, on ``a_group_in_reset`` in lm_array. With the assertions off, a
+beat of the cut job left 12 cycles after the reset edge on seeds 91 to
+98. With the array fixed alone it stopped one edge after that reset on
+``a_filt_on_time`` in lm_ingress_fifo.
 
 Random sizes
 ~~~~~~~~~~~~
