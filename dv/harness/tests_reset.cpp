@@ -25,7 +25,7 @@ struct Cut {
   int length = 1;
 };
 
-// The job of the brief's shape: 64x16 MMSE, three frequency blocks and two time blocks
+// 64x16 MMSE in three frequency blocks and two time blocks
 JobConfig cut_shape(int direction) { return shape(direction, ALG_MMSE, 64, 16, 16, 48, 4, 2); }
 
 StreamSink &output_of(Env &env, int direction) {
