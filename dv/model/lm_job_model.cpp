@@ -1,6 +1,7 @@
 // Reference model of Lalitpur-MIMO, job level
 #include "lm_job_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <deque>
@@ -107,8 +108,10 @@ struct JobRun {
   bool overridden = false;
   bool ignore = false;
   StatusCode forced = kStatusOk;
+  bool aborted = false;    // forced ABORTED, so the later part of its stream is discarded
   bool end_known = false;  // the test says where an overridden job's stream ended
-  int64_t taken = 0;       // beats its stream took before a timeout, or JobModel::kWholeStream
+  int64_t taken = 0;       // beats its stream took before the abort or timeout, or JobModel::kWholeStream
+  uint64_t discarded_clip = 0;  // discarded beats of its cut stream with a clipped lane
 
   // Stream
   StreamEnd end = StreamEnd::kNone;
@@ -188,6 +191,8 @@ void JobModel::ignore_outputs(uint32_t job_index) { ignore_.insert(job_index); }
 
 void JobModel::set_stream_end(uint32_t job_index, int64_t taken) { stream_end_[job_index] = taken; }
 
+void JobModel::open_dropped(uint32_t job_index) { dropped_open_.insert(job_index); }
+
 Expected JobModel::run() const {
   Expected result;
   std::vector<JobRun> jobs(ring.desc_count);
@@ -201,6 +206,7 @@ Expected JobModel::run() const {
     auto forced = outcome_.find(job.index);
     job.overridden = forced != outcome_.end();
     if (job.overridden) job.forced = forced->second;
+    job.aborted = job.overridden && job.forced == kStatusAborted;
     auto end = stream_end_.find(job.index);
     job.end_known = job.overridden && end != stream_end_.end();
     if (job.end_known) job.taken = end->second;
@@ -229,6 +235,7 @@ Expected JobModel::run() const {
   // its own record of dropped beats, which the next job of its direction takes when it meets a
   // start of job there, its own or a newer one.
   Counters global;
+  Counters global_unsure;
   std::deque<int> waiting;
   for (uint32_t i = 0; i < jobs.size(); ++i)
     if (jobs[i].takes_stream) waiting.push_back(static_cast<int>(i));
@@ -237,6 +244,16 @@ Expected JobModel::run() const {
   bool drop_unsure[2] = {false, false};
   size_t cursor[2] = {0, 0};
   const std::vector<Beat> *streams[2] = {&sant, &slyr};
+
+  // The later part of an aborted job's stream is discarded without a count: the rest of a cut
+  // stream up to the next start of job, and a late start of job naming the job with the beats
+  // behind it. After an aborted job whose cut the test does not know, beats behind its whole
+  // stream may have been discarded or dropped, so they only widen the count.
+  bool discard[2] = {false, false};
+  int discard_job[2] = {-1, -1};
+  bool discard_unsure[2] = {false, false};
+  std::map<uint8_t, int> aborted_ended;  // job number to position, while ingress knows it
+  int reached = -1;                      // latest position ingress has reached
 
   auto finish_re = [&](JobRun &job, bool last) {
     Re &re = job.open;
@@ -264,7 +281,27 @@ Expected JobModel::run() const {
     }
   };
 
-  auto end_short = [&](JobRun &job) {
+  // An aborted job that has ended is known to ingress by its number until its queue entry holds
+  // a later job, which has happened once ingress has reached a job 32 places on
+  auto end_aborted = [&](int position) {
+    if (jobs[position].aborted) aborted_ended[jobs[position].jobnum] = position;
+  };
+  auto recognized = [&](uint8_t named) {
+    auto it = aborted_ended.find(named);
+    if (it == aborted_ended.end()) return false;
+    int position = it->second;
+    if (reached >= position + 32) {
+      aborted_ended.erase(it);
+      return false;
+    }
+    if (jobs.size() > static_cast<size_t>(position) + 32)
+      result.notes.push_back("start of job names aborted job " + std::to_string(jobs[position].index) +
+                             ", whose queue entry may already hold a later job; taken as the aborted job");
+    return true;
+  };
+
+  auto end_short = [&](int position) {
+    JobRun &job = jobs[position];
     if (job.beat_in_re > 0) {
       result.notes.push_back("job " + std::to_string(job.index) +
                              ": start of job inside an RE, the open RE is completed with zero lanes");
@@ -272,6 +309,7 @@ Expected JobModel::run() const {
     }
     job.stream_flags |= kFlagShort;
     job.end = StreamEnd::kShort;
+    end_aborted(position);
   };
 
   // A job whose outcome the test reports may have timed out before its start of job, leaving
@@ -281,7 +319,7 @@ Expected JobModel::run() const {
     if (pending_drop[stream]) job.stream_flags |= kFlagDropped;
     job.dropped_unsure = drop_unsure[stream];
     pending_drop[stream] = false;
-    drop_unsure[stream] = job.overridden && !job.end_known;
+    drop_unsure[stream] = job.overridden && !job.end_known && !job.aborted;
   };
 
   auto start_job = [&](int position) {
@@ -291,8 +329,10 @@ Expected JobModel::run() const {
     current = position;
   };
 
-  auto feed = [&](JobRun &job, const Beat &beat) {
+  auto feed = [&](int position, const Beat &beat) {
+    JobRun &job = jobs[position];
     const Descriptor &d = job.desc;
+    int stream = d.dir;
     int per_re = d.dir == LM_DIR_UL ? (d.m + 31) / 32 : 1;
     ++job.beats;
     for (int lane = 0; lane < 32; ++lane) {
@@ -310,13 +350,24 @@ Expected JobModel::run() const {
       result.notes.push_back("job " + std::to_string(job.index) +
                              ": tlast inside an RE, the RE is completed with zero lanes");
     if (beat.last || job.beat_in_re == per_re) finish_re(job, beat.last);
-    if (job.end == StreamEnd::kComplete) current = -1;
+    if (job.end == StreamEnd::kComplete) {
+      current = -1;
+      end_aborted(position);
+      if (job.aborted && !job.end_known) discard_unsure[stream] = true;
+    }
 
-    // A timeout the test placed after this beat ends the stream, and the rest of it is dropped
+    // An abort or a timeout that the test placed after this beat ends the stream once the open
+    // RE is completed. The rest of an aborted job's stream is discarded, that of a timed-out job
+    // dropped.
     if (job.end == StreamEnd::kNone && job.end_known && job.taken > 0 && static_cast<int64_t>(job.beats) == job.taken) {
       if (job.beat_in_re > 0) finish_re(job, false);
       job.end = StreamEnd::kShort;
       current = -1;
+      end_aborted(position);
+      if (job.aborted) {
+        discard[stream] = true;
+        discard_job[stream] = position;
+      }
     }
   };
 
@@ -325,29 +376,70 @@ Expected JobModel::run() const {
     pending_drop[stream] = true;
   };
 
+  // A beat that no job takes
+  auto loose_beat = [&](int stream, const Beat &beat) {
+    if (beat.user & kTuserSoj) {
+      discard[stream] = false;
+      discard_unsure[stream] = false;
+      discard_job[stream] = -1;
+      if (recognized(static_cast<uint8_t>(beat.user >> 8))) {
+        // A late start of job of an aborted job clears the record as its own start would have
+        pending_drop[stream] = false;
+        drop_unsure[stream] = false;
+        discard[stream] = true;
+        return;
+      }
+      drop_beat(stream);
+      return;
+    }
+    if (discard[stream]) {
+      int owner = discard_job[stream];
+      if (owner >= 0) {
+        const Descriptor &d = jobs[owner].desc;
+        int limit = d.dir == LM_DIR_UL ? d.m : d.k;
+        bool clip = false;
+        for (int lane = 0; lane < 32 && lane < limit; ++lane)
+          clip = clip || clipped(lane_part(beat.data, lane, 0)) || clipped(lane_part(beat.data, lane, 1));
+        if (clip) ++jobs[owner].discarded_clip;
+      }
+      return;
+    }
+    if (discard_unsure[stream]) {
+      ++global_unsure.drop;
+      drop_unsure[stream] = true;
+      return;
+    }
+    drop_beat(stream);
+  };
+
   bool stalled = false;
   while (!stalled) {
     int position = current >= 0 ? current : (waiting.empty() ? -1 : waiting.front());
     if (position < 0) break;
+    reached = std::max(reached, position);
     JobRun &job = jobs[position];
     int stream = job.desc.dir;
 
-    // A timeout before its start of job: the job leaves without meeting one, so the record stays
+    // A timeout or an abort before its start of job: the job leaves without meeting one, so the
+    // record stays
     if (current < 0 && job.end_known && job.taken == 0) {
       waiting.pop_front();
       job.started = true;
       job.end = StreamEnd::kMissing;
+      end_aborted(position);
       continue;
     }
 
     if (cursor[stream] == streams[stream]->size()) {
-      // A job reported aborted or timed out need not wait for the rest of its stream
+      // A job reported aborted or timed out need not wait for the rest of its stream. An aborted
+      // job whose stream never came leaves the record exactly as one aborted before it.
       if (job.overridden) {
         if (current == position) current = -1;
         else waiting.pop_front();
         job.end = job.started ? StreamEnd::kShort : StreamEnd::kMissing;
         if (!job.started) job.started = true;
-        if (!job.end_known) drop_unsure[stream] = true;
+        if (!job.end_known && !job.aborted) drop_unsure[stream] = true;
+        end_aborted(position);
         continue;
       }
       break;
@@ -356,22 +448,25 @@ Expected JobModel::run() const {
 
     if (!(beat.user & kTuserSoj)) {
       if (current >= 0) {
-        feed(jobs[current], beat);
+        feed(current, beat);
       } else {
-        drop_beat(stream);
+        loose_beat(stream, beat);
       }
       continue;
     }
 
     if (current >= 0) {
-      end_short(jobs[current]);
+      end_short(current);
       current = -1;
     }
-    if (waiting.empty()) {
-      drop_beat(stream);
+    uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+    if (waiting.empty() || recognized(named)) {
+      loose_beat(stream, beat);
       continue;
     }
-    uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+    discard[stream] = false;
+    discard_unsure[stream] = false;
+    discard_job[stream] = -1;
     uint8_t diff = static_cast<uint8_t>(named - jobs[waiting.front()].jobnum);
     if (diff >= 128) {
       drop_beat(stream);
@@ -398,18 +493,28 @@ Expected JobModel::run() const {
     }
     // Jobs of this input up to the named one end as missing, and the first takes the record. A
     // job of the other direction in between is never ended here, so the start of job waits for it.
+    // An aborted job in between ended when ingress reached it and takes no record. One whose abort
+    // the test did not place may also have been passed first, which leaves DROPPED of the named
+    // job open.
     bool other_first = false;
     for (size_t w = 0; w < found; ++w) {
-      JobRun &skipped = jobs[waiting.front()];
+      int skipped_position = waiting.front();
+      JobRun &skipped = jobs[skipped_position];
       if (skipped.desc.dir != stream) {
         other_first = true;
         break;
       }
+      reached = std::max(reached, skipped_position);
       skipped.started = true;
       skipped.end = StreamEnd::kMissing;
+      waiting.pop_front();
+      if (skipped.aborted) {
+        if (!skipped.end_known && pending_drop[stream]) drop_unsure[stream] = true;
+        end_aborted(skipped_position);
+        continue;
+      }
       skipped.stream_flags |= kFlagMissing;
       take_record(skipped);
-      waiting.pop_front();
     }
     if (other_first) {
       --cursor[stream];
@@ -417,18 +522,23 @@ Expected JobModel::run() const {
     }
     int named_position = waiting.front();
     waiting.pop_front();
+    reached = std::max(reached, named_position);
+    JobRun &named_job = jobs[named_position];
+    if (named_job.aborted && named_job.end_known && named_job.taken == 0) {
+      named_job.started = true;
+      named_job.end = StreamEnd::kMissing;
+      end_aborted(named_position);
+      loose_beat(stream, beat);
+      continue;
+    }
     start_job(named_position);
-    feed(jobs[named_position], beat);
+    feed(named_position, beat);
   }
 
-  // Beats left once no job waits for a stream are dropped
+  // Beats left once no job waits for a stream are dropped, or discarded as those of an aborted job
   if (!stalled && current < 0 && waiting.empty()) {
-    for (int stream = 0; stream < 2; ++stream) {
-      while (cursor[stream] < streams[stream]->size()) {
-        ++cursor[stream];
-        ++global.drop;
-      }
-    }
+    for (int stream = 0; stream < 2; ++stream)
+      while (cursor[stream] < streams[stream]->size()) loose_beat(stream, (*streams[stream])[cursor[stream]++]);
   }
 
   // Completion state in ring order; everything after a pending job stays pending
@@ -625,7 +735,10 @@ Expected JobModel::run() const {
       flags |= job.stream_flags;
       if (job.ignore) care &= static_cast<uint16_t>(~kFlagOutSat);
       if (job.dropped_unsure) care &= static_cast<uint16_t>(~kFlagDropped);
-      if (job.overridden && !job.end_known) job_unsure.drop += job.beats;
+      // A timeout the test did not place may have dropped the job's beats, and a cut it did place
+      // may have let more of an aborted job's stream in than the harness saw before the abort
+      if (job.overridden && !job.end_known && !job.aborted) job_unsure.drop += job.beats;
+      job_unsure.clip += job.discarded_clip;
     }
 
     if (job.overridden) {
@@ -642,6 +755,7 @@ Expected JobModel::run() const {
                                                          : kStatusOk;
     // A job whose stream end is known keeps DROPPED, which the record decides alone
     if (job.overridden) care = job.end_known && job.takes_stream ? static_cast<uint16_t>(care & kFlagDropped) : 0;
+    if (dropped_open_.count(job.index)) care &= static_cast<uint16_t>(~kFlagDropped);
     summary.flags = flags & care;
     summary.flags_care = care;
     if (job.state != JobState::kPending) {
@@ -661,6 +775,7 @@ Expected JobModel::run() const {
   }
 
   add_counters(sure, global);
+  add_counters(unsure, global_unsure);
   result.counters_min = sure;
   result.counters_max = sure;
   add_counters(result.counters_max, unsure);

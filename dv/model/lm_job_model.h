@@ -195,12 +195,18 @@ class JobModel {
   void set_outcome(uint32_t job_index, StatusCode code);
   // Leave a job's outputs uncompared without changing its status
   void ignore_outputs(uint32_t job_index);
-  // Where the stream of a job given an outcome ended, when the test knows it: a timeout after
-  // `taken` beats of its own stream, whose rest is then dropped (0 when the timeout came before
-  // its start of job), or kWholeStream for an abort alone, which leaves the stream to run. DROPPED
-  // and DROP_COUNT are then exact around the job instead of left open.
+  // Where the stream of a job given an outcome ended, when the test knows it: after `taken` beats
+  // of its own stream, 0 when the abort or timeout came before its start of job, or kWholeStream
+  // for an abort once the whole stream was in. The open RE is completed. The rest of a timed-out
+  // stream is dropped and counted, while the rest of an aborted one, and a late start of job of
+  // an aborted job with the beats behind it, are discarded without a count. DROPPED and
+  // DROP_COUNT are then exact around the job instead of left open. Without it an aborted job
+  // takes what comes of its stream, and beats behind that stream widen the count.
   static constexpr int64_t kWholeStream = -1;
   void set_stream_end(uint32_t job_index, int64_t taken);
+  // Leave DROPPED of an aborted job uncompared, for an abort that may have come before ingress
+  // took the start of job that the port had taken
+  void open_dropped(uint32_t job_index);
 
   Expected run() const;
 
@@ -208,6 +214,7 @@ class JobModel {
   std::map<uint32_t, StatusCode> outcome_;
   std::set<uint32_t> ignore_;
   std::map<uint32_t, int64_t> stream_end_;
+  std::set<uint32_t> dropped_open_;
 };
 
 // Compare one output stream. Beats of ignored jobs are skipped on both sides by

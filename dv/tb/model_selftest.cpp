@@ -496,17 +496,82 @@ int main(int argc, char **argv) {
           "records: a job timed out before its start of job passes the record on");
     check(before.counters_min.drop == 5 && before.counters_max.drop == 5, "records: five dropped beats");
 
-    // An abort alone leaves the stream and the records as they were
+    // An abort once job 0's whole stream is in: it takes the record of its input, and the later
+    // start of job naming it is discarded without a count and clears the record, so job 4 is clear
     JobModel abort = records;
     abort.set_outcome(0, kStatusAborted);
     abort.set_stream_end(0, JobModel::kWholeStream);
     Expected aborted = abort.run();
-    check(aborted.completions.size() == 5 && word0(aborted.completions[0]) >> 16 == kFlagDropped &&
-              care0(aborted.completions[0]) >> 16 == kFlagDropped && aborted.counters_min.drop == 4 &&
-              aborted.counters_max.drop == 4,
-          "records: an aborted job takes the record of its input");
-    for (size_t i = 1; i < aborted.completions.size(); ++i)
-      check(aborted.completions[i].bytes == plain.completions[i].bytes, "records: an abort alone changes no other job");
+    const uint16_t aborted_flags[5] = {kFlagDropped, 0, 0, kFlagDropped, 0};
+    check(aborted.completions.size() == 5 && care0(aborted.completions[0]) >> 16 == kFlagDropped &&
+              aborted.counters_min.drop == 3 && aborted.counters_max.drop == 3,
+          "records: an aborted job takes the record of its input, its late start of job is not counted");
+    for (size_t i = 0; i < aborted.completions.size() && i < 5; ++i)
+      check(word0(aborted.completions[i]) >> 16 == aborted_flags[i],
+            "records: after an abort, flags of job " + std::to_string(i) + " are " +
+                std::to_string(word0(aborted.completions[i]) >> 16));
+
+    // An abort before job 0's start of job: it ends without a stream and passes the record on,
+    // and its late start of job clears it, so the jobs behind it see what they see above
+    JobModel before_start = records;
+    before_start.set_outcome(0, kStatusAborted);
+    before_start.set_stream_end(0, 0);
+    Expected late = before_start.run();
+    const uint16_t late_flags[5] = {0, 0, 0, kFlagDropped, 0};
+    check(late.completions.size() == 5 && care0(late.completions[0]) >> 16 == kFlagDropped &&
+              late.counters_min.drop == 3 && late.counters_max.drop == 3,
+          "records: the late stream of a job aborted before its start is discarded without a count");
+    for (size_t i = 0; i < late.completions.size() && i < 5; ++i)
+      check(word0(late.completions[i]) >> 16 == late_flags[i] && care0(late.completions[i]) >> 16 == (i ? 0xffff : kFlagDropped),
+            "records: after an abort before the start, flags of job " + std::to_string(i) + " are " +
+                std::to_string(word0(late.completions[i]) >> 16));
+
+    // The same abort when the stream never comes: job 2 takes the record that job 0 passed on
+    JobModel absent = before_start;
+    absent.sant.erase(absent.sant.begin() + 2, absent.sant.begin() + 4);
+    Expected passed = absent.run();
+    check(passed.completions.size() == 5 && word0(passed.completions[2]) >> 16 == kFlagDropped &&
+              !(word0(passed.completions[0]) & (kFlagDropped << 16)) && word0(passed.completions[4]) >> 16 == 0 &&
+              passed.counters_min.drop == 3 && passed.counters_max.drop == 3,
+          "records: a job aborted before a stream that never comes passes the record on");
+
+    // An abort after the first beat of job 0: the rest of its stream is discarded
+    JobModel cut_abort = records;
+    cut_abort.set_outcome(0, kStatusAborted);
+    cut_abort.set_stream_end(0, 1);
+    Expected cut_off = cut_abort.run();
+    check(cut_off.completions.size() == 5 && word0(cut_off.completions[0]) >> 16 == kFlagDropped &&
+              cut_off.counters_min.drop == 3 && cut_off.counters_max.drop == 3,
+          "records: the rest of a stream an abort cut is discarded without a count");
+    for (size_t i = 1; i < cut_off.completions.size(); ++i)
+      check(cut_off.completions[i].bytes == aborted.completions[i].bytes,
+            "records: where the abort cut the stream changes no other job");
+
+    // An abort whose cut the test does not know: the stream's tail is exact, no job is left open
+    JobModel unplaced = records;
+    unplaced.set_outcome(0, kStatusAborted);
+    Expected open_abort = unplaced.run();
+    check(open_abort.counters_min.drop == 3 && open_abort.counters_max.drop == 3,
+          "records: an unplaced abort leaves DROP_COUNT exact");
+    for (size_t i = 1; i < open_abort.completions.size(); ++i)
+      check(open_abort.completions[i].bytes == aborted.completions[i].bytes &&
+                care0(open_abort.completions[i]) == 0xffffffffu,
+            "records: an unplaced abort leaves the other jobs exact");
+
+    // Beats without a start of job behind an aborted job's whole stream widen the count only
+    // when the test does not place the abort
+    JobModel tail = records;
+    tail.sant.insert(tail.sant.begin() + 4, make_beat(128, rng, 1000, true, 0));
+    tail.set_outcome(0, kStatusAborted);
+    Expected tail_open = tail.run();
+    check(tail_open.counters_min.drop == 3 && tail_open.counters_max.drop == 4 &&
+              !(care0(tail_open.completions[2]) & (kFlagDropped << 16)),
+          "records: a beat behind an unplaced abort's stream leaves DROPPED of the next job open");
+    tail.set_stream_end(0, 1);
+    Expected tail_cut = tail.run();
+    check(tail_cut.counters_min.drop == 3 && tail_cut.counters_max.drop == 3 &&
+              !(word0(tail_cut.completions[2]) & (kFlagDropped << 16)) && (care0(tail_cut.completions[2]) & (kFlagDropped << 16)),
+          "records: a beat behind a cut stream is discarded with it");
 
     // A start of job that ends job 0 short waits while downlink job 1 takes its stream
     JobModel cut = records;
