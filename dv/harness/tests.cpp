@@ -5,6 +5,7 @@
 #include "lm_regs.h"
 #include "tests_column.h"
 #include "tests_diag.h"
+#include "tests_abort.h"
 #include "tests_drop.h"
 #include "tests_events.h"
 #include "tests_iface.h"
@@ -1763,6 +1764,7 @@ const TestCase kTests[] = {
     {"top_other_direction", test_other_direction, 3000000},
     {"top_other_input_drop", test_other_input_drop, 3000000},
     {"top_drop_abort", test_drop_abort, 2000000},
+    {"top_abort_stream", test_abort_stream, 3000000},
     {"top_robust_events", test_robust_events, 20000000},
     {"top_abort_first_re", test_abort_first_re, 3000000},
     {"top_dlcol_faint_jobs", test_jobs_from_file, 2000000},

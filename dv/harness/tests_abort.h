@@ -1,0 +1,16 @@
+// Top-level test of aborts that end a job's stream at once
+#ifndef LM_TESTS_ABORT_H
+#define LM_TESTS_ABORT_H
+
+#include <cstddef>
+
+#include "env.h"
+#include "tests.h"
+
+void test_abort_stream(Env &env);
+
+// The outputs of a job aborted after it had taken between `least` and `most` beats of its stream,
+// against the model's outputs of the job without the abort
+CancelledOutputs check_cut_outputs(Env &env, const Job &job, size_t least, size_t most);
+
+#endif
