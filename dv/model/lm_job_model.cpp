@@ -108,9 +108,11 @@ struct JobRun {
   bool overridden = false;
   bool ignore = false;
   StatusCode forced = kStatusOk;
-  bool aborted = false;    // forced ABORTED, so the later part of its stream is discarded
+  bool aborted = false;    // ended by its abort, so the later part of its stream is discarded
   bool end_known = false;  // the test says where an overridden job's stream ended
   int64_t taken = 0;       // beats its stream took before the abort or timeout, or JobModel::kWholeStream
+  int64_t end_input = -1;  // beats of its input when an abort ended it before its stream, if known
+  uint64_t loose_drops = 0;     // beats of its input dropped while it waited
   uint64_t discarded_clip = 0;  // discarded beats of its cut stream with a clipped lane
 
   // Stream
@@ -191,7 +193,9 @@ void JobModel::ignore_outputs(uint32_t job_index) { ignore_.insert(job_index); }
 
 void JobModel::set_stream_end(uint32_t job_index, int64_t taken) { stream_end_[job_index] = taken; }
 
-void JobModel::open_dropped(uint32_t job_index) { dropped_open_.insert(job_index); }
+void JobModel::set_end_input(uint32_t job_index, uint64_t beats) { end_input_[job_index] = static_cast<int64_t>(beats); }
+
+void JobModel::set_timeout_stream(uint32_t job_index) { timeout_stream_.insert(job_index); }
 
 Expected JobModel::run() const {
   Expected result;
@@ -206,7 +210,9 @@ Expected JobModel::run() const {
     auto forced = outcome_.find(job.index);
     job.overridden = forced != outcome_.end();
     if (job.overridden) job.forced = forced->second;
-    job.aborted = job.overridden && job.forced == kStatusAborted;
+    job.aborted = job.overridden && job.forced == kStatusAborted && !timeout_stream_.count(job.index);
+    auto input = end_input_.find(job.index);
+    if (input != end_input_.end()) job.end_input = input->second;
     auto end = stream_end_.find(job.index);
     job.end_known = job.overridden && end != stream_end_.end();
     if (job.end_known) job.taken = end->second;
@@ -233,13 +239,14 @@ Expected JobModel::run() const {
 
   // Ingress: one job at a time in ring order, on the stream of its direction. Each input keeps
   // its own record of dropped beats, which the next job of its direction takes when it meets a
-  // start of job there, its own or a newer one.
+  // start of job there, its own or a newer one, or when ingress ends it because of its abort.
   Counters global;
   Counters global_unsure;
   std::deque<int> waiting;
   for (uint32_t i = 0; i < jobs.size(); ++i)
     if (jobs[i].takes_stream) waiting.push_back(static_cast<int>(i));
   int current = -1;
+  int front = -1;
   bool pending_drop[2] = {false, false};
   bool drop_unsure[2] = {false, false};
   size_t cursor[2] = {0, 0};
@@ -252,8 +259,9 @@ Expected JobModel::run() const {
   bool discard[2] = {false, false};
   int discard_job[2] = {-1, -1};
   bool discard_unsure[2] = {false, false};
-  std::map<uint8_t, int> aborted_ended;  // job number to position, while ingress knows it
-  int reached = -1;                      // latest position ingress has reached
+  std::map<uint8_t, int> known;        // job number to position of the jobs that an abort ended
+  std::map<uint8_t, int> maybe_known;  // aborted jobs whose cut the test does not know
+  int reached = -1;                    // latest position ingress has taken up
 
   auto finish_re = [&](JobRun &job, bool last) {
     Re &re = job.open;
@@ -281,23 +289,33 @@ Expected JobModel::run() const {
     }
   };
 
-  // An aborted job that has ended is known to ingress by its number until its queue entry holds
-  // a later job, which has happened once ingress has reached a job 32 places on
-  auto end_aborted = [&](int position) {
-    if (jobs[position].aborted) aborted_ended[jobs[position].jobnum] = position;
-  };
-  auto recognized = [&](uint8_t named) {
-    auto it = aborted_ended.find(named);
-    if (it == aborted_ended.end()) return false;
-    int position = it->second;
-    if (reached >= position + 32) {
-      aborted_ended.erase(it);
+  // Ingress knows a job that its abort ended by its number until it takes up the job 32 numbers
+  // later, which uses the same queue entry
+  auto lookup = [&](std::map<uint8_t, int> &jobs_by_number, uint8_t named) {
+    auto it = jobs_by_number.find(named);
+    if (it == jobs_by_number.end()) return false;
+    if (reached >= it->second + 32) {
+      jobs_by_number.erase(it);
       return false;
     }
-    if (jobs.size() > static_cast<size_t>(position) + 32)
-      result.notes.push_back("start of job names aborted job " + std::to_string(jobs[position].index) +
-                             ", whose queue entry may already hold a later job; taken as the aborted job");
     return true;
+  };
+
+  // A job that leaves without its stream, or an aborted one whose cut the test did not place,
+  // may take the record with more or fewer of the beats dropped around its end, so a record left
+  // open stays open for the next job of its input
+  auto take_record = [&](JobRun &job) {
+    int stream = job.desc.dir;
+    if (pending_drop[stream]) job.stream_flags |= kFlagDropped;
+    job.dropped_unsure = job.dropped_unsure || drop_unsure[stream];
+    pending_drop[stream] = false;
+    drop_unsure[stream] = job.overridden && !job.end_known && !job.aborted;
+  };
+
+  // Ingress ends a job because of its abort
+  auto end_by_abort = [&](int position) {
+    take_record(jobs[position]);
+    known[jobs[position].jobnum] = position;
   };
 
   auto end_short = [&](int position) {
@@ -309,17 +327,7 @@ Expected JobModel::run() const {
     }
     job.stream_flags |= kFlagShort;
     job.end = StreamEnd::kShort;
-    end_aborted(position);
-  };
-
-  // A job whose outcome the test reports may have timed out before its start of job, leaving
-  // the record to the next job of its input, or after it, dropping the rest of its stream
-  auto take_record = [&](JobRun &job) {
-    int stream = job.desc.dir;
-    if (pending_drop[stream]) job.stream_flags |= kFlagDropped;
-    job.dropped_unsure = drop_unsure[stream];
-    pending_drop[stream] = false;
-    drop_unsure[stream] = job.overridden && !job.end_known && !job.aborted;
+    if (job.aborted && !job.end_known) maybe_known[job.jobnum] = position;
   };
 
   auto start_job = [&](int position) {
@@ -352,8 +360,10 @@ Expected JobModel::run() const {
     if (beat.last || job.beat_in_re == per_re) finish_re(job, beat.last);
     if (job.end == StreamEnd::kComplete) {
       current = -1;
-      end_aborted(position);
-      if (job.aborted && !job.end_known) discard_unsure[stream] = true;
+      if (job.aborted && !job.end_known) {
+        discard_unsure[stream] = true;
+        maybe_known[job.jobnum] = position;
+      }
     }
 
     // An abort or a timeout that the test placed after this beat ends the stream once the open
@@ -363,8 +373,8 @@ Expected JobModel::run() const {
       if (job.beat_in_re > 0) finish_re(job, false);
       job.end = StreamEnd::kShort;
       current = -1;
-      end_aborted(position);
       if (job.aborted) {
+        end_by_abort(position);
         discard[stream] = true;
         discard_job[stream] = position;
       }
@@ -374,19 +384,24 @@ Expected JobModel::run() const {
   auto drop_beat = [&](int stream) {
     ++global.drop;
     pending_drop[stream] = true;
+    if (front >= 0 && jobs[front].desc.dir == stream) ++jobs[front].loose_drops;
   };
 
   // A beat that no job takes
   auto loose_beat = [&](int stream, const Beat &beat) {
     if (beat.user & kTuserSoj) {
+      uint8_t named = static_cast<uint8_t>(beat.user >> 8);
       discard[stream] = false;
       discard_unsure[stream] = false;
       discard_job[stream] = -1;
-      if (recognized(static_cast<uint8_t>(beat.user >> 8))) {
-        // A late start of job of an aborted job clears the record as its own start would have
-        pending_drop[stream] = false;
-        drop_unsure[stream] = false;
+      if (lookup(known, named)) {
         discard[stream] = true;
+        return;
+      }
+      if (lookup(maybe_known, named)) {
+        ++global_unsure.drop;
+        drop_unsure[stream] = true;
+        discard_unsure[stream] = true;
         return;
       }
       drop_beat(stream);
@@ -412,34 +427,85 @@ Expected JobModel::run() const {
     drop_beat(stream);
   };
 
+  // Whether a beat ahead on the input of job `position`, which ingress is about to end because of
+  // its abort, would be dropped before a start of job that a waiting job takes
+  auto drop_ahead = [&](int position) {
+    const JobRun &job = jobs[position];
+    int stream = job.desc.dir;
+    bool discarding = discard[stream];
+    for (size_t at = cursor[stream]; at < streams[stream]->size(); ++at) {
+      const Beat &beat = (*streams[stream])[at];
+      if (!(beat.user & kTuserSoj)) {
+        if (!discarding) return true;
+        continue;
+      }
+      uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+      if (named == job.jobnum || known.count(named)) {
+        discarding = true;
+        continue;
+      }
+      if (static_cast<uint8_t>(named - job.jobnum) >= 128) return true;
+      return false;
+    }
+    return false;
+  };
+
+  // Ends an aborted job that never met its start of job. Beats of its input up to where the test
+  // placed its end are dropped ahead of it. Without that place, beats dropped around its end may
+  // fall on either side.
+  auto end_before_stream = [&](int position) {
+    JobRun &job = jobs[position];
+    int stream = job.desc.dir;
+    bool open = false;
+    if (job.end_input >= 0) {
+      while (cursor[stream] < static_cast<size_t>(job.end_input) && cursor[stream] < streams[stream]->size()) {
+        const Beat &beat = (*streams[stream])[cursor[stream]];
+        uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+        if ((beat.user & kTuserSoj) && !known.count(named) && static_cast<uint8_t>(named - job.jobnum) < 128) {
+          result.notes.push_back("job " + std::to_string(job.index) + ": a start of job for job number " +
+                                 std::to_string(named) + " lies before the place of its abort; taken as after it");
+          break;
+        }
+        ++cursor[stream];
+        loose_beat(stream, beat);
+      }
+    } else {
+      open = drop_ahead(position) || (!job.end_known && job.loose_drops > 0);
+    }
+    if (open && !pending_drop[stream]) job.dropped_unsure = true;
+    end_by_abort(position);
+    if (open) drop_unsure[stream] = true;
+  };
+
   bool stalled = false;
   while (!stalled) {
     int position = current >= 0 ? current : (waiting.empty() ? -1 : waiting.front());
     if (position < 0) break;
+    front = position;
     reached = std::max(reached, position);
     JobRun &job = jobs[position];
     int stream = job.desc.dir;
 
-    // A timeout or an abort before its start of job: the job leaves without meeting one, so the
-    // record stays
+    // A timeout or an abort before its start of job: the job leaves without meeting one. A
+    // timed-out job leaves the record, an aborted one takes it.
     if (current < 0 && job.end_known && job.taken == 0) {
       waiting.pop_front();
       job.started = true;
       job.end = StreamEnd::kMissing;
-      end_aborted(position);
+      if (job.aborted) end_before_stream(position);
       continue;
     }
 
     if (cursor[stream] == streams[stream]->size()) {
-      // A job reported aborted or timed out need not wait for the rest of its stream. An aborted
-      // job whose stream never came leaves the record exactly as one aborted before it.
+      // A job reported aborted or timed out need not wait for the rest of its stream
       if (job.overridden) {
         if (current == position) current = -1;
         else waiting.pop_front();
+        if (job.aborted && job.started) end_by_abort(position);
+        else if (job.aborted) end_before_stream(position);
         job.end = job.started ? StreamEnd::kShort : StreamEnd::kMissing;
         if (!job.started) job.started = true;
         if (!job.end_known && !job.aborted) drop_unsure[stream] = true;
-        end_aborted(position);
         continue;
       }
       break;
@@ -460,7 +526,7 @@ Expected JobModel::run() const {
       current = -1;
     }
     uint8_t named = static_cast<uint8_t>(beat.user >> 8);
-    if (waiting.empty() || recognized(named)) {
+    if (waiting.empty() || known.count(named) || maybe_known.count(named)) {
       loose_beat(stream, beat);
       continue;
     }
@@ -493,9 +559,7 @@ Expected JobModel::run() const {
     }
     // Jobs of this input up to the named one end as missing, and the first takes the record. A
     // job of the other direction in between is never ended here, so the start of job waits for it.
-    // An aborted job in between ended when ingress reached it and takes no record. One whose abort
-    // the test did not place may also have been passed first, which leaves DROPPED of the named
-    // job open.
+    // An aborted job in between is ended by its abort or as missing, and takes the record either way.
     bool other_first = false;
     for (size_t w = 0; w < found; ++w) {
       int skipped_position = waiting.front();
@@ -507,14 +571,10 @@ Expected JobModel::run() const {
       reached = std::max(reached, skipped_position);
       skipped.started = true;
       skipped.end = StreamEnd::kMissing;
-      waiting.pop_front();
-      if (skipped.aborted) {
-        if (!skipped.end_known && pending_drop[stream]) drop_unsure[stream] = true;
-        end_aborted(skipped_position);
-        continue;
-      }
       skipped.stream_flags |= kFlagMissing;
-      take_record(skipped);
+      waiting.pop_front();
+      if (skipped.aborted) end_by_abort(skipped_position);
+      else take_record(skipped);
     }
     if (other_first) {
       --cursor[stream];
@@ -527,13 +587,14 @@ Expected JobModel::run() const {
     if (named_job.aborted && named_job.end_known && named_job.taken == 0) {
       named_job.started = true;
       named_job.end = StreamEnd::kMissing;
-      end_aborted(named_position);
+      end_by_abort(named_position);
       loose_beat(stream, beat);
       continue;
     }
     start_job(named_position);
     feed(named_position, beat);
   }
+  front = -1;
 
   // Beats left once no job waits for a stream are dropped, or discarded as those of an aborted job
   if (!stalled && current < 0 && waiting.empty()) {
@@ -755,7 +816,6 @@ Expected JobModel::run() const {
                                                          : kStatusOk;
     // A job whose stream end is known keeps DROPPED, which the record decides alone
     if (job.overridden) care = job.end_known && job.takes_stream ? static_cast<uint16_t>(care & kFlagDropped) : 0;
-    if (dropped_open_.count(job.index)) care &= static_cast<uint16_t>(~kFlagDropped);
     summary.flags = flags & care;
     summary.flags_care = care;
     if (job.state != JobState::kPending) {

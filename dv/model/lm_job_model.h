@@ -198,15 +198,20 @@ class JobModel {
   // Where the stream of a job given an outcome ended, when the test knows it: after `taken` beats
   // of its own stream, 0 when the abort or timeout came before its start of job, or kWholeStream
   // for an abort once the whole stream was in. The open RE is completed. The rest of a timed-out
-  // stream is dropped and counted, while the rest of an aborted one, and a late start of job of
-  // an aborted job with the beats behind it, are discarded without a count. DROPPED and
-  // DROP_COUNT are then exact around the job instead of left open. Without it an aborted job
-  // takes what comes of its stream, and beats behind that stream widen the count.
+  // stream is dropped and counted. An aborted job that ingress ends takes the dropped-beat record
+  // of its input, and the rest of its stream, and a late start of job naming it with the beats
+  // behind it, are discarded without a count or a record. DROPPED and DROP_COUNT are then exact
+  // around the job instead of left open. Without it an aborted job takes what comes of its
+  // stream, and the beats behind that stream widen the count.
   static constexpr int64_t kWholeStream = -1;
   void set_stream_end(uint32_t job_index, int64_t taken);
-  // Leave DROPPED of an aborted job uncompared, for an abort that may have come before ingress
-  // took the start of job that the port had taken
-  void open_dropped(uint32_t job_index);
+  // For a job aborted before its start of job: the beats its input had taken, counted from the
+  // first beat of the model's stream, when ingress ended it (the later of the abort and ingress
+  // reaching it). Without it, beats dropped on that input around its end leave the DROPPED of the
+  // job and of the next job of its input open.
+  void set_end_input(uint32_t job_index, uint64_t beats);
+  // An aborted job whose abort met its watchdog timeout, so its stream ended as after a timeout
+  void set_timeout_stream(uint32_t job_index);
 
   Expected run() const;
 
@@ -214,7 +219,8 @@ class JobModel {
   std::map<uint32_t, StatusCode> outcome_;
   std::set<uint32_t> ignore_;
   std::map<uint32_t, int64_t> stream_end_;
-  std::set<uint32_t> dropped_open_;
+  std::map<uint32_t, int64_t> end_input_;
+  std::set<uint32_t> timeout_stream_;
 };
 
 // Compare one output stream. Beats of ignored jobs are skipped on both sides by

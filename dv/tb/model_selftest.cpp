@@ -496,28 +496,28 @@ int main(int argc, char **argv) {
           "records: a job timed out before its start of job passes the record on");
     check(before.counters_min.drop == 5 && before.counters_max.drop == 5, "records: five dropped beats");
 
-    // An abort once job 0's whole stream is in: it takes the record of its input, and the later
-    // start of job naming it is discarded without a count and clears the record, so job 4 is clear
+    // An abort once job 0's whole stream is in leaves the stream and the records as they were,
+    // and a later start of job naming the job is dropped as that of an ended job
     JobModel abort = records;
     abort.set_outcome(0, kStatusAborted);
     abort.set_stream_end(0, JobModel::kWholeStream);
     Expected aborted = abort.run();
-    const uint16_t aborted_flags[5] = {kFlagDropped, 0, 0, kFlagDropped, 0};
-    check(aborted.completions.size() == 5 && care0(aborted.completions[0]) >> 16 == kFlagDropped &&
-              aborted.counters_min.drop == 3 && aborted.counters_max.drop == 3,
-          "records: an aborted job takes the record of its input, its late start of job is not counted");
-    for (size_t i = 0; i < aborted.completions.size() && i < 5; ++i)
-      check(word0(aborted.completions[i]) >> 16 == aborted_flags[i],
-            "records: after an abort, flags of job " + std::to_string(i) + " are " +
-                std::to_string(word0(aborted.completions[i]) >> 16));
+    check(aborted.completions.size() == 5 && word0(aborted.completions[0]) >> 16 == kFlagDropped &&
+              care0(aborted.completions[0]) >> 16 == kFlagDropped && aborted.counters_min.drop == 4 &&
+              aborted.counters_max.drop == 4,
+          "records: an aborted job takes the record of its input at its start of job");
+    for (size_t i = 1; i < aborted.completions.size(); ++i)
+      check(aborted.completions[i].bytes == plain.completions[i].bytes, "records: an abort alone changes no other job");
 
-    // An abort before job 0's start of job: it ends without a stream and passes the record on,
-    // and its late start of job clears it, so the jobs behind it see what they see above
+    // An abort before job 0's start of job, placed after the two beats dropped ahead of it: the job
+    // takes the record as ingress ends it, and its late stream and the later start of job naming it
+    // are discarded without a count or a record
     JobModel before_start = records;
     before_start.set_outcome(0, kStatusAborted);
     before_start.set_stream_end(0, 0);
+    before_start.set_end_input(0, 2);
     Expected late = before_start.run();
-    const uint16_t late_flags[5] = {0, 0, 0, kFlagDropped, 0};
+    const uint16_t late_flags[5] = {kFlagDropped, 0, 0, kFlagDropped, 0};
     check(late.completions.size() == 5 && care0(late.completions[0]) >> 16 == kFlagDropped &&
               late.counters_min.drop == 3 && late.counters_max.drop == 3,
           "records: the late stream of a job aborted before its start is discarded without a count");
@@ -526,16 +526,37 @@ int main(int argc, char **argv) {
             "records: after an abort before the start, flags of job " + std::to_string(i) + " are " +
                 std::to_string(word0(late.completions[i]) >> 16));
 
-    // The same abort when the stream never comes: job 2 takes the record that job 0 passed on
+    // The same abort placed before the two beats: they flag job 2, whose start of job follows
+    JobModel early_abort = before_start;
+    early_abort.set_end_input(0, 0);
+    Expected first = early_abort.run();
+    check(first.completions.size() == 5 && !(word0(first.completions[0]) & (kFlagDropped << 16)) &&
+              word0(first.completions[2]) >> 16 == kFlagDropped && care0(first.completions[2]) == 0xffffffffu &&
+              first.counters_min.drop == 3 && first.counters_max.drop == 3,
+          "records: beats dropped after the abort of a job flag the next job of its input");
+
+    // Unplaced, the two beats may fall on either side of the end, so both flags are open
+    JobModel unplaced_end = records;
+    unplaced_end.set_outcome(0, kStatusAborted);
+    unplaced_end.set_stream_end(0, 0);
+    Expected either = unplaced_end.run();
+    check(either.completions.size() == 5 && !(care0(either.completions[0]) & (kFlagDropped << 16)) &&
+              !(care0(either.completions[2]) & (kFlagDropped << 16)) && care0(either.completions[4]) == 0xffffffffu &&
+              either.counters_min.drop == 3 && either.counters_max.drop == 3,
+          "records: an abort placed only before the start of job leaves the record around it open");
+
+    // The same abort when the stream never comes gives every job the same outcome
     JobModel absent = before_start;
     absent.sant.erase(absent.sant.begin() + 2, absent.sant.begin() + 4);
     Expected passed = absent.run();
-    check(passed.completions.size() == 5 && word0(passed.completions[2]) >> 16 == kFlagDropped &&
-              !(word0(passed.completions[0]) & (kFlagDropped << 16)) && word0(passed.completions[4]) >> 16 == 0 &&
-              passed.counters_min.drop == 3 && passed.counters_max.drop == 3,
-          "records: a job aborted before a stream that never comes passes the record on");
+    check(passed.completions.size() == 5 && passed.counters_min.drop == 3 && passed.counters_max.drop == 3,
+          "records: three dropped beats without the aborted job's stream");
+    for (size_t i = 0; i < passed.completions.size(); ++i)
+      check(passed.completions[i].bytes == late.completions[i].bytes,
+            "records: the jobs behind an aborted job see the same whether its stream comes or not");
 
-    // An abort after the first beat of job 0: the rest of its stream is discarded
+    // An abort after the first beat of job 0: the rest of its stream is discarded, and so is the
+    // later start of job naming it
     JobModel cut_abort = records;
     cut_abort.set_outcome(0, kStatusAborted);
     cut_abort.set_stream_end(0, 1);
@@ -544,19 +565,20 @@ int main(int argc, char **argv) {
               cut_off.counters_min.drop == 3 && cut_off.counters_max.drop == 3,
           "records: the rest of a stream an abort cut is discarded without a count");
     for (size_t i = 1; i < cut_off.completions.size(); ++i)
-      check(cut_off.completions[i].bytes == aborted.completions[i].bytes,
-            "records: where the abort cut the stream changes no other job");
+      check(cut_off.completions[i].bytes == late.completions[i].bytes,
+            "records: where the abort ended job 0 changes no other job");
 
-    // An abort whose cut the test does not know: the stream's tail is exact, no job is left open
+    // An abort whose cut the test does not know: the later start of job naming the job may be
+    // discarded or dropped, which opens DROPPED of job 4 only
     JobModel unplaced = records;
     unplaced.set_outcome(0, kStatusAborted);
     Expected open_abort = unplaced.run();
-    check(open_abort.counters_min.drop == 3 && open_abort.counters_max.drop == 3,
-          "records: an unplaced abort leaves DROP_COUNT exact");
-    for (size_t i = 1; i < open_abort.completions.size(); ++i)
-      check(open_abort.completions[i].bytes == aborted.completions[i].bytes &&
-                care0(open_abort.completions[i]) == 0xffffffffu,
-            "records: an unplaced abort leaves the other jobs exact");
+    check(open_abort.counters_min.drop == 3 && open_abort.counters_max.drop == 4 &&
+              !(care0(open_abort.completions[4]) & (kFlagDropped << 16)),
+          "records: an unplaced abort leaves the count of a later start of job naming the job open");
+    for (size_t i = 1; i < 4; ++i)
+      check(open_abort.completions[i].bytes == plain.completions[i].bytes && care0(open_abort.completions[i]) == 0xffffffffu,
+            "records: an unplaced abort leaves jobs 1 to 3 exact");
 
     // Beats without a start of job behind an aborted job's whole stream widen the count only
     // when the test does not place the abort
@@ -564,7 +586,7 @@ int main(int argc, char **argv) {
     tail.sant.insert(tail.sant.begin() + 4, make_beat(128, rng, 1000, true, 0));
     tail.set_outcome(0, kStatusAborted);
     Expected tail_open = tail.run();
-    check(tail_open.counters_min.drop == 3 && tail_open.counters_max.drop == 4 &&
+    check(tail_open.counters_min.drop == 3 && tail_open.counters_max.drop == 5 &&
               !(care0(tail_open.completions[2]) & (kFlagDropped << 16)),
           "records: a beat behind an unplaced abort's stream leaves DROPPED of the next job open");
     tail.set_stream_end(0, 1);
@@ -572,6 +594,17 @@ int main(int argc, char **argv) {
     check(tail_cut.counters_min.drop == 3 && tail_cut.counters_max.drop == 3 &&
               !(word0(tail_cut.completions[2]) & (kFlagDropped << 16)) && (care0(tail_cut.completions[2]) & (kFlagDropped << 16)),
           "records: a beat behind a cut stream is discarded with it");
+
+    // An abort that meets the watchdog timeout after the first beat ends the stream as a timeout
+    JobModel met = records;
+    met.set_outcome(0, kStatusAborted);
+    met.set_stream_end(0, 1);
+    met.set_timeout_stream(0);
+    Expected as_timeout = met.run();
+    check(as_timeout.completions.size() == 5 && (as_timeout.completions[0].bytes[1] & 0xf) == kStatusAborted &&
+              as_timeout.counters_min.drop == 5 && as_timeout.counters_max.drop == 5 &&
+              word0(as_timeout.completions[2]) >> 16 == kFlagDropped && word0(as_timeout.completions[4]) >> 16 == kFlagDropped,
+          "records: an abort that meets a timeout drops and counts the rest of the stream");
 
     // A start of job that ends job 0 short waits while downlink job 1 takes its stream
     JobModel cut = records;
