@@ -84,6 +84,8 @@ void Env::new_epoch() {
   record_writes_.clear();
   outcomes.clear();
   stream_ends.clear();
+  end_inputs.clear();
+  timeout_streams.clear();
   completion_writes.clear();
   driver.forget_state();
 }
@@ -107,6 +109,8 @@ void Env::next_batch() {
   record_writes_.clear();
   outcomes.clear();
   stream_ends.clear();
+  end_inputs.clear();
+  timeout_streams.clear();
   completion_writes.clear();
   driver.completions.clear();
 }
@@ -258,6 +262,8 @@ lm::Expected Env::expected() {
   model.slyr = accepted_[1];
   for (const auto &outcome : outcomes) model.set_outcome(outcome.first, outcome.second);
   for (const auto &end : stream_ends) model.set_stream_end(end.first, end.second);
+  for (const auto &end : end_inputs) model.set_end_input(end.first, end.second);
+  for (uint32_t index : timeout_streams) model.set_timeout_stream(index);
 
   lm::Expected result = model.run();
   for (const std::string &note : result.notes) bench.note("reference: " + note);

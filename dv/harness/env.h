@@ -4,6 +4,7 @@
 
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -71,6 +72,12 @@ class Env {
   std::map<uint32_t, lm::StatusCode> outcomes;
   // Where the stream of a job in outcomes ended, when the test knows it (see lm::JobModel::set_stream_end)
   std::map<uint32_t, int64_t> stream_ends;
+  // Beats of its input when an abort ended a job before its stream, and aborted jobs whose stream
+  // ended as after a timeout (see lm::JobModel::set_end_input and set_timeout_stream)
+  std::map<uint32_t, uint64_t> end_inputs;
+  std::set<uint32_t> timeout_streams;
+  // Beats the input of a direction has taken in this epoch
+  uint64_t input_beats(int direction) const { return accepted_[direction == DIR_UPLINK ? 0 : 1].size(); }
 
   // Completion writes as the memory took them, error responses included
   std::vector<AxiWrite> completion_writes;

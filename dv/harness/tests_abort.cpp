@@ -177,10 +177,14 @@ class Case {
     dropped += beats.size();
   }
 
+  // An abort before the job's stream ends it where its input stands, or later when ingress reaches
+  // it; the cases send no beat on that input in between
   void abort(const Job &job, int64_t taken) {
     env_.driver.write(LM_REG_ABORT, LM_ABORT(job.job_number()));
-    env_.outcomes[static_cast<uint32_t>(job.ring_index)] = lm::kStatusAborted;
-    env_.stream_ends[static_cast<uint32_t>(job.ring_index)] = taken;
+    uint32_t index = static_cast<uint32_t>(job.ring_index);
+    env_.outcomes[index] = lm::kStatusAborted;
+    env_.stream_ends[index] = taken;
+    if (!taken) env_.end_inputs[index] = env_.input_beats(job.config.direction);
     std::printf("[%llu] ABORT of job %d after %lld beats of its stream\n", static_cast<unsigned long long>(env_.bench.cycle()),
                 job.ring_index, static_cast<long long>(taken));
   }
@@ -283,10 +287,10 @@ int older(const Job &job, int by) { return (job.job_number() - by) & 0xff; }
 
 // A job that waits for its stream is aborted and its stream never comes, with the watchdog off.
 // Behind it comes a job of the other direction, whose stream is offered from the doorbell on, or
-// two jobs, the first of its own direction. Beats of an ended job ahead of the aborted one on its
-// input then leave a record that it passes on, because it never meets a start of job. The stream
-// of the job behind it on the same input comes only after the abort, because its start of job
-// would otherwise pass the aborted job as missing.
+// two jobs, the first of its own direction. Beats of an ended job dropped ahead of the aborted one
+// on its input then flag it, because it takes the record when ingress ends it. The stream of the
+// job behind it on the same input comes only after the abort, because its start of job would
+// otherwise pass the aborted job as missing.
 void waiting_case(Env &env, Rig &rig, int direction, bool same) {
   int behind = same ? direction : 1 - direction;
   std::vector<JobConfig> shapes = {tiny(direction), small(behind, 1)};
@@ -296,19 +300,17 @@ void waiting_case(Env &env, Rig &rig, int direction, bool same) {
          shapes);
   Job &aborted = *c.jobs[0];
   Job &next = *c.jobs[1];
-  if (same) {
-    c.push(direction, stray_beats(env, direction, older(aborted, 3), 2, true));
-    c.dropped += 2;
-  } else {
+  if (same)
+    c.drop(direction, stray_beats(env, direction, older(aborted, 3), 2, true), "beats of an ended job");
+  else
     c.push(behind, stream_of(next));
-  }
   c.abort_after_fetch(aborted);
   if (same) {
     c.push(behind, stream_of(next));
     c.push(1 - direction, stream_of(*c.jobs[2]));
   }
   c.wait_completion(aborted);
-  std::vector<Outcome> outcomes = {{&aborted, LM_ST_ABORTED, false}, {&next, LM_ST_OK, same}};
+  std::vector<Outcome> outcomes = {{&aborted, LM_ST_ABORTED, same}, {&next, LM_ST_OK, false}};
   if (same) outcomes.push_back({c.jobs[2], LM_ST_OK, false});
   c.close(outcomes);
   check_no_outputs(env, aborted);
@@ -337,8 +339,8 @@ void cut_case(Env &env, Rig &rig, int direction) {
 
 // A job of the other direction is aborted in the queue while the job ahead of it takes its stream.
 // Ingress reaches it later and ends it without a stream. Beats of an ended job on its input while
-// the first job runs leave a record, which its late start of job clears when its stream comes and
-// which passes to the next job of its input when it does not.
+// the first job runs leave a record, which it takes. Its stream comes late or never, and the jobs
+// behind it see the same either way.
 void queued_case(Env &env, Rig &rig, int direction, bool late_stream) {
   int other = 1 - direction;
   Case c(env, rig, std::string("abort of the queued ") + direction_name(other) + " job behind the " + direction_name(direction) +
@@ -355,16 +357,16 @@ void queued_case(Env &env, Rig &rig, int direction, bool late_stream) {
   c.push(other, stream_of(*c.jobs[2]));
   c.push(direction, stream_of(*c.jobs[3]));
   c.close({{&first, LM_ST_OK, false},
-           {&aborted, LM_ST_ABORTED, false},
-           {c.jobs[2], LM_ST_OK, !late_stream},
+           {&aborted, LM_ST_ABORTED, true},
+           {c.jobs[2], LM_ST_OK, false},
            {c.jobs[3], LM_ST_OK, false}});
   check_no_outputs(env, aborted);
 }
 
 // The stream of a job aborted before it comes after the job's completion, while the next job of
-// its input waits. Beats of an ended job dropped ahead of it leave a record that its start of job
-// clears (`stale_first`), or come after it and flag the next job. Beats without a start of job
-// behind the late stream belong to it and are discarded.
+// its input waits. Beats of an ended job dropped before (`stale_first`) or after it flag the next
+// job, because the late stream touches no record. Beats without a start of job behind the late
+// stream belong to it and are discarded.
 void late_case(Env &env, Rig &rig, int direction, bool stale_first) {
   int other = 1 - direction;
   Case c(env, rig, std::string("late ") + direction_name(direction) + " stream of an aborted job, beats of an ended job " +
@@ -379,7 +381,7 @@ void late_case(Env &env, Rig &rig, int direction, bool stale_first) {
   if (!stale_first) c.drop(direction, stray_beats(env, direction, older(aborted, 9), 2, true), "beats of an ended job");
   c.push(direction, stream_of(*c.jobs[1]));
   c.push(other, stream_of(*c.jobs[2]));
-  c.close({{&aborted, LM_ST_ABORTED, false}, {c.jobs[1], LM_ST_OK, !stale_first}, {c.jobs[2], LM_ST_OK, false}});
+  c.close({{&aborted, LM_ST_ABORTED, false}, {c.jobs[1], LM_ST_OK, true}, {c.jobs[2], LM_ST_OK, false}});
   check_no_outputs(env, aborted);
 }
 
@@ -431,7 +433,7 @@ void compare_traces(Env &env, const Trace &plain, const Trace &run, const std::s
 // The jobs behind a job whose stream does come must see what they see when it is not aborted:
 // the same job copies run without the abort, aborted while the first job takes its stream, and
 // aborted before its stream, which then comes late. Beats of an ended job ahead of the first job
-// leave a record, which the first job's start of job clears in all three runs.
+// leave a record, which the first job takes in all three runs, at its start of job or at its end.
 void identity_case(Env &env, Rig &rig, int direction) {
   int other = 1 - direction;
   std::vector<Job> copies;
@@ -447,8 +449,8 @@ void identity_case(Env &env, Rig &rig, int direction) {
     std::vector<Beat> stream = stream_of(first);
     size_t taken = cut_beats(first);
     std::vector<Beat> stale = stray_beats(env, direction, older(first, 4), 2, true);
-    if (run == 2) c.abort_after_fetch(first);
     c.drop(direction, stale, "beats of an ended job");
+    if (run == 2) c.abort_after_fetch(first);
     if (run == 1) {
       c.wait_weights(first);
       c.cut(first, taken);
@@ -459,7 +461,7 @@ void identity_case(Env &env, Rig &rig, int direction) {
     }
     c.push(direction, stream_of(*c.jobs[1]));
     c.push(other, stream_of(*c.jobs[2]));
-    c.close({{&first, run ? LM_ST_ABORTED : LM_ST_OK, run != 2},
+    c.close({{&first, run ? LM_ST_ABORTED : LM_ST_OK, true},
              {c.jobs[1], LM_ST_OK, false},
              {c.jobs[2], LM_ST_OK, false}});
     Trace trace = trace_behind(env, c.jobs);
