@@ -952,12 +952,13 @@ void test_abort_switch(Env &env) {
               static_cast<unsigned long long>(env.source.accepted()));
   env.driver.write(LM_REG_ABORT, LM_ABORT(aborted.job_number()));
   env.outcomes[static_cast<uint32_t>(aborted.ring_index)] = lm::kStatusAborted;
+  env.stream_ends[static_cast<uint32_t>(aborted.ring_index)] = static_cast<int64_t>(stop);
   env.source.pause_after(UINT64_MAX);
   finish_or_report(env, kHangLimit);
 
   // Abort right after the fetch, before any of the job's stream is sent.
-  // The next job has the same direction, so the reference skips the aborted
-  // job at its start of job exactly as ingress does.
+  // The job ends at once, and the next job, of the same direction, takes the
+  // stream that follows.
   JobConfig early_shape = shape(DIR_UPLINK, ALG_MMSE, 32, 4, 8, 32, 6, 3);
   JobConfig after_shape = shape(DIR_UPLINK, ALG_RZF, 16, 4, 8, 16, 2, 2);
   JobConfig last_shape = shape(DIR_DOWNLINK, ALG_MMSE, 64, 16, 16, 16, 2, 1);
@@ -975,6 +976,7 @@ void test_abort_switch(Env &env) {
                    std::to_string(early.job_number()));
   env.driver.write(LM_REG_ABORT, LM_ABORT(early.job_number()));
   env.outcomes[static_cast<uint32_t>(early.ring_index)] = lm::kStatusAborted;
+  env.stream_ends[static_cast<uint32_t>(early.ring_index)] = 0;
   env.stream(after, 0.0, 0.1);
   env.stream(last, 0.0, 0.1);
   finish_or_report(env, kHangLimit);
@@ -984,8 +986,9 @@ void test_abort_switch(Env &env) {
   expect_status(env, want, aborted, lm::kStatusAborted, 0);
   expect_status(env, want, early, lm::kStatusAborted, 0);
   for (const Job *job : {&down, &up, &after, &last}) expect_status(env, want, *job, 0, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
-  CancelledOutputs cut = check_cancelled(env, aborted, false);
-  if (!cut.cancelled) env.bench.fail("cover: no RE of the aborted job came out with the aborted flag");
+  // The stream stopped on an RE boundary and its rest, sent after the abort, is discarded
+  CancelledOutputs cut = check_cut_outputs(env, aborted, stop, stop);
+  if (!cut.normal) env.bench.fail("cover: the aborted job gave no computed beat before the abort");
   if (!beats_of(env, early).empty()) env.bench.fail("the job aborted before its stream gave output beats");
   compare_fault_free(env, clean, kHangLimit);
 }

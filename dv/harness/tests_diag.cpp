@@ -11,6 +11,7 @@
 #include "lm_regs.h"
 #include "spread_outcome.h"
 #include "tests.h"
+#include "tests_abort.h"
 
 namespace {
 
@@ -276,15 +277,17 @@ void test_dlcol_own_diag(Env &env) {
   if (LM_PROGRESS_TBS(progress) >= static_cast<uint32_t>(cut.config.ntb()))
     env.bench.fail("cover: every time block of the job to abort is built, PROGRESS " + hex(progress, 8));
   abort_job(env, cut, "with its third time block in the weight path");
+  size_t cut_taken = static_cast<size_t>(cut.config.nsc + 4);
+  env.stream_ends[static_cast<uint32_t>(cut.ring_index)] = static_cast<int64_t>(cut_taken);
   env.source.pause_after(UINT64_MAX);
   env.finish(kWaitLimit);
   want = env.check_all();
   expect_status(env, want, cut, lm::kStatusAborted, 0, 0);
   expect_status(env, want, behind, lm::kStatusOk, LM_FLAG_RETRIED, kLive | LM_FLAG_WEAK);
   expect_status(env, want, spread_behind, lm::kStatusOk, LM_FLAG_WEAK, kLive);
-  CancelledOutputs cut_outputs = check_cancelled(env, cut, false);
-  if (!cut_outputs.normal || !cut_outputs.cancelled)
-    env.bench.fail("cover: the aborted job gave no computed beat before the abort or no aborted beat after it");
+  // Its stream stopped on an RE boundary, and the rest, sent after the abort, is discarded
+  CancelledOutputs cut_outputs = check_cut_outputs(env, cut, cut_taken, cut_taken);
+  if (!cut_outputs.normal) env.bench.fail("cover: the aborted job gave no computed beat before the abort");
   sensitivity.add(behind, nullptr);
   sensitivity.add(spread_behind, nullptr);
   sensitivity.add(rescued_last, &spread_behind);

@@ -9,6 +9,7 @@
 
 #include "lm_regs.h"
 #include "tests.h"
+#include "tests_abort.h"
 
 namespace {
 
@@ -174,9 +175,12 @@ class DropCase {
 //
 // Jobs 0 to 3 alternate between `direction` and the other one, jobs 4 and 5
 // take `direction` and jobs 6 and 7 the other one. Job 0 is aborted in the
-// middle of its stream and job 3 in the queue, and both still take their
-// streams. Job 5's start of job ends job 4 as missing. Loose beats come on
-// both inputs before, during and after the abort.
+// middle of its stream and job 3 in the queue. The rest of job 0's stream, a
+// later start of job naming job 0 and job 3's whole stream are discarded
+// without a count and touch no record. Job 3 takes the record of its input
+// when ingress reaches it and ends it. Job 5's start of job ends job 4 as
+// missing. Loose beats come on both inputs before, during and after the
+// abort.
 void abort_case(Env &env, Feeds &feeds, int direction) {
   int other = 1 - direction;
   DropCase c(env, feeds, {{direction, 0}, {other, 0}, {direction, 1}, {other, 1},
@@ -197,18 +201,19 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
   wait_until(env, kWait, "the outputs of the first half of job 0", [&] { return beats_of(env, first).size() >= computed; });
   c.drop(other, first.job_number() - 4, 2, true, "loose beats on the other input during job 0");
   env.driver.write(LM_REG_ABORT, LM_ABORT(first.job_number()));
-  c.ends(first, lm::kStatusAborted, lm::JobModel::kWholeStream);
+  c.ends(first, lm::kStatusAborted, static_cast<int64_t>(half));
   c.offer(direction, slice(stream, half, stream.size()), "the second half of job 0");
 
   // A start of job naming the aborted job, while job 1 waits on the other input
-  c.drop(direction, first.job_number(), 2, true, "a start of job naming aborted job 0");
+  c.offer(direction, loose_beats(env, direction, first.job_number(), 2, true), "a start of job naming aborted job 0");
   env.driver.write(LM_REG_ABORT, LM_ABORT(jobs[3]->job_number()));
-  c.ends(*jobs[3], lm::kStatusAborted, lm::JobModel::kWholeStream);
+  c.ends(*jobs[3], lm::kStatusAborted, 0);
   c.offer(other, job_beats(*jobs[1]), "the stream of job 1");
 
   // Job 1's number again on its input while job 2 waits, then jobs 2 and 3
   c.drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
   c.offer(direction, job_beats(*jobs[2]), "the stream of job 2");
+  env.end_inputs[static_cast<uint32_t>(jobs[3]->ring_index)] = env.input_beats(other);
   c.offer(other, job_beats(*jobs[3]), "the stream of aborted job 3");
 
   // An older job number ahead of job 4, which job 5's start of job then ends as missing, and
@@ -224,7 +229,7 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
 
   c.close({{jobs[0], LM_ST_ABORTED, true},
            {jobs[1], LM_ST_OK, true},
-           {jobs[2], LM_ST_OK, true},
+           {jobs[2], LM_ST_OK, false},
            {jobs[3], LM_ST_ABORTED, true},
            {jobs[4], LM_ST_OK, true},
            {jobs[5], LM_ST_OK, false},
@@ -232,19 +237,22 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
            {jobs[7], LM_ST_OK, false}});
   if (!(find_completion(env, *jobs[4])->words[0] & (LM_FLAG_MISSING << 16)))
     env.bench.fail("MISMATCH job 4, passed by job 5's start of job, completed without MISSING");
-  CancelledOutputs mid = check_cancelled(env, first, false);
-  if (!mid.normal || !mid.cancelled)
-    env.bench.fail("cover: job 0 gave no computed beat before the abort or no aborted beat after it");
-  CancelledOutputs queued = check_cancelled(env, *jobs[3], false);
-  if (queued.normal) env.bench.fail("job 3, aborted in the queue, gave computed beats");
+  // Every RE of the first half was out before the abort, so none comes out aborted
+  CancelledOutputs mid = check_cut_outputs(env, first, half, half);
+  if (mid.cancelled || mid.normal != computed)
+    env.bench.fail("MISMATCH job 0 gave " + std::to_string(mid.normal) + " computed and " + std::to_string(mid.cancelled) +
+                   " aborted beats, expected the " + std::to_string(computed) + " of its first half, computed before the abort");
+  if (!beats_of(env, *jobs[3]).empty()) env.bench.fail("MISMATCH job 3, aborted in the queue, gave output beats");
 }
 
 // Watchdog timeouts
 //
 // Job 0 times out in the middle of its stream and job 2 before its stream
-// starts. Job 3 is aborted in the queue and then times out before its
-// stream, so it completes ABORTED. The rest of job 0 and the whole streams
-// of jobs 2 and 3 come after their timeouts and are dropped.
+// starts. The rest of job 0 and the whole stream of job 2 come after their
+// timeouts and are dropped. Job 3 is aborted in the queue, so it ends as soon
+// as ingress reaches it, without a timeout, and takes the record of its
+// input. Its stream comes after its completion and is discarded without a
+// count or a record.
 void timeout_case(Env &env, Feeds &feeds, int direction) {
   int other = 1 - direction;
   DropCase c(env, feeds, {{direction, 0}, {other, 1}, {direction, 1}, {other, 0}, {direction, 0}, {other, 1}},
@@ -267,15 +275,14 @@ void timeout_case(Env &env, Feeds &feeds, int direction) {
   c.offer(other, job_beats(*jobs[1]), "the stream of job 1");
   wait_completion(env, *jobs[2], "job 2 by the watchdog");
   c.ends(*jobs[2], lm::kStatusTimeout, 0);
+  env.end_inputs[static_cast<uint32_t>(jobs[3]->ring_index)] = env.input_beats(other);
 
   // Job 2's stream after its timeout, and an older number on the other input, while job 3 waits
   c.drop(direction, job_beats(*jobs[2]), "the stream of timed-out job 2");
   c.drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
-  wait_completion(env, *jobs[3], "aborted job 3 by the watchdog");
+  wait_completion(env, *jobs[3], "aborted job 3");
   c.ends(*jobs[3], lm::kStatusAborted, 0);
-  std::vector<Beat> late_aborted = job_beats(*jobs[3]);
-  c.feed(other).push(late_aborted);
-  c.loose += late_aborted.size();
+  c.feed(other).push(job_beats(*jobs[3]));
 
   c.feed(direction).push(job_beats(*jobs[4]));
   c.feed(other).push(job_beats(*jobs[5]));

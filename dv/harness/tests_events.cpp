@@ -11,6 +11,7 @@
 
 #include "lm_regs.h"
 #include "tests.h"
+#include "tests_abort.h"
 
 namespace {
 
@@ -43,8 +44,8 @@ const char *const kEventNames[EV_KINDS] = {"none",
                                            "abort mid-stream",
                                            "timeout mid-stream",
                                            "timeout before the stream",
-                                           "abort, then timeout mid-stream",
-                                           "abort, then timeout before",
+                                           "abort mid-stream, rest later",
+                                           "abort before the stream, late",
                                            "stream cut short",
                                            "stream missing",
                                            "malformed descriptor",
@@ -56,7 +57,9 @@ const char *const kEventNames[EV_KINDS] = {"none",
 const int kEventWeights[EV_KINDS] = {7, 2, 1, 2, 3, 2, 1, 1, 1, 2, 1, 1, 1, 2, 0};
 
 bool passive(Event event) { return event == EV_NONE || event == EV_ABORT_QUEUED; }
-bool timed_out(Event event) {
+bool needs_watchdog(Event event) { return event == EV_TIMEOUT_MID || event == EV_TIMEOUT_NONE; }
+// Events that wait for the job's completion and may then send the rest of its stream
+bool ends_early(Event event) {
   return event == EV_TIMEOUT_MID || event == EV_TIMEOUT_NONE || event == EV_ABORT_TIMEOUT_MID ||
          event == EV_ABORT_TIMEOUT_NONE;
 }
@@ -397,7 +400,7 @@ void EventRun::draw(int size) {
   plans_.assign(static_cast<size_t>(size), Plan{});
   for (Plan &plan : plans_) {
     plan.event = draw_event(bench_);
-    if (!limit_ && timed_out(plan.event)) plan.event = EV_NONE;
+    if (!limit_ && needs_watchdog(plan.event)) plan.event = EV_NONE;
     plan.direction = bench_.uniform(0, 1);
   }
   for (size_t i = 0; i + 1 < plans_.size(); ++i) {
@@ -419,7 +422,7 @@ void EventRun::draw(int size) {
     plan.fetch_abort = plan.event == EV_ABORT_FETCH || (!runs(plan.event) && bench_.chance(0.3));
     plan.h_fault = plan.event == EV_NONE && bench_.chance(0.1);
     plan.stale_stream = !runs(plan.event) && bench_.chance(0.5);
-    plan.late_rest = timed_out(plan.event) && bench_.chance(0.6);
+    plan.late_rest = ends_early(plan.event) && bench_.chance(0.6);
     plan.pause = plan.event == EV_NONE && bench_.chance(0.2);
   }
 }
@@ -523,12 +526,14 @@ void EventRun::fetch_abort(Plan &plan) {
 }
 
 // Beats that belong to no waiting job. A start of job names a job older
-// than every job of the batch. Beats without one go only to an input on
-// which no stream is open, so that no job takes them.
+// than every job of the batch, and at least 32 older, so that its queue entry
+// holds a later job and ingress no longer knows it if it was aborted. Beats
+// without one go only to an input on which no stream is open, so that no job
+// takes them.
 void EventRun::stale(int direction) {
   int count = bench_.uniform(1, 4);
   bool start = open_[direction] || bench_.chance(0.6);
-  int named = first_number_ - bench_.uniform(1, 60);
+  int named = first_number_ - bench_.uniform(33, 92);
   int lanes = direction == DIR_UPLINK ? kAntennaLanes : kLayerLanes;
   std::vector<Beat> beats(static_cast<size_t>(count));
   for (int i = 0; i < count; ++i) {
@@ -584,7 +589,8 @@ void EventRun::run(Plan &plan) {
 
   Event event = plan.event;
   if ((event == EV_ABORT_STREAM || event == EV_SHORT) && beats.size() < 2) event = plan.event = EV_NONE;
-  if ((event == EV_TIMEOUT_MID || event == EV_ABORT_TIMEOUT_MID) && res < 2) event = plan.event = EV_TIMEOUT_NONE;
+  if (event == EV_TIMEOUT_MID && res < 2) event = plan.event = EV_TIMEOUT_NONE;
+  if (event == EV_ABORT_TIMEOUT_MID && res < 2) event = plan.event = EV_ABORT_TIMEOUT_NONE;
 
   switch (event) {
     case EV_NONE:
@@ -623,7 +629,7 @@ void EventRun::run(Plan &plan) {
         plan.stage = LM_PROGRESS_JOB(progress) == static_cast<uint32_t>(current.job_number()) ? "oldest" : "behind others";
         abort(plan);
       }
-      outcome(lm::kStatusAborted, lm::JobModel::kWholeStream);
+      outcome(lm::kStatusAborted, 0);
       own.push(beats, tag);
       open_[plan.direction] = false;
       break;
@@ -641,7 +647,7 @@ void EventRun::run(Plan &plan) {
                    (progress & LM_PROGRESS_FIRST_TB);
       plan.stage = built ? "a time block built" : fetching ? "H reads under way" : "H reads returned";
       ++(built ? totals.stages_built : fetching ? totals.stages_h_under_way : totals.stages_after_h);
-      outcome(lm::kStatusAborted, lm::JobModel::kWholeStream);
+      outcome(lm::kStatusAborted, 0);
       own.push(beats, tag);
       open_[plan.direction] = false;
       break;
@@ -659,14 +665,13 @@ void EventRun::run(Plan &plan) {
       for (int i = 0; i < plan.delay; ++i) step();
       plan.res_before_abort = plan.cut / per_re;
       abort(plan);
+      outcome(lm::kStatusAborted, static_cast<int64_t>(plan.cut));
       if (event == EV_ABORT_STREAM) {
-        outcome(lm::kStatusAborted, lm::JobModel::kWholeStream);
         own.push(beats, plan.cut, beats.size(), tag);
         open_[plan.direction] = false;
         break;
       }
-      wait_completion(current, "aborted job " + std::to_string(index) + " to time out");
-      outcome(lm::kStatusAborted, static_cast<int64_t>(plan.cut));
+      wait_completion(current, "aborted job " + std::to_string(index));
       if (plan.late_rest) own.push(beats, plan.cut, beats.size(), -1);
       open_[plan.direction] = false;
       break;
@@ -685,7 +690,8 @@ void EventRun::run(Plan &plan) {
     case EV_TIMEOUT_NONE:
     case EV_ABORT_TIMEOUT_NONE:
       if (event == EV_ABORT_TIMEOUT_NONE) abort(plan);
-      wait_completion(current, "job " + std::to_string(index) + " to time out before its stream");
+      wait_completion(current, "job " + std::to_string(index) + (event == EV_TIMEOUT_NONE ? " to time out" : "") +
+                                   " before its stream");
       outcome(event == EV_TIMEOUT_NONE ? lm::kStatusTimeout : lm::kStatusAborted, 0);
       if (plan.late_rest) own.push(beats, -1);
       break;
@@ -883,32 +889,27 @@ void EventRun::check() {
         break;
       case EV_ABORT_QUEUED:
       case EV_ABORT_FETCH:
-      case EV_ABORT_WEIGHTS: {
-        CancelledOutputs out = check_cancelled(env_, done, false);
-        if (out.normal)
+      case EV_ABORT_WEIGHTS:
+        if (!beats_of(env_, done).empty())
           bench_.fail("MISMATCH job " + std::to_string(done.ring_index) + ", aborted before its stream, gave " +
-                      std::to_string(out.normal) + " computed beats");
+                      std::to_string(beats_of(env_, done).size()) + " output beats");
         break;
-      }
-      case EV_ABORT_STREAM: {
-        CancelledOutputs out = check_cancelled(env_, done, false);
-        if (out.normal > plan.res_before_abort * per_out)
-          bench_.fail("MISMATCH job " + std::to_string(done.ring_index) + " gave " + std::to_string(out.normal) +
-                      " computed beats, but only " + std::to_string(plan.res_before_abort) + " REs came before its abort");
+      // Beats that the port took may still wait behind a full FIFO when the abort comes, and ingress
+      // then discards them with the rest of the stream
+      case EV_ABORT_STREAM:
+      case EV_ABORT_TIMEOUT_MID:
+        check_cut_outputs(env_, done, 0, plan.cut);
         break;
-      }
       case EV_ABORT_LATE:
-        if (env_.outcomes.count(static_cast<uint32_t>(done.ring_index))) check_cancelled(env_, done, false);
+        if (env_.outcomes.count(static_cast<uint32_t>(done.ring_index)))
+          check_cut_outputs(env_, done, 0, stream_segment(done).beats.size());
         break;
-      case EV_TIMEOUT_MID:
-      case EV_ABORT_TIMEOUT_MID: {
+      case EV_TIMEOUT_MID: {
         CancelledOutputs out = check_cut(plan);
         size_t taken = plan.cut / static_cast<size_t>(done.config.beats_per_re()) * per_out;
-        if (plan.event == EV_TIMEOUT_MID && out.normal < taken)
+        if (out.normal < taken)
           bench_.fail("MISMATCH job " + std::to_string(done.ring_index) + " gave " + std::to_string(out.normal) +
                       " computed beats for the " + std::to_string(taken) + " of the REs it took before the timeout");
-        if (plan.event == EV_ABORT_TIMEOUT_MID && out.normal > plan.res_before_abort * per_out)
-          bench_.fail("MISMATCH job " + std::to_string(done.ring_index) + " gave computed beats after its abort");
         break;
       }
       case EV_TIMEOUT_NONE:
@@ -921,7 +922,7 @@ void EventRun::check() {
     }
 
     // A timeout falls at least the limit after the job's last RE in or out
-    if (plan.event == EV_TIMEOUT_MID || plan.event == EV_ABORT_TIMEOUT_MID) {
+    if (plan.event == EV_TIMEOUT_MID) {
       size_t slot = i;
       if (slot >= env_.completion_writes.size()) bench_.fail("no completion write for job " + std::to_string(done.ring_index));
       uint64_t written = env_.completion_writes[slot].cycle;
@@ -1112,8 +1113,9 @@ int EventRun::held_ring() {
 }  // namespace
 
 // An abort swept cycle by cycle across the first RE of a job whose weights
-// are built before its stream, with the cut before or inside that RE. A job
-// of the other direction follows each time and must match the model.
+// are built before its stream, with the cut before or inside that RE. The
+// rest of its stream follows and is discarded. A job of the other direction
+// follows each time and must match the model.
 void test_abort_first_re(Env &env) {
   env.reset(10);
   env.start(6, kCompletionLog2);
@@ -1145,12 +1147,15 @@ void test_abort_first_re(Env &env) {
                   static_cast<unsigned long long>(env.bench.cycle() - at));
       std::fflush(stdout);
       env.outcomes[static_cast<uint32_t>(aborted.ring_index)] = lm::kStatusAborted;
-      env.stream_ends[static_cast<uint32_t>(aborted.ring_index)] = lm::JobModel::kWholeStream;
+      env.stream_ends[static_cast<uint32_t>(aborted.ring_index)] = cut;
       env.source.pause_after(UINT64_MAX);
       env.stream(follower);
       env.finish(kHang);
       env.check_all();
-      check_cancelled(env, aborted, false);
+      // The rest of the stream is discarded. An abort within a few cycles of the last beat may come
+      // before ingress has taken it.
+      size_t beats = static_cast<size_t>(cut);
+      check_cut_outputs(env, aborted, delay < 4 ? beats - 1 : beats, beats);
       env.rewind(mark);
       ++cases;
     }

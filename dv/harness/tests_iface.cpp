@@ -11,6 +11,7 @@
 
 #include "lm_regs.h"
 #include "tests.h"
+#include "tests_abort.h"
 
 namespace {
 
@@ -768,7 +769,8 @@ void same_cycle_abort_end(Env &env, PortWatch &watch, bool stream_last) {
     if (code == LM_ST_ABORTED) {
       env.outcomes[static_cast<uint32_t>(job.ring_index)] = lm::kStatusAborted;
       env.check_all();
-      check_cancelled(env, job, false);
+      // An abort while the stream still comes ends it there, and the rest is discarded
+      check_cancelled(env, job, offset <= input + 4);
     } else {
       env.check_all();
     }
@@ -789,8 +791,9 @@ void same_cycle_abort_end(Env &env, PortWatch &watch, bool stream_last) {
 }
 
 // ABORT against a watchdog timeout of the same job. Aborts up to and in the
-// timeout's cycle give ABORTED, later ones TIMEOUT; in every case the rest of
-// the job's stream is dropped.
+// timeout's cycle give ABORTED, later ones TIMEOUT. The rest of the job's
+// stream is discarded without a count after an abort before the timeout's
+// cycle, and dropped and counted after an abort in that cycle or a timeout.
 void same_cycle_abort_timeout(Env &env, PortWatch &watch) {
   const uint32_t limit = 400;
   env.memory.timing = AxiTiming{};
@@ -806,6 +809,7 @@ void same_cycle_abort_timeout(Env &env, PortWatch &watch) {
   const size_t stop = 5;  // REs of one beat taken before the stream stops
 
   int issue = 0, last_output = 0;
+  std::map<int, bool> counted_after_abort;
   auto run = [&](int offset) {
     restart(env);
     env.start();
@@ -849,11 +853,15 @@ void same_cycle_abort_timeout(Env &env, PortWatch &watch) {
     uint32_t code = LM_CPL_CODE(word);
     std::string when = "ABORT " + std::to_string(offset) + " cycles after the last input beat (completion write " +
                        std::to_string(completion) + ")";
-    if (beats_of(env, job).size() != outputs || drops != rest)
+    bool meets = code == LM_ST_ABORTED && rest && drops == rest;
+    if (code == LM_ST_ABORTED) counted_after_abort[offset] = meets;
+    size_t counted = code == LM_ST_ABORTED && !meets ? 0 : rest;
+    if (beats_of(env, job).size() != outputs || drops != counted)
       env.bench.fail(when + ": after the " + status_text(word) + " completion the rest of the stream gave " +
                      std::to_string(beats_of(env, job).size() - outputs) + " output beats and " + std::to_string(drops) +
-                     " drops, expected 0 and " + std::to_string(rest));
+                     " drops, expected 0 and " + std::to_string(counted));
     env.outcomes[static_cast<uint32_t>(job.ring_index)] = code == LM_ST_ABORTED ? lm::kStatusAborted : lm::kStatusTimeout;
+    if (meets) env.timeout_streams.insert(static_cast<uint32_t>(job.ring_index));
     env.check_all();
     if (offset < 0) {
       issue = completion;
@@ -877,6 +885,12 @@ void same_cycle_abort_timeout(Env &env, PortWatch &watch) {
   std::printf("abort against timeout, outcome by ABORT cycle after the last input beat:%s\n",
               sweep_text(seen, "AB", "TO").c_str());
   int step = single_step(env, seen, "abort against timeout");
+  // Only the abort in the timeout's own cycle, the last that wins, leaves the rest to the timeout
+  for (const auto &[offset, counted] : counted_after_abort)
+    if (counted != (offset == step - 1))
+      env.bench.fail("ABORT " + std::to_string(offset) + " cycles after the last input beat, the timeout's cycle being " +
+                     std::to_string(step - 1) + ": the rest of the stream was " + (counted ? "counted" : "discarded") +
+                     ", expected " + (counted ? "discarded" : "counted"));
   std::printf("the last abort that wins over the timeout is %d cycles after the last input beat, %d after the last "
               "output beat\n", step - 1, step - 1 - last_output);
 }
@@ -982,6 +996,7 @@ void cancel_during_build(Env &env, PortWatch &watch, bool error_on_last_read) {
 
   uint64_t a = write_now(env, LM_REG_ABORT, LM_ABORT(job.job_number()));
   env.outcomes[static_cast<uint32_t>(job.ring_index)] = lm::kStatusAborted;
+  env.stream_ends[static_cast<uint32_t>(job.ring_index)] = static_cast<int64_t>(stop);
   std::printf("abort of job %d in cycle %llu with H fetched up to %s\n", job.ring_index, static_cast<unsigned long long>(a),
               block_text(job, fetched_to - 32).c_str());
   env.source.pause_after(UINT64_MAX);
@@ -1014,7 +1029,8 @@ void cancel_during_build(Env &env, PortWatch &watch, bool error_on_last_read) {
   if (error_on_last_read && !env.memory.faults.back().hits) env.bench.fail("cover: the error beat was never read");
   env.memory.faults.clear();
   env.check_all();
-  check_cancelled(env, job, false);
+  // The stream stopped on an RE boundary and its rest is discarded
+  check_cut_outputs(env, job, stop, stop);
 }
 
 // Cancels a job whose blocks were all fetched: its weight path gets no

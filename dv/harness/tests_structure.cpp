@@ -8,6 +8,7 @@
 
 #include "lm_regs.h"
 #include "tests.h"
+#include "tests_abort.h"
 
 namespace {
 
@@ -303,6 +304,9 @@ void pack_round(Env &env) {
   env.driver.write(LM_REG_ABORT, LM_ABORT(queued.job_number()));
   env.outcomes[static_cast<uint32_t>(mid.ring_index)] = lm::kStatusAborted;
   env.outcomes[static_cast<uint32_t>(queued.ring_index)] = lm::kStatusAborted;
+  size_t mid_taken = mid_stop - stream_start[kPackAbortMid];
+  env.stream_ends[static_cast<uint32_t>(mid.ring_index)] = static_cast<int64_t>(mid_taken);
+  env.stream_ends[static_cast<uint32_t>(queued.ring_index)] = 0;
 
   // Stop another stream on an RE boundary until the watchdog ends its job
   Job &late = *jobs[kPackTimeout];
@@ -330,14 +334,14 @@ void pack_round(Env &env) {
     else
       require_status(env, want, job, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
   }
-  CancelledOutputs mid_out = check_cancelled(env, mid, false);
-  if (!mid_out.cancelled || !mid_out.normal)
-    env.bench.fail("cover: job " + std::to_string(kPackAbortMid) +
-                   " gave no computed beat before the abort or no aborted one after it");
-  // Ingress may pass the queued job before its stream arrives and then drop that stream
-  CancelledOutputs queued_out = check_cancelled(env, queued, true);
-  if (queued_out.normal)
-    env.bench.fail("job " + std::to_string(kPackAbortQueued) + ", aborted before its stream, gave computed beats");
+  // The rest of the cut stream is discarded. Beats that the port took may still wait for the FIFO
+  // when the abort comes, and are discarded with it.
+  CancelledOutputs mid_out = check_cut_outputs(env, mid, 0, mid_taken);
+  if (!mid_out.normal)
+    env.bench.fail("cover: job " + std::to_string(kPackAbortMid) + " gave no computed beat before the abort");
+  // The queued job ends without a stream, and its stream is discarded
+  if (!beats_of(env, queued).empty())
+    env.bench.fail("job " + std::to_string(kPackAbortQueued) + ", aborted before its stream, gave output beats");
   CancelledOutputs late_out = check_cancelled(env, late, true);
   if (late_out.normal != late_res * static_cast<size_t>(late.config.out_beats_per_re()))
     env.bench.fail("the timed-out job gave " + std::to_string(late_out.normal) + " computed beats for its " +
@@ -544,6 +548,8 @@ void test_issue_tags(Env &env) {
            [&] { return env.source.accepted() >= aborted_stop; });
   env.driver.write(LM_REG_ABORT, LM_ABORT(aborted.job_number()));
   env.outcomes[static_cast<uint32_t>(aborted.ring_index)] = lm::kStatusAborted;
+  size_t aborted_taken = (input_res(aborted) / 2) * static_cast<size_t>(aborted.config.beats_per_re());
+  env.stream_ends[static_cast<uint32_t>(aborted.ring_index)] = static_cast<int64_t>(aborted_taken);
   env.source.pause_after(UINT64_MAX);
   run_out(env, &feeder);
 
@@ -557,7 +563,7 @@ void test_issue_tags(Env &env) {
   require_status(env, want, aborted, lm::kStatusAborted, 0);
   require_status(env, want, narrow_up, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
   require_status(env, want, narrow_down, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
-  CancelledOutputs cut = check_cancelled(env, aborted, false);
+  CancelledOutputs cut = check_cut_outputs(env, aborted, 0, aborted_taken);
   if (!cut.cancelled) env.bench.fail("cover: no beat of the aborted job came out aborted");
 
   // Zeroed REs must sit between weighted ones on both outputs

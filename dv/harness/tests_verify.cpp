@@ -9,6 +9,7 @@
 
 #include "lm_regs.h"
 #include "tests.h"
+#include "tests_abort.h"
 
 namespace {
 
@@ -350,16 +351,16 @@ void test_apb_strobes(Env &env) {
   write_checked(env, LM_REG_ABORT, LM_ABORT(kept.job_number()), 0x8, "ABORT");
   write_checked(env, LM_REG_ABORT, LM_ABORT(cut.job_number()), 0x9, "ABORT");
   env.outcomes[static_cast<uint32_t>(cut.ring_index)] = lm::kStatusAborted;
+  env.stream_ends[static_cast<uint32_t>(cut.ring_index)] = 0;
   while (!env.source.idle()) {
     env.source.release();
     env.bench.tick();
   }
   env.finish(kHangCycles);
   lm::Expected want = env.check_all();
-  CancelledOutputs cut_out = check_cancelled(env, cut, false);
-  if (cut_out.normal || !cut_out.cancelled)
-    env.bench.fail("the job aborted before its stream gave " + std::to_string(cut_out.normal) + " computed beats and " +
-                   std::to_string(cut_out.cancelled) + " aborted ones");
+  // The job ends without a stream, and its stream, released after the abort, is discarded
+  if (!beats_of(env, cut).empty())
+    env.bench.fail("the job aborted before its stream gave " + std::to_string(beats_of(env, cut).size()) + " output beats");
   for (const lm::Completion &completion : want.completions) {
     int code = completion.bytes[1] & 0xf;
     bool aborted = completion.job_index == static_cast<uint32_t>(cut.ring_index);
@@ -544,6 +545,7 @@ namespace {
 struct CutCase {
   int resume = -1;
   int abort = -1;
+  bool meets_timeout = false;  // the abort falls in the cycle of the timeout
 };
 
 struct CutOutcome {
@@ -631,6 +633,8 @@ CutOutcome run_cut(Env &env, const CutCase &plan, std::vector<uint64_t> &accepte
   if (outcome.code != LM_ST_OK) {
     env.outcomes[static_cast<uint32_t>(job.ring_index)] =
         outcome.code == LM_ST_ABORTED ? lm::kStatusAborted : lm::kStatusTimeout;
+    if (outcome.code == LM_ST_ABORTED && plan.meets_timeout)
+      env.timeout_streams.insert(static_cast<uint32_t>(job.ring_index));
     CancelledOutputs outputs = check_cancelled(env, job, true);
     if (outputs.normal < kCutTaken)
       env.bench.fail("job " + std::to_string(job.ring_index) + " gave " + std::to_string(outputs.normal) +
@@ -682,6 +686,7 @@ void test_watchdog_cycle(Env &env) {
   for (int offset = -3; offset <= 3; ++offset) {
     CutCase plan;
     plan.abort = static_cast<int>(timeout) + offset;
+    plan.meets_timeout = offset == 0;
     CutOutcome outcome = run_cut(env, plan, accepted);
     uint32_t want = offset <= 0 ? LM_ST_ABORTED : LM_ST_TIMEOUT;
     abort_text += " " + std::to_string(plan.abort) + ":" + code_name(outcome.code);
@@ -692,10 +697,13 @@ void test_watchdog_cycle(Env &env) {
       failures += "; ABORT " + std::to_string(plan.abort) + " cycles after the last RE with WDOG_LIMIT " +
                   std::to_string(abort_limit) + ": " + code_name(outcome.code) + ", expected " + code_name(want) +
                   " for a timeout " + std::to_string(timeout) + " cycles after it";
-    if (outcome.drops != rest || outcome.outputs != kCutTaken)
+    // The late beats of an aborted job are discarded, those of a timed-out one dropped, also when
+    // the abort meets the timeout
+    size_t counted = offset < 0 ? 0 : rest;
+    if (outcome.drops != counted || outcome.outputs != kCutTaken)
       failures += "; ABORT " + std::to_string(plan.abort) + ": the late beats gave " +
                   std::to_string(outcome.outputs - kCutTaken) + " outputs and " + std::to_string(outcome.drops) +
-                  " drops, expected 0 and " + std::to_string(rest);
+                  " drops, expected 0 and " + std::to_string(counted);
   }
   std::printf("watchdog limit %u: outcome by ABORT cycle after the last RE:%s\n", abort_limit, abort_text.c_str());
 
