@@ -316,9 +316,10 @@ void waiting_case(Env &env, Rig &rig, int direction, bool same) {
   check_no_outputs(env, aborted);
 }
 
-// A job is aborted while it takes its stream, inside an uplink RE. The rest of its stream and
-// beats without a start of job behind it come later and must be discarded without a count. It took
-// the record of the beats dropped ahead of it, so the jobs behind it are clear.
+// A job is aborted while it takes its stream, inside an uplink RE. The rest of its stream, beats
+// without a start of job behind it and a later start of job naming it come later and must be
+// discarded without a count. It took the record of the beats dropped ahead of it, so the jobs
+// behind it are clear.
 void cut_case(Env &env, Rig &rig, int direction) {
   int other = 1 - direction;
   Case c(env, rig, std::string("abort of the ") + direction_name(direction) + " job taking its stream",
@@ -331,6 +332,7 @@ void cut_case(Env &env, Rig &rig, int direction) {
   std::vector<Beat> stream = stream_of(aborted);
   c.send(direction, part(stream, taken, stream.size()), "the rest of the aborted stream");
   c.send(direction, stray_beats(env, direction, 0, 3, false), "beats without a start of job behind it");
+  c.send(direction, stray_beats(env, direction, aborted.job_number(), 2, true), "a start of job naming the aborted job");
   c.push(direction, stream_of(*c.jobs[1]));
   c.push(other, stream_of(*c.jobs[2]));
   c.close({{&aborted, LM_ST_ABORTED, true}, {c.jobs[1], LM_ST_OK, false}, {c.jobs[2], LM_ST_OK, false}});
