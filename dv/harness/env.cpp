@@ -1,6 +1,7 @@
 // Testbench environment and checks
 #include "env.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -64,8 +65,14 @@ Env::Env(const std::string &test, uint64_t seed)
   source.on_accept = [this](const Beat &beat) {
     bool antenna = beat.lanes.size() == static_cast<size_t>(kAntennaLanes);
     accepted_[antenna ? 0 : 1].push_back(to_model(beat));
+    accepted_cycles_[antenna ? 0 : 1].push_back(bench.cycle());
   };
   memory.on_write = [this](const AxiWrite &write) { on_write(write); };
+}
+
+uint64_t Env::input_beats_by(int direction, uint64_t cycle) const {
+  const std::vector<uint64_t> &cycles = accepted_cycles_[direction == DIR_UPLINK ? 0 : 1];
+  return static_cast<uint64_t>(std::upper_bound(cycles.begin(), cycles.end(), cycle) - cycles.begin());
 }
 
 uint64_t Env::allocate(uint64_t bytes, uint64_t align) {
@@ -79,6 +86,8 @@ void Env::new_epoch() {
   first_job = jobs.size();
   accepted_[0].clear();
   accepted_[1].clear();
+  accepted_cycles_[0].clear();
+  accepted_cycles_[1].clear();
   first_output_[PORT_ANTENNA] = antenna_sink.beats.size();
   first_output_[PORT_LAYER] = layer_sink.beats.size();
   record_writes_.clear();
@@ -98,6 +107,8 @@ void Env::next_batch() {
   first_job = jobs.size();
   accepted_[0].clear();
   accepted_[1].clear();
+  accepted_cycles_[0].clear();
+  accepted_cycles_[1].clear();
   antenna_sink.beats.clear();
   antenna_sink.cycles.clear();
   layer_sink.beats.clear();
@@ -262,7 +273,7 @@ lm::Expected Env::expected() {
   model.slyr = accepted_[1];
   for (const auto &outcome : outcomes) model.set_outcome(outcome.first, outcome.second);
   for (const auto &end : stream_ends) model.set_stream_end(end.first, end.second);
-  for (const auto &end : end_inputs) model.set_end_input(end.first, end.second);
+  for (const auto &end : end_inputs) model.set_end_input(end.first, end.second.first, end.second.second);
   for (uint32_t index : timeout_streams) model.set_timeout_stream(index);
 
   lm::Expected result = model.run();

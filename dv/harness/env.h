@@ -74,10 +74,11 @@ class Env {
   std::map<uint32_t, int64_t> stream_ends;
   // Beats of its input when an abort ended a job before its stream, and aborted jobs whose stream
   // ended as after a timeout (see lm::JobModel::set_end_input and set_timeout_stream)
-  std::map<uint32_t, uint64_t> end_inputs;
+  std::map<uint32_t, std::pair<uint64_t, uint64_t>> end_inputs;
   std::set<uint32_t> timeout_streams;
-  // Beats the input of a direction has taken in this epoch
+  // Beats the input of a direction has taken in this epoch, in all or up to a cycle
   uint64_t input_beats(int direction) const { return accepted_[direction == DIR_UPLINK ? 0 : 1].size(); }
+  uint64_t input_beats_by(int direction, uint64_t cycle) const;
 
   // Completion writes as the memory took them, error responses included
   std::vector<AxiWrite> completion_writes;
@@ -106,6 +107,7 @@ class Env {
   int descriptor_log2_ = 6;
   int completion_log2_ = 6;
   std::vector<lm::Beat> accepted_[2];
+  std::vector<uint64_t> accepted_cycles_[2];
   size_t first_output_[2] = {0, 0};
   std::vector<BeatLabel> labels_[2];
   std::map<uint64_t, int> record_writes_;

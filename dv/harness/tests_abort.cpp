@@ -184,7 +184,10 @@ class Case {
     uint32_t index = static_cast<uint32_t>(job.ring_index);
     env_.outcomes[index] = lm::kStatusAborted;
     env_.stream_ends[index] = taken;
-    if (!taken) env_.end_inputs[index] = env_.input_beats(job.config.direction);
+    if (!taken) {
+      uint64_t beats = env_.input_beats(job.config.direction);
+      env_.end_inputs[index] = {beats, beats};
+    }
     std::printf("[%llu] ABORT of job %d after %lld beats of its stream\n", static_cast<unsigned long long>(env_.bench.cycle()),
                 job.ring_index, static_cast<long long>(taken));
   }

@@ -213,7 +213,8 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
   // Job 1's number again on its input while job 2 waits, then jobs 2 and 3
   c.drop(other, jobs[1]->job_number(), 2, true, "a start of job naming ended job 1");
   c.offer(direction, job_beats(*jobs[2]), "the stream of job 2");
-  env.end_inputs[static_cast<uint32_t>(jobs[3]->ring_index)] = env.input_beats(other);
+  uint64_t reached = env.input_beats(other);
+  env.end_inputs[static_cast<uint32_t>(jobs[3]->ring_index)] = {reached, reached};
   c.offer(other, job_beats(*jobs[3]), "the stream of aborted job 3");
 
   // An older job number ahead of job 4, which job 5's start of job then ends as missing, and
@@ -275,7 +276,8 @@ void timeout_case(Env &env, Feeds &feeds, int direction) {
   c.offer(other, job_beats(*jobs[1]), "the stream of job 1");
   wait_completion(env, *jobs[2], "job 2 by the watchdog");
   c.ends(*jobs[2], lm::kStatusTimeout, 0);
-  env.end_inputs[static_cast<uint32_t>(jobs[3]->ring_index)] = env.input_beats(other);
+  uint64_t reached = env.input_beats(other);
+  env.end_inputs[static_cast<uint32_t>(jobs[3]->ring_index)] = {reached, reached};
 
   // Job 2's stream after its timeout, and an older number on the other input, while job 3 waits
   c.drop(direction, job_beats(*jobs[2]), "the stream of timed-out job 2");

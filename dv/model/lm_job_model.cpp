@@ -111,7 +111,8 @@ struct JobRun {
   bool aborted = false;    // ended by its abort, so the later part of its stream is discarded
   bool end_known = false;  // the test says where an overridden job's stream ended
   int64_t taken = 0;       // beats its stream took before the abort or timeout, or JobModel::kWholeStream
-  int64_t end_input = -1;  // beats of its input when an abort ended it before its stream, if known
+  int64_t end_least = -1;  // beats of its input when an abort ended it before its stream, at least
+  int64_t end_most = -1;   // and at most, if known
   uint64_t loose_drops = 0;     // beats of its input dropped while it waited
   uint64_t discarded_clip = 0;  // discarded beats of its cut stream with a clipped lane
 
@@ -193,7 +194,9 @@ void JobModel::ignore_outputs(uint32_t job_index) { ignore_.insert(job_index); }
 
 void JobModel::set_stream_end(uint32_t job_index, int64_t taken) { stream_end_[job_index] = taken; }
 
-void JobModel::set_end_input(uint32_t job_index, uint64_t beats) { end_input_[job_index] = static_cast<int64_t>(beats); }
+void JobModel::set_end_input(uint32_t job_index, uint64_t least, uint64_t most) {
+  end_input_[job_index] = {static_cast<int64_t>(least), static_cast<int64_t>(std::max(least, most))};
+}
 
 void JobModel::set_timeout_stream(uint32_t job_index) { timeout_stream_.insert(job_index); }
 
@@ -212,7 +215,10 @@ Expected JobModel::run() const {
     if (job.overridden) job.forced = forced->second;
     job.aborted = job.overridden && job.forced == kStatusAborted && !timeout_stream_.count(job.index);
     auto input = end_input_.find(job.index);
-    if (input != end_input_.end()) job.end_input = input->second;
+    if (input != end_input_.end()) {
+      job.end_least = input->second.first;
+      job.end_most = input->second.second;
+    }
     auto end = stream_end_.find(job.index);
     job.end_known = job.overridden && end != stream_end_.end();
     if (job.end_known) job.taken = end->second;
@@ -428,12 +434,13 @@ Expected JobModel::run() const {
   };
 
   // Whether a beat ahead on the input of job `position`, which ingress is about to end because of
-  // its abort, would be dropped before a start of job that a waiting job takes
-  auto drop_ahead = [&](int position) {
+  // its abort, would be dropped before a start of job that a waiting job takes, looking no further
+  // than `limit` beats of the input
+  auto drop_ahead = [&](int position, size_t limit) {
     const JobRun &job = jobs[position];
     int stream = job.desc.dir;
     bool discarding = discard[stream];
-    for (size_t at = cursor[stream]; at < streams[stream]->size(); ++at) {
+    for (size_t at = cursor[stream]; at < streams[stream]->size() && at < limit; ++at) {
       const Beat &beat = (*streams[stream])[at];
       if (!(beat.user & kTuserSoj)) {
         if (!discarding) return true;
@@ -451,14 +458,14 @@ Expected JobModel::run() const {
   };
 
   // Ends an aborted job that never met its start of job. Beats of its input up to where the test
-  // placed its end are dropped ahead of it. Without that place, beats dropped around its end may
+  // placed its end are dropped ahead of it. Beats dropped where the test cannot place the end may
   // fall on either side.
   auto end_before_stream = [&](int position) {
     JobRun &job = jobs[position];
     int stream = job.desc.dir;
     bool open = false;
-    if (job.end_input >= 0) {
-      while (cursor[stream] < static_cast<size_t>(job.end_input) && cursor[stream] < streams[stream]->size()) {
+    if (job.end_least >= 0) {
+      while (cursor[stream] < static_cast<size_t>(job.end_least) && cursor[stream] < streams[stream]->size()) {
         const Beat &beat = (*streams[stream])[cursor[stream]];
         uint8_t named = static_cast<uint8_t>(beat.user >> 8);
         if ((beat.user & kTuserSoj) && !known.count(named) && static_cast<uint8_t>(named - job.jobnum) < 128) {
@@ -469,8 +476,9 @@ Expected JobModel::run() const {
         ++cursor[stream];
         loose_beat(stream, beat);
       }
+      open = drop_ahead(position, static_cast<size_t>(job.end_most));
     } else {
-      open = drop_ahead(position) || (!job.end_known && job.loose_drops > 0);
+      open = drop_ahead(position, SIZE_MAX) || (!job.end_known && job.loose_drops > 0);
     }
     if (open && !pending_drop[stream]) job.dropped_unsure = true;
     end_by_abort(position);

@@ -9,6 +9,7 @@
 #include <set>
 #include <string>
 #include <unordered_map>
+#include <utility>
 #include <vector>
 
 namespace lm {
@@ -205,11 +206,11 @@ class JobModel {
   // stream, and the beats behind that stream widen the count.
   static constexpr int64_t kWholeStream = -1;
   void set_stream_end(uint32_t job_index, int64_t taken);
-  // For a job aborted before its start of job: the beats its input had taken, counted from the
-  // first beat of the model's stream, when ingress ended it (the later of the abort and ingress
-  // reaching it). Without it, beats dropped on that input around its end leave the DROPPED of the
-  // job and of the next job of its input open.
-  void set_end_input(uint32_t job_index, uint64_t beats);
+  // For a job aborted before its start of job: the least and most beats its input had taken,
+  // counted from the first beat of the model's stream, when ingress ended it (the later of the
+  // abort and ingress reaching it). Beats dropped on that input where the end cannot be placed
+  // leave the DROPPED of the job and of the next job of its input open.
+  void set_end_input(uint32_t job_index, uint64_t least, uint64_t most);
   // An aborted job whose abort met its watchdog timeout, so its stream ended as after a timeout
   void set_timeout_stream(uint32_t job_index);
 
@@ -219,7 +220,7 @@ class JobModel {
   std::map<uint32_t, StatusCode> outcome_;
   std::set<uint32_t> ignore_;
   std::map<uint32_t, int64_t> stream_end_;
-  std::map<uint32_t, int64_t> end_input_;
+  std::map<uint32_t, std::pair<int64_t, int64_t>> end_input_;
   std::set<uint32_t> timeout_stream_;
 };
 

@@ -515,7 +515,7 @@ int main(int argc, char **argv) {
     JobModel before_start = records;
     before_start.set_outcome(0, kStatusAborted);
     before_start.set_stream_end(0, 0);
-    before_start.set_end_input(0, 2);
+    before_start.set_end_input(0, 2, 2);
     Expected late = before_start.run();
     const uint16_t late_flags[5] = {kFlagDropped, 0, 0, kFlagDropped, 0};
     check(late.completions.size() == 5 && care0(late.completions[0]) >> 16 == kFlagDropped &&
@@ -528,7 +528,7 @@ int main(int argc, char **argv) {
 
     // The same abort placed before the two beats: they flag job 2, whose start of job follows
     JobModel early_abort = before_start;
-    early_abort.set_end_input(0, 0);
+    early_abort.set_end_input(0, 0, 0);
     Expected first = early_abort.run();
     check(first.completions.size() == 5 && !(word0(first.completions[0]) & (kFlagDropped << 16)) &&
               word0(first.completions[2]) >> 16 == kFlagDropped && care0(first.completions[2]) == 0xffffffffu &&
@@ -544,6 +544,20 @@ int main(int argc, char **argv) {
               !(care0(either.completions[2]) & (kFlagDropped << 16)) && care0(either.completions[4]) == 0xffffffffu &&
               either.counters_min.drop == 3 && either.counters_max.drop == 3,
           "records: an abort placed only before the start of job leaves the record around it open");
+
+    // Placed only between 0 and 2 beats, the two beats may fall on either side
+    JobModel window = before_start;
+    window.set_end_input(0, 0, 2);
+    Expected ranged = window.run();
+    check(ranged.completions.size() == 5 && !(care0(ranged.completions[0]) & (kFlagDropped << 16)) &&
+              !(care0(ranged.completions[2]) & (kFlagDropped << 16)) && care0(ranged.completions[4]) == 0xffffffffu,
+          "records: an end placed between two dropped beats leaves both flags open");
+    window.set_end_input(0, 2, 4);
+    Expected after_drops = window.run();
+    for (size_t i = 0; i < after_drops.completions.size(); ++i)
+      check(after_drops.completions[i].bytes == late.completions[i].bytes &&
+                after_drops.completions[i].care == late.completions[i].care,
+            "records: an end placed among discarded beats only is exact");
 
     // The same abort when the stream never comes gives every job the same outcome
     JobModel absent = before_start;
