@@ -246,6 +246,9 @@ struct Plan {
   size_t cut = 0;             // beats sent before the event
   int delay = 0;              // cycles from the trigger to the abort
   size_t res_before_abort = 0;
+  uint64_t input_at_abort = 0;  // beats its input had taken when ABORT was written
+  uint64_t abort_cycle = 0;
+  bool reached_at_abort = false;  // every job ahead of it had completed, so ingress waited for it
   std::string stage;
 };
 
@@ -259,6 +262,7 @@ struct Totals {
   uint64_t stale_beats = 0;
   uint64_t ignored_aborts = 0;
   uint64_t dropped_flags = 0;
+  uint64_t dropped_open = 0;
   uint64_t drop_count = 0;
   uint64_t clean_jobs = 0;
   uint64_t mid_re_cuts = 0;
@@ -502,6 +506,9 @@ void EventRun::submit_from(size_t first) {
 }
 
 void EventRun::abort(Plan &plan) {
+  plan.input_at_abort = env_.input_beats(plan.direction);
+  plan.abort_cycle = bench_.cycle();
+  plan.reached_at_abort = env_.driver.completions.size() >= static_cast<size_t>(&plan - plans_.data());
   env_.driver.write(LM_REG_ABORT, LM_ABORT(job(plan).job_number()));
   std::printf("[%llu] ABORT of job %d\n", static_cast<unsigned long long>(bench_.cycle()), job(plan).ring_index);
 }
@@ -852,6 +859,18 @@ void EventRun::check() {
                   std::to_string(code));
     }
   }
+  // A job aborted before its stream ends after the abort and before its completion, and at once if
+  // every job ahead of it had completed. Up to two beats taken just before the ABORT write may still
+  // wait in the input buffer, and the abort takes a few cycles to reach ingress.
+  for (const Plan &plan : plans_) {
+    uint32_t index = static_cast<uint32_t>(job(plan).ring_index);
+    auto end = env_.stream_ends.find(index);
+    const Completion *got = completion_of(job(plan));
+    if (end == env_.stream_ends.end() || end->second != 0 || env_.outcomes[index] != lm::kStatusAborted || !got) continue;
+    uint64_t least = plan.input_at_abort > 2 ? plan.input_at_abort - 2 : 0;
+    uint64_t by = plan.reached_at_abort ? std::min(got->cycle, plan.abort_cycle + 16) : got->cycle;
+    env_.end_inputs[index] = {least, env_.input_beats_by(plan.direction, by)};
+  }
   lm::Expected want = env_.check_all();
   for (const std::string &note : want.notes)
     if (note.find("model stops") != std::string::npos) bench_.fail("the stimulus left the model's rules: " + note);
@@ -863,6 +882,9 @@ void EventRun::check() {
     uint32_t word = got ? got->words[0] : 0;
     if (LM_CPL_CODE(word) < 5) ++totals.codes[LM_CPL_CODE(word)];
     if (LM_CPL_FLAGS(word) & LM_FLAG_DROPPED) ++totals.dropped_flags;
+    for (const lm::JobSummary &summary : want.jobs)
+      if (summary.index == static_cast<uint32_t>(done.ring_index) && !(summary.flags_care & LM_FLAG_DROPPED))
+        ++totals.dropped_open;
     std::printf("job %3d %s %-34s %-26s code %u flags %s\n", done.ring_index,
                 done.config.direction == DIR_UPLINK ? "UL" : "DL", (std::string(kEventNames[plan.event]) +
                 (plan.fetch_abort && plan.event != EV_ABORT_FETCH ? ", abort at fetch" : "")).c_str(),
@@ -1211,9 +1233,11 @@ void test_robust_events(Env &env) {
               "cycles\n", static_cast<unsigned long long>(totals.late_aborted),
               static_cast<unsigned long long>(totals.late_ignored), static_cast<unsigned long long>(totals.pauses),
               static_cast<unsigned long long>(totals.longest_pause));
-  std::printf("streams: %llu stale beats, %llu cuts inside an RE, %llu jobs with DROPPED, DROP_COUNT total %llu\n",
+  std::printf("streams: %llu stale beats, %llu cuts inside an RE, %llu jobs with DROPPED and %llu with it left open, "
+              "DROP_COUNT total %llu\n",
               static_cast<unsigned long long>(totals.stale_beats), static_cast<unsigned long long>(totals.mid_re_cuts),
-              static_cast<unsigned long long>(totals.dropped_flags), static_cast<unsigned long long>(totals.drop_count));
+              static_cast<unsigned long long>(totals.dropped_flags), static_cast<unsigned long long>(totals.dropped_open),
+              static_cast<unsigned long long>(totals.drop_count));
   std::printf("events total: seeds %llu to %llu, %d jobs in %d batches, %llu held rings, %llu cycles\n",
               static_cast<unsigned long long>(first_seed), static_cast<unsigned long long>(first_seed + batches - 1), made,
               batches, static_cast<unsigned long long>(totals.holds_ring),
