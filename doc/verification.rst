@@ -250,6 +250,18 @@ record that may or may not be written is marked optional, status flags
 that may or may not be set are cleared from the completion's care mask,
 and counters are given as a minimum and a maximum.
 
+Where the test knows it, it also tells the model where such a job's stream
+ended (``set_stream_end``): after some beats of its own stream, before its
+start of job, or once the whole stream was in. An aborted job that ingress
+ends takes its input's dropped-beat record, and the later part of its
+stream is discarded without a count, so DROPPED and DROP_COUNT stay exact.
+For an abort before the stream, the test gives the least and most beats
+its input may have taken when ingress ended the job (``set_end_input``),
+and beats dropped between the two leave DROPPED of that job and of the
+next job of its input open. An abort that met the job's watchdog timeout is
+marked with ``set_timeout_stream``, because the rest of its stream is then
+dropped and counted.
+
 The job model reads ingress as serving one job at a time in ring order,
 on the stream of that job's direction, with the other input stream held
 by back-pressure. A test may offer a job's stream before its descriptor
@@ -578,7 +590,9 @@ top_linerate_slot      uplink MMSE 64x16, 3300 subcarriers, 14      case 1, DR-0
 top_abort_switch       abort of a 4-time-block uplink job during    case 5, DR-06
                        its weight build with a downlink and an
                        uplink job behind it, and of a job before
-                       its stream; followers against a
+                       its stream; the first gives exactly the
+                       REs it took and its later beats nothing,
+                       the second no beat; followers against a
                        fault-free run
 top_watchdog           a job cut off mid-symbol times out, its      DR-07, SR-5
                        completion comes after the timeout cycle,
@@ -719,8 +733,10 @@ top_watchdog_cycle     uplink jobs of one-beat REs stopped          watchdog
                        cycles before to 3 after the timeout,        cycle, PS-10
                        which comes WDOG_LIMIT + 3 cycles after
                        the last RE: ABORTED up to it, TIMEOUT
-                       after it, and the late beats dropped in
-                       both cases; then a job that waits ten
+                       after it; the late beats discarded after
+                       an abort before the timeout's cycle and
+                       dropped after one in it or a timeout;
+                       then a job that waits ten
                        limits for completion-ring room must
                        complete OK
 top_watchdog_late      the same jobs with the stream resumed        watchdog
@@ -793,7 +809,9 @@ top_column_stress      uplink 64x16 at line rate with later time    array column
                        cycles on the downlink, with neighbouring
                        blocks three binades apart
 top_drop_abort         loose beats on both inputs around an abort   DROPPED,
-                       mid-stream and one in the queue, timeouts    DROP_COUNT
+                       mid-stream and one in the queue, whose       DROP_COUNT
+                       late beats and a later start of job
+                       naming the first must not count, timeouts
                        mid-stream and before a stream, a job ended
                        as missing and a stream ended short by the
                        next job of its input while a job of the
@@ -803,8 +821,10 @@ top_drop_abort         loose beats on both inputs around an abort   DROPPED,
 top_robust_events      800 random jobs of both directions, each     aborts,
                        drawing one event: an abort in the queue,    timeouts,
                        at its descriptor read, in the weight        cut streams,
-                       path, mid-stream or after its stream, a      stale beats
-                       timeout mid-stream or before its stream,
+                       path, mid-stream or after its stream, an     stale beats
+                       abort mid-stream or before its stream
+                       with the rest sent after its completion,
+                       a timeout mid-stream or before its stream,
                        a stream cut short or missing, or a bad
                        descriptor; stale beats on both inputs,
                        held outputs and a held completion ring
@@ -812,7 +832,22 @@ top_robust_events      800 random jobs of both directions, each     aborts,
 top_abort_first_re     ABORT swept cycle by cycle over 0 to 24      abort at the
                        cycles after the first 1, 2 or 3 beats of    first RE
                        an uplink 48x4 job whose weights are
-                       built, a downlink job behind it each time
+                       built, its rest then discarded, a downlink
+                       job behind it each time
+top_abort_stream       with the watchdog off, for a first job of    abort ends
+                       each direction: an abort 50 cycles after     the stream
+                       its descriptor read of a job whose stream
+                       never comes, with a job of the other
+                       direction or of its own behind it; an
+                       abort inside an uplink RE, whose rest,
+                       beats without a start of job and a later
+                       start of job naming it must be discarded;
+                       an abort in the queue with the stream late
+                       or never sent; late streams after the
+                       job's completion among beats of ended
+                       jobs; the jobs behind an abort mid-stream
+                       and before a late stream equal bit for bit
+                       to a run without the abort
 =====================  ===========================================  ==============
 
 In top_same_cycle the two requests of a row of the Interface chapter's
@@ -827,9 +862,11 @@ the cycle of the increment. A W1C in the cycle before ERROR shows on
 ``o_irq`` must leave the bit set. Every ABORT outcome must change exactly
 once along its sweep, from ABORTED to OK or TIMEOUT, be ABORTED up to the
 last record response or input beat that the job still needed, and be OK
-from the first cycle in which the completion write is valid. The test
-prints the delays it found. They moved by one or two cycles between two
-versions of the RTL, and the rules held on both.
+from the first cycle in which the completion write is valid. The rest of
+the stream of a job aborted before its timeout's cycle must be discarded,
+and only after an abort in that cycle, the last that wins, dropped and
+counted. The test prints the delays it found. They moved by one or two
+cycles between two versions of the RTL, and the rules held on both.
 
 Cover points
 ~~~~~~~~~~~~
@@ -889,8 +926,11 @@ top_precode_207     pass    54,703       8.7       present RTL, 45,990 cycles
 top_linerate_slot   pass    222,207      35        present RTL, 46,200 REs in
                                                    175,559 cycles, 0 stall
                                                    cycles
-top_abort_switch    pass    15,113       3.9       4 followers identical to a
-                                                   fault-free run
+top_abort_switch    pass    15,846       2.4       RTL of ``c022871``, the
+                                                   aborted job's 74 REs
+                                                   exact, 4 followers
+                                                   identical to a fault-free
+                                                   run
 top_watchdog        pass    33,110       4.9       present RTL, completion
                                                    4,776 cycles after the
                                                    last input beat
@@ -920,25 +960,47 @@ top_gain            pass    47,714       19        58 carried gains, ties and
 top_narrow_blocks   pass    210,870      32        present RTL, 1,328 visits
                                                    of 41 cycles, the 32 into
                                                    the second bank included
-top_apb_strobes     pass    5,667        1.1       present RTL, 208 partial
-                                                   writes
+top_apb_strobes     pass    5,783        0.9       RTL of ``c022871``, 208
+                                                   partial writes
 top_idle_drop       pass    1,843        0.4       present RTL, 24 beats
                                                    dropped
 top_ring_control    pass    17,666       4.5       present RTL, 16 jobs, the
                                                    fetch held at 2 of 4
 top_desc_garbage    pass    10,673       2.2       present RTL, 8 jobs
-top_watchdog_cycle  pass    30,669       4.5       present RTL, ABORT wins up
-                                                   to 1,003 cycles after the
-                                                   last RE with a limit of
-                                                   1,000
+top_watchdog_cycle  pass    30,726       4.4       RTL of ``c022871``, ABORT
+                                                   wins up to 1,003 cycles
+                                                   after the last RE with a
+                                                   limit of 1,000, the late
+                                                   beats counted only from
+                                                   1,003
 top_watchdog_late   pass    24,271       4.0       present RTL, an RE taken
                                                    in up to 1,002 cycles
                                                    after the last output RE
                                                    saves the job at a limit
                                                    of 1,003
-top_robust_events   pass    1,193,003    182       800 jobs, 199 ABORTED and
-                                                   71 TIMEOUT, see Events
-                                                   among random jobs
+top_robust_events   pass    1,158,235    168       RTL of ``c022871``, 800
+                                                   jobs, 205 ABORTED and 72
+                                                   TIMEOUT, see Events among
+                                                   random jobs
+top_pack_shapes     pass    213,533      31        RTL of ``c022871``
+top_issue_tags      pass    12,056       1.8       RTL of ``c022871``
+top_same_cycle      pass    109,876      16        RTL of ``c022871``, the
+                                                   last abort that wins 571
+                                                   cycles after the last
+                                                   input beat, its late
+                                                   beats counted
+top_cancel_h_read   pass    24,051       3.3       RTL of ``c022871``
+top_dlcol_own_diag  pass    41,104       5.7       RTL of ``c022871``
+top_drop_abort      pass    29,282       4.1       RTL of ``c022871``,
+                                                   DROP_COUNT 1 to 59 per
+                                                   case, all exact
+top_abort_first_re  pass    120,935      17        RTL of ``c022871``, 75
+                                                   aborts
+top_abort_stream    pass    51,166       7.0       RTL of ``c022871``, 20
+                                                   cases; the RTL of
+                                                   ``f9301f7`` gives no
+                                                   completion of the first
+                                                   job in 30,000 cycles
 regs_header         pass                           170 comparisons, no
                                                    mismatch
 ==================  ======  ===========  ========  ===========================
@@ -1007,8 +1069,9 @@ algorithms, up to 64x16 and 14 symbols, in batches of 4 to 20 jobs and two
 closing jobs, one of each direction, that take the dropped-beat records the
 batch leaves. Each job draws one event: an abort in the queue, at its
 descriptor read, in the weight path or mid-stream, an abort once its whole
-stream is in, a watchdog timeout mid-stream or before its stream (also after
-an abort), a stream cut short by the next job's start of job or missing
+stream is in, an abort mid-stream or before its stream whose rest comes
+after the job's completion, a watchdog timeout mid-stream or before its
+stream, a stream cut short by the next job's start of job or missing
 altogether, a malformed or unreadable descriptor, a pause in its stream
 shorter than the limit, or nothing. Cuts may fall inside an uplink RE.
 Between jobs, beats that name an ended job or carry no start of job arrive
@@ -1024,11 +1087,18 @@ released. Batch b reseeds with the seed plus b, and the test prints each
 batch's plan and the cycle of every abort.
 
 The test tells the model the status of every aborted or timed-out job and
-where its stream ended, so DROPPED, DROP_COUNT and every other job are
-compared exactly. An aborted or timed-out job must give the model's beats
-up to some point and zero beats with the aborted flag after it, nothing
-computed after an abort that came before its stream, and one RE out for
-every RE it took before a timeout. A timeout's completion must come at
+where its stream ended, so DROP_COUNT and every other job are compared
+exactly. A job aborted before its stream takes its input's record where
+ingress ends it, at the later of the abort and ingress reaching it, which
+the ports do not show. The model is given the beats its input had taken at
+the ABORT write, less the two that the input buffer may hold, and by the
+job's completion (by 16 cycles after the abort when every job ahead of it
+had completed). Stale beats dropped between the two leave DROPPED of that
+job and of the next job of its input open. An aborted or timed-out job must
+give the model's beats up to some point and zero beats with the aborted
+flag after it, no beat at all after an abort that came before its stream,
+at most the REs it took before an abort, and one RE out for every RE it
+took before a timeout. A timeout's completion must come at
 least the limit after the job's last RE in or out, counting an output RE
 from its first cycle on the port. The upper bound we check is loose (twice
 the limit and 3,000 cycles) because later blocks of the job and its
@@ -1039,22 +1109,23 @@ Decomposition and build cannot be told apart at the ports, so an abort in
 the weight path is only sorted by the H reads and by ``PROGRESS``.
 
 ``make test-top_robust_events`` runs 800 jobs from seed 81 (batch seeds 81
-to 167) in 1,193,003 cycles. In the ``.ci/run`` of ``53b274d`` the jobs drew
-412 without an event, 42 aborts in the queue, 17 at the descriptor read (26
-aborts in all landed while a descriptor read was under way), 37 in the
-weight path, 47 mid-stream and 35 after the whole stream (33 took effect),
-57 timeouts mid-stream and 14 before the stream, 23 aborts followed by a
-timeout, 38 cut and 18 missing streams, 12 malformed descriptors, 14
-descriptor read errors and 34 aborts of jobs waiting for ring room. They
-completed 504 OK, 199 ABORTED and 71 TIMEOUT, and with 410 stale beats 190
-jobs had DROPPED. Every
-code, flag, output, record and counter equalled the model or the event's
-rule. Copies of the model that let an aborted job pass its dropped-beat
-record on, that drop the RE a start of job cuts open instead of completing
-it with zero lanes, or that let a job skipped by a newer start of job leave
-the record to the named job, and a copy of the testbench that expects the
-zero-block bit on aborted REs, each failed the default run. These are
-deliberate test bugs in copies outside the repository.
+to 167) in 1,158,235 cycles. On the RTL of ``c022871`` the jobs drew 400
+without an event, 45 aborts in the queue, 15 at the descriptor read (23
+aborts in all landed while a descriptor read was under way), 36 in the
+weight path, 43 mid-stream and 34 after the whole stream (all took effect),
+16 aborts mid-stream and 16 before the stream whose rest came after the
+completion, 59 timeouts mid-stream and 13 before the stream, 41 cut and 23
+missing streams, 14 malformed descriptors, 12 descriptor read errors and 33
+aborts of jobs waiting for ring room. They completed 497 OK, 205 ABORTED
+and 72 TIMEOUT, and with 386 stale beats 146 jobs had DROPPED, while 62 had
+it left open. Every other code, flag, output, record and counter equalled
+the model or the event's rule. In the test's version before the abort ended
+the stream, copies of the model that let an aborted job pass its
+dropped-beat record on, that drop the RE a start of job cuts open instead
+of completing it with zero lanes, or that let a job skipped by a newer
+start of job leave the record to the named job, and a copy of the testbench
+that expects the zero-block bit on aborted REs, each failed the default
+run. These are deliberate test bugs in copies outside the repository.
 
 While the test was being written, a run with seed 16000 stopped at cycle
 579,221 on the top's assertion that a weight bank is never opened and freed
@@ -1533,7 +1604,7 @@ being redesigned and its lines will not last.
 
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
-to shorten the build, and runs every top-level test of ``make test``, 58
+to shorten the build, and runs every top-level test of ``make test``, 59
 in all, in this order:
 
 - the 16 tests of the top-level test list (top_regs to top_sizes_100)
@@ -1544,8 +1615,9 @@ in all, in this order:
 - the script tests top_num_ul, top_num_store, top_num_dl,
   top_dl_direction, top_accuracy and top_gain, which run the same harness
   and compare every job bit for bit
-- the tests of the array column, the Gram diagonal and the dropped-beat
-  records (top_column_stress, top_dlcol_own_diag and top_drop_abort)
+- the tests of the array column, the Gram diagonal, the dropped-beat
+  records and the stream after an abort (top_column_stress,
+  top_dlcol_own_diag, top_drop_abort and top_abort_stream)
 - the downlink column tests top_dlcol_faint and top_dlcol_ordinary
 - the random events of top_robust_events
 - the eight robustness shards, then top_robust, which adds them up
@@ -1554,7 +1626,7 @@ On the unmutated copy of the last run the build and the 58 tests took 11
 minutes at two jobs on the shared machine. Of the 23 tests that joined
 the list with the interface tests, measured alone on commit ``216aca8``,
 a shard took about 95 seconds, top_narrow_blocks 68 and each of the
-others less than a minute. top_robust_events takes 182 CPU seconds
+others less than a minute. top_robust_events takes 168 CPU seconds
 (Results table).
 
 The one top-level test left out is top_sizes_500, because the list
@@ -2052,9 +2124,14 @@ Dropped-beat records           Each input keeps its own record of dropped
                                counts, beside top_drop_abort,
                                top_pack_shapes, top_other_input_drop and the
                                ingress tests. Where a test does not tell the
-                               model where an aborted or timed-out job's
-                               stream ended (top_pack_shapes), DROPPED of the
-                               next job of that input is not checked.
+                               model where a timed-out job's stream ended
+                               (top_pack_shapes), DROPPED of the next job of
+                               that input is not checked. Where stale beats
+                               fall between an abort before a stream and the
+                               point, not seen at the ports, where ingress
+                               ends that job, top_robust_events leaves
+                               DROPPED of the job and of the next job of its
+                               input open (62 of 800 jobs).
 Logic between blocks           ``lm_top`` holds register stages on the job
                                events of ``lm_ingress`` (1) and ``lm_egress``
                                (2), the egress credit (2), the time block
