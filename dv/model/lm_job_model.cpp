@@ -1,6 +1,7 @@
 // Reference model of Lalitpur-MIMO, job level
 #include "lm_job_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <deque>
@@ -107,8 +108,13 @@ struct JobRun {
   bool overridden = false;
   bool ignore = false;
   StatusCode forced = kStatusOk;
+  bool aborted = false;    // ended by its abort, so the later part of its stream is discarded
   bool end_known = false;  // the test says where an overridden job's stream ended
-  int64_t taken = 0;       // beats its stream took before a timeout, or JobModel::kWholeStream
+  int64_t taken = 0;       // beats its stream took before the abort or timeout, or JobModel::kWholeStream
+  int64_t end_least = -1;  // beats of its input when an abort ended it before its stream, at least
+  int64_t end_most = -1;   // and at most, if known
+  uint64_t loose_drops = 0;     // beats of its input dropped while it waited
+  uint64_t discarded_clip = 0;  // discarded beats of its cut stream with a clipped lane
 
   // Stream
   StreamEnd end = StreamEnd::kNone;
@@ -188,6 +194,12 @@ void JobModel::ignore_outputs(uint32_t job_index) { ignore_.insert(job_index); }
 
 void JobModel::set_stream_end(uint32_t job_index, int64_t taken) { stream_end_[job_index] = taken; }
 
+void JobModel::set_end_input(uint32_t job_index, uint64_t least, uint64_t most) {
+  end_input_[job_index] = {static_cast<int64_t>(least), static_cast<int64_t>(std::max(least, most))};
+}
+
+void JobModel::set_timeout_stream(uint32_t job_index) { timeout_stream_.insert(job_index); }
+
 Expected JobModel::run() const {
   Expected result;
   std::vector<JobRun> jobs(ring.desc_count);
@@ -201,6 +213,12 @@ Expected JobModel::run() const {
     auto forced = outcome_.find(job.index);
     job.overridden = forced != outcome_.end();
     if (job.overridden) job.forced = forced->second;
+    job.aborted = job.overridden && job.forced == kStatusAborted && !timeout_stream_.count(job.index);
+    auto input = end_input_.find(job.index);
+    if (input != end_input_.end()) {
+      job.end_least = input->second.first;
+      job.end_most = input->second.second;
+    }
     auto end = stream_end_.find(job.index);
     job.end_known = job.overridden && end != stream_end_.end();
     if (job.end_known) job.taken = end->second;
@@ -227,16 +245,29 @@ Expected JobModel::run() const {
 
   // Ingress: one job at a time in ring order, on the stream of its direction. Each input keeps
   // its own record of dropped beats, which the next job of its direction takes when it meets a
-  // start of job there, its own or a newer one.
+  // start of job there, its own or a newer one, or when ingress ends it because of its abort.
   Counters global;
+  Counters global_unsure;
   std::deque<int> waiting;
   for (uint32_t i = 0; i < jobs.size(); ++i)
     if (jobs[i].takes_stream) waiting.push_back(static_cast<int>(i));
   int current = -1;
+  int front = -1;
   bool pending_drop[2] = {false, false};
   bool drop_unsure[2] = {false, false};
   size_t cursor[2] = {0, 0};
   const std::vector<Beat> *streams[2] = {&sant, &slyr};
+
+  // The later part of an aborted job's stream is discarded without a count: the rest of a cut
+  // stream up to the next start of job, and a late start of job naming the job with the beats
+  // behind it. After an aborted job whose cut the test does not know, beats behind its whole
+  // stream may have been discarded or dropped, so they only widen the count.
+  bool discard[2] = {false, false};
+  int discard_job[2] = {-1, -1};
+  bool discard_unsure[2] = {false, false};
+  std::map<uint8_t, int> known;        // job number to position of the jobs that an abort ended
+  std::map<uint8_t, int> maybe_known;  // aborted jobs whose cut the test does not know
+  int reached = -1;                    // latest position ingress has taken up
 
   auto finish_re = [&](JobRun &job, bool last) {
     Re &re = job.open;
@@ -264,7 +295,37 @@ Expected JobModel::run() const {
     }
   };
 
-  auto end_short = [&](JobRun &job) {
+  // Ingress knows a job that its abort ended by its number until it takes up the job 32 numbers
+  // later, which uses the same queue entry
+  auto lookup = [&](std::map<uint8_t, int> &jobs_by_number, uint8_t named) {
+    auto it = jobs_by_number.find(named);
+    if (it == jobs_by_number.end()) return false;
+    if (reached >= it->second + 32) {
+      jobs_by_number.erase(it);
+      return false;
+    }
+    return true;
+  };
+
+  // A job that leaves without its stream, or an aborted one whose cut the test did not place,
+  // may take the record with more or fewer of the beats dropped around its end, so a record left
+  // open stays open for the next job of its input
+  auto take_record = [&](JobRun &job) {
+    int stream = job.desc.dir;
+    if (pending_drop[stream]) job.stream_flags |= kFlagDropped;
+    job.dropped_unsure = job.dropped_unsure || drop_unsure[stream];
+    pending_drop[stream] = false;
+    drop_unsure[stream] = job.overridden && !job.end_known && !job.aborted;
+  };
+
+  // Ingress ends a job because of its abort
+  auto end_by_abort = [&](int position) {
+    take_record(jobs[position]);
+    known[jobs[position].jobnum] = position;
+  };
+
+  auto end_short = [&](int position) {
+    JobRun &job = jobs[position];
     if (job.beat_in_re > 0) {
       result.notes.push_back("job " + std::to_string(job.index) +
                              ": start of job inside an RE, the open RE is completed with zero lanes");
@@ -272,16 +333,7 @@ Expected JobModel::run() const {
     }
     job.stream_flags |= kFlagShort;
     job.end = StreamEnd::kShort;
-  };
-
-  // A job whose outcome the test reports may have timed out before its start of job, leaving
-  // the record to the next job of its input, or after it, dropping the rest of its stream
-  auto take_record = [&](JobRun &job) {
-    int stream = job.desc.dir;
-    if (pending_drop[stream]) job.stream_flags |= kFlagDropped;
-    job.dropped_unsure = drop_unsure[stream];
-    pending_drop[stream] = false;
-    drop_unsure[stream] = job.overridden && !job.end_known;
+    if (job.aborted && !job.end_known) maybe_known[job.jobnum] = position;
   };
 
   auto start_job = [&](int position) {
@@ -291,8 +343,10 @@ Expected JobModel::run() const {
     current = position;
   };
 
-  auto feed = [&](JobRun &job, const Beat &beat) {
+  auto feed = [&](int position, const Beat &beat) {
+    JobRun &job = jobs[position];
     const Descriptor &d = job.desc;
+    int stream = d.dir;
     int per_re = d.dir == LM_DIR_UL ? (d.m + 31) / 32 : 1;
     ++job.beats;
     for (int lane = 0; lane < 32; ++lane) {
@@ -310,33 +364,143 @@ Expected JobModel::run() const {
       result.notes.push_back("job " + std::to_string(job.index) +
                              ": tlast inside an RE, the RE is completed with zero lanes");
     if (beat.last || job.beat_in_re == per_re) finish_re(job, beat.last);
-    if (job.end == StreamEnd::kComplete) current = -1;
+    if (job.end == StreamEnd::kComplete) {
+      current = -1;
+      if (job.aborted && !job.end_known) {
+        discard_unsure[stream] = true;
+        maybe_known[job.jobnum] = position;
+      }
+    }
 
-    // A timeout the test placed after this beat ends the stream, and the rest of it is dropped
+    // An abort or a timeout that the test placed after this beat ends the stream once the open
+    // RE is completed. The rest of an aborted job's stream is discarded, that of a timed-out job
+    // dropped.
     if (job.end == StreamEnd::kNone && job.end_known && job.taken > 0 && static_cast<int64_t>(job.beats) == job.taken) {
       if (job.beat_in_re > 0) finish_re(job, false);
       job.end = StreamEnd::kShort;
       current = -1;
+      if (job.aborted) {
+        end_by_abort(position);
+        discard[stream] = true;
+        discard_job[stream] = position;
+      }
     }
   };
 
   auto drop_beat = [&](int stream) {
     ++global.drop;
     pending_drop[stream] = true;
+    if (front >= 0 && jobs[front].desc.dir == stream) ++jobs[front].loose_drops;
+  };
+
+  // A beat that no job takes
+  auto loose_beat = [&](int stream, const Beat &beat) {
+    if (beat.user & kTuserSoj) {
+      uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+      discard[stream] = false;
+      discard_unsure[stream] = false;
+      discard_job[stream] = -1;
+      if (lookup(known, named)) {
+        discard[stream] = true;
+        return;
+      }
+      if (lookup(maybe_known, named)) {
+        ++global_unsure.drop;
+        drop_unsure[stream] = true;
+        discard_unsure[stream] = true;
+        return;
+      }
+      drop_beat(stream);
+      return;
+    }
+    if (discard[stream]) {
+      int owner = discard_job[stream];
+      if (owner >= 0) {
+        const Descriptor &d = jobs[owner].desc;
+        int limit = d.dir == LM_DIR_UL ? d.m : d.k;
+        bool clip = false;
+        for (int lane = 0; lane < 32 && lane < limit; ++lane)
+          clip = clip || clipped(lane_part(beat.data, lane, 0)) || clipped(lane_part(beat.data, lane, 1));
+        if (clip) ++jobs[owner].discarded_clip;
+      }
+      return;
+    }
+    if (discard_unsure[stream]) {
+      ++global_unsure.drop;
+      drop_unsure[stream] = true;
+      return;
+    }
+    drop_beat(stream);
+  };
+
+  // Whether a beat ahead on the input of job `position`, which ingress is about to end because of
+  // its abort, would be dropped before a start of job that a waiting job takes, looking no further
+  // than `limit` beats of the input
+  auto drop_ahead = [&](int position, size_t limit) {
+    const JobRun &job = jobs[position];
+    int stream = job.desc.dir;
+    bool discarding = discard[stream];
+    for (size_t at = cursor[stream]; at < streams[stream]->size() && at < limit; ++at) {
+      const Beat &beat = (*streams[stream])[at];
+      if (!(beat.user & kTuserSoj)) {
+        if (!discarding) return true;
+        continue;
+      }
+      uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+      if (named == job.jobnum || known.count(named)) {
+        discarding = true;
+        continue;
+      }
+      if (static_cast<uint8_t>(named - job.jobnum) >= 128) return true;
+      return false;
+    }
+    return false;
+  };
+
+  // Ends an aborted job that never met its start of job. Beats of its input up to where the test
+  // placed its end are dropped ahead of it. Beats dropped where the test cannot place the end may
+  // fall on either side.
+  auto end_before_stream = [&](int position) {
+    JobRun &job = jobs[position];
+    int stream = job.desc.dir;
+    bool open = false;
+    if (job.end_least >= 0) {
+      while (cursor[stream] < static_cast<size_t>(job.end_least) && cursor[stream] < streams[stream]->size()) {
+        const Beat &beat = (*streams[stream])[cursor[stream]];
+        uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+        if ((beat.user & kTuserSoj) && !known.count(named) && static_cast<uint8_t>(named - job.jobnum) < 128) {
+          result.notes.push_back("job " + std::to_string(job.index) + ": a start of job for job number " +
+                                 std::to_string(named) + " lies before the place of its abort; taken as after it");
+          break;
+        }
+        ++cursor[stream];
+        loose_beat(stream, beat);
+      }
+      open = drop_ahead(position, static_cast<size_t>(job.end_most));
+    } else {
+      open = drop_ahead(position, SIZE_MAX) || (!job.end_known && job.loose_drops > 0);
+    }
+    if (open && !pending_drop[stream]) job.dropped_unsure = true;
+    end_by_abort(position);
+    if (open) drop_unsure[stream] = true;
   };
 
   bool stalled = false;
   while (!stalled) {
     int position = current >= 0 ? current : (waiting.empty() ? -1 : waiting.front());
     if (position < 0) break;
+    front = position;
+    reached = std::max(reached, position);
     JobRun &job = jobs[position];
     int stream = job.desc.dir;
 
-    // A timeout before its start of job: the job leaves without meeting one, so the record stays
+    // A timeout or an abort before its start of job: the job leaves without meeting one. A
+    // timed-out job leaves the record, an aborted one takes it.
     if (current < 0 && job.end_known && job.taken == 0) {
       waiting.pop_front();
       job.started = true;
       job.end = StreamEnd::kMissing;
+      if (job.aborted) end_before_stream(position);
       continue;
     }
 
@@ -345,9 +509,11 @@ Expected JobModel::run() const {
       if (job.overridden) {
         if (current == position) current = -1;
         else waiting.pop_front();
+        if (job.aborted && job.started) end_by_abort(position);
+        else if (job.aborted) end_before_stream(position);
         job.end = job.started ? StreamEnd::kShort : StreamEnd::kMissing;
         if (!job.started) job.started = true;
-        if (!job.end_known) drop_unsure[stream] = true;
+        if (!job.end_known && !job.aborted) drop_unsure[stream] = true;
         continue;
       }
       break;
@@ -356,22 +522,25 @@ Expected JobModel::run() const {
 
     if (!(beat.user & kTuserSoj)) {
       if (current >= 0) {
-        feed(jobs[current], beat);
+        feed(current, beat);
       } else {
-        drop_beat(stream);
+        loose_beat(stream, beat);
       }
       continue;
     }
 
     if (current >= 0) {
-      end_short(jobs[current]);
+      end_short(current);
       current = -1;
     }
-    if (waiting.empty()) {
-      drop_beat(stream);
+    uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+    if (waiting.empty() || known.count(named) || maybe_known.count(named)) {
+      loose_beat(stream, beat);
       continue;
     }
-    uint8_t named = static_cast<uint8_t>(beat.user >> 8);
+    discard[stream] = false;
+    discard_unsure[stream] = false;
+    discard_job[stream] = -1;
     uint8_t diff = static_cast<uint8_t>(named - jobs[waiting.front()].jobnum);
     if (diff >= 128) {
       drop_beat(stream);
@@ -398,18 +567,22 @@ Expected JobModel::run() const {
     }
     // Jobs of this input up to the named one end as missing, and the first takes the record. A
     // job of the other direction in between is never ended here, so the start of job waits for it.
+    // An aborted job in between is ended by its abort or as missing, and takes the record either way.
     bool other_first = false;
     for (size_t w = 0; w < found; ++w) {
-      JobRun &skipped = jobs[waiting.front()];
+      int skipped_position = waiting.front();
+      JobRun &skipped = jobs[skipped_position];
       if (skipped.desc.dir != stream) {
         other_first = true;
         break;
       }
+      reached = std::max(reached, skipped_position);
       skipped.started = true;
       skipped.end = StreamEnd::kMissing;
       skipped.stream_flags |= kFlagMissing;
-      take_record(skipped);
       waiting.pop_front();
+      if (skipped.aborted) end_by_abort(skipped_position);
+      else take_record(skipped);
     }
     if (other_first) {
       --cursor[stream];
@@ -417,18 +590,24 @@ Expected JobModel::run() const {
     }
     int named_position = waiting.front();
     waiting.pop_front();
-    start_job(named_position);
-    feed(jobs[named_position], beat);
-  }
-
-  // Beats left once no job waits for a stream are dropped
-  if (!stalled && current < 0 && waiting.empty()) {
-    for (int stream = 0; stream < 2; ++stream) {
-      while (cursor[stream] < streams[stream]->size()) {
-        ++cursor[stream];
-        ++global.drop;
-      }
+    reached = std::max(reached, named_position);
+    JobRun &named_job = jobs[named_position];
+    if (named_job.aborted && named_job.end_known && named_job.taken == 0) {
+      named_job.started = true;
+      named_job.end = StreamEnd::kMissing;
+      end_by_abort(named_position);
+      loose_beat(stream, beat);
+      continue;
     }
+    start_job(named_position);
+    feed(named_position, beat);
+  }
+  front = -1;
+
+  // Beats left once no job waits for a stream are dropped, or discarded as those of an aborted job
+  if (!stalled && current < 0 && waiting.empty()) {
+    for (int stream = 0; stream < 2; ++stream)
+      while (cursor[stream] < streams[stream]->size()) loose_beat(stream, (*streams[stream])[cursor[stream]++]);
   }
 
   // Completion state in ring order; everything after a pending job stays pending
@@ -625,7 +804,10 @@ Expected JobModel::run() const {
       flags |= job.stream_flags;
       if (job.ignore) care &= static_cast<uint16_t>(~kFlagOutSat);
       if (job.dropped_unsure) care &= static_cast<uint16_t>(~kFlagDropped);
-      if (job.overridden && !job.end_known) job_unsure.drop += job.beats;
+      // A timeout the test did not place may have dropped the job's beats, and a cut it did place
+      // may have let more of an aborted job's stream in than the harness saw before the abort
+      if (job.overridden && !job.end_known && !job.aborted) job_unsure.drop += job.beats;
+      job_unsure.clip += job.discarded_clip;
     }
 
     if (job.overridden) {
@@ -661,6 +843,7 @@ Expected JobModel::run() const {
   }
 
   add_counters(sure, global);
+  add_counters(unsure, global_unsure);
   result.counters_min = sure;
   result.counters_max = sure;
   add_counters(result.counters_max, unsure);

@@ -9,6 +9,7 @@
 #include <set>
 #include <string>
 #include <unordered_map>
+#include <utility>
 #include <vector>
 
 namespace lm {
@@ -195,12 +196,23 @@ class JobModel {
   void set_outcome(uint32_t job_index, StatusCode code);
   // Leave a job's outputs uncompared without changing its status
   void ignore_outputs(uint32_t job_index);
-  // Where the stream of a job given an outcome ended, when the test knows it: a timeout after
-  // `taken` beats of its own stream, whose rest is then dropped (0 when the timeout came before
-  // its start of job), or kWholeStream for an abort alone, which leaves the stream to run. DROPPED
-  // and DROP_COUNT are then exact around the job instead of left open.
+  // Where the stream of a job given an outcome ended, when the test knows it: after `taken` beats
+  // of its own stream, 0 when the abort or timeout came before its start of job, or kWholeStream
+  // for an abort once the whole stream was in. The open RE is completed. The rest of a timed-out
+  // stream is dropped and counted. An aborted job that ingress ends takes the dropped-beat record
+  // of its input, and the rest of its stream, and a late start of job naming it with the beats
+  // behind it, are discarded without a count or a record. DROPPED and DROP_COUNT are then exact
+  // around the job instead of left open. Without it an aborted job takes what comes of its
+  // stream, and the beats behind that stream widen the count.
   static constexpr int64_t kWholeStream = -1;
   void set_stream_end(uint32_t job_index, int64_t taken);
+  // For a job aborted before its start of job: the least and most beats its input had taken,
+  // counted from the first beat of the model's stream, when ingress ended it (the later of the
+  // abort and ingress reaching it). Beats dropped on that input where the end cannot be placed
+  // leave the DROPPED of the job and of the next job of its input open.
+  void set_end_input(uint32_t job_index, uint64_t least, uint64_t most);
+  // An aborted job whose abort met its watchdog timeout, so its stream ended as after a timeout
+  void set_timeout_stream(uint32_t job_index);
 
   Expected run() const;
 
@@ -208,6 +220,8 @@ class JobModel {
   std::map<uint32_t, StatusCode> outcome_;
   std::set<uint32_t> ignore_;
   std::map<uint32_t, int64_t> stream_end_;
+  std::map<uint32_t, std::pair<int64_t, int64_t>> end_input_;
+  std::set<uint32_t> timeout_stream_;
 };
 
 // Compare one output stream. Beats of ignored jobs are skipped on both sides by
