@@ -1467,37 +1467,38 @@ The rows of lm_chol moved when zero blocks were made to leave lm_chol only after
 beat, and were re-anchored too. When lm_egress came to take its job view a set number of cycles
 after it shows the job, its event block moved down 36 lines, and m031 was re-anchored from line 444
 to 480 (and m034, a top-level row, from 446 to 482). The cancel check that lm_seq_filt now makes
-before it opens a bank moved m009 from line 421 to 425. On commit 6ff56eb every row holds its old
-text on its recorded line. We read each line in its context to check that the fault still changes
-the statement it was drawn on, in particular the row adder of lm_array_row, now inside a group of
-the array column, the diagonal registers of lm_gram, which now sends the unloaded diagonal, the
-counters of lm_chol, the beat pushes, the drops of the other input and the job starts of
-lm_ingress, and the event registers of lm_egress.
+before it opens a bank moved m009 from line 421 to 425. The abort rework of lm_ingress, which ends
+an aborted job's stream at once and discards its late part, moved the ingress rows once more, and
+they were re-anchored. m006 left as line gone, because its pad branch now tests ``cut`` (an abort or
+``drop_r``) where it tested ``drop_r``. On commit c96491a every row holds its old text on its
+recorded line. We read each line in its context to check that the fault still changes the statement
+it was drawn on, in particular the row adder of lm_array_row, now inside a group of the array
+column, the diagonal registers of lm_gram, which now sends the unloaded diagonal, the counters of
+lm_chol, the beat pushes, the drops of the other input and the job starts of lm_ingress, and the
+event registers of lm_egress.
 
-The table holds 31 unit rows, 15 control and 16 datapath. The last run of ``make mutants JOBS=4``
-was on 22 December 2026, on commit 6ff56eb, whose RTL and tests are those of d805565. 27 rows were
-killed and the four equivalent rows survived. Their four proofs passed, so the target passed. The
-rows took under a minute and the whole target 3 minutes on the shared machine. The table gives the
-lines of that run.
+The table holds 30 unit rows, 14 control and 16 datapath. The last run of ``make mutants JOBS=4``
+was on 22 December 2026, on commit c96491a. 26 rows were killed and the four equivalent rows
+survived. Their four proofs passed, so the target passed. The whole target took 6 minutes on the
+shared machine under a load of about eight. The table gives the lines of that run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
 ====  =========  ========  ==============================================  ==========
 m001  wstore     control   lm_wstore 228, ``==`` to ``!=``                 killed
-m002  ingress    control   lm_ingress 233, ``==`` to ``!=``                killed
+m002  ingress    control   lm_ingress 269, ``==`` to ``!=``                killed
 m004  regs_jobq  control   lm_regs_jobq_decode 236, ``1'b1`` to ``1'b0``   killed
 m005  seq        control   lm_seq_fetch 237, ``+`` to ``-``                killed
-m006  ingress    control   lm_ingress 319, ``&&`` to ``||``                killed
-m007  ingress    control   lm_ingress 395, ``&&`` to ``||``                killed
+m007  ingress    control   lm_ingress 437, ``&&`` to ``||``                killed
 m009  seq        control   lm_seq_filt 425, ``1'b1`` to ``1'b0``           killed
-m010  ingress    control   lm_ingress 570, ``<`` to ``<=``                 killed
+m010  ingress    control   lm_ingress 672, ``<`` to ``<=``                 killed
 m011  regs_jobq  control   lm_regs_jobq_counters 41, ``1'b0`` to ``1'b1``  killed
-m013  ingress    control   lm_ingress 514, ``1'b0`` to ``1'b1``            killed
-m014  ingress    control   lm_ingress 273, ``1'b1`` to ``1'b0``            equivalent
+m013  ingress    control   lm_ingress 616, ``1'b0`` to ``1'b1``            killed
+m014  ingress    control   lm_ingress 309, ``1'b1`` to ``1'b0``            equivalent
 m015  regs_jobq  control   lm_regs_jobq_apb 233, ``1'b1`` to ``1'b0``      killed
 m031  egress     control   lm_egress 480, ``1'b0`` to ``1'b1``             killed
 m053  dma        control   lm_dma_write 165, ``+`` to ``-``                equivalent
-m056  ingress    control   lm_ingress 357, ``&&`` to ``||``                killed
+m056  ingress    control   lm_ingress 399, ``&&`` to ``||``                killed
 m016  gram       datapath  lm_gram_energy 67, ``+`` to ``-``               killed
 m017  gram       datapath  lm_gram_fill 180, ``1'b1`` to ``1'b0``          killed
 m019  gram       datapath  lm_gram_fill 168, ``<`` to ``<=``               equivalent
@@ -1584,21 +1585,22 @@ lm_seq_filt now also checks the cancel register, and ``read_busy_r`` is
 gone from lm_wstore), and the lines of the other rows moved several times.
 They were re-anchored each time to the nearest line that holds the same
 text, and we checked that each is still the same statement. The text of
-m039 also stands on line 469, in the reset branch of lm_ingress, and the
-row is the one on line 549 that starts the next job. The line of m052 left
+m039 also stands on line 571, in the reset branch of lm_ingress, and the
+row is the one on line 651 that starts the next job. The line of m052 left
 the five-line window when the pivot check gained its attempt count and
 the first-attempt floor. The same branch, which sets ``at_least`` to 0 for
 a negative pivot against a positive threshold, now stands on line 169, and
 the row was re-anchored to it. No row was redrawn.
 
-The rows were last run on 21 December 2026, on commit ``e4d2a69``, whose
-RTL is that of ``9d77960`` (the staged job view of lm_egress and the
-cancel check of lm_seq) and whose top-level tests were then refactored,
-with ``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2
-MUTANT_TEST_JOBS=2``. The unmutated copy passed all 58 tests and every
-row was found on its recorded line. 17 rows were killed, and m047 passed
-all 58 tests and is equivalent (below). A row that ran two tests at a
-time can fail both of them, and the table gives each failing test:
+The rows were last run against all 58 tests on 21 December 2026, on
+commit ``e4d2a69``, whose RTL is that of ``9d77960`` (the staged job
+view of lm_egress and the cancel check of lm_seq) and whose top-level
+tests were then refactored, with
+``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``.
+The unmutated copy passed all 58 tests and every row was found on its
+recorded line. 17 rows were killed, and m047 passed all 58 tests and is
+equivalent (below). A row that ran two tests at a time can fail both of
+them, and the table gives each failing test:
 
 =====  =========  ==============================  ========  ==================
 Row    Unit       Line and fault                  Outcome   Failing tests
@@ -1644,6 +1646,23 @@ The run took 32 minutes on the shared machine, and 11 of them went to
 the unmutated copy. A killed row took 1 to 2 minutes and m047 about 11.
 The 25 tests that joined the list last changed no outcome, because every
 killed row fails within the first nine tests and m047 is equivalent.
+
+On commit ``c96491a``, with the abort rework of lm_ingress and the port
+reset of the array's output valids, the unmutated copy fails 11 of the
+58 tests, so ``make mutants-top`` stops at the unmutated copy and runs
+no row. Eight of them (top_pack_shapes, top_issue_tags,
+top_cancel_h_read, top_apb_strobes, top_abort_switch,
+top_abort_first_re, top_dlcol_own_diag and top_robust_events) fail on
+the beat count of a cancelled job, which now gives fewer beats than the
+test expects. top_watchdog_cycle finds no drops for the late beats of
+its aborted jobs, top_drop_abort finds no DROPPED flag on a completion,
+and top_same_cycle fails on the cycles between the write response and
+``o_irq``. With these 11 left out
+(``dv/scripts/mutants.py run --top --top-tests`` with the other 47, two
+rows at a time with two build and two test jobs), the unmutated copy
+passed, every row was found on its recorded line, the same 17 rows were
+killed with the same failing tests as in the table, and m047 passed all
+47. That run took 28 minutes, 9 of them for the unmutated copy.
 
 The run before, on ``9d77960`` beside the layout of lm_wbuild, gave the
 same outcomes and failing tests, but the memory guard of the shared
