@@ -550,10 +550,12 @@ The plan was read against the interface chapter and the present RTL of
        stream is then dropped and counted, and job 6 gets DROPPED. Before
        the change job 4 took that stream as zero REs, and its progress
        kept the watchdog quiet.
-     - Ingress reports every discarded beat as activity without a job,
-       and the watchdog restarts on it as on progress of the job it
-       watches. The interface chapter adds it to the list of progress.
-     - not yet covered
+     - Ingress reports every discarded beat as progress of the job it
+       waits for, and the interface chapter adds such beats to the list
+       of progress.
+     - ``a_late_is_progress`` in ``lm_ingress``, in every test that
+       discards beats (ingress_abort, top_abort_stream). No test runs a
+       long discarded stream under a watchdog limit.
    * - AB-2
      - medium
      - A full ring holds jobs 4 to 35, and uplink job 4 is aborted while
@@ -571,7 +573,8 @@ The plan was read against the interface chapter and the present RTL of
        mask bit is set and it is 1 to 31 older than the job that ingress
        waits for, and the walk clears the bit when it reaches that entry
        again. The interface chapter says so in place of the queue entry.
-     - not yet covered
+       Done as proposed.
+     - ingress_abort (late streams 31 and 32 jobs behind the walk)
    * - AB-3
      - medium
      - ABORT of uplink job 4 takes effect in the cycle of its watchdog
@@ -582,9 +585,13 @@ The plan was read against the interface chapter and the present RTL of
        that stream is discarded. A timeout one cycle after the abort does
        the same if the end marker waits for FIFO room and ingress tests
        drop first, as ``ST_SEEK`` does now.
-     - ``lm_regs_jobq`` sets drop only on a timeout of a job that is not
-       aborted, and ingress keeps an abort once it has seen it.
-     - not yet covered
+     - The interface chapter leaves the stream of a job whose abort and
+       timeout meet in one cycle to the timeout's rules, so
+       ``lm_regs_jobq`` is unchanged. Ingress keeps an abort once it has
+       seen it, so a drop that follows while the end marker waits for
+       room changes nothing.
+     - top_same_cycle (abort in the cycle of the timeout),
+       ``a_abort_kept`` in ``lm_ingress``
    * - AB-4
      - medium
      - Uplink jobs 4 and 5, and five beats of ended job 3 dropped on the
@@ -596,10 +603,14 @@ The plan was read against the interface chapter and the present RTL of
        cycle at which an abort takes effect at ingress, so the testbench
        cannot tell which outcome of job 5, which is compared exactly, is
        right. Before the change job 4 always ended MISSING.
-     - Give the cycles from the access phase of the ABORT write to the
-       first input beat that ingress no longer takes for the job, as the
-       watchdog section does for progress.
-     - not yet covered
+     - An aborted job takes its input's record when ingress ends it, as
+       a start of job would, so job 5 has no DROPPED in either order.
+       The chapter says that either may end job 4, whose flags may then
+       include MISSING. No latency is given, so where stray beats fall
+       around the end of an aborted job, DROPPED of that job and of the
+       next job of its input stay open (verification chapter, Known
+       issues).
+     - top_abort_stream, top_robust_events, top_drop_abort
    * - AB-5
      - low
      - Uplink jobs 4 and 6 and downlink job 5. Job 4 is aborted in the
@@ -609,10 +620,10 @@ The plan was read against the interface chapter and the present RTL of
        completes without DROPPED, and with it if job 4's stream never
        comes, against the chapter's aim that the jobs behind an aborted
        job see the same outcome. The five counted beats flag no job.
-     - A late start of job of an aborted job touches neither record, so
-       the record goes to the next job of its input, as for any job that
-       leaves without a start of job.
-     - not yet covered
+     - A late start of job of an aborted job touches neither record, and
+       the aborted job takes the record when ingress ends it (AB-4).
+     - top_abort_stream (late streams with beats of ended jobs before and
+       after them), ingress_abort
    * - AB-6
      - low
      - Job 4 is aborted during its descriptor read, the read returns an
@@ -629,8 +640,10 @@ The plan was read against the interface chapter and the present RTL of
        of its abort and whose descriptor was read and well formed, on the
        input of its direction, and every other job keeps the rules of an
        ended job. The mask bit is also set for a job whose stream the
-       abort cut.
-     - not yet covered
+       abort cut. Done as proposed.
+     - ingress_abort (a second start of job of a cut job), top_abort_stream
+       (a late start of job naming a job that the abort cut). An aborted
+       job whose descriptor read fails is not in a test.
    * - AB-7
      - medium
      - ``i_rst_n`` is low for one edge, in cycle c, and a filter beat,
@@ -641,10 +654,13 @@ The plan was read against the interface chapter and the present RTL of
        ``i_rst_n`` high. ``a_group_in_reset`` fails. It is held off only by
        ``i_rst_n`` in the same cycle and is not one of the two assertions
        that the plan relaxes.
-     - Hold ``a_group_in_reset`` off also in the first cycle after
-       ``i_rst_n`` rises, from a flop of ``i_rst_n``. From the second cycle
-       every group output has taken its wave reset.
-     - not yet covered
+     - ``a_group_in_reset`` now checks that nothing taken after the last
+       port reset reaches a group in its reset, because holding it off
+       for one cycle still fails on two one-edge resets two cycles apart.
+       ``a_group_input``, ``a_result_after_reset`` and
+       ``a_drain_after_reset`` check that a group and the outputs see
+       exactly what was taken since the reset.
+     - array_reset, top_reset_short
 
 These cases showed no fault beyond the rows above: an abort of a waiting
 job, of a job in the middle of a two-beat uplink RE and of a job in the
