@@ -152,6 +152,13 @@ ingress_other          stale beats on the other input while a job waits,
                        whose stream is then dropped while a downlink job
                        waits, and a skipped downlink entry that passes the
                        layer record on; DROPPED checked exactly per input
+ingress_abort          directed aborts in the seek with and without a late
+                       stream, in the middle of an RE and between REs, in
+                       the queue, a late stream after the entry is free, a
+                       second start of job of a cut job, late streams 31
+                       and 32 jobs behind the walk; flags and counts exact
+ingress_reset          a reset of one edge in mid-traffic, then traffic
+                       that must be exact, with every assertion on
 egress_random,         rounding and saturation against the model, lane
 egress_macros          zeroing, tuser and tlast, markers, one credit for
                        every entry, the job view answered
