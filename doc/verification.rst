@@ -2273,6 +2273,25 @@ Completion flags width         ``stat_flags_t`` in ``lm_pkg`` is 17 bits
                                bits stay zero. A struct of 16 bits would
                                also narrow the status-event bundle to 22
                                bits.
+Aborts at ingress              The cycle at which an abort ends a job's
+                               stream at ingress is not seen at the ports.
+                               Besides the DROPPED flags above, the tests
+                               bound the REs of a job aborted in its stream
+                               from above only in the random and packed
+                               tests, and top_abort_first_re allows one beat
+                               that the port took before the abort to join
+                               the cut stream when the abort comes within 4
+                               cycles. That discarded beats keep the
+                               watchdog quiet for the job that ingress waits
+                               for is checked by ``a_late_is_progress`` in
+                               lm_ingress, and no test discards a long
+                               stream under a watchdog limit. No test aborts
+                               a job whose descriptor read then fails.
+One-edge resets in the         ``disable iff`` in the simulator sees a reset
+simulator                      released at the same edge, so array_reset
+                               moves ``i_rst_n`` one time unit after the
+                               clock edge. The top-level harness drives it
+                               from C++ and is not affected.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
                                thresholds (2,048 bits) are flops with several
                                write ports, within the 4,096-bit limit but not
