@@ -2290,8 +2290,9 @@ Aborts at ingress              The cycle at which an abort ends a job's
 One-edge resets in the         ``disable iff`` in the simulator sees a reset
 simulator                      released at the same edge, so array_reset
                                moves ``i_rst_n`` one time unit after the
-                               clock edge. The top-level harness drives it
-                               from C++ and is not affected.
+                               clock edge. The top-level harness runs in
+                               Verilator, where top_reset_short fails on
+                               the earlier RTL at the one-edge resets.
 Register arrays in lm_chol     ``broadcast_r`` (4 x 1,024 bits) and the pivot
                                thresholds (2,048 bits) are flops with several
                                write ports, within the 4,096-bit limit but not
