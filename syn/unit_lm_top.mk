@@ -32,6 +32,9 @@ export MAX_ROUTING_LAYER = M9
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
+# The estimates of the repairs need M8 and M9, which the platform's parasitics leave out
+export LAYER_PARASITICS_FILE = $(LM_ROOT)/syn/top_rc.tcl
+
 # The top's own ports leave at the die edges beside their units: APB, AXI and the interrupt at the
 # bottom below the DMA and the register block, the streams on the right by ingress and egress
 export LM_PIN_EDGES = top:i_clk,i_rst_n bottom:i_p*,o_prdata,o_pready,o_pslverr,o_irq,o_axi_*,i_axi_* right:*
