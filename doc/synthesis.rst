@@ -84,47 +84,47 @@ Unit results
 
 Each row was measured by ``make synth SYNTH_TOP=<unit>`` with the
 constraints above, on the RTL of the commit in the last column.
-``b5abb21`` holds the queue of unloaded Gram diagonals from ``lm_gram``
-to ``lm_wbuild`` and the array column of four chained groups, and
-``67a414f`` adds the dropped-beat records for each input of
-``lm_ingress``. The rows
-marked "earlier" were not run again and are those of the RTL with the job
-table read ports, registered unit outputs and the pipelined array.
-``lm_sfu`` and ``lm_fp32_fma`` did not change since. ``lm_array`` was synthesized with
-its 16 rows as blocks (``make synth SYNTH_TOP=lm_array
-SYNTH_BLOCKS=lm_array_row``), so its row counts the logic outside the rows
-and its area includes the 16 row blocks. Area is in µm² and includes the
-macros, whose count is given separately. Register counts are flip-flop bits
-after synthesis removed constant and duplicate bits.
+``6470d36`` holds the abort rules of ``lm_ingress`` and the array's
+output valids that also take the port reset. It differs from
+``d805565`` in those two units alone, apart from assertions. The rows
+marked "earlier" were not run again. ``lm_sfu`` and ``lm_fp32_fma`` did
+not change since, and ``lm_array_row`` is no longer laid out on its own.
+``lm_array`` was synthesized with its four groups as blocks (``make synth
+SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group``), so its row counts the
+logic outside the groups and its area includes the four group blocks.
+Area is in µm² and includes the macros, whose count is given separately.
+Register counts are flip-flop bits after synthesis removed constant and
+duplicate bits.
 
 ============== ========= ========== ====== ========== ========== =======
 Unit           Cells     Registers  Macros Area       Slack      RTL
 ============== ========= ========== ====== ========== ========== =======
-lm_regs_jobq   50,428    11,907     0      7,282.4    +10 ps     7854321
-lm_dma         11,957    3,447      0      1,783.9    +143 ps    7854321
-lm_seq         4,436     979        0      602.6      +575 ps    7b257f3
-lm_gram        196,232   31,045     40     58,769.1   **-18 ps** b5abb21
-lm_chol        383,463   67,293     48     65,525.3   +53 ps     earlier
+lm_regs_jobq   50,428    11,907     0      7,282.4    +10 ps     d805565
+lm_dma         11,957    3,447      0      1,783.9    +143 ps    d805565
+lm_seq         4,436     979        0      602.6      +575 ps    d805565
+lm_gram        196,232   31,045     40     58,769.1   **-18 ps** d805565
+lm_chol        384,296   67,296     48     65,567.5   +70 ps     d805565
 lm_sfu         22,117    3,814      0      2,999.6    +19 ps     earlier
 lm_fp32_fma    4,235     545        0      563.8      +2 ps      earlier
-lm_wbuild      880,639   147,710    128    159,823.3  +62 ps     b5abb21
-lm_wstore      34,249    2,942      216    599,436.2  +625 ps    7854321
-lm_array       142,401   44,189     0      356,795.3  +358 ps    earlier
+lm_wbuild      880,639   147,710    130    159,823.3  +62 ps     d805565
+lm_wstore      34,249    2,942      216    599,436.2  +625 ps    d805565
+lm_array       20,897    6,770      0      340,181.2  +453 ps    6470d36
+lm_array_group 515,492   70,920     0      73,597.2   +8 ps      d805565
 lm_array_row   124,273   16,863     0      17,713.8   +10 ps     earlier
-lm_ingress     16,586    4,433      18     7,346.9    +252 ps    67a414f
-lm_egress      126,337   20,260     17     21,362.8   +12 ps     f99469e
+lm_ingress     18,369    4,500      18     7,471.2    +367 ps    6470d36
+lm_egress      126,337   20,260     17     21,362.8   +12 ps     d805565
 ============== ========= ========== ====== ========== ========== =======
 
-The rows of ``7854321``, ``ad1202a`` and ``67a414f`` give the same cells as the
-earlier rows, except where the RTL changed in between. ``lm_wstore``
-gained its registered load request (49 cells), ``lm_regs_jobq`` its
-registered watchdog activity (26 cells) and ``lm_ingress`` its dropped-beat
-records for each input (48 cells, ``67a414f``).
-The row of ``lm_egress`` is that of ``f99469e``, in which the unit holds
-each result in two more registers until its job's view comes back
-through the stages in ``lm_top``. It has 5,152 more registers than on
-``ad1202a``, and its uplink gains now reach the multipliers from the
-upper lanes of ``data2_r``.
+The rows of ``d805565`` give the same figures as the commits on which
+these units were last synthesized (``7b257f3`` for ``lm_seq``,
+``7854321`` for ``lm_dma``, ``lm_regs_jobq`` and ``lm_wstore``,
+``b5abb21`` for ``lm_gram`` and ``lm_wbuild``, ``f99469e`` for
+``lm_egress`` and ``216aca8`` for the group), because their RTL has not
+changed since. ``lm_chol`` has 833 cells more than its older row, which
+was not synthesized again after the cancelled zero block of
+``bd32f53``. ``lm_ingress`` gains 1,783 cells and 67 registers with the
+abort rules of ``6470d36``. The eleven runs of this table took 3.0
+minutes in all, the longest ``lm_wbuild`` with 61 s and 5.5 GB.
 
 The diagonal queue changes two units. ``lm_gram`` now sends each block's
 unloaded diagonal ``N_j`` as FP32 beats, and ``lm_wbuild`` takes them into
@@ -160,8 +160,8 @@ waits for the job table read.
 
 The macros are ``fakeram7_256x256`` (8 in ``lm_gram``, 216 in
 ``lm_wstore``), ``fakeregfile_128x64`` (16 in ``lm_chol``, 18 in
-``lm_ingress``) and ``fakeregfile_64x64`` (the rest, 128 of them in
-``lm_wbuild``). ``lm_wstore`` is almost all macro area.
+``lm_ingress``, 2 in ``lm_wbuild``) and ``fakeregfile_64x64`` (the rest,
+128 of them in ``lm_wbuild``). ``lm_wstore`` is almost all macro area.
 
 The latest path of each unit is listed below. Where the clock is met with
 under 100 ps, the path is also the one that a change in the unit will hit
@@ -183,8 +183,8 @@ lm_wbuild      ``u_factor.u_fma.sign_c_2_r`` to             add stage of the fac
                ``u_factor.u_fma.magnitude_r``
 lm_wstore      ``data_index_r`` to ``wload_data_r``         word select of the 54 macros of a bit into the
                                                             load data register
-lm_array       ``bld_valid_r`` to ``op_half_r``             select of the shared operand bus into a half
-                                                            stage
+lm_array       ``i_filt_valid`` to ``op_r``                 direction select of the filter beat into the
+                                                            shared operand register of the input stage
 lm_array_row   ``shift_first_r`` to ``res_r``               uplink alignment shift of a row sum
 lm_ingress     ``dir_r`` to ``u_ant_slice`` data            take logic into the load enable of the 1,041-bit
                                                             antenna skid buffer
@@ -303,93 +303,67 @@ the RAM macros at their pins. Only a proof is a pass. A run that ends
 without an answer fails.
 
 Each row gives the commit whose RTL was checked, on the netlists and
-layouts made from it. Time is the wall time of the target, run under
-``nice`` with two threads (``EQ_THREADS=2``) beside the unit layouts. In
-the rows of ``b5141ea`` and ``c44adb9``, peak is the largest sum of the
-resident memory of the run's processes, sampled every 3 s, or the largest
-single process where a run was too short to be sampled. In the rows of
-later commits it is the largest resident size of a single process
-(``/usr/bin/time -v``).
+layouts made from it. All rows but those of ``lm_array_row`` were run on
+one machine (8 cores, 24 GB) with four threads, the default. Time is the
+wall time of the target, and peak is the largest resident size of a
+single process (``/usr/bin/time -v``). The checks against the routed
+netlists ran right after each layout, beside the other layouts of
+section Layout. The checks of the unchanged units against their RTL ran
+after all the unit layouts, one at a time, and the last of them, that of
+``lm_wbuild``, beside the layout of ``lm_ingress``.
 
 ============== ================= ======= ============= ======== ========
 Unit           Check             RTL     Result        Time     Peak
 ============== ================= ======= ============= ======== ========
-lm_seq         netlist vs RTL    7b257f3 proved        3 s      0.2 GB
-lm_seq         routed vs netlist 7b257f3 proved        1 s      0.1 GB
-lm_dma         netlist vs RTL    7854321 proved        60 s     0.3 GB
-lm_dma         routed vs netlist 7854321 proved        29 s     0.1 GB
-lm_regs_jobq   netlist vs RTL    7854321 proved        349 s    1.0 GB
-lm_regs_jobq   routed vs netlist 7854321 proved        75 s     0.2 GB
-lm_ingress     netlist vs RTL    67a414f proved        11 s     0.4 GB
-lm_ingress     routed vs netlist 67a414f proved        4 s      0.1 GB
-lm_egress      netlist vs RTL    f99469e proved        66 s     1.8 GB
-lm_egress      routed vs netlist f99469e proved        16 s     0.3 GB
-lm_gram        netlist vs RTL    bd32f53 proved        103 s    4.5 GB
-lm_gram        routed vs netlist bd32f53 proved        10 s     0.7 GB
-lm_chol        netlist vs RTL    bd32f53 proved        150 s    6.7 GB
-lm_chol        routed vs netlist bd32f53 proved        16 s     0.8 GB
-lm_wbuild      netlist vs RTL    bd32f53 proved        506 s    15.6 GB
-lm_wbuild      routed vs netlist b5abb21 proved        43 s     2.3 GB
-lm_wstore      netlist vs RTL    8c56a84 proved        39 s     --
-lm_wstore      routed vs netlist 8c56a84 proved        11 s     --
+lm_seq         netlist vs RTL    d805565 proved        1 s      0.2 GB
+lm_seq         routed vs netlist d805565 proved        1 s      0.1 GB
+lm_dma         netlist vs RTL    d805565 proved        2 s      0.3 GB
+lm_dma         routed vs netlist d805565 proved        3 s      0.1 GB
+lm_regs_jobq   netlist vs RTL    d805565 proved        12 s     1.1 GB
+lm_regs_jobq   routed vs netlist d805565 proved        4 s      0.2 GB
+lm_ingress     netlist vs RTL    6470d36 proved        11 s     0.5 GB
+lm_ingress     routed vs netlist 6470d36 proved        4 s      0.1 GB
+lm_egress      netlist vs RTL    d805565 proved        20 s     2.2 GB
+lm_egress      routed vs netlist d805565 proved        5 s      0.4 GB
+lm_gram        netlist vs RTL    d805565 proved        65 s     4.7 GB
+lm_gram        routed vs netlist d805565 proved        8 s      0.7 GB
+lm_chol        netlist vs RTL    d805565 proved        105 s    6.6 GB
+lm_chol        routed vs netlist d805565 proved        11 s     0.9 GB
+lm_wbuild      netlist vs RTL    d805565 proved        595 s    15.4 GB
+lm_wbuild      routed vs netlist d805565 proved        29 s     2.0 GB
+lm_wstore      netlist vs RTL    d805565 proved        11 s     1.5 GB
+lm_wstore      routed vs netlist d805565 proved        3 s      0.3 GB
+lm_array_group netlist vs RTL    d805565 proved        426 s    9.5 GB
+lm_array_group routed vs netlist d805565 proved        13 s     1.3 GB
+lm_array       netlist vs RTL    6470d36 proved        4 s      0.3 GB
+lm_array       routed vs netlist 6470d36 proved        2 s      0.2 GB
+lm_top         netlist vs RTL    6470d36 proved        3 s      0.1 GB
+lm_top         routed vs netlist 6470d36 proved        4 s      0.2 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   netlist vs RTL    c44adb9 proved        245 s    2.2 GB
 lm_array_row   routed vs netlist c44adb9 proved        9 s      0.3 GB
-lm_array_group netlist vs RTL    216aca8 proved        728 s    9.8 GB
-lm_array_group routed vs netlist 216aca8 proved        19 s     1.3 GB
-lm_array       netlist vs RTL    216aca8 proved        4 s      0.3 GB
-lm_array       routed vs netlist 216aca8 proved        2 s      0.2 GB
-lm_array       netlist vs RTL    841a3b1 proved        4 s      0.3 GB
-lm_array       netlist vs RTL    f5e5c25 proved        4 s      0.3 GB
-lm_top         netlist vs RTL    9d77960 proved        3 s      0.1 GB
 ============== ================= ======= ============= ======== ========
 
-The rows of ``7854321``, ``ad1202a``, ``67a414f`` and ``bd32f53`` were run
-on a netlist synthesized from that commit and on the layout made from that
-netlist (section Layout). The rows of ``bd32f53`` ran with the default
-thread count, without ``nice``, beside the two layouts of that commit and
-little else, and the netlist of ``lm_wbuild`` in its row is that of
-``b5abb21``, whose RTL of that unit is the same. Its routed row is the
-second layout of that netlist (section Layout), checked after it with
-eight threads and nothing large beside it. For the other
-three the machine ran at a load of 12 to 28 on
-its 8 cores, with simulations
-and other layouts beside the checks, which accounts for most of the
-longer times against the earlier rows. The check against the RTL of
-``lm_regs_jobq`` read the RTL of ``dcc1db4``, which differs from
-``7854321`` in that unit only by a type and a constant added to
-``lm_pkg``. The rows of ``lm_egress`` were run on ``f99469e`` with two
-threads beside the layout of ``lm_wbuild``. The rows of ``lm_wstore``
-were run on ``8c56a84`` (the RTL of ``216aca8`` with its pins turned to
-the bottom edge) right after its layout, beside the array's layouts,
-and their peak memory was not measured.
-
-The rows of ``216aca8`` and ``841a3b1`` ran with the default thread count
-and without ``nice``, beside the layouts. The flat check of
-``lm_array_group`` (515,492 cells) read the RTL of ``8ce3199``, which
-differs from ``216aca8`` only in the top's stage constants of ``lm_pkg``,
-which the group does not use. With it the logic inside the groups is
-proved on this RTL, from the RTL to the routed group.
+The rows of ``lm_array_row`` are those of the pipelined array (section
+Pipelined array), run with two threads under ``nice`` beside the unit
+layouts of that time, and their peak is the largest sum of the resident
+memory of the run's processes, sampled every 3 s. The row is no longer a
+block of its own. Its logic is proved inside the flat checks of
+``lm_array_group``. Both ``lm_array`` rows ran on the netlist of its
+second layout (section Array row and array), whose first layout was
+proved the same way in 2 s.
 
 ``lm_sfu`` and ``lm_fp32_fma`` have no rows of their own, because the flat
-checks of ``lm_chol`` and ``lm_wbuild`` contain them. On ``b5141ea``,
-``lm_array`` had no row either, because its logic between the rows was
-checked as part of the ``lm_top`` netlist, which kept the rows as blocks.
+checks of ``lm_chol`` and ``lm_wbuild`` contain them.
 
 The array is built from four copies of ``lm_array_group``, and its rows
 above are checked with the groups as blocks. ``make synth
 SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group``, with the abstract of
-the routed group of ``216aca8`` as ``BLOCK_DIR``, gave the netlists
-(section Array row and array), and ``make equiv EQ_UNIT=lm_array
-EQ_BLOCKS=lm_array_group`` and ``make equiv-pnr`` with the same
-``BLOCK_DIR`` proved them, comparing the four groups at their pins. The
-16,050 port pins of the abstract matched the port bits of the module. The
-routed row is that of the array's first layout, on ``216aca8``. The
-reset wave of ``4412c74`` and ``841a3b1`` was checked against a new
-netlist only, because it was not laid out, and so was ``f5e5c25``, where
-the drain output and the output stage take their reset from the wave
-alone, so the port's reset no longer has to reach the output end in one
-cycle.
+the routed group in ``BLOCK_DIR``, gave the netlist (section Array row
+and array), and ``make equiv EQ_UNIT=lm_array`` and ``make equiv-pnr
+EQ_UNIT=lm_array`` proved it and its layout, comparing the four groups
+at their pins. The 16,050 port pins of the group's abstract matched the
+port bits of the module.
 
 The array and the top are too large to check flat (2 and 3.5 million
 cells), so we check them in pieces, the same way they are laid out
@@ -429,33 +403,28 @@ Commit ``c44adb9`` therefore reads the rounding bit from copies of
 ``shift_in_re`` and ``shift_in_im`` sign-extended to ``2**SHIFT_AMOUNT_W``
 (64) bits, which read the same bits as before for every index up to 40.
 The row was synthesized again (124,372 cells) and laid out again (the row
-of section Layout), and both checks above prove it. This is the row whose
-abstract and netlist the top uses from this release on, while the top's
-own check and the top's layout attempts below used the abstract of the
-``b5141ea`` row, whose pins and outline are the same.
+of section Layout), and both checks above prove it. The array no longer
+takes the row as a block, and the group that holds four rows is proved
+flat (the table).
 
 ``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top``
 with ``lm_array`` and the nine units as blocks (675 cells, section Whole
-top), on the RTL of ``9d77960``. ``make equiv EQ_UNIT=lm_top`` with
-``BLOCK_DIR`` holding the abstracts of section Whole top proved it in
-3 s with four threads, comparing the ten blocks at their pins. The
-34,655 pins of the ten abstracts matched the port bits of their modules.
-This proof covers the logic of ``lm_top`` between the blocks, and the
-``lm_array`` row above covers the array's logic between its groups. The
-chip is covered only as far as each block's own checks are. The abstract
-of ``lm_array`` comes from a layout of ``216aca8``, before the array's
-reset wave, and its ports are the same on ``9d77960``. The proof of the
-top on ``b5141ea``, when the 16 array rows were its blocks, took 82 s
-for 141,305 cells and 47,580 block pins.
+top), on the RTL of ``6470d36``. ``make equiv EQ_UNIT=lm_top`` with
+``BLOCK_DIR`` holding the abstracts of this round's layouts proved it in
+3 s, comparing the ten blocks at their pins. The 34,655 pins of the ten
+abstracts matched the port bits of their modules. This proof covers the
+logic of ``lm_top`` between the blocks, and the ``lm_array`` rows above
+cover the array's logic between its groups. The chip is covered only as
+far as each block's own checks are. ``make equiv-pnr EQ_UNIT=lm_top``
+proved the routed netlists of both top layouts against the synthesized
+one, the second in the table and the first in 3 s. The proof of the top
+on ``b5141ea``, when the 16 array rows were its blocks, took 82 s for
+141,305 cells and 47,580 block pins.
 
-``make equiv EQ_UNIT=lm_wbuild`` needs most of the machine to itself.
-On the netlist of ``b5141ea`` four runs beside the unit layouts were
-stopped for memory before it proved it in 948 s at 13.3 GB, and the
-netlist of ``b5abb21`` took 15.6 GB (the table). That netlist was not
-synthesized again for the second layout, because the RTL of the weight
-build at ``dfe45c6`` differs from ``b5abb21`` only in a comment of
-``lm_wbuild.sv`` and in stage constants of ``lm_pkg`` that it does not
-use.
+``make equiv EQ_UNIT=lm_wbuild`` needs most of the machine to itself. It
+took 15.4 GB (the table), and on the netlist of ``b5141ea`` four runs
+beside the unit layouts of that time were stopped for memory before one
+proved it.
 
 Layout
 ------
@@ -507,11 +476,11 @@ lower core utilization: 20 % for ``lm_seq``, 30 % for ``lm_dma``,
 the same paths inside ``lm_top`` would not have.
 
 Each row was measured by ``make pnr PNR_UNIT=<unit>`` on the RTL of the
-commit given in the second table. All rows but that of ``lm_array_row``
-were laid out with a ``port_clock`` latency for each corner (section
-Constraints). The row was laid out before that change, with one pair of
-latencies over both corners, and keeps its figures.
-Slacks are in ps. The reset columns give the worst path from ``i_rst_n``.
+commit given in the second table, with a ``port_clock`` latency for each
+corner (section Constraints). The row of ``lm_array_row`` is that of an
+earlier layout, with one pair of latencies over both corners, and keeps
+its figures. Slacks are in ps. The reset columns give the worst path
+from ``i_rst_n``.
 
 ============== ======== ======= ======== ======= ============= =============
 Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
@@ -520,7 +489,7 @@ Unit           WC setup WC hold BC setup BC hold Reset setup   Reset hold
 lm_seq         +721.0   +36.3   +1432.0  +11.6   +1321 / +1612 +116 / +64
 lm_dma         +677.1   +29.6   +1491.7  +19.5   +1479 / +1674 +72 / +44
 lm_regs_jobq   +634.1   +16.5   +1281.6  +8.2    +975 / +1411  +187 / +95
-lm_ingress     +1197.3  +32.8   +1540.0  +5.0    +1291 / +1602 +100 / +54
+lm_ingress     +1109.9  +31.6   +1489.6  +4.0    +1187 / +1541 +143 / +62
 lm_egress      +259.6   +2.6    +1239.8  +6.2    +1011 / +1485 +137 / +66
 lm_gram        +357.6   +37.9   +1210.8  +6.9    +1077 / +1472 +293 / +148
 lm_chol        +281.3   +43.2   +1278.1  +12.9   +738 / +1278  +82 / +55
@@ -532,15 +501,15 @@ lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ========= ====== ========== =========== ========== ======== =========== =======
 Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory RTL
 ============== ========= ====== ========== =========== ========== ======== =========== =======
-lm_seq         5,264     0      689        23 %        0          1 min    0.4 GB      7b257f3
-lm_dma         15,747    0      2,124      36 %        0          6 min    0.6 GB      7854321
-lm_regs_jobq   55,460    0      7,807      43 %        0          13 min   1.4 GB      7854321
-lm_ingress     22,637    18     8,137      33 %        0          3 min    0.9 GB      67a414f
-lm_egress      146,333   17     23,282     33 %        0          14 min   3.2 GB      f99469e
-lm_gram        220,863   40     61,766     42 %        0          9 min    5.6 GB      bd32f53
-lm_chol        441,061   48     70,813     43 %        0          13 min   8.7 GB      bd32f53
-lm_wbuild      1,068,593 130    176,753    39 %        0          54 min   19.4 GB     b5abb21
-lm_wstore      132,673   216    622,856    41 %        0          33 min   8.9 GB      8c56a84
+lm_seq         5,264     0      689        23 %        0          1 min    0.4 GB      d805565
+lm_dma         15,747    0      2,124      36 %        0          1 min    0.5 GB      d805565
+lm_regs_jobq   55,460    0      7,807      43 %        0          3 min    1.3 GB      d805565
+lm_ingress     24,419    18     8,265      33 %        0          4 min    0.9 GB      6470d36
+lm_egress      146,333   17     23,282     33 %        0          5 min    3.2 GB      d805565
+lm_gram        220,863   40     61,766     42 %        0          8 min    5.6 GB      d805565
+lm_chol        441,061   48     70,813     43 %        0          10 min   8.7 GB      d805565
+lm_wbuild      1,068,593 130    176,753    39 %        0          29 min   19.2 GB     d805565
+lm_wstore      132,673   216    622,856    41 %        0          22 min   8.9 GB      d805565
 lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB      c44adb9
 ============== ========= ====== ========== =========== ========== ======== =========== =======
 
@@ -549,38 +518,39 @@ that the flow added. Area is the area of those cells and the macros, and
 utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow,
 and the peak is the largest resident size of one step
-(``/usr/bin/time -v``). The rows of ``7b257f3``, ``7854321``, ``ad1202a`` and
-``67a414f`` ran with two threads (``PNR_CORES=2``) while simulations,
-syntheses and other layouts shared the 8 cores at a load of up to 28. The older rows ran
-with four threads beside up to nine layouts and the coverage and
-mutation runs at a load of 15 to 35. ``make pnr-abstract`` took 2 to 26
-minutes per unit on the older rows, nearly all of it in writing the two
-timing models, and 1 to 3 minutes on the newer rows.
+(``/usr/bin/time -v``), in every unit but ``lm_seq`` that of the
+detailed router.
 
-The row of ``lm_egress`` is its layout of ``f99469e`` with two threads
-beside the layout of ``lm_wbuild``. Its FIFO's register files stand in a
-grid of 9 columns in the middle (``syn/unit_lm_egress.mk``), because the
-first attempt, with the macro placer's row along the right edge, failed
-in global routing between two of them. The run was stopped once in the
-clock tree step when free memory ran short and resumed from the placed
-design, and the run time adds the two parts. The die grew from 254.1 µm to 269.4 µm
-a side. The layouts of ``lm_dma`` and ``lm_regs_jobq`` on the
-present RTL came out with exactly the figures of their earlier rows, and
-so did ``lm_ingress`` on ``7854321`` before its dropped-beat records
-were added. On ``67a414f`` it has 429 more cells, and its filter beats
-leave on the left edge. ``lm_seq`` changed a little with its RTL (30 more
-cells). ``lm_wstore`` was laid out again on ``8c56a84``, whose RTL has
-not changed since ``6769dcb``, with its write, bank and time block full
-pins on the bottom edge, where the top's floorplan now puts ``lm_gram``,
-``lm_chol``, ``lm_seq`` and ``lm_wbuild``. It ran with four threads beside
-the array's layouts and meets both corners with no violation.
+The rows of ``d805565`` and ``6470d36`` were laid out on one machine
+with 8 cores and 24 GB, on which other jobs compiled and ran simulations
+at the same time. ``lm_wbuild``, ``lm_wstore``, ``lm_chol``, ``lm_gram``
+and ``lm_array_group`` ran with four threads (``PNR_CORES=4``) and the
+others with two. No two layouts ran at once whose peaks would have added
+up to more than 18 GB: ``lm_wbuild`` ran alone, ``lm_seq``, ``lm_dma``
+and ``lm_regs_jobq`` one after the other beside ``lm_array_group``, and
+``lm_chol``, ``lm_gram`` and ``lm_egress`` one after the other beside
+``lm_wstore``. ``lm_ingress`` ran beside the check of ``lm_wbuild``
+against its RTL. ``make pnr-abstract`` took 5 s to 1.7 minutes per unit,
+at most 10.8 GB (``lm_wbuild``).
 
-``lm_gram`` (the diagonal output) and ``lm_chol`` (the cancelled zero
-block, which now leaves only after its last input beat) were laid out
-again on ``bd32f53``, whose RTL is that of this version, with four
-threads on a machine that the two layouts shared with little else. Both
-meet both corners with no violation, and ``lm_gram`` clears in its layout
-the 18 ps by which its synthesis estimate misses.
+The rows of ``d805565`` came out with exactly the figures of the
+earlier layouts of the same netlists (``7b257f3``, ``7854321``,
+``f99469e``, ``bd32f53``, ``b5abb21`` and ``8c56a84``), in every column
+but the run time and the peak. Most of the earlier runs had shared the
+machine with more layouts and took up to six times as long.
+``lm_wbuild`` again routes with no violation and misses setup at the
+slow corner by 118.0 ps (see below).
+
+``lm_ingress`` takes the abort rules of ``6470d36`` with 1,782 cells more
+than its layout on ``67a414f``. Its die grew from 159.6 µm to 160.9 µm a
+side, it meets both corners with no violation, and its worst setup path
+at the slow corner has 87 ps less than before. Its filter beats leave on
+the left edge.
+
+The FIFO of ``lm_egress`` stands in a grid of 9 columns in the middle
+(``syn/unit_lm_egress.mk``), because the first attempt on its unit, with
+the macro placer's row along the right edge, failed in global routing
+between two of the register files.
 
 ``lm_wbuild`` changed with the diagonal queue (``b5abb21``) and was laid
 out twice on that netlist, both times with the build and drain pins on the
@@ -632,8 +602,9 @@ tracks of overflow on 6,497 gcell edges, a fifth of the first attempt,
 all of them on edges that still had free tracks, and 1.2 % of the die
 above capacity against 2.9 %.
 
-The detailed router cleared that overflow in six iterations and
-8 minutes, with no violation left. The layout meets hold at both corners
+The detailed router cleared that overflow in six iterations, with no
+violation left, in 8 minutes on the second attempt and in 4.6 minutes on
+its repeat on ``d805565``. The layout meets hold at both corners
 (+28.5 ps at WC, +3.1 ps at BC) with 36,566 hold buffers, so the hold miss
 of the earlier layout, which came from one pair of ``port_clock``
 latencies over both corners, is gone. It misses setup at the slow corner
@@ -658,8 +629,9 @@ above. One unit misses:
 * ``lm_wbuild`` routes with no violation but misses setup at the slow
   corner by 118.0 ps (total -140.3 ps), worst on an input path of
   ``i_hrd_data`` into an H buffer RAM, and has 319 pins over the slew
-  limit and 23 drivers over their load limit (see above). Its layout was
-  the last attempt of this release, so the miss stands as a known issue.
+  limit and 23 drivers over their load limit (see above). The repeat on
+  ``d805565`` gave the same figures. The fix is an RTL change that was
+  not part of this round, so the miss stands as a known issue.
 
 ``lm_wstore`` took two attempts on its registered load request. Before
 that fix the store missed setup at the slow corner by 441.5 ps, from the
@@ -684,16 +656,10 @@ The layouts that needed more than one run:
   beats leave, and 620 nets had to pass a 2 µm gap between the last macro
   and the die edge. ``syn/macro_grid.tcl`` now puts them in a grid of nine
   columns in the middle of the core, and the unit runs at 30 %.
-* ``lm_wbuild`` took the two attempts described above. In the second, the
-  disk filled up while global routing wrote its guides, so the run was
-  resumed from the clock tree database. The run time in the table adds
-  the 34 minutes up to the clock tree and the 20 minutes from global
-  routing to the end, run with eight threads (``PNR_CORES=8``) and nothing
-  large beside it. The lost global routing (9 minutes) is not counted.
-* ``lm_chol`` routed with no violation in its first run, but the disk
-  filled up while the final report wrote its database. The final report
-  and the GDS merge were run again from the filled database, and the run
-  time in the table is the sum of both runs.
+* ``lm_wbuild`` took the two attempts described above. Its layout on
+  ``d805565`` repeats the second in one run. It needs about 27 GB of disk
+  until its intermediate databases are deleted, and an earlier run
+  stopped when the disk filled in global routing.
 
 The outputs of a unit end at the registers of a neighbour on the same
 tree and at the same corner. In the rows laid out with one pair of
@@ -717,12 +683,9 @@ the second repair of ``syn/pnr_hold.tcl``.
 The two modes cost memory. The same ``lm_gram`` netlist, laid out again
 with one mode, peaked at 4.2 GB and reproduced the earlier row, while the
 layout with a mode for each corner peaked at 5.5 GB, both in detailed
-routing. ``lm_dma`` went from 0.5 to 0.6 GB and ``lm_seq`` stayed at
-0.4 GB. The larger units will need more than their rows show when they
-are laid out again. ``lm_ingress``, ``lm_egress`` and ``lm_chol`` went
-from 0.7, 2.2 and 5.9 GB to 0.9, 3.0 and 8.7 GB, each in detailed
-routing. These three also ran with fewer jobs sharing the machine than
-the earlier rows, which accounts for most of the drop in their run times.
+routing. ``lm_ingress``, ``lm_egress`` and ``lm_chol`` went from 0.7, 2.2
+and 5.9 GB with one mode to 0.9, 3.2 and 8.7 GB with two. Every row of
+the table was laid out with the two modes.
 ``lm_regs_jobq`` was laid out again once it registered the watchdog
 activity at its input. It has 6,045 fewer cells than its earlier layout
 and 164 ps more setup slack at the slow corner, where its worst path now
@@ -758,16 +721,17 @@ would need the same clearance in its own abstract.
 
 ``lm_top`` (3.6 million cells after synthesis) and ``lm_array`` (about
 2 million) are too large for a flat layout on this machine, so both are
-laid out with their units or rows as blocks (section Hierarchical layout).
+laid out with their units or groups as blocks (section Hierarchical layout).
 
 Hierarchical layout
 -------------------
 
 ``lm_array`` (about 2 million cells) and ``lm_top`` (3.5 million) are too
-large for a flat layout on our 23 GB machine, where the 949,000 cells of
-``lm_wbuild`` already took 10.7 GB. We therefore lay out a unit once on
-its own, reduce the result to a block, and place copies of that block in
-the parent, which then lays out only its own logic between them.
+large for a flat layout on our 24 GB machine, where the 1.07 million
+cells of the ``lm_wbuild`` layout already take 19.2 GB. We therefore lay
+out a unit once on its own, reduce the result to a block, and place
+copies of that block in the parent, which then lays out only its own
+logic between them.
 
 A block is made in two steps. ``make pnr PNR_UNIT=<unit>`` lays the unit
 out as in section Layout, and ``make pnr-abstract PNR_UNIT=<unit>`` writes
@@ -959,7 +923,17 @@ leaves the group on the operand chain (``op_r[1023]`` to
 pnr-abstract PNR_UNIT=lm_array_group`` then wrote the group's abstract
 (16,052 pins) in 1.4 minutes at 7.1 GB.
 
-With that abstract, ``make synth SYNTH_TOP=lm_array
+The group's RTL is the same on ``d805565``, and its layout there gave
+the same netlist, cells and slacks to the last digit, in 19.7 minutes
+with a peak of 14.8 GB in detailed routing. Its abstract took 1.1
+minutes at 7.1 GB. The final report of the group lists output pins of
+the chain over the 320 ps slew limit, and the array's report shows
+them again at the abutted pins (up to 1.86 ns at
+``o_drain_data[1591]`` and ``o_res[901]``), because the models carry the
+transition of the group's own output wire. Setup and hold are met on
+those pins in both layouts, but the slew was not repaired.
+
+On ``216aca8``, ``make synth SYNTH_TOP=lm_array
 SYNTH_BLOCKS=lm_array_group`` gave 20,927 cells (6,765 registers) around
 the four group cells in 4 s. The first layout of the array, ``make pnr
 PNR_UNIT=lm_array PNR_BLOCKS=lm_array_group`` on the netlist of
@@ -1003,28 +977,84 @@ worst setup slack was -12.9 ns and the worst hold slack -1.78 ns, on the
 result chain into group 3. We did not find the cause, and no third layout
 of the array was run.
 
-Two changes for the next layout are committed but not laid out.
-``52d57f4`` replaces the fences by a start of global placement
-(``syn/array_seed.tcl``). Each register starts in the channel of its
-stage (the output stage's registers are named by ``LM_ARRAY_OUTPUT_REGS``
-in ``syn/unit_lm_array.mk``) and every other cell with the register,
-group or port that it drives, and the placer keeps that start. In a
-placement trial on the first layout's floorplan every output stage
-register stayed in the output channel and eight cells stood beside the
-groups instead of 1,930. In a trial of the flow's global placement on the
-netlist of ``4412c74`` the wire length came to 1.97 million µm against
-2.15 million in the first layout. ``4412c74`` gives each group its
-reset from a register of its own (section Array column of the
-microarchitecture), so only the port's wire to that register crosses the
-column. It leaves the ports and the group unchanged. ``make synth
-SYNTH_TOP=lm_array`` on it gives 20,907 cells (6,770 registers), and its
-estimate meets the clock with 89 ps to spare. The abstract of the array
-in the block folder is that of the first layout, which has the same pins
-and outline, so it serves the top's floorplan and checks but carries the
-timing of that layout. Neither change shortens the array's clock tree, so
-the hold miss on the result ports may stay.
+Two changes came after these layouts. ``52d57f4`` replaces the fences
+by a start of global placement (``syn/array_seed.tcl``). Each register
+starts in the channel of its stage (the output stage's registers are
+named by ``LM_ARRAY_OUTPUT_REGS`` in ``syn/unit_lm_array.mk``) and every
+other cell with the register, group or port that it drives, and the
+placer keeps that start. ``4412c74`` gives each group its reset from a
+register of its own (section Array column of the microarchitecture), so
+only the port's wire to that register crosses the column. In
+``6470d36`` the two output valids (``drain_out_valid_r`` and
+``res_valid_r``) take the port reset as well as the wave, so the port's
+reset has to reach the output stage in one cycle again.
 
-The turned group would be the next floorplan if the column fails again.
+On ``6470d36``, ``make synth SYNTH_TOP=lm_array
+SYNTH_BLOCKS=lm_array_group`` with the group's abstract of ``d805565``
+gave 20,897 cells (6,770 registers) in 9 s, with 453 ps to spare in the
+estimate. The array was laid out twice on that netlist, both times with
+``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_group PNR_CORES=4`` and
+nothing else large on the machine. The first run had the settings as
+committed before this round, and the second added a hold-repair margin
+of 30 ps (``LM_HOLD_MARGIN_lm_array`` in ``syn/config.mk``):
+
+====== ====== ================= ================= ================= =================
+Corner Check  First, worst      First, reset      Second, worst     Second, reset
+====== ====== ================= ================= ================= =================
+WC     setup  +258.8 ps         +439.8 ps         +176.5 ps         +643.6 ps
+WC     hold   +47.3 ps          +431.2 ps         +68.5 ps          +238.2 ps
+BC     setup  +927.0 ps         +1,015.2 ps       +921.8 ps         +1,103.7 ps
+BC     hold   **-25.6 ps**      +226.8 ps         **-18.6 ps**      +95.7 ps
+====== ====== ================= ================= ================= =================
+
+================== ========= ========= ========== ======== ===========
+Layout             Cells     Hold      Violations Run time Peak memory
+                             misses
+================== ========= ========= ========== ======== ===========
+First              95,270    873       0          5.6 min  3.9 GB
+Second             88,493    342       0          4.9 min  3.6 GB
+================== ========= ========= ========== ======== ===========
+
+Cells are counted without fillers and taps, and hold misses are the
+endpoints with negative hold slack at BC, counted on the final layout
+with its extracted parasitics. The start of global placement put 11,309
+cells in the input channel and 14,966 in the output channel, and it
+works: the output stage stays in its channel and the setup miss of
+``216aca8`` (-1,018.9 ps) is gone. The worst setup path at WC now runs
+from the input ``i_bld_valid`` into the row operand register
+``row_op_r`` of the input stage. The port reset reaches the output valid
+``res_valid_r``, the latest of its endpoints, with 440 ps and 644 ps to
+spare. Global routing ended with 44 and 48 tracks of overflow, and the
+detailed router cleared its 16,000 first violations in both runs.
+
+Both layouts miss hold at the fast corner on the result ports
+(``o_res_data``, ``o_res_exp`` and ``o_res_gain``), and nowhere else.
+The clock tree over the column has 1,270 to 1,907 ps of latency at WC
+and 637 ps of skew, because it balances the flops of the two stages
+against the insertion delay inside the groups. At BC the output stage's
+registers get their clock at about 990 to 1,000 ps, while ``port_clock``,
+which takes the latest early arrival over the array's own registers,
+comes at 1,070 ps. Every result bit is then held against about 70 ps of
+skew plus the 20 ps uncertainty and the 20 ps hold budget of the port.
+In the first run, the repair after the clock tree stopped at its buffer
+limit (16,751 buffers), and the repair after global routing added 19,703
+buffers and ended with every endpoint met by its own estimate (+0.2 ps).
+The final extraction then found 873 result ports short by up to 25.6 ps
+(-9.3 ns in total). The second run aimed the repair 30 ps above zero,
+more than that miss. It used 12,895 buffers after global routing and
+left 342 ports short by up to 18.6 ps (-2.8 ns in total), because the
+final extraction again gave the output paths about 50 ps less than the
+repair had seen. Its setup slack at WC fell by 82 ps and stays met.
+
+The second layout is the better of the two, and its abstract is the one
+in the block folder, which the top uses. No third layout was run, so the
+array still misses hold at the fast corner by 18.6 ps. A fix would need the output registers
+to get their clock no earlier than the rest of the array, or the hold
+repair to pad the result ports with the routed parasitics. ``make
+equiv`` and ``make equiv-pnr`` prove both the netlist and the second
+layout (section Equivalence).
+
+The scripts also take a turned group, in case the column stops routing.
 There the chain crosses the group horizontally on M4 and M6, and the
 groups abut in a row (``LM_CHAIN_EDGES``, ``LM_CHAIN_LAYER`` and
 ``LM_SIDE_EDGE`` of the group, ``LM_ARRAY_AXIS=row`` of the array, which
@@ -1034,9 +1064,6 @@ the pairs have 29,564 free tracks on the left and right edges against
 16,872 on the bottom edge. The stub ran this way with no routing
 violation, and the top would then need a floorplan with the array lying
 down.
-
-No layout of ``lm_array`` on its reset wave (``841a3b1`` or
-``f5e5c25``) with ``syn/array_seed.tcl`` was run, so the array has no layout that meets timing.
 
 Before the column, the groups stood in two columns of two, each turning
 its results and drain words to a middle channel that held the gather and
@@ -1087,9 +1114,7 @@ facing the array's input stage. A narrow column between ``lm_chol`` and
 ``lm_wbuild`` holds the job control. ``lm_ingress`` stands to the right of
 the input stage and ``lm_egress`` above the output end. The floorplan
 stage of ``make pnr PNR_UNIT=lm_top`` placed the blocks as below, on the
-abstracts in use and, for ``lm_wbuild``, a stand-in with the outline of
-its second layout's die (865.3 µm by 532.9 µm) and its pins on the edges
-that its settings give.
+abstracts of this round.
 
 ================ ==================== ================ ==========================================
 Block            Size (µm)            Lower left (µm)  Place
@@ -1106,18 +1131,16 @@ Block            Size (µm)            Lower left (µm)  Place
 ``lm_wbuild``    865.3 x 532.9        1,455.0, 25.9    Below the array, build and drain pins on
                                                        its top edge
 ``lm_array``     889.9 x 1,676.2      1,287.4, 596.2   Input end down
-``lm_ingress``   159.6 x 159.6        2,208.4, 596.2   Right of the input stage, filter beats on
+``lm_ingress``   160.9 x 160.9        2,208.4, 596.2   Right of the input stage, filter beats on
                                                        its left edge
 ``lm_egress``    269.4 x 269.4        1,598.4, 2,306.9 Above the output end
 ================ ==================== ================ ==========================================
 
-The blocks reach 2,368.0 µm across and 2,576.2 µm up. The die stays
+The blocks reach 2,369.3 µm across and 2,576.2 µm up. The die stays
 2,388.10 µm by 2,643.84 µm (6.31 mm²), which leaves 67.6 µm above
 ``lm_egress`` and empty space above the store. Every bundle except the
 egress view runs at most about 0.9 mm without a stage (section Bundles
-between units of the microarchitecture). The same run wrote the supply
-grid without a fault. Global placement was not reached, because the run
-was held under 2 GB beside the layout of ``lm_wbuild``.
+between units of the microarchitecture).
 
 The top routes on M2 to M9. A unit obstructs M1 to M6 and the array M1
 to M7, so the top crosses the units on M7 to M9 and the array on M8 and
@@ -1133,73 +1156,131 @@ there stops the run. The rails and the M5 and M6 straps come from
 Since the array's input and output stages moved into ``lm_array``, the
 top's own logic is small. ``make synth SYNTH_TOP=lm_top
 SYNTH_BLOCKS="lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress lm_gram
-lm_chol lm_wbuild lm_wstore lm_array" BLOCK_DIR=<abstracts>`` on the RTL
-of ``9d77960`` gave 675 cells, 237 of them registers, around the ten
-block cells, in 3 s and 0.4 GB. The estimate meets the clock with 240 ps
-to spare. Its latest path is a wire between two blocks, from
-``u_wstore/o_wload_valid`` to ``u_array/i_wload_valid``, timed by the
-models of both. The abstracts came from these layouts:
+lm_chol lm_wbuild lm_wstore lm_array"`` on the RTL of ``6470d36`` gave
+675 cells, 237 of them registers, around the ten block cells, in 2 s
+and 0.5 GB. The estimate meets the clock with 475 ps to spare. Its
+latest path is a wire between two blocks, from ``u_gram/o_hrd_data`` to
+``u_wbuild/i_hrd_data``, timed by the models of both. The abstracts in
+``build/blocks`` came from the layouts of section Layout and section
+Array row and array:
 
 ================ ======= ==================================================
 Block            RTL     Note
 ================ ======= ==================================================
-``lm_seq``       7b257f3
-``lm_dma``       7854321
-``lm_regs_jobq`` 7854321
-``lm_ingress``   67a414f
-``lm_egress``    f99469e
-``lm_gram``      bd32f53
-``lm_chol``      bd32f53
-``lm_wbuild``    b5abb21 Second layout, on the wide die
-``lm_wstore``    8c56a84
-``lm_array``     216aca8 First layout, before the reset wave, with the
-                         same ports. Its model has no timing arcs on
-                         ``o_drain_data``
+``lm_seq``       d805565
+``lm_dma``       d805565
+``lm_regs_jobq`` d805565
+``lm_ingress``   6470d36
+``lm_egress``    d805565
+``lm_gram``      d805565
+``lm_chol``      d805565
+``lm_wbuild``    d805565 Misses setup at WC by 118.0 ps
+``lm_wstore``    d805565
+``lm_array``     6470d36 Second layout, misses hold at BC by 18.6 ps
 ================ ======= ==================================================
 
-The RTL of every unit but ``lm_array`` is the same on ``9d77960`` as on
-the commit of its layout. ``lm_array`` passes the drain words of group 0
-to ``o_drain_data`` through wires only, and the model of a block that
-holds blocks has no arc through them, so the drain word path from the
-array to ``lm_wbuild`` is not timed in the top. ``make equiv
+The model of ``lm_array`` now has timing arcs on ``o_drain_data``, so the
+drain words from the array to ``lm_wbuild`` are timed in the top. The
+model of the first array layout of ``216aca8`` had none. ``make equiv
 EQ_UNIT=lm_top`` proves this netlist (section Equivalence).
 
-``make pnr PNR_UNIT=lm_top PNR_BLOCKS="<the ten blocks>"
-BLOCK_DIR=<abstracts> PNR_CORES=8`` then laid this netlist out on the
-floorplan above, a first attempt on the RTL of ``9d77960``. It routed in
-18.5 minutes with a peak of 9.7 GB in detailed routing. Global routing
-started with 2.41 million tracks of overflow and ended its 30 extra
-iterations with about 12,000, and the detailed router left 11
-violations, all minimum-step faults on M8 at the lower edge of
-``lm_array``. The flow's IR-drop analysis stopped the final report,
-because the platform gives M8 and M9 no resistance. The report step was
-run again with that analysis off (``PWR_NETS_VOLTAGES`` and
-``GND_NETS_VOLTAGES`` empty in ``PNR_ARGS``), so the IR drop of the
-top's grid was not analysed. The GDS merge that follows fails because
-the blocks have no GDS of their own in ``BLOCK_DIR``, so the figures
-below come from ``syn/pnr_report.py`` run by hand on the finished
-layout.
+``make pnr PNR_UNIT=lm_top PNR_BLOCKS="<the ten blocks>" PNR_CORES=4
+PNR_ARGS="PWR_NETS_VOLTAGES= GND_NETS_VOLTAGES="`` laid this netlist out
+twice on the floorplan above, on the RTL of ``6470d36``, with nothing
+else large on the machine. The empty voltages skip the flow's IR-drop
+analysis, which stops on a grid with straps on M8 and M9 because the
+platform gives those layers no resistance, so the IR drop of the top's
+grid was not analysed. The GDS merge at the end of the flow fails
+because the blocks have no GDS of their own in ``BLOCK_DIR``, so
+``syn/pnr_report.py`` was run by hand on the finished layout.
 
-====== ====== =========== ===========
-Corner Check  Worst slack Reset slack
-====== ====== =========== ===========
-WC     setup  -2,266.9 ps -2,223.2 ps
-WC     hold   -25.6 ps    +1,153.4 ps
-BC     setup  -757.6 ps   -255.9 ps
-BC     hold   +17.6 ps    +580.3 ps
-====== ====== =========== ===========
+The first run had the settings as committed before this round. The
+detailed router left 39 violations, 38 minimum-step faults on M8 and one
+short on M6 between the wires of two load-word pins on the left edge of
+``lm_array`` (``i_wload_data[565]`` and ``i_wload_exp[1]``). The
+extraction of the final report refuses a layout with a short, so the
+report stopped. Its figures below come from the same extraction run
+again by hand so that it keeps its result despite the short, followed by
+the summary of ``syn/pnr_final.tcl``. The repair after global routing
+had ended with every hold endpoint met by its own estimate, and the
+extraction found hold misses of up to 527.7 ps on 8,898 endpoints. The
+clock reached the block pins 0.4 to 1.3 ns later in the extraction than
+in the estimate. The cause is the platform's parasitics script, which
+sets no values for M8 and M9, on which the top's clock and signal wires
+cross the blocks, so the estimates of the placement, clock tree and
+routing repairs priced those wires far too low.
 
-The layout misses timing at both corners. The worst paths carry the
-reset: from ``i_rst_n`` through the reset gate of the port handshakes to
-``o_sant_tready`` (-2,266.9 ps), and through about 60 buffers across the
-die into ``lm_wstore`` (-2,223.2 ps), whose model wants the reset 527 ps
-before its clock pin. The clock tree reached 1,769 ps of setup skew. The
-worst path between two blocks runs from ``lm_wbuild`` into ``lm_wstore``
-(-1,311.5 ps). Hold misses by 25.6 ps at the slow corner on a stream
-input into ``lm_ingress``. The registered reset per unit of section Reset
-distribution is the first fix, and the other paths were not read one by
-one. The top has 144,912 cells without fillers and taps and 10 blocks on
-3.94 mm² of placed area (63 %).
+The second run reads ``syn/top_rc.tcl`` for its estimates
+(``LAYER_PARASITICS_FILE`` in ``syn/unit_lm_top.mk``), which adds M8 and
+M9 with the resistance of the extraction rules and M7's capacitance
+scaled by the rules' ratio of those layers to M7. On the globally
+routed database of the first run these values put the clock arrivals at
+the blocks 0.4 to 0.7 ns above the extraction, against 0.4 to 1.3 ns
+below it without them.
+
+====== ====== ============= ============= ============= =============
+Corner Check  First, worst  First, reset  Second, worst Second, reset
+====== ====== ============= ============= ============= =============
+WC     setup  -2,735.8 ps   -2,708.3 ps   -1,825.2 ps   -1,825.2 ps
+WC     hold   -527.7 ps     +142.5 ps     -72.0 ps      +990.1 ps
+BC     setup  -1,074.8 ps   -536.2 ps     -693.5 ps     -168.4 ps
+BC     hold   -273.1 ps     +135.4 ps     -93.8 ps      +526.7 ps
+====== ====== ============= ============= ============= =============
+
+========= ========= ========= ========= ========== ======== ===========
+Layout    Cells     Setup     Hold      Violations Run time Peak memory
+                    misses    misses
+========= ========= ========= ========= ========== ======== ===========
+First     140,932   2,951     8,898     39         19.2 min 9.6 GB
+Second    134,647   1,653     1,093     36         20.9 min 16.3 GB
+========= ========= ========= ========= ========== ======== ===========
+
+Cells are counted without fillers and taps. Setup and hold misses are
+endpoints with negative slack at either corner, counted on the final
+layout with its extracted parasitics. The first run peaked in detailed
+routing, the second in global routing, which took 3.3 minutes and
+16.3 GB with the new parasitics. The clock tree of the second run has
+1,129 to 2,809 ps of latency at WC and 1,680 ps of skew (1,767 ps in the
+first), because it balances the top's own registers and the block pins
+against the insertion delay inside each block. Global routing ended with
+about 10,900 tracks of overflow, and the detailed router left 36
+minimum-step faults on M8 and no short.
+
+The second layout is the better one in every slack and count, and no
+third layout was run. It misses timing at both corners:
+
+* Reset, setup. The worst paths carry ``i_rst_n``: through 53 buffers
+  across the die into ``lm_wstore`` (-1,825.2 ps at WC), into
+  ``lm_chol``, ``lm_gram`` and ``lm_wbuild`` (-1,520 to -1,422 ps), and
+  through the reset gate of the port handshakes to ``o_sant_tready``
+  (-1,676.9 ps at WC, -693.5 ps at BC). On the path into ``lm_wstore``
+  the buffers take 2,090 ps, more than the 1,885 ps that the port budgets
+  leave of the period. ``port_clock`` also comes 1,085 ps after the clock
+  reaches the store's pin, because it follows the top's own registers,
+  and the store's model wants the reset 522 ps before that pin. A
+  registered reset per unit (section Reset distribution) is the fix, an
+  RTL change.
+* Between blocks, setup. ``lm_wstore`` to ``lm_array`` (-1,242 ps) and
+  ``lm_wbuild`` to ``lm_wstore`` (-1,230 ps, and six more of its paths
+  past -1,000 ps) cross the floorplan without a register stage.
+* Hold. AXI read data into ``lm_dma`` misses by up to 72.0 ps at WC,
+  and the output streams of ``lm_egress`` (``o_mant_tdata``,
+  ``o_mlyr_tdata``) by up to 93.8 ps at BC, against the 20 ps hold
+  budget of a top port.
+* Routing. 36 minimum-step faults on M8: at the die's lower edge below
+  the job control column, along the left and lower edges of
+  ``lm_array``, and at the edges of ``lm_dma`` and ``lm_wbuild``.
+
+The top's routed netlist is proved against its synthesized one for both
+runs (section Equivalence). The top has 10 blocks on 3.94 mm² of placed
+area (63 %).
+
+On ``9d77960``, with the earlier abstracts (among them the array's
+first layout of ``216aca8``), a first layout of the top routed with 11
+minimum-step faults on M8 and missed setup at WC by 2,266.9 ps (the
+reset to ``o_sant_tready``) and hold at WC by 25.6 ps. It ran with eight
+threads in 18.5 minutes with a peak of 9.7 GB, and its estimates lacked
+M8 and M9 as well.
 
 Before the column, the top held the 16 array rows as blocks in two
 columns with a 250 µm middle channel for the gather, on a die of
@@ -1219,10 +1300,8 @@ stages of the watchdog events answer these findings.
 Not done:
 
 * A layout of ``lm_top`` that meets timing and routes without
-  violations, the IR drop of its grid, its GDS with the blocks merged in,
-  and a check of its routed netlist (``make equiv-pnr EQ_UNIT=lm_top``).
-* Timing of the drain words from ``lm_array`` to ``lm_wbuild`` in the
-  top, whose model of ``lm_array`` has no arc for them.
+  violations, the IR drop of its grid and its GDS with the blocks merged
+  in.
 
 Reset distribution
 ------------------
@@ -1245,9 +1324,10 @@ the slow corner.
 
 The reset columns of the layout table show that the distributed reset
 meets the clock at both corners in every unit that was laid out, with at
-least 100 ps for setup and 14 ps for hold. In the first layout of
-``lm_top`` the reset misses setup by up to 2,223 ps at the slow corner
-(section Whole top), so the top needs a registered reset distribution
+least 100 ps for setup and 14 ps for hold, and so do the layouts of
+``lm_array_group`` and ``lm_array``. In the better layout of ``lm_top``
+on ``6470d36`` the reset misses setup by up to 1,825 ps at the slow
+corner (section Whole top), so the top needs a registered reset distribution
 per unit, where each unit retimes ``i_rst_n`` through
 one or two flops of its own before its fanout. That adds a cycle or two
 of reset latency and is an RTL change.
@@ -1264,16 +1344,30 @@ hang. The tests are registered in ``dv/tests/gate.mk`` and stay out of
 unpacked arrays is wrapped by ``dv/scripts/gate_wrapper.py`` in its RTL
 ports, because synthesis flattens those ports (element 0 in the top bits).
 
-Each row was measured by ``make gatesim``.
+Each row was measured by ``make gatesim`` on the netlists of
+``d805565``, which took 26 s for all four tests.
 
 ============== ================ =========================== ======================================
 Test           Netlist          Testbench run               Result
 ============== ================ =========================== ======================================
-gate_dma       ``lm_dma``       ``+seed=1`` (as dma_basic)  pass
+gate_dma       ``lm_dma``       ``+seed=1`` (as dma_basic)  **fail**, a testbench race (below)
 gate_gram      ``lm_gram``      ``+seed=2 +blocks=20``      pass
-gate_egress    ``lm_egress``    ``+seed=2 +results=500``    pass, on the netlist with the gains
+gate_egress    ``lm_egress``    ``+seed=2 +results=2000``   pass
 gate_seq       ``lm_seq``       ``+seed=1 +jobs=44``        pass
 ============== ================ =========================== ======================================
+
+``gate_dma`` fails at cycle 110,962 on the check that every valid and
+ready is low from the second cycle of a reset: ``o_axi_wvalid``,
+``o_axi_rready``, ``o_axi_bready`` and ``o_hbeat_valid`` are still high.
+That reset is the one in the middle of the run, and the testbench drives
+``rst_n`` with a blocking assignment right after a clock edge, so
+whether a flop sees that edge as the first of the reset depends on the
+order in which the simulator runs the two. The flops of the netlist miss
+it, and those of the RTL do not. A copy of the testbench
+that drives ``rst_n`` with non-blocking assignments passes on the same
+netlist, and so does the RTL test ``dma_basic`` with the same seed. The
+netlist is proved equal to the RTL (section Equivalence), so the fault
+lies in the testbench. It is not fixed in this round.
 
 ``gate_seq`` first hung, because the testbench drives X on ``i_beat_tag``
 until the first beat arrives and ``lm_seq_filt`` loaded ``head_job_r`` and
@@ -1292,11 +1386,27 @@ blocks, the netlist of ``lm_array`` with its four groups as blocks, and
 each block's own netlist, of ``make synth SYNTH_TOP=<unit>`` or, with
 ``GATE_BLOCK_NETLISTS=routed``, of its layout. A check before the replay
 fails if a module is defined twice or a block port is left open or
-connected at another width. On the RTL of commit ``9d77960`` both
-replays pass with the synthesized blocks (``make gatesim-top``), so every
-unit and the four groups run at gate level inside the top. On
-``5db23a0``, where the 16 array rows were the blocks, they also passed
-with the routed block netlists.
+connected at another width. On the RTL of ``6470d36`` both replays
+pass, with the synthesized netlists of the top and every block and
+with the routed ones:
+
+================================= ============= ============= ======== ===========
+Netlists                          gate_top_ul   gate_top_dl   Run time Peak memory
+================================= ============= ============= ======== ===========
+Top and blocks synthesized        pass, 2,275   pass, 2,165   6.5 min  8.3 GB
+                                  cycles        cycles
+Top and blocks routed             pass          pass          1.9 min  10.2 GB
+================================= ============= ============= ======== ===========
+
+The first row is ``make gatesim-top``, whose run time includes the
+build of the C++ harness (about 4.5 minutes) that writes the port
+traces. The replays took about one minute each. The second row is ``make
+gatesim-top GATE_BLOCK_NETLISTS=routed GATE_TOP_NETLIST=<the top's
+6_final.v> GATE_TOP_BLOCKS="<the ten blocks>"``, which simulates the
+routed netlist of the second top layout with the routed netlists of the
+ten blocks and of the four groups inside the array, so every routed
+netlist of this round runs at gate level inside the top. The peak is
+the largest resident size of one process (``/usr/bin/time -v``).
 
 On their own, ``lm_array_group``, ``lm_chol``, ``lm_wbuild``,
 ``lm_ingress``, ``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and
@@ -1347,17 +1457,23 @@ lm_wbuild      ``i_inv_first``
 What was not run
 ----------------
 
-* A layout of ``lm_top`` or ``lm_array`` that meets timing. The first
-  layout of each routed and missed timing (section Hierarchical layout).
+* A layout of ``lm_top`` or ``lm_array`` that meets timing. Both were
+  laid out twice on ``6470d36``, and the better layout of each misses
+  (section Hierarchical layout). A third attempt of either was not run.
+* A fix of the setup miss of ``lm_wbuild`` (118.0 ps at WC), which needs
+  an RTL change.
 * Synthesis of ``lm_array`` alone as one flat netlist on the current RTL.
-* The top-level gate-level runs on a routed top, on the routed blocks of
-  the present RTL, or with more than one small job per direction.
+* The top-level gate-level runs with more than one small job per
+  direction.
 * A list of every endpoint of ``lm_array`` and ``lm_top`` by slack. Only
-  their latest paths were read.
+  their worst paths and the counts of failing endpoints were read.
 * Synthesis at a higher effort or for speed.
 * Sign-off checks of the layouts beyond the router's own (DRC by another
-  deck, LVS, IR drop).
+  deck, LVS, IR drop), and the GDS of the top with its blocks merged in.
+* Layouts, checks and gate-level runs of ``lm_array_row``, ``lm_sfu``
+  and ``lm_fp32_fma`` on their own. Their rows are earlier ones.
 
-The unit rows of synthesis, equivalence and layout were taken on the RTL
-of this landing, except the row of ``lm_array`` and any row whose text
-says otherwise. Rerun the target to refresh a row.
+The rows of synthesis, equivalence, layout and gate-level simulation were
+taken on ``d805565`` (units whose RTL did not change in this round) and
+``6470d36`` (``lm_ingress``, ``lm_array`` and ``lm_top``), except any row
+whose text says otherwise. Rerun the target to refresh a row.
