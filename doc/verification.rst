@@ -1312,27 +1312,31 @@ two definitions with only a warning, and leaves a port that is open or
 connected to fewer bits at Z. On the assembly below it counted 14 block
 instances of 11 blocks and 98,855 connected pin bits.
 
-The replays were run on the RTL of commit ``9d77960``. The top netlist
+The replays were run on the RTL of commit ``6470d36``. The top netlist
 is that of ``make synth SYNTH_TOP=lm_top`` with the ten blocks above
 (675 cells), timed by the abstracts listed in the Synthesis chapter,
 section Whole top. ``lm_array`` is its netlist of ``make synth
-SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group`` on the same RTL (20,907
-cells). Every other block is the synthesized netlist that its layout
-read (``GATE_NETLIST_<unit>``), made from RTL that is the same for that
-unit on ``9d77960``. The assembly holds 3,788,710 cells, 580,706 of them
-registers. The four groups hold 2,061,968 of the cells.
-``make gatesim-top`` passed both replays in 107 s, which includes the
-assembly check, writing both traces and reading the netlists, beside the
-top's layout. The simulator's largest resident size was 8.3 GB
-(``/usr/bin/time -v``). For a while after reading the netlist it runs a
-forked second process, and the proportional set size of both together
-peaked at 9.6 GB.
+SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group`` on the same RTL (20,897
+cells), and every other block is its netlist of ``make synth
+SYNTH_TOP=<unit>``. The assembly holds 3,790,483 cells, 580,773 of them
+registers. The four groups hold 2,061,968 of the cells. ``make
+gatesim-top`` passed both replays in 6.5 minutes, of which the build of
+the C++ harness took about 4.5 and each replay about one, with nothing
+else large on the machine. The simulator's largest resident size was
+8.3 GB (``/usr/bin/time -v``).
+
+The same replays also pass on the routed netlist of the top's second
+layout with the routed netlists of every block and group (``make
+gatesim-top GATE_BLOCK_NETLISTS=routed`` with ``GATE_TOP_NETLIST`` and
+``GATE_TOP_BLOCKS`` set, 1.9 minutes, 10.2 GB).
 
 ===========  ====================  ======  ===========  ======
-Test         Run on the RTL        Cycles  Blocks       Result
+Test         Run on the RTL        Cycles  Netlists     Result
 ===========  ====================  ======  ===========  ======
 gate_top_ul  top_ul_small, seed 2  2,275   synthesized  pass
 gate_top_dl  top_dl_small, seed 4  2,165   synthesized  pass
+gate_top_ul  top_ul_small, seed 2  2,275   routed       pass
+gate_top_dl  top_dl_small, seed 4  2,165   routed       pass
 ===========  ====================  ======  ===========  ======
 
 No handshake or interrupt output was X after the first reset edge. The
@@ -1349,14 +1353,12 @@ that it keeps its start value, and gate_top_ul ran with that copy
 
 On the RTL of ``5db23a0``, with the 16 array rows as blocks of the top,
 both replays also passed with the routed block netlists
-(``GATE_BLOCK_NETLISTS=routed``, up to 9.4 GB). On the present RTL they
-were not run on routed netlists, because the array's only layout is of
-the RTL before its reset wave.
+(``GATE_BLOCK_NETLISTS=routed``, up to 9.4 GB).
 
 The cells run without their specify blocks, so these runs say nothing of
 timing. A register that reset misses is found only if its X reaches a
-compared output within these two short jobs. The routed top itself, the
-other top-level tests and other seeds were not run at gate level.
+compared output within these two short jobs. The other top-level tests
+and other seeds were not run at gate level.
 
 Formal proofs
 -------------
@@ -2031,22 +2033,26 @@ Layout                         On this RTL ``lm_seq``, ``lm_dma``,
                                corner by 118.0 ps on input paths of
                                ``i_hrd_data`` into its H buffer RAMs, in
                                its second layout on this RTL. ``lm_array``
-                               with its groups routed in its first layout
-                               but missed setup by 1,018.9 ps, the reset
-                               by 528.5 ps and hold by 68.5 ps, and its
-                               second stopped in global routing. Its reset
-                               wave and placement start have not been laid
-                               out. The whole top routed once with 11
-                               violations on M8 and missed setup at the
-                               slow corner by 2,266.9 ps on the reset
-                               from the input port to the blocks, which
-                               needs a registered reset per block. The
-                               array's abstract has no timing on its drain
-                               words, which pass from group 0 to the port
-                               through wires, so the drain path to
-                               ``lm_wbuild`` is untimed at the top. IR drop
-                               was not analysed and the top's GDS was not
-                               merged.
+                               with its groups routes with no violation
+                               and meets setup, but misses hold at the
+                               fast corner by 18.6 ps on 342 result
+                               ports. The whole top routes with 36
+                               minimum-step faults on M8 and misses
+                               setup at the slow corner by 1,825.2 ps on
+                               the reset from the input port to the
+                               blocks, which needs a registered reset per
+                               block, by up to 1,242 ps between blocks,
+                               and hold by up to 93.8 ps at its ports.
+                               IR drop was not analysed and the top's GDS
+                               was not merged.
+gate_dma                       Fails on the netlist of ``lm_dma`` at the
+                               reset in the middle of the run, with four
+                               outputs still high in its second cycle. The
+                               testbench drives ``rst_n`` with a blocking
+                               assignment at a clock edge, a race that the
+                               netlist's flops lose and the RTL's win. With
+                               non-blocking assignments it passes (synthesis
+                               chapter, section Gate-level simulation).
 Result bundle                  The results from ``lm_array`` to ``lm_egress``
                                are 3,102 bits wide (32 lanes of accumulators,
                                exponents and gains), a little over the 3,000
