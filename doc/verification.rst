@@ -1571,17 +1571,18 @@ to 480 (and m034, a top-level row, from 446 to 482). The cancel check that lm_se
 before it opens a bank moved m009 from line 421 to 425. The abort rework of lm_ingress, which ends
 an aborted job's stream at once and discards its late part, moved the ingress rows once more, and
 they were re-anchored. m006 left as line gone, because its pad branch now tests ``cut`` (an abort or
-``drop_r``) where it tested ``drop_r``. On commit c96491a every row holds its old text on its
-recorded line. We read each line in its context to check that the fault still changes the statement
+``drop_r``) where it tested ``drop_r``. A sixth draw (seed 20261222, ``--class-count control 1
+--every-unit`` and an ``--exclude`` for the files of the other control units and the weight build)
+took its place with m057 (lm_ingress 461, ``&&`` to ``||``), and the table was committed before it
+ran. On commit e718d02 every row holds its old text on its recorded line. We read each line in its context to check that the fault still changes the statement
 it was drawn on, in particular the row adder of lm_array_row, now inside a group of the array
 column, the diagonal registers of lm_gram, which now sends the unloaded diagonal, the counters of
 lm_chol, the beat pushes, the drops of the other input and the job starts of lm_ingress, and the
 event registers of lm_egress.
 
-The table holds 30 unit rows, 14 control and 16 datapath. The last run of ``make mutants JOBS=4``
-was on 22 December 2026, on commit c96491a. 26 rows were killed and the four equivalent rows
-survived. Their four proofs passed, so the target passed. The whole target took 6 minutes on the
-shared machine under a load of about eight. The table gives the lines of that run.
+The table holds 31 unit rows, 15 control and 16 datapath. The last run of ``make mutants`` was the
+one of ``.ci/run`` on commit e718d02 at four jobs. 27 rows were killed and the four equivalent rows
+survived. Their four proofs passed, so the target passed. The table gives the lines of that run.
 
 ====  =========  ========  ==============================================  ==========
 Row   Unit       Class     Line and fault                                  Outcome
@@ -1600,6 +1601,7 @@ m015  regs_jobq  control   lm_regs_jobq_apb 233, ``1'b1`` to ``1'b0``      kille
 m031  egress     control   lm_egress 480, ``1'b0`` to ``1'b1``             killed
 m053  dma        control   lm_dma_write 165, ``+`` to ``-``                equivalent
 m056  ingress    control   lm_ingress 399, ``&&`` to ``||``                killed
+m057  ingress    control   lm_ingress 461, ``&&`` to ``||``                killed
 m016  gram       datapath  lm_gram_energy 67, ``+`` to ``-``               killed
 m017  gram       datapath  lm_gram_fill 180, ``1'b1`` to ``1'b0``          killed
 m019  gram       datapath  lm_gram_fill 168, ``<`` to ``<=``               equivalent
@@ -1620,7 +1622,8 @@ m055  wbuild     datapath  lm_wbuild_post 117, ``1'b1`` to ``1'b0``        kille
 
 Most kills are a mismatch against the model or a watchdog in the testbench. m016 and m054 are
 caught earlier by concurrent assertions in lm_gram_energy and lm_gram_fill. m024, which only changes which context wins the lanes, is killed by the
-decomposition test's check that an older matrix is never passed over. m028 lets the diagonal
+decomposition test's check that an older matrix is never passed over. m057 turns a late beat that is taken, and every beat that is
+not late, into a drop, and trips ``a_late_not_dropped`` in lm_ingress. m028 lets the diagonal
 register of lm_gram take from its two queues while they are empty, and the Gram testbench fails on
 a matrix beat for a block it never sent.
 
@@ -1645,7 +1648,7 @@ being redesigned and its lines will not last.
 
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
-to shorten the build, and runs every top-level test of ``make test``, 59
+to shorten the build, and runs every top-level test of ``make test``, 60
 in all, in this order:
 
 - the 16 tests of the top-level test list (top_regs to top_sizes_100)
@@ -1660,10 +1663,11 @@ in all, in this order:
   records and the stream after an abort (top_column_stress,
   top_dlcol_own_diag, top_drop_abort and top_abort_stream)
 - the downlink column tests top_dlcol_faint and top_dlcol_ordinary
+- the resets of one to twelve cycles of top_reset_short
 - the random events of top_robust_events
 - the eight robustness shards, then top_robust, which adds them up
 
-On the unmutated copy of the last run the build and the 58 tests took 11
+On the unmutated copy of the last run the build and the 60 tests took 9
 minutes at two jobs on the shared machine. Of the 23 tests that joined
 the list with the interface tests, measured alone on commit ``216aca8``,
 a shard took about 95 seconds, top_narrow_blocks 68 and each of the
@@ -1694,13 +1698,11 @@ the first-attempt floor. The same branch, which sets ``at_least`` to 0 for
 a negative pivot against a positive threshold, now stands on line 169, and
 the row was re-anchored to it. No row was redrawn.
 
-The rows were last run against all 58 tests on 21 December 2026, on
-commit ``e4d2a69``, whose RTL is that of ``9d77960`` (the staged job
-view of lm_egress and the cancel check of lm_seq) and whose top-level
-tests were then refactored, with
+The rows were last run against all 60 tests on 22 December 2026, on
+commit ``0c7e761``, whose RTL and tests are those of this version, with
 ``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``.
-The unmutated copy passed all 58 tests and every row was found on its
-recorded line. 17 rows were killed, and m047 passed all 58 tests and is
+The unmutated copy passed all 60 tests and every row was found on its
+recorded line. 17 rows were killed, and m047 passed all 60 tests and is
 equivalent (below). A row that ran two tests at a time can fail both of
 them, and the table gives each failing test:
 
@@ -1711,17 +1713,17 @@ m033   dma        lm_dma_write 133, ``&&`` to     killed    top_ul_small
                   ``||``
 m034   egress     lm_egress 482, ``1'b0`` to      killed    top_ul_64x16,
                   ``1'b1``                                  top_dl_64x16
-m035   ingress    lm_ingress 504, ``||`` to       killed    top_faults
+m035   ingress    lm_ingress 606, ``||`` to       killed    top_faults
                   ``&&``
 m036   regs_jobq  lm_regs_jobq 434, ``&&`` to     killed    top_ul_small,
                   ``||``                                    top_ul_64x16
-m039   ingress    lm_ingress 549, ``1'b1`` to     killed    top_ul_small
+m039   ingress    lm_ingress 651, ``1'b1`` to     killed    top_ul_small
                   ``1'b0``
 m040   regs_jobq  lm_regs_jobq 497, ``1'b1`` to   killed    top_ul_small,
                   ``1'b0``                                  top_ul_64x16
 m041   regs_jobq  lm_regs_jobq_decode 219, ``<``  killed    top_ul_small,
                   to ``<=``                                 top_ul_64x16
-m042   ingress    lm_ingress 276, ``1'b0`` to     killed    top_regs,
+m042   ingress    lm_ingress 312, ``1'b0`` to     killed    top_regs,
                   ``1'b1``                                  top_ul_small
 m043   array      lm_array_cell 133, ``+`` to     killed    top_ul_small,
                   ``-``                                     top_ul_64x16
@@ -1744,47 +1746,10 @@ m052   chol       lm_chol_pivot 169, ``1'b0`` to  killed    top_faults
                   ``1'b1``
 =====  =========  ==============================  ========  ==================
 
-The run took 32 minutes on the shared machine, and 11 of them went to
-the unmutated copy. A killed row took 1 to 2 minutes and m047 about 11.
-The 25 tests that joined the list last changed no outcome, because every
-killed row fails within the first nine tests and m047 is equivalent.
-
-On commit ``c96491a``, with the abort rework of lm_ingress and the port
-reset of the array's output valids, the unmutated copy fails 11 of the
-58 tests, so ``make mutants-top`` stops at the unmutated copy and runs
-no row. Eight of them (top_pack_shapes, top_issue_tags,
-top_cancel_h_read, top_apb_strobes, top_abort_switch,
-top_abort_first_re, top_dlcol_own_diag and top_robust_events) fail on
-the beat count of a cancelled job, which now gives fewer beats than the
-test expects. top_watchdog_cycle finds no drops for the late beats of
-its aborted jobs, top_drop_abort finds no DROPPED flag on a completion,
-and top_same_cycle fails on the cycles between the write response and
-``o_irq``. With these 11 left out
-(``dv/scripts/mutants.py run --top --top-tests`` with the other 47, two
-rows at a time with two build and two test jobs), the unmutated copy
-passed, every row was found on its recorded line, the same 17 rows were
-killed with the same failing tests as in the table, and m047 passed all
-47. That run took 28 minutes, 9 of them for the unmutated copy.
-
-The run before, on ``9d77960`` beside the layout of lm_wbuild, gave the
-same outcomes and failing tests, but the memory guard of the shared
-machine stopped the harness build of m034, so that the target failed
-with no result for the row. m034 was then run alone on that commit
-(``dv/scripts/mutants.py run --ids m034 --work build/mutants-top-m034``
-with the same build and test jobs), its own unmutated copy passed all 58
-tests, and it was killed. The runs on ``99990ca`` (the register stages
-of lm_top) with the 56 tests of the list then, in 48 minutes, and on
-``391fab6`` (the late release of zero blocks from lm_chol) with the
-first 33, gave the same outcomes and failing tests as well. A run on
-commit ``42f09bc`` was stopped at its unmutated copy, which failed
-top_abort_switch on the assertion in lm_top that a block reaches
-lm_wbuild only after its diagonal. A cancelled block could leave lm_chol
-before its diagonal was complete, which ``391fab6`` fixed. With
-top_abort_switch left out (``--top-tests`` with the other 32 tests) the
-unmutated copy passed, the same 17 rows were killed, and m047 passed all
-32. Runs before that, on ``b5141ea`` with 21 tests and on ``2dc605f``
-with 30, gave the same outcomes, except that m052 was not reached in the
-second.
+The run took 34 minutes on the shared machine beside a layout, and 9 of
+them went to the unmutated copy. Every killed row fails within the first
+nine tests, so the tests further down the list change no outcome, and
+m047 is equivalent.
 
 m047 passes every top-level test, and an exhaustive sweep of lm_sfu shows
 that it cannot change a result. ``halve()`` halves y by its exponent and
