@@ -2203,12 +2203,11 @@ Probe read latency             The probe's own tests run at both ``HRD_LAT``
 Gate-level run of the top      ``make gatesim-top`` joins the top's netlist
                                with the array's netlist, its four group
                                netlists and every unit's own netlist. On
-                               ``9d77960`` one small uplink and one small
-                               downlink job pass from X with the
-                               synthesized blocks. The routed blocks of
-                               this RTL were not run, because the array's
-                               only routed netlist predates its reset
-                               wave.
+                               ``6470d36`` one small uplink and one small
+                               downlink job pass from X, with the
+                               synthesized blocks and with the routed top
+                               and routed blocks. No other top-level test
+                               runs at gate level.
 Interface rules at the top     The last row of the table of two requests in
                                one cycle, a status event for a job whose
                                completion record is issued in that cycle or
