@@ -76,20 +76,6 @@ std::vector<Beat> part(const std::vector<Beat> &beats, size_t from, size_t to) {
   return std::vector<Beat>(beats.begin() + static_cast<std::ptrdiff_t>(from), beats.begin() + static_cast<std::ptrdiff_t>(to));
 }
 
-// Beats of no waiting job with random lanes, a start of job naming `named` on the first when
-// `start` is set, and tlast on the last
-std::vector<Beat> stray_beats(Env &env, int direction, int named, int count, bool start) {
-  std::vector<Beat> beats(static_cast<size_t>(count));
-  int lanes = direction == DIR_UPLINK ? kAntennaLanes : kLayerLanes;
-  for (int i = 0; i < count; ++i) {
-    Beat &beat = beats[static_cast<size_t>(i)];
-    for (int n = 0; n < lanes; ++n) beat.lanes.push_back(static_cast<uint32_t>(env.bench.rng()()));
-    beat.last = i + 1 == count;
-    beat.user = user_word(start && i == 0 ? kUserStart : 0, named);
-  }
-  return beats;
-}
-
 uint32_t model_word(const lm::Completion &completion) {
   return completion.bytes[0] | (completion.bytes[1] << 8) | (completion.bytes[2] << 16) |
          (static_cast<uint32_t>(completion.bytes[3]) << 24);
@@ -483,6 +469,18 @@ void identity_case(Env &env, Rig &rig, int direction) {
 }
 
 }  // namespace
+
+std::vector<Beat> stray_beats(Env &env, int direction, int named, int count, bool start) {
+  std::vector<Beat> beats(static_cast<size_t>(count));
+  int lanes = direction == DIR_UPLINK ? kAntennaLanes : kLayerLanes;
+  for (int i = 0; i < count; ++i) {
+    Beat &beat = beats[static_cast<size_t>(i)];
+    for (int n = 0; n < lanes; ++n) beat.lanes.push_back(static_cast<uint32_t>(env.bench.rng()()));
+    beat.last = i + 1 == count;
+    beat.user = user_word(start && i == 0 ? kUserStart : 0, named);
+  }
+  return beats;
+}
 
 // The outputs of a job aborted after it had taken between `least` and `most` beats of its stream:
 // one RE for every RE it took and one for the RE that the abort left open, the model's beats up

@@ -3,6 +3,7 @@
 #define LM_TESTS_ABORT_H
 
 #include <cstddef>
+#include <vector>
 
 #include "env.h"
 #include "tests.h"
@@ -12,5 +13,9 @@ void test_abort_stream(Env &env);
 // The outputs of a job aborted after it had taken between `least` and `most` beats of its stream,
 // against the model's outputs of the job without the abort
 CancelledOutputs check_cut_outputs(Env &env, const Job &job, size_t least, size_t most);
+
+// Beats of no waiting job with random lanes, a start of job naming `named` on the first when
+// `start` is set, and tlast on the last
+std::vector<Beat> stray_beats(Env &env, int direction, int named, int count, bool start);
 
 #endif

@@ -23,20 +23,6 @@ struct Feeds {
   SideSource &of(int direction) { return direction == DIR_UPLINK ? antenna : layer; }
 };
 
-// Beats that belong to no waiting job: random lanes, a start of job naming
-// `named` on the first when `start` is set, tlast on the last
-std::vector<Beat> loose_beats(Env &env, int direction, int named, int count, bool start) {
-  std::vector<Beat> beats(static_cast<size_t>(count));
-  int lanes = direction == DIR_UPLINK ? kAntennaLanes : kLayerLanes;
-  for (int i = 0; i < count; ++i) {
-    Beat &beat = beats[static_cast<size_t>(i)];
-    for (int n = 0; n < lanes; ++n) beat.lanes.push_back(static_cast<uint32_t>(env.bench.rng()()));
-    beat.last = i + 1 == count;
-    beat.user = user_word(start && i == 0 ? kUserStart : 0, named);
-  }
-  return beats;
-}
-
 std::vector<Beat> job_beats(const Job &job) { return stream_segment(job).beats; }
 
 std::vector<Beat> slice(const std::vector<Beat> &beats, size_t from, size_t to) {
@@ -148,7 +134,7 @@ class DropCase {
   }
 
   void drop(int direction, int named, int count, bool start, const std::string &what) {
-    drop(direction, loose_beats(env_, direction, named, count, start), what);
+    drop(direction, stray_beats(env_, direction, named, count, start), what);
   }
 
   // What the reference is told of a job that the case ends
@@ -205,7 +191,7 @@ void abort_case(Env &env, Feeds &feeds, int direction) {
   c.offer(direction, slice(stream, half, stream.size()), "the second half of job 0");
 
   // A start of job naming the aborted job, while job 1 waits on the other input
-  c.offer(direction, loose_beats(env, direction, first.job_number(), 2, true), "a start of job naming aborted job 0");
+  c.offer(direction, stray_beats(env, direction, first.job_number(), 2, true), "a start of job naming aborted job 0");
   env.driver.write(LM_REG_ABORT, LM_ABORT(jobs[3]->job_number()));
   c.ends(*jobs[3], lm::kStatusAborted, 0);
   c.offer(other, job_beats(*jobs[1]), "the stream of job 1");
