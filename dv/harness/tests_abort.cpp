@@ -87,13 +87,6 @@ uint32_t beat_lane(const lm::Beat &beat, size_t lane) {
   return value;
 }
 
-// What a job must complete with
-struct Outcome {
-  const Job *job;
-  int code;
-  bool dropped;
-};
-
 // One case: a reset with the output logs emptied, so that the job numbers used again find only
 // their own beats, the watchdog off, and the case's jobs in the ring. Every job is checked
 // against the reference, and DROP_COUNT must equal the beats that the case offered to be dropped.
@@ -215,27 +208,7 @@ class Case {
     for (const Job *job : jobs) wait_completion(*job);
     idle(64);
     lm::Expected want = env_.check_all();
-    for (const Outcome &outcome : outcomes) {
-      const Job &job = *outcome.job;
-      const lm::Completion *model = nullptr;
-      for (const lm::Completion &completion : want.completions)
-        if (completion.job_index == static_cast<uint32_t>(job.ring_index)) model = &completion;
-      if (!model) env_.bench.fail("cover: the reference has no completion for job " + std::to_string(job.ring_index));
-      uint32_t word = model_word(*model);
-      bool care = model->care[2] & LM_FLAG_DROPPED;
-      bool flagged = LM_CPL_FLAGS(word) & LM_FLAG_DROPPED;
-      if (static_cast<int>(LM_CPL_CODE(word)) != outcome.code || !care || flagged != outcome.dropped)
-        env_.bench.fail("cover: the reference gives job " + std::to_string(job.ring_index) + " " + status_text(word) +
-                        (care ? "" : " with DROPPED open") + ", the case is built for code " +
-                        std::to_string(outcome.code) + (outcome.dropped ? " with" : " without") + " DROPPED");
-      uint32_t actual = find_completion(env_, job)->words[0];
-      std::printf("job %d %s: %s\n", job.ring_index, direction_name(job.config.direction), status_text(actual).c_str());
-      if (static_cast<int>(LM_CPL_CODE(actual)) != outcome.code ||
-          static_cast<bool>(LM_CPL_FLAGS(actual) & LM_FLAG_DROPPED) != outcome.dropped)
-        env_.bench.fail("MISMATCH job " + std::to_string(job.ring_index) + " completed " + status_text(actual) +
-                        ", expected code " + std::to_string(outcome.code) + (outcome.dropped ? " with" : " without") +
-                        " DROPPED");
-    }
+    check_outcomes(env_, want, outcomes);
     uint32_t count = env_.driver.read(LM_REG_DROP_COUNT);
     std::printf("DROP_COUNT %u, %llu beats offered to be dropped\n", count, static_cast<unsigned long long>(dropped));
     if (want.counters_min.drop != dropped || want.counters_max.drop != dropped)
@@ -469,6 +442,34 @@ void identity_case(Env &env, Rig &rig, int direction) {
 }
 
 }  // namespace
+
+void check_outcomes(Env &env, const lm::Expected &want, const std::vector<Outcome> &outcomes) {
+  for (const Outcome &outcome : outcomes) {
+    const Job &job = *outcome.job;
+    const lm::Completion *model = nullptr;
+    for (const lm::Completion &completion : want.completions)
+      if (completion.job_index == static_cast<uint32_t>(job.ring_index)) model = &completion;
+    if (!model) env.bench.fail("cover: the reference has no completion for job " + std::to_string(job.ring_index));
+    uint32_t word = model_word(*model);
+    bool care = model->care[2] & LM_FLAG_DROPPED;
+    bool flagged = LM_CPL_FLAGS(word) & LM_FLAG_DROPPED;
+    if (static_cast<int>(LM_CPL_CODE(word)) != outcome.code || !care || flagged != outcome.dropped)
+      env.bench.fail("cover: the reference gives job " + std::to_string(job.ring_index) + " " + status_text(word) +
+                     (care ? "" : " with DROPPED open") + ", the case is built for code " +
+                     std::to_string(outcome.code) + (outcome.dropped ? " with" : " without") + " DROPPED");
+
+    const Completion *got = find_completion(env, job);
+    if (!got) env.bench.fail("no completion for job " + std::to_string(job.ring_index));
+    uint32_t actual = got->words[0];
+    std::printf("job %3d %s %-9s %s\n", job.ring_index, job.config.direction == DIR_UPLINK ? "UL" : "DL",
+                outcome.dropped ? "DROPPED" : "clear", status_text(actual).c_str());
+    if (static_cast<int>(LM_CPL_CODE(actual)) != outcome.code ||
+        static_cast<bool>(LM_CPL_FLAGS(actual) & LM_FLAG_DROPPED) != outcome.dropped)
+      env.bench.fail("MISMATCH job " + std::to_string(job.ring_index) + " completed " + status_text(actual) +
+                     ", expected code " + std::to_string(outcome.code) + (outcome.dropped ? " with" : " without") +
+                     " DROPPED");
+  }
+}
 
 std::vector<Beat> stray_beats(Env &env, int direction, int named, int count, bool start) {
   std::vector<Beat> beats(static_cast<size_t>(count));

@@ -38,43 +38,6 @@ void wait_completion(Env &env, const Job &job, const std::string &what) {
   }
 }
 
-// What the rule gives each job, checked against the reference first, so
-// that a stimulus that no longer builds the case is reported as such
-struct Outcome {
-  const Job *job;
-  int code;
-  bool dropped;
-};
-
-void check_outcomes(Env &env, const lm::Expected &want, const std::vector<Outcome> &outcomes) {
-  for (const Outcome &outcome : outcomes) {
-    const Job &job = *outcome.job;
-    const lm::Completion *model = nullptr;
-    for (const lm::Completion &completion : want.completions)
-      if (completion.job_index == static_cast<uint32_t>(job.ring_index)) model = &completion;
-    if (!model) env.bench.fail("cover: the reference has no completion for job " + std::to_string(job.ring_index));
-    uint32_t word = model->bytes[0] | (model->bytes[1] << 8) | (model->bytes[2] << 16) |
-                    (static_cast<uint32_t>(model->bytes[3]) << 24);
-    bool care = model->care[2] & LM_FLAG_DROPPED;
-    bool flagged = LM_CPL_FLAGS(word) & LM_FLAG_DROPPED;
-    if (static_cast<int>(LM_CPL_CODE(word)) != outcome.code || !care || flagged != outcome.dropped)
-      env.bench.fail("cover: the reference gives job " + std::to_string(job.ring_index) + " " + status_text(word) +
-                     (care ? "" : " with DROPPED open") + ", the case is built for code " +
-                     std::to_string(outcome.code) + (outcome.dropped ? " with" : " without") + " DROPPED");
-
-    const Completion *got = find_completion(env, job);
-    if (!got) env.bench.fail("no completion for job " + std::to_string(job.ring_index));
-    uint32_t actual = got->words[0];
-    std::printf("job %3d %s %-9s %s\n", job.ring_index, job.config.direction == DIR_UPLINK ? "UL" : "DL",
-                outcome.dropped ? "DROPPED" : "clear", status_text(actual).c_str());
-    if (static_cast<int>(LM_CPL_CODE(actual)) != outcome.code ||
-        static_cast<bool>(LM_CPL_FLAGS(actual) & LM_FLAG_DROPPED) != outcome.dropped)
-      env.bench.fail("MISMATCH job " + std::to_string(job.ring_index) + " completed " + status_text(actual) +
-                     ", expected code " + std::to_string(outcome.code) + (outcome.dropped ? " with" : " without") +
-                     " DROPPED");
-  }
-}
-
 void check_drops(Env &env, const lm::Expected &want, uint64_t offered) {
   uint32_t count = env.driver.read(LM_REG_DROP_COUNT);
   std::printf("DROP_COUNT %u, %llu loose beats offered, reference %llu to %llu\n", count,
