@@ -159,8 +159,10 @@ An abort ends the job's stream as soon as it takes effect, so an aborted
 job never waits for its stream or for the watchdog. A job that waits for
 its stream ends at once, a job that is taking its stream ends after its
 open RE has been completed, and a job that ingress reaches after its
-abort ends without a stream. Its blocks then drain and it completes
-ABORTED. The part of its stream that arrives later is taken and
+abort ends without a stream. Beats of the job that wait in its input
+buffer when the abort takes effect, at most two, are discarded with the
+rest, however early the port took them. Its blocks then drain and it
+completes ABORTED. The part of its stream that arrives later is taken and
 discarded: the rest of a stream that the abort cut, up to the next start
 of job, and a start of job that names the aborted job with the beats
 behind it. Ingress knows the aborted job by its number until it takes up

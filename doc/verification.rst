@@ -2243,20 +2243,31 @@ Completion flags width         ``stat_flags_t`` in ``lm_pkg`` is 17 bits
                                bits stay zero. A struct of 16 bits would
                                also narrow the status-event bundle to 22
                                bits.
-Aborts at ingress              The cycle at which an abort ends a job's
-                               stream at ingress is not seen at the ports.
-                               Besides the DROPPED flags above, the tests
-                               bound the REs of a job aborted in its stream
-                               from above only in the random and packed
-                               tests, and top_abort_first_re allows one beat
-                               that the port took before the abort to join
-                               the cut stream when the abort comes within 4
-                               cycles. That discarded beats keep the
-                               watchdog quiet for the job that ingress waits
-                               for is checked by ``a_late_is_progress`` in
-                               lm_ingress, and no test discards a long
-                               stream under a watchdog limit. No test aborts
-                               a job whose descriptor read then fails.
+Aborts at ingress              The cycle at which an abort ends a job's stream
+                               at ingress is not seen at the ports, and the
+                               beats of the job that wait in its input buffer
+                               at that cycle, at most two, are discarded with
+                               the rest of its stream (interface chapter,
+                               section Jobs on the stream). Besides the
+                               DROPPED flags above, the random and packed
+                               tests therefore bound the REs of a job aborted
+                               in its stream from above only, whether or not
+                               the outputs were held back before the abort.
+                               top_abort_first_re keeps the outputs ready, so
+                               ingress takes each beat out of the input buffer
+                               soon after the port takes it. The test allows
+                               the outputs of one beat fewer than the port
+                               took when the abort comes within 4 cycles of
+                               the last beat, and expects the outputs of every
+                               beat otherwise. No test checks that the outputs
+                               of no more than two beats go missing where the
+                               outputs were held back. That discarded beats
+                               keep the watchdog quiet for the job that
+                               ingress waits for is checked by
+                               ``a_late_is_progress`` in lm_ingress, and no
+                               test discards a long stream under a watchdog
+                               limit. No test aborts a job whose descriptor
+                               read then fails.
 One-edge resets in the         ``disable iff`` in the simulator sees a reset
 simulator                      released at the same edge, so array_reset
                                moves ``i_rst_n`` one time unit after the

@@ -1174,8 +1174,9 @@ void test_abort_first_re(Env &env) {
       env.stream(follower);
       env.finish(kHang);
       env.check_all();
-      // The rest of the stream is discarded. An abort within a few cycles of the last beat may come
-      // before ingress has taken it.
+      // The rest of the stream is discarded, with the beats that still wait in the input buffer when
+      // the abort takes effect. With the outputs ready, only an abort within a few cycles of the last
+      // beat finds one there.
       size_t beats = static_cast<size_t>(cut);
       check_cut_outputs(env, aborted, delay < 4 ? beats - 1 : beats, beats);
       env.rewind(mark);
