@@ -24,6 +24,16 @@ $(HARNESS_BIN): $(HARNESS_DEPS)
 .PHONY: harness
 harness: $(HARNESS_BIN)
 
+# $(call top_test,NAME) makes NAME a test of the harness, run as --test NAME --seed $(NAME_SEED), with
+# --jobs $(NAME_JOBS) where that is set. The caller adds NAME to TESTS and sets NAME_SEED before the
+# call, and NAME_TIMEOUT where the default limit does not do.
+define top_test
+$(1)_KIND := cxxrun
+$(1)_HARNESS := $(HARNESS_BIN)
+$(1)_ARGS := --test $(1) --seed $($(1)_SEED)$(if $($(1)_JOBS), --jobs $($(1)_JOBS))
+test-$(1): $(HARNESS_BIN)
+endef
+
 # Seeds are fixed; each test prints its simulated cycles
 TOP_TESTS := top_regs top_ul_small top_ul_64x16 top_dl_small top_dl_64x16 top_ul_dl_mix top_reset_mid \
   top_sizes top_faults top_precode_207 top_linerate_slot top_abort_switch top_watchdog top_short_stream top_errors \
@@ -94,9 +104,7 @@ ifneq ($(filter test-long $(addprefix test-,$(LONG_TESTS)),$(MAKECMDGOALS)),)
 TESTS += $(LONG_TESTS)
 endif
 
-$(foreach t,$(TOP_TESTS) $(LONG_TESTS),$(eval $(t)_KIND := cxxrun)$(eval $(t)_HARNESS := $(HARNESS_BIN))\
-  $(eval $(t)_ARGS := --test $(t) --seed $($(t)_SEED)$(if $($(t)_JOBS), --jobs $($(t)_JOBS))))
-$(addprefix test-,$(TOP_TESTS) $(LONG_TESTS)): $(HARNESS_BIN)
+$(foreach t,$(TOP_TESTS) $(LONG_TESTS),$(eval $(call top_test,$(t))))
 
 .PHONY: test-long
 test-long:

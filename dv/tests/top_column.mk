@@ -5,12 +5,9 @@
 # loads and swaps run beside filter beats; and downlink visits bound by their loads, two-pass REs
 # included, timed at 41 cycles like the uplink ones of top_narrow_blocks. Neighbouring blocks differ
 # by about three binades, so a word or gain of the wrong set shows.
-# This file must sort after top.mk, which defines the harness.
+# This file must sort after top.mk, which defines the harness and top_test.
 
 TESTS += top_column_stress
 top_column_stress_SEED := 71
-top_column_stress_KIND := cxxrun
-top_column_stress_HARNESS := $(HARNESS_BIN)
-top_column_stress_ARGS := --test top_column_stress --seed $(top_column_stress_SEED)
 top_column_stress_TIMEOUT := 600
-test-top_column_stress: $(HARNESS_BIN)
+$(eval $(call top_test,top_column_stress))

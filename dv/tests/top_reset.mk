@@ -1,11 +1,8 @@
 # Resets of one, two and several cycles in mid-traffic, each followed by an APB read and a stream beat
 # in the first cycle out of reset and by an uplink and a downlink job that must match the model.
-# This file must sort after top.mk, which defines the harness.
+# This file must sort after top.mk, which defines the harness and top_test.
 
 TESTS += top_reset_short
 top_reset_short_SEED := 91
-top_reset_short_KIND := cxxrun
-top_reset_short_HARNESS := $(HARNESS_BIN)
-top_reset_short_ARGS := --test top_reset_short --seed $(top_reset_short_SEED)
 top_reset_short_TIMEOUT := 1200
-test-top_reset_short: $(HARNESS_BIN)
+$(eval $(call top_test,top_reset_short))

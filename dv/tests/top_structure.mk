@@ -1,6 +1,6 @@
 # Top-level tests of the registered paths between units: dense queues, output hold-off, build grants
 # between filter beats, zeroed and two-pass issues and swaps across a reset.
-# This file must sort after top.mk, which defines the harness.
+# This file must sort after top.mk, which defines the harness and top_test.
 
 STRUCTURE_TESTS := top_pack_shapes top_backpressure_ul top_backpressure_dl top_grant_spacing \
   top_grant_spacing_dl top_issue_tags top_swap_reset
@@ -13,6 +13,4 @@ top_grant_spacing_dl_SEED := 47
 top_issue_tags_SEED := 45
 top_swap_reset_SEED := 46
 
-$(foreach t,$(STRUCTURE_TESTS),$(eval $(t)_KIND := cxxrun)$(eval $(t)_HARNESS := $(HARNESS_BIN))\
-  $(eval $(t)_ARGS := --test $(t) --seed $($(t)_SEED))$(eval $(t)_TIMEOUT := 300))
-$(addprefix test-,$(STRUCTURE_TESTS)): $(HARNESS_BIN)
+$(foreach t,$(STRUCTURE_TESTS),$(eval $(t)_TIMEOUT := 300)$(eval $(call top_test,$(t))))

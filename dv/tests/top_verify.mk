@@ -2,7 +2,7 @@
 # narrow frequency blocks with the input backed up, APB write strobes, beats with no job waiting, a
 # full descriptor ring with fetch held by CTRL.ENABLE, ignored descriptor bits, and the watchdog's
 # timeout cycle and restart.
-# This file must sort after top.mk, which defines the harness.
+# This file must sort after top.mk, which defines the harness and top_test.
 
 TESTS += regs_header
 regs_header_KIND := py
@@ -28,6 +28,4 @@ top_watchdog_cycle_TIMEOUT := 600
 top_watchdog_late_SEED := 57
 top_watchdog_late_TIMEOUT := 600
 
-$(foreach t,$(VERIFY_TESTS),$(eval $(t)_KIND := cxxrun)$(eval $(t)_HARNESS := $(HARNESS_BIN))\
-  $(eval $(t)_ARGS := --test $(t) --seed $($(t)_SEED)))
-$(addprefix test-,$(VERIFY_TESTS)): $(HARNESS_BIN)
+$(foreach t,$(VERIFY_TESTS),$(eval $(call top_test,$(t))))
