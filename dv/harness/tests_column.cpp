@@ -51,18 +51,7 @@ void tick_until(Env &env, const std::string &what, const std::function<bool()> &
 // Every job must complete OK in the reference without a short or missing stream, so that a change
 // of the stimulus cannot leave its outputs unchecked
 void require_ok(Env &env, const lm::Expected &want, const std::vector<Job *> &jobs) {
-  for (const Job *job : jobs) {
-    int code = -1;
-    uint32_t flags = 0;
-    for (const lm::Completion &completion : want.completions) {
-      if (completion.job_index != static_cast<uint32_t>(job->ring_index)) continue;
-      code = completion.bytes[1] & 0xf;
-      flags = completion.bytes[2] | (static_cast<uint32_t>(completion.bytes[3]) << 8);
-    }
-    if (code != lm::kStatusOk || (flags & (LM_FLAG_SHORT | LM_FLAG_MISSING)))
-      env.bench.fail("cover: job " + std::to_string(job->ring_index) + " (" + job->label + ") has code " +
-                     std::to_string(code) + " flags " + flag_text(flags) + " in the reference");
-  }
+  for (const Job *job : jobs) expect_status(env, want, *job, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
 }
 
 // Uplink at line rate, the next time blocks built meanwhile

@@ -141,18 +141,6 @@ void check_quiet(Env &env, const size_t (&marks)[2], uint64_t edge, const char *
   }
 }
 
-void require_ok(Env &env, const lm::Expected &want, const Job &job) {
-  for (const lm::Completion &completion : want.completions) {
-    if (completion.job_index != static_cast<uint32_t>(job.ring_index)) continue;
-    int code = completion.bytes[1] & 0xf;
-    uint32_t flags = completion.bytes[2] | (static_cast<uint32_t>(completion.bytes[3]) << 8);
-    if (code == lm::kStatusOk && !(flags & (LM_FLAG_SHORT | LM_FLAG_MISSING))) return;
-    env.bench.fail("cover: job " + std::to_string(job.ring_index) + " (" + job.label + ") has code " +
-                   std::to_string(code) + " flags " + flag_text(flags) + " in the reference");
-  }
-  env.bench.fail("cover: no completion expected for job " + std::to_string(job.ring_index));
-}
-
 void run_cut(Env &env, const Cut &cut, int number) {
   env.memory.timing = AxiTiming{};
   env.memory.timing.read_latency_min = 4;
@@ -208,8 +196,7 @@ void run_cut(Env &env, const Cut &cut, int number) {
                      std::to_string(job->job_number()) + " " + user_text(want));
   }
   lm::Expected want = env.check_all();
-  require_ok(env, want, one);
-  require_ok(env, want, two);
+  for (const Job *job : {&one, &two}) expect_status(env, want, *job, lm::kStatusOk, 0, LM_FLAG_SHORT | LM_FLAG_MISSING);
   env.next_batch();
 }
 
