@@ -159,6 +159,14 @@ module lm_wbuild
       .o_rdata(operand_rdata)
   );
 
+  // H read data. The words run from the pins to the probe's H buffers across the unit, so they
+  // pass a register first, and both readers take them HRD_TRIP cycles after their request.
+  logic [ANT_DATA_W-1:0] hrd_data_r;
+
+  always_ff @(posedge i_clk) begin
+    hrd_data_r <= i_hrd_data;
+  end
+
   // Array passes and drain into the hold RAM
   logic build_hrd_valid;
   logic [HSLOT_W-1:0] build_hrd_slot;
@@ -210,7 +218,7 @@ module lm_wbuild
       .o_hrd_slot          (build_hrd_slot),
       .o_hrd_layer         (build_hrd_layer),
       .o_hrd_half          (build_hrd_half),
-      .i_hrd_data          (i_hrd_data),
+      .i_hrd_data          (hrd_data_r),
       .i_hold_valid        (hold_alloc_valid),
       .i_hold_slot         (hold_alloc_slot),
       .o_hold_take         (hold_take),
@@ -404,7 +412,7 @@ module lm_wbuild
       .o_hrd_slot   (probe_hrd_slot),
       .o_hrd_layer  (probe_hrd_layer),
       .o_hrd_half   (probe_hrd_half),
-      .i_hrd_data   (i_hrd_data),
+      .i_hrd_data   (hrd_data_r),
       .o_sum_valid  (sum_valid),
       .i_sum_ready  (sum_ready),
       .o_sum_layer  (sum_layer),
@@ -704,6 +712,28 @@ module lm_wbuild
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       probe_hrd_valid && probe_hrd_ready |-> !build_hrd_valid)
   else $error("lm_wbuild: probe H read granted over the build");
+
+  // The port answers a read HRD_LAT cycles after it leaves and hrd_data_r holds the word one cycle
+  // later, which must be HRD_TRIP cycles after the build or the probe asked for it
+  logic [HRD_LAT:0] hrd_word_line_r;
+  logic [HRD_TRIP-1:0] hrd_request_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hrd_word_line_r <= '0;
+      hrd_request_line_r <= '0;
+    end else begin
+      hrd_word_line_r <= {hrd_word_line_r[HRD_LAT-1:0], o_hrd_valid};
+      hrd_request_line_r <= {
+        hrd_request_line_r[HRD_TRIP-2:0], build_hrd_valid || probe_hrd_valid && probe_hrd_ready
+      };
+    end
+  end
+
+  a_hrd_trip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hrd_word_line_r[HRD_LAT] == hrd_request_line_r[HRD_TRIP-1])
+  else $error("lm_wbuild: registered H word out of step with its request");
 `endif
 
 endmodule

@@ -641,6 +641,33 @@ module lm_wbuild_build
   a_pass_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_valid |-> flight_r == '0)
   else $error("lm_wbuild_build: block passed on with drained words in flight");
+
+  // A step's H word is taken exactly HRD_TRIP cycles after the read of its layer and half, into
+  // the prefetch or straight into the output registers
+  logic col_take;
+  logic [STEP_W-1:0] col_step;
+
+  always_comb begin
+    col_take = 1'b0;
+    col_step = '0;
+    if (state_r == S_PREFETCH && prefetch_r >= PREFETCH_W'(HRD_TRIP)) begin
+      col_step = STEP_W'(prefetch_r - PREFETCH_W'(HRD_TRIP));
+      col_take = col_step < steps;
+    end else if (load_step && load_index >= STEP_W'(PREFETCH_COL)) begin
+      col_step = load_index;
+      col_take = 1'b1;
+    end
+  end
+
+  a_hrd_trip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_take == $past(o_hrd_valid, HRD_TRIP))
+  else $error("lm_wbuild_build: H word taken without a read HRD_TRIP cycles before");
+
+  a_hrd_trip_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_take |->
+      $past(o_hrd_layer, HRD_TRIP) == step_layer(col_step, ctx_r.k)
+      && $past(o_hrd_half, HRD_TRIP) == half_r)
+  else $error("lm_wbuild_build: H word of step %0d taken from another read", col_step);
 `endif
 
 endmodule

@@ -87,9 +87,9 @@ package lm_wbuild_pkg;
   // FP32 inverse test: largest S_k^2 against g_k times the column power, DL_SPREAD_MAX = 2^36
   localparam int DL_SPREAD_EXP = 36;
 
-  // H store read as the stages see it, one cycle longer than the store because lm_wbuild registers
-  // the merged read port
-  localparam int HRD_TRIP = HRD_LAT + 1;
+  // H store read as the stages see it, two cycles longer than the store because lm_wbuild registers
+  // the merged read port and the returned data
+  localparam int HRD_TRIP = HRD_LAT + 2;
 
   // Hold RAM: raw accumulators of both antenna halves, two blocks
   localparam int HOLD_SLOTS = 2;
