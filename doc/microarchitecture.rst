@@ -288,15 +288,42 @@ Build
 The build prefetches the first operands, asks ``lm_seq`` for the array and
 drives the passes as described under Weight path. It does not wait for
 the weight store bank, because the store words are written by the scaling
-stage much later. Its H store reads are merged with the probe's and then
-registered, so both see the data ``HRD_TRIP`` (``HRD_LAT + 1``) cycles
-after their own request. Each half's 16 words are drained with antennas at or
+stage much later. Each half's 16 words are drained with antennas at or
 beyond M, layers at or beyond K and layers that are not live masked to
 zero, and written to the hold RAM ``ARRAY_DRAIN_LAT + 2`` cycles after
 the drain request. On the way we OR the magnitudes of every layer's
 components, so the row shifts ``Z_k`` are known as soon as the last word
 is in. The first drain of a block waits for a free hold slot, and the
 array keeps its accumulators meanwhile.
+
+The build and the probe share one H read port. Their requests are merged
+and registered on the way out, and the words that ``lm_gram`` returns
+pass one more register (``hrd_data_r``) at the input of ``lm_wbuild``
+before either reader sees them. That register is there for the layout.
+Without it the 1,024 data bits ran from the pins across the unit straight
+into the probe's H buffer RAMs and missed setup at the slow corner
+(synthesis chapter, section Layout). A read therefore takes ``HRD_TRIP``
+(``HRD_LAT + 2``) cycles, which is 4 with ``HRD_LAT`` at 2:
+
+=====  ======================================================
+Cycle  H read
+=====  ======================================================
+c      the build or the probe asks for a word
+c + 1  the merged request leaves ``lm_wbuild``
+c + 3  ``lm_gram`` returns the word on ``i_hrd_data``
+c + 4  the word is in ``hrd_data_r`` and its reader takes it
+=====  ======================================================
+
+The grant can come in any cycle, so the build reads nothing while it
+waits for it. It prefetches the H words of its first ``HRD_TRIP + 1``
+steps (five) before it asks, which takes ``2 HRD_TRIP + 1`` cycles (9)
+per half, and from the first step on each read leaves ``HRD_TRIP`` steps
+ahead of its load. The probe writes each word into its H buffers
+``HRD_TRIP`` cycles after the grant of its read (its ``READ_LAT``). Both
+ends are asserted against the requests (``a_hrd_trip`` in ``lm_wbuild``
+and in ``lm_wbuild_build``). The register and the fifth prefetched word
+add 2,048 flops, which the synthesis figures in this chapter do not
+include.
 
 A built uplink block starts the probe as it enters the build, through a
 queue of two starts. The probe then reads the block's H words while the
@@ -466,7 +493,7 @@ writing.
 Throughput and memories
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-wbuild_random`` measures 171.2 cycles per 64 x 16 block in
+``make test-wbuild_random`` measures 172.0 cycles per 64 x 16 block in
 steady state, against the requirement of one block per 240 cycles. The
 pace is set by the hold slots. A 64 x 16 uplink block holds its slot from
 its first drain through its second half, the probe, the factors and the
@@ -1123,7 +1150,7 @@ matrix                  ``lm_gram``       ``lm_chol``          252    1         
 inverse                 ``lm_chol``       ``lm_wbuild``        252                 0.2 mm, across the job
                                                                                    control column
 H store read            ``lm_wbuild``     ``lm_gram``          10                  0.6 mm, across ``lm_chol``
-H store data            ``lm_gram``       ``lm_wbuild``        1,024               0.6 mm, across ``lm_chol``
+H store data            ``lm_gram``       ``lm_wbuild``        1,024  1            0.6 mm, across ``lm_chol``
 unloaded diagonal       ``lm_gram``       ``lm_wbuild``        34     1            0.6 mm, across ``lm_chol``
 build request           ``lm_wbuild``     ``lm_seq``           7                   0.1 mm
 build grant             ``lm_seq``        ``lm_wbuild``        1                   0.1 mm
@@ -1209,7 +1236,8 @@ Every input of the array passes the input stage at the column's input
 end, and only the results reach its output end. Two wide bundles do not
 join neighbours, though both stay short. The H store data run about
 0.6 mm from the right edge of ``lm_gram`` across ``lm_chol`` and the job
-control column to ``lm_wbuild``. The weight writes leave the left edge of
+control column to ``lm_wbuild``, which registers them at its input
+(section Build). The weight writes leave the left edge of
 ``lm_wbuild`` for the store's write pins, which spread along its whole
 bottom edge above ``lm_gram`` and ``lm_chol``. The record writes cross
 only the channel between ``lm_dma`` and ``lm_wbuild``.

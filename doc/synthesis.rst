@@ -620,8 +620,10 @@ came out slower than their estimate. The grid puts the 64 H buffers in
 its two top rows and the right half of the row below, 150 to 717 µm from
 the left pins, where the first attempt had them against the left edge.
 The fix is to register or buffer the H read data at the input, or to
-place the H buffer RAMs next to the pins of ``i_hrd_data``. Neither was
-tried, and no timing repair was run on the routed layout.
+place the H buffer RAMs next to the pins of ``i_hrd_data``. The RTL now
+registers that data at the input of ``lm_wbuild`` (microarchitecture
+chapter, section Build), but the unit has not been laid out with the
+register yet, and no timing repair was run on the routed layout.
 
 Eight units and the row meet both corners with no violation in the rows
 above. One unit misses:
@@ -630,8 +632,9 @@ above. One unit misses:
   corner by 118.0 ps (total -140.3 ps), worst on an input path of
   ``i_hrd_data`` into an H buffer RAM, and has 319 pins over the slew
   limit and 23 drivers over their load limit (see above). The repeat on
-  ``d805565`` gave the same figures. The fix is an RTL change that was
-  not part of this round, so the miss stands as a known issue.
+  ``d805565`` gave the same figures. The RTL now registers
+  ``i_hrd_data`` at the input, but this unit has not been laid out on
+  it, so the miss stands as a known issue.
 
 ``lm_wstore`` took two attempts on its registered load request. Before
 that fix the store missed setup at the slow corner by 441.5 ps, from the
