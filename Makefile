@@ -5,9 +5,11 @@
 #   make coverage        line and branch coverage in Verilator; `make test coverage` runs each test once
 #   make test-<name>     one test
 #   make elab            synthesis reads the design and refuses latches, loops, undriven and multiply driven nets
-#   make synth           synthesis of $(SYNTH_TOP) (not run in CI)
-#   make pnr             layout of $(PNR_UNIT) from its synthesized netlist (not run in CI)
-#   make pnr-abstract    its block abstract (LEF and a timing model per corner), after make pnr
+#   make synth           synthesis of every unit and of the full-size lm_top (not run in CI);
+#                        SYNTH_TOP=<top> synthesizes that one top
+#   make pnr             layout of every block, then of lm_array and lm_top from their blocks, after
+#                        make synth (not run in CI); PNR_UNIT=<unit> lays out that one unit
+#   make pnr-abstract    the block abstract of $(PNR_UNIT) (LEF, GDS and a timing model per corner)
 #   make equiv           equivalence of the netlist of $(EQ_UNIT) with its RTL; equiv-pnr, of the routed one
 #   make gatesim         unit testbenches on synthesized netlists, from X (dv/tests/gate.mk)
 #
@@ -108,22 +110,45 @@ elab-$(1):
 endef
 $(foreach m,$(ELAB_TOPS),$(eval $(call elab_rule,$(m))))
 
+# Hierarchy of the layout
+# The units and the array group are laid out flat. lm_array holds four groups as blocks, and lm_top
+# holds the units and lm_array as blocks.
+UNIT_BLOCKS := lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress lm_gram lm_chol lm_wstore lm_wbuild
+ARRAY_BLOCKS := lm_array_group
+TOP_BLOCKS := $(UNIT_BLOCKS) lm_array
+
 # Synthesis
 # Modules in $(SYNTH_BLOCKS) stay single cells of the netlist, timed by the model of the slow corner
-# that make pnr-abstract left in $(BLOCK_DIR).
+# that make pnr-abstract left in $(BLOCK_DIR). Without SYNTH_TOP, make synth takes every flat block
+# and the whole of lm_top, flat and at full size, into $(SYNTH_FULL_DIR), where no layout reads it.
+SYNTH_ONE := $(filter command line environment,$(origin SYNTH_TOP))
 SYNTH_TOP ?= lm_top
-SYNTH_DIR := $(BUILD)/synth/$(SYNTH_TOP)
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_BLOCKS ?=
+SYNTH_FULL_DIR := $(BUILD)/synth/full
 BLOCK_DIR ?= $(BUILD)/blocks
+synth_sources = $(if $(filter lm_top,$(1)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(1).sv -y rtl)
 
-synth:
+.PHONY: synth-one synth-all synth-full
+synth: $(if $(SYNTH_ONE),synth-one,synth-all)
+
+synth-one:
 	@mkdir -p $(SYNTH_DIR)
 	SYNTH_BLOCKS="$(SYNTH_BLOCKS)" BLOCK_DIR=$(abspath $(BLOCK_DIR)) $(SYN_RUN) $(SYNTH_TOP) $(SYNTH_DIR) \
-	  $(if $(filter lm_top,$(SYNTH_TOP)),-f rtl/lm_top.f,$(PKG_FILES) rtl/$(SYNTH_TOP).sv -y rtl)
+	  $(call synth_sources,$(SYNTH_TOP))
+
+synth-all: synth-full
+	@for top in $(UNIT_BLOCKS) $(ARRAY_BLOCKS); do \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$top SYNTH_BLOCKS= || exit 1; done
+
+synth-full:
+	@mkdir -p $(SYNTH_FULL_DIR)
+	SYNTH_BLOCKS= $(SYN_RUN) lm_top $(SYNTH_FULL_DIR) $(call synth_sources,lm_top)
 
 # Layout
 # The stock flow lays out the netlist of make synth for $(PNR_UNIT). Its synthesis step is skipped by
 # placing the netlist and the SDC where the flow keeps them and marking both as up to date (-o).
+PNR_ONE := $(filter command line environment,$(origin PNR_UNIT))
 PNR_UNIT ?= $(SYNTH_TOP)
 PNR_NETLIST ?= $(BUILD)/synth/$(PNR_UNIT)/$(PNR_UNIT).v
 PNR_DIR := $(abspath $(BUILD))/pnr/$(PNR_UNIT)
@@ -134,18 +159,22 @@ PNR_ARGS ?=
 PNR_STAGE ?= finish
 # Units laid out before, placed as hard blocks from their abstracts in $(BLOCK_DIR)
 PNR_BLOCKS ?=
-PNR_BLOCK_FILES := $(foreach b,$(PNR_BLOCKS),$(addprefix $(abspath $(BLOCK_DIR))/$(b),.lef _WC.lib _BC.lib))
+PNR_BLOCK_FILES := $(foreach b,$(PNR_BLOCKS),$(addprefix $(abspath $(BLOCK_DIR))/$(b),.lef .gds _WC.lib _BC.lib))
 PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
   LM_ABSTRACT_DIR=$(PNR_DIR)/abstract LM_UNIT=$(PNR_UNIT) LM_NETLIST=$(abspath $(PNR_NETLIST)) \
   LM_BLOCKS="$(PNR_BLOCKS)" LM_BLOCK_DIR=$(abspath $(BLOCK_DIR)) \
   NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) $(PNR_ARGS)
 
-pnr:
+.PHONY: pnr-one pnr-all
+pnr: $(if $(PNR_ONE),pnr-one,pnr-all)
+
+pnr-one:
 	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make synth SYNTH_TOP=$(PNR_UNIT)"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	@for f in $(PNR_BLOCK_FILES); do \
 	  test -s $$f || { echo "pnr: no block abstract $$f, run make pnr-abstract for its unit"; exit 1; }; done
 	@mkdir -p $(PNR_RESULTS)
+	@rm -f $(PNR_DIR)/summary.txt
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp syn/lm_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PYTHON) syn/macro_abstract.py $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef \
@@ -154,19 +183,43 @@ pnr:
 	  | tee $(PNR_DIR)/flow.log > /dev/null
 	$(if $(filter finish,$(PNR_STAGE)),set -o pipefail; $(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNIT) $(PNR_BLOCKS) | tee $(PNR_DIR)/summary.txt,@echo "pnr: stopped after $(PNR_STAGE), no report")
 
-# The abstract of a laid-out unit, for a layout that holds the unit as a block: its LEF and one
-# timing model per corner, written from the routed design and copied to $(BLOCK_DIR)
+# The abstract of a laid-out unit, for a layout that holds the unit as a block: its LEF, its GDS and
+# one timing model per corner, written from the routed design and copied to $(BLOCK_DIR)
 PNR_ABSTRACT_FILES := $(addprefix $(PNR_RESULTS)/$(PNR_UNIT),.lef _WC.lib _BC.lib)
 
 .PHONY: pnr-abstract
 pnr-abstract:
 	@test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr-abstract: no layout of $(PNR_UNIT), run make pnr"; exit 1; }
+	@test -s $(PNR_RESULTS)/6_final.gds || { echo "pnr-abstract: no GDS of $(PNR_UNIT), run make pnr"; exit 1; }
 	@rm -f $(PNR_ABSTRACT_FILES)
 	set -o pipefail; $(PNR_FLOW) do-generate_abstract 2>&1 | tee $(PNR_DIR)/abstract.log > /dev/null
 	@for f in $(PNR_ABSTRACT_FILES); do \
 	  test -s $$f || { echo "pnr-abstract: $$f was not written"; exit 1; }; done
 	@mkdir -p $(BLOCK_DIR)
 	cp $(PNR_ABSTRACT_FILES) $(BLOCK_DIR)/
+	cp $(PNR_RESULTS)/6_final.gds $(BLOCK_DIR)/$(PNR_UNIT).gds
+
+# Every layout in the order of the hierarchy. A layout that misses still leaves its abstract, so
+# that its parent is laid out as well, and make pnr fails at the end if any layout missed or
+# stopped. The parents are synthesized here, once the abstracts of their blocks exist.
+PNR_ALL := $(UNIT_BLOCKS) $(ARRAY_BLOCKS) lm_array lm_top
+pnr_blocks_lm_array := $(ARRAY_BLOCKS)
+pnr_blocks_lm_top := $(TOP_BLOCKS)
+PNR_STATUS := $(BUILD)/pnr/status
+
+pnr-all:
+	@rm -rf $(PNR_STATUS) && mkdir -p $(PNR_STATUS)
+	@$(foreach unit,$(PNR_ALL),$(call pnr_step,$(unit),$(pnr_blocks_$(unit))))
+	@$(PYTHON) syn/pnr_summary.py $(BUILD)/pnr $(PNR_ALL) | tee $(BUILD)/pnr/summary.txt
+
+# pnr_step UNIT BLOCKS: synthesis of a parent on its blocks, the layout and the abstract
+define pnr_step
+if $(if $(2),$(MAKE) --no-print-directory synth SYNTH_TOP=$(1) SYNTH_BLOCKS="$(2)" &&) \
+  $(MAKE) --no-print-directory pnr PNR_UNIT=$(1) PNR_BLOCKS="$(2)"; \
+then echo PASS > $(PNR_STATUS)/$(1); else echo FAIL > $(PNR_STATUS)/$(1); fi; \
+$(if $(filter-out lm_top,$(1)),$(MAKE) --no-print-directory pnr-abstract PNR_UNIT=$(1) PNR_BLOCKS="$(2)" \
+  || echo "no abstract" >> $(PNR_STATUS)/$(1);)
+endef
 
 # Gate-level simulation of unit netlists (dv/tests/gate.mk)
 .PHONY: gatesim

@@ -29,11 +29,13 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Blocks
-# Units laid out before and read from their abstracts (make pnr-abstract): a LEF and one timing
-# model per corner each. They take the supply grid of syn/block_pdn.tcl unless the unit has its own.
+# Units laid out before and read from their abstracts (make pnr-abstract): a LEF, a GDS and one
+# timing model per corner each. The GDS of each block goes into the merged GDS of the parent. They
+# take the supply grid of syn/block_pdn.tcl unless the unit has its own.
 export LM_BLOCKS ?=
 LM_BLOCK_DIR ?= $(LM_ROOT)/build/blocks
 LM_BLOCK_LEFS = $(foreach b,$(LM_BLOCKS),$(LM_BLOCK_DIR)/$(b).lef)
+export ADDITIONAL_GDS = $(foreach b,$(LM_BLOCKS),$(LM_BLOCK_DIR)/$(b).gds)
 lm_block_libs = $(foreach b,$(LM_BLOCKS),$(LM_BLOCK_DIR)/$(b)_$(1).lib)
 ifneq ($(strip $(LM_BLOCKS)),)
 export PDN_TCL = $(LM_ROOT)/syn/block_pdn.tcl

@@ -21,9 +21,6 @@ export MACRO_PLACE_HALO = 2 2
 export PRE_GLOBAL_PLACE_TCL = $(LM_ROOT)/syn/array_seed.tcl
 export LM_ARRAY_OUTPUT_REGS = gain_r staged_gain_r res_* out_* rst_wave_r?4?*
 
-# The block folder holds the abstract of a group and no GDS, so the merged GDS leaves the group
-# cells empty like those of the RAM macros
-export GDS_ALLOW_EMPTY = fake.*|lm_array_group
 
 # Pins face the partners on the top's floorplan: the load words and the swap pulse the store on
 # the left, the filter beats the ingress on the right, the results the egress above, and the build
