@@ -23,14 +23,6 @@ namespace {
 
 // Registers
 
-struct RegisterSpec {
-  const char *name;
-  uint32_t address;
-  char access;  // R read-only, W read-write, C write-one-to-clear, O write-only
-  uint32_t reset;
-  uint32_t mask;  // writable bits of a read-write register
-};
-
 const RegisterSpec kRegisters[] = {
     {"ID", LM_REG_ID, 'R', 0x4C4D0100u, 0},
     {"CONFIG", LM_REG_CONFIG, 'R', 0xCF201040u, 0},
@@ -61,6 +53,8 @@ const RegisterSpec kRegisters[] = {
     {"COUNTER_CLEAR", LM_REG_COUNTER_CLEAR, 'O', 0, 0},
 };
 
+}  // namespace
+
 std::vector<RegisterSpec> register_map() {
   std::vector<RegisterSpec> map(std::begin(kRegisters), std::end(kRegisters));
   static char names[16][16];
@@ -70,6 +64,8 @@ std::vector<RegisterSpec> register_map() {
   }
   return map;
 }
+
+namespace {
 
 void expect_register(Env &env, const RegisterSpec &spec, uint32_t want, const char *when) {
   uint32_t got = env.driver.read(spec.address);

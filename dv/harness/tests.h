@@ -16,6 +16,18 @@ struct TestCase {
   uint64_t cycle_limit;
 };
 
+// One register of the map, with its reset value
+struct RegisterSpec {
+  const char *name;
+  uint32_t address;
+  char access;  // R read-only, W read-write, C write-one-to-clear, O write-only
+  uint32_t reset;
+  uint32_t mask;  // writable bits of a read-write register
+};
+
+// Every register, the sixteen SAT_COUNT registers last
+std::vector<RegisterSpec> register_map();
+
 // Job shape with the harness's usual loading and output shift, and its stream options
 JobConfig shape(int direction, int algorithm, int m, int k, int nb, int nsc, int nsym, int nt);
 StreamOptions stream_options(const JobConfig &config);
