@@ -39,7 +39,12 @@ void ApbMaster::drive(Vlm_top &top) {
   }
 
   if (bench_.in_reset()) {
-    if (phase_ != Phase::Idle) bench_.fail("APB access cut by reset");
+    if (phase_ != Phase::Idle && !reset_cuts) bench_.fail("APB access cut by reset");
+    if (phase_ != Phase::Idle) {
+      queue_.front()->cut = true;
+      queue_.pop_front();
+      phase_ = Phase::Idle;
+    }
     top.i_psel = 0;
     top.i_penable = 0;
     return;

@@ -18,6 +18,7 @@ struct ApbAccess {
   bool slave_error = false;
   uint64_t start_cycle = 0;
   uint64_t done_cycle = 0;
+  bool cut = false;  // ended by reset before its access phase completed
 };
 
 class ApbMaster : public Component {
@@ -26,6 +27,10 @@ class ApbMaster : public Component {
 
   // Queue an access; it starts in the first cycle out of reset
   std::shared_ptr<ApbAccess> post(bool write, uint32_t address, uint32_t data = 0, uint8_t strobe = 0xf);
+
+  // An access that reset meets is dropped and marked cut, as by a master in the same reset domain.
+  // Off, it fails the test.
+  bool reset_cuts = false;
 
   void sample(Vlm_top &top) override;
   void drive(Vlm_top &top) override;

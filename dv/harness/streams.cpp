@@ -51,6 +51,15 @@ void StreamSource::sample(Vlm_top &top) {
   }
 }
 
+void StreamSource::clear() {
+  segments_.clear();
+  position_ = 0;
+  released_ = false;
+  valid_ = false;
+  fired_ = false;
+  started_ = false;
+}
+
 void StreamSource::drive(Vlm_top &top) {
   if (fired_) {
     ++accepted_;

@@ -62,6 +62,7 @@ class StreamSource : public Component {
   void push(StreamSegment segment) { segments_.push_back(std::move(segment)); }
   void release() { released_ = true; }
   void pause_after(uint64_t beats) { pause_after_ = beats; }  // offers nothing once this many are accepted
+  void clear();  // drops every segment and the beat on offer, which leaves the port at the next drive
   bool idle() const { return segments_.empty(); }
   size_t segments_left() const { return segments_.size(); }
   uint64_t accepted() const { return accepted_; }
