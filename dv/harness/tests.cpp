@@ -10,6 +10,7 @@
 #include "tests_events.h"
 #include "tests_iface.h"
 #include "tests_reset.h"
+#include "tests_reset_ports.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
 
@@ -1772,5 +1773,6 @@ const TestCase kTests[] = {
     {"top_column_stress", test_column_stress, 3000000},
     {"top_dlcol_own_diag", test_dlcol_own_diag, 3000000},
     {"top_reset_short", test_reset_short, 3000000},
+    {"top_reset_ports", test_reset_ports, 3000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);
