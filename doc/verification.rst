@@ -589,6 +589,29 @@ top_reset_short        24 resets of 1, 2 and 3 to 12 edges, each    reset
                        outputs ready in 2 % of cycles, each output
                        starting at its new job's first RE, exact
                        against the model
+top_reset_ports        24 resets, six each of 1, 2, 3 and 4 to 8    reset at the
+                       edges, dropped at random points into jobs    ports
+                       of both directions (a ZF job that retries,
+                       clipped samples, stray beats and saturating
+                       outputs), with reads or writes outstanding,
+                       an output held or flowing and an APB write,
+                       doorbell, ABORT or read in its setup or
+                       access phase. While ``i_rst_n`` is low, no
+                       ready or AXI valid named in the Interface
+                       chapter, section Reset, may be high, and no
+                       output beat, R beat or B response may be
+                       taken. From the first cycle after reset a
+                       read-only register is read, or a register
+                       written and read back, and then the whole
+                       register map must read its reset values
+                       back to back. No AXI request, output
+                       ``tvalid`` or ``o_irq`` may follow until
+                       the next doorbell, and then an uplink and a
+                       downlink job must match the model. The test
+                       prints the cycles from ``i_rst_n`` rising
+                       to the first high of ``o_pready``, both
+                       input ``tready``, ``o_axi_rready`` and
+                       ``o_axi_bready``.
 top_sizes              32 jobs of random M, K, nb, nt, nsc, nsym,   case 4, DR-04
                        direction and algorithm, large and small
                        alternating, random lanes beyond M and K,
