@@ -10,6 +10,7 @@
 #include "tests_events.h"
 #include "tests_iface.h"
 #include "tests_reset.h"
+#include "tests_reset_ports.h"
 #include "tests_structure.h"
 #include "tests_verify.h"
 
@@ -22,14 +23,6 @@
 namespace {
 
 // Registers
-
-struct RegisterSpec {
-  const char *name;
-  uint32_t address;
-  char access;  // R read-only, W read-write, C write-one-to-clear, O write-only
-  uint32_t reset;
-  uint32_t mask;  // writable bits of a read-write register
-};
 
 const RegisterSpec kRegisters[] = {
     {"ID", LM_REG_ID, 'R', 0x4C4D0100u, 0},
@@ -61,6 +54,8 @@ const RegisterSpec kRegisters[] = {
     {"COUNTER_CLEAR", LM_REG_COUNTER_CLEAR, 'O', 0, 0},
 };
 
+}  // namespace
+
 std::vector<RegisterSpec> register_map() {
   std::vector<RegisterSpec> map(std::begin(kRegisters), std::end(kRegisters));
   static char names[16][16];
@@ -70,6 +65,8 @@ std::vector<RegisterSpec> register_map() {
   }
   return map;
 }
+
+namespace {
 
 void expect_register(Env &env, const RegisterSpec &spec, uint32_t want, const char *when) {
   uint32_t got = env.driver.read(spec.address);
@@ -1776,5 +1773,6 @@ const TestCase kTests[] = {
     {"top_column_stress", test_column_stress, 3000000},
     {"top_dlcol_own_diag", test_dlcol_own_diag, 3000000},
     {"top_reset_short", test_reset_short, 3000000},
+    {"top_reset_ports", test_reset_ports, 3000000},
 };
 const int kTestCount = static_cast<int>(sizeof kTests / sizeof kTests[0]);
