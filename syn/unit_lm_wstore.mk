@@ -11,6 +11,8 @@ export GPL_TIMING_DRIVEN = 0
 export POST_CTS_TCL = $(LM_ROOT)/syn/pnr_hold.tcl
 export LM_HOLD_BUFFER_PERCENT = 50
 
-# Pins by partner. Loads go right to the array, writes and bank traffic come from the weight
-# build, the sequencer and the Gram and Cholesky blocks below.
-export LM_PIN_EDGES = right:o_wload_*,i_swap_done bottom:*
+# Pins by partner. Loads go right to the array. Writes, bank traffic and the time block full
+# signal meet the weight build, the sequencer and the register block, which all stand right of
+# the store's lower right corner on the top's floorplan, so those pins keep to the right half of
+# the bottom edge. Spread over the whole edge, the writes ran up to 1.6 mm in the top.
+export LM_PIN_EDGES = right:o_wload_*,i_swap_done bottom@600-1230:*
