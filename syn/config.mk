@@ -66,13 +66,14 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # (LM_PIN_EDGES in the unit's settings)
 export PRE_IO_PLACEMENT_TCL ?= $(LM_ROOT)/syn/block_pins.tcl
 
-# Hold repair aims this far above zero in the units whose final extraction found a hold miss
-# that the repair after global routing did not see. The array's result ports missed by up to
-# 26 ps at the fast corner, so it keeps 30 ps.
+# Hold repair aims this far above zero in the layouts whose final extraction found a hold miss
+# that the repair after global routing did not see. The array's result ports missed by 26 ps with
+# no margin, and the top's ports by up to 94 ps.
 LM_HOLD_MARGIN_lm_chol = 20
 LM_HOLD_MARGIN_lm_wbuild = 20
 LM_HOLD_MARGIN_lm_dma = 20
-LM_HOLD_MARGIN_lm_array = 30
+LM_HOLD_MARGIN_lm_array = 40
+LM_HOLD_MARGIN_lm_top = 60
 ifneq ($(LM_HOLD_MARGIN_$(LM_UNIT)),)
 export HOLD_SLACK_MARGIN ?= $(LM_HOLD_MARGIN_$(LM_UNIT))
 endif

@@ -38,3 +38,10 @@ export IO_PLACER_V = M5 M7
 # buffering the long wires anew, and repair after placement buffers them once.
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
+
+# Hold repair after the clock tree and after global routing stopped at the flow's buffer limit
+# with result ports still short, and the final extraction found them up to 25 ps short at the fast
+# corner. Both repairs run a second time with a larger allowance.
+export POST_CTS_TCL = $(LM_ROOT)/syn/pnr_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(LM_ROOT)/syn/pnr_hold_grt.tcl
+export LM_HOLD_BUFFER_PERCENT = 50
