@@ -7,6 +7,7 @@ rtl/lm_ram_1r1w.sv
 rtl/lm_fifo.sv
 rtl/lm_skid.sv
 rtl/lm_pipe.sv
+rtl/lm_reset_chain.sv
 rtl/lm_fp32_fma.sv
 rtl/lm_sfu_table.sv
 rtl/lm_sfu.sv

@@ -94,6 +94,44 @@ module lm_top
   localparam int STAT_INGRESS = 3;
   localparam int STAT_EGRESS = 4;
 
+  // Reset distribution
+  // lm_regs_jobq takes the port reset itself, because its APB timing after reset is part of the
+  // interface. Every other unit takes it through a chain of RESET_STAGES flops of its own, and the
+  // units with events for lm_regs_jobq get a second tail of the chain that ends there.
+  localparam int RESET_STAGES = 2;
+  localparam int UNITS = 9;
+  localparam int UNIT_SEQ = 0;
+  localparam int UNIT_DMA = 1;
+  localparam int UNIT_GRAM = 2;
+  localparam int UNIT_CHOL = 3;
+  localparam int UNIT_WBUILD = 4;
+  localparam int UNIT_WSTORE = 5;
+  localparam int UNIT_ARRAY = 6;
+  localparam int UNIT_INGRESS = 7;
+  localparam int UNIT_EGRESS = 8;
+
+  logic [UNITS-1:0] unit_rst_n;
+  logic [UNITS-1:0] unit_released;
+  // The array sends no event, and only the units with event pipes use their tail's reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [UNITS-1:0] event_rst_n;
+  logic [UNITS-1:0] event_released;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_reset
+    lm_reset_chain #(
+        .STAGES    (RESET_STAGES),
+        .EVENT_TAIL(u != UNIT_ARRAY)
+    ) u_chain (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .o_rst_n         (unit_rst_n[u]),
+        .o_released      (unit_released[u]),
+        .o_event_rst_n   (event_rst_n[u]),
+        .o_event_released(event_released[u])
+    );
+  end
+
   // Job table read ports, cancel and drop
   logic        [     JOB_W-1:0]            fetch_job;
   job_entry_t                              fetch_entry;
@@ -326,7 +364,7 @@ module lm_top
       .STAGES(INGRESS_EVENT_STAGES)
   ) u_ingress_event_pipe (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(event_rst_n[UNIT_INGRESS]),
       .i_data({
         ingress_activity_valid,
         ingress_activity_job,
@@ -344,7 +382,7 @@ module lm_top
       .STAGES(EGRESS_EVENT_STAGES)
   ) u_egress_event_pipe (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(event_rst_n[UNIT_EGRESS]),
       .i_data({
         egress_activity_valid,
         egress_activity_job,
@@ -364,7 +402,7 @@ module lm_top
       .STAGES(WBUILD_EVENT_STAGES)
   ) u_wbuild_event_pipe (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(event_rst_n[UNIT_WBUILD]),
       .i_data({
         blk_done_valid,
         blk_done_info.job,
@@ -436,7 +474,7 @@ module lm_top
       .STAGES(TB_FULL_STAGES)
   ) u_tb_full_pipe (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(event_rst_n[UNIT_WSTORE]),
       .i_data ({tb_full_valid, tb_full_job, tb_full_t}),
       .o_data ({jobq_tb_full_valid, jobq_tb_full_job, jobq_tb_full_t})
   );
@@ -446,7 +484,7 @@ module lm_top
       .STAGES(CREDIT_STAGES)
   ) u_credit_pipe (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n[UNIT_EGRESS]),
       .i_data (egress_credit),
       .o_data (seq_egress_credit)
   );
@@ -456,10 +494,63 @@ module lm_top
       .STAGES(RECORD_DONE_STAGES)
   ) u_record_done_pipe (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n[UNIT_DMA]),
       .i_data ({rwr_done_valid, rwr_done_job, rwr_done_err}),
       .o_data ({wbuild_rwr_done_valid, wbuild_rwr_done_job, wbuild_rwr_done_err})
   );
+
+  // Events into lm_regs_jobq
+  // lm_regs_jobq leaves reset RESET_STAGES cycles before the other units, which run on their old
+  // state until their own reset arrives, so we mask every valid from a unit until its chain has
+  // released. With i_rst_n low in cycles 0 to L - 1, lm_regs_jobq runs from cycle L, old events
+  // can arrive up to cycle 2 (the units and their pipes reset from the end of cycle 2), and the
+  // mask is low in cycles 1 to L + 1. So L = 1 needs the mask in cycles 1 and 2, L = 2 in cycle 2,
+  // and from L = 3 on lm_regs_jobq is still in reset in cycle 2.
+  // Nothing needs a mask the other way, because lm_regs_jobq sends a unit nothing before software
+  // has written CTRL and DESC_TAIL, which is cycle L + 5 at the earliest, and the units run from
+  // cycle L + 2.
+  logic [NSTAT-1:0] stat_released;
+  logic [NSTAT-1:0] regs_stat_valid;
+  logic             regs_wpath_done_valid;
+  logic             regs_stream_done_valid;
+  logic             regs_stream_short_valid;
+  logic             regs_tb_full_valid;
+  logic             regs_ingress_activity_valid;
+  logic             regs_egress_activity_valid;
+  logic             regs_blk_done_valid;
+  logic             regs_mat_valid;
+  logic             regs_cnt_clip;
+  logic             regs_cnt_drop;
+  logic             regs_cnt_retry;
+  logic             regs_cnt_fail;
+  logic [K_MAX-1:0] regs_cnt_sat;
+  logic [      5:0] regs_cnt_dl_sat;
+  logic             regs_dbeat_valid;
+  logic             regs_cwr_done_valid;
+
+  assign stat_released[STAT_GRAM] = event_released[UNIT_GRAM];
+  assign stat_released[STAT_CHOL] = event_released[UNIT_CHOL];
+  assign stat_released[STAT_WBUILD] = event_released[UNIT_WBUILD];
+  assign stat_released[STAT_INGRESS] = event_released[UNIT_INGRESS];
+  assign stat_released[STAT_EGRESS] = event_released[UNIT_EGRESS];
+  assign regs_stat_valid = jobq_stat_valid & stat_released;
+
+  assign regs_mat_valid = mat_valid && event_released[UNIT_GRAM];
+  assign regs_cnt_retry = chol_retry_inc && event_released[UNIT_CHOL];
+  assign regs_cnt_fail = chol_fail_inc && event_released[UNIT_CHOL];
+  assign regs_wpath_done_valid = jobq_wpath_done_valid && event_released[UNIT_WBUILD];
+  assign regs_blk_done_valid = jobq_blk_done_valid && event_released[UNIT_WBUILD];
+  assign regs_tb_full_valid = jobq_tb_full_valid && event_released[UNIT_WSTORE];
+  assign regs_stream_short_valid = stream_short_valid && event_released[UNIT_SEQ];
+  assign regs_dbeat_valid = dbeat_valid && event_released[UNIT_DMA];
+  assign regs_cwr_done_valid = cwr_done_valid && event_released[UNIT_DMA];
+  assign regs_ingress_activity_valid = jobq_ingress_activity_valid && event_released[UNIT_INGRESS];
+  assign regs_cnt_clip = jobq_cnt_clip && event_released[UNIT_INGRESS];
+  assign regs_cnt_drop = jobq_cnt_drop && event_released[UNIT_INGRESS];
+  assign regs_egress_activity_valid = jobq_egress_activity_valid && event_released[UNIT_EGRESS];
+  assign regs_stream_done_valid = jobq_stream_done_valid && event_released[UNIT_EGRESS];
+  assign regs_cnt_sat = jobq_cnt_sat & {K_MAX{event_released[UNIT_EGRESS]}};
+  assign regs_cnt_dl_sat = jobq_cnt_dl_sat & {6{event_released[UNIT_EGRESS]}};
 
   lm_regs_jobq #(
       .NSTAT(NSTAT)
@@ -480,7 +571,7 @@ module lm_top
       .i_dreq_ready            (dreq_ready),
       .o_dreq_addr             (dreq_addr),
       .o_dreq_job              (dreq_job),
-      .i_dbeat_valid           (dbeat_valid),
+      .i_dbeat_valid           (regs_dbeat_valid),
       .i_dbeat_job             (dbeat_job),
       .i_dbeat_index           (dbeat_index),
       .i_dbeat_data            (dbeat_data),
@@ -489,7 +580,7 @@ module lm_top
       .i_cwr_ready             (cwr_ready),
       .o_cwr_addr              (cwr_addr),
       .o_cwr_data              (cwr_data),
-      .i_cwr_done_valid        (cwr_done_valid),
+      .i_cwr_done_valid        (regs_cwr_done_valid),
       .i_cwr_done_err          (cwr_done_err),
       .i_fetch_job             (fetch_job),
       .o_fetch                 (fetch_entry),
@@ -499,40 +590,40 @@ module lm_top
       .o_retire_job            (retire_job),
       .o_job_cancel            (job_cancel),
       .o_job_drop              (job_drop),
-      .i_stat_valid            (jobq_stat_valid),
+      .i_stat_valid            (regs_stat_valid),
       .i_stat_job              (jobq_stat_job),
       .i_stat_flags            (jobq_stat_flags),
-      .i_wpath_done_valid      (jobq_wpath_done_valid),
+      .i_wpath_done_valid      (regs_wpath_done_valid),
       .i_wpath_done_job        (jobq_wpath_done_job),
-      .i_stream_done_valid     (jobq_stream_done_valid),
+      .i_stream_done_valid     (regs_stream_done_valid),
       .i_stream_done_job       (jobq_stream_done_job),
-      .i_stream_short_valid    (stream_short_valid),
+      .i_stream_short_valid    (regs_stream_short_valid),
       .i_stream_short_job      (stream_short_job),
-      .i_tb_full_valid         (jobq_tb_full_valid),
+      .i_tb_full_valid         (regs_tb_full_valid),
       .i_tb_full_job           (jobq_tb_full_job),
       .i_tb_full_t             (jobq_tb_full_t),
-      .i_ingress_activity_valid(jobq_ingress_activity_valid),
+      .i_ingress_activity_valid(regs_ingress_activity_valid),
       .i_ingress_activity_job  (jobq_ingress_activity_job),
-      .i_egress_activity_valid (jobq_egress_activity_valid),
+      .i_egress_activity_valid (regs_egress_activity_valid),
       .i_egress_activity_job   (jobq_egress_activity_job),
-      .i_blk_done_valid        (jobq_blk_done_valid),
+      .i_blk_done_valid        (regs_blk_done_valid),
       .i_blk_done_job          (jobq_blk_done_job),
-      .i_mat_valid             (mat_valid),
+      .i_mat_valid             (regs_mat_valid),
       .i_mat_ready             (mat_ready),
       .i_mat_first             (mat_first),
       .i_mat_job               (mat_info.job),
-      .i_cnt_clip              (jobq_cnt_clip),
-      .i_cnt_drop              (jobq_cnt_drop),
-      .i_cnt_retry             (chol_retry_inc),
-      .i_cnt_fail              (chol_fail_inc),
-      .i_cnt_sat               (jobq_cnt_sat),
-      .i_cnt_dl_sat            (jobq_cnt_dl_sat),
+      .i_cnt_clip              (regs_cnt_clip),
+      .i_cnt_drop              (regs_cnt_drop),
+      .i_cnt_retry             (regs_cnt_retry),
+      .i_cnt_fail              (regs_cnt_fail),
+      .i_cnt_sat               (regs_cnt_sat),
+      .i_cnt_dl_sat            (regs_cnt_dl_sat),
       .o_irq                   (o_irq)
   );
 
   lm_dma u_dma (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[UNIT_DMA]),
       .o_axi_awvalid   (axi_awvalid),
       .i_axi_awready   (i_axi_awready),
       .o_axi_awid      (o_axi_awid),
@@ -610,7 +701,7 @@ module lm_top
 
   lm_seq u_seq (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (unit_rst_n[UNIT_SEQ]),
       .o_fetch_job         (fetch_job),
       .i_fetch             (fetch_entry),
       .o_head_view_job     (view_job[VIEW_HEAD]),
@@ -666,7 +757,7 @@ module lm_top
 
   lm_gram u_gram (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[UNIT_GRAM]),
       .i_job_cancel (job_cancel),
       .i_blk_valid  (blk_valid),
       .o_blk_ready  (blk_ready),
@@ -698,7 +789,7 @@ module lm_top
 
   lm_chol u_chol (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (unit_rst_n[UNIT_CHOL]),
       .i_job_cancel(job_cancel),
       .i_mat_valid (mat_valid),
       .o_mat_ready (mat_ready),
@@ -721,7 +812,7 @@ module lm_top
 
   lm_wbuild u_wbuild (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (unit_rst_n[UNIT_WBUILD]),
       .i_job_cancel      (job_cancel),
       .i_inv_valid       (inv_valid),
       .o_inv_ready       (inv_ready),
@@ -783,7 +874,7 @@ module lm_top
 
   lm_wstore u_wstore (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (unit_rst_n[UNIT_WSTORE]),
       .i_wr_valid       (wr_valid),
       .i_wr_job         (wr_job),
       .i_wr_t           (wr_t),
@@ -824,7 +915,7 @@ module lm_top
 
   lm_array u_array (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[UNIT_ARRAY]),
       .i_filt_valid (filt_valid),
       .i_filt_dir   (filt_dir),
       .i_filt_half  (filt_half),
@@ -863,7 +954,7 @@ module lm_top
 
   lm_ingress u_ingress (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[UNIT_INGRESS]),
       .o_view_job      (view_job[VIEW_INGRESS]),
       .i_view          (view[VIEW_INGRESS]),
       .i_job_cancel    (job_cancel),
@@ -911,7 +1002,7 @@ module lm_top
       .STAGES(EGRESS_VIEW_STAGES)
   ) u_egress_view_job_pipe (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(event_rst_n[UNIT_EGRESS]),
       .i_data (egress_view_job),
       .o_data (view_job[VIEW_EGRESS])
   );
@@ -921,14 +1012,14 @@ module lm_top
       .STAGES(EGRESS_VIEW_STAGES)
   ) u_egress_view_pipe (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n[UNIT_EGRESS]),
       .i_data (view[VIEW_EGRESS]),
       .o_data (egress_view)
   );
 
   lm_egress u_egress (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[UNIT_EGRESS]),
       .o_view_job         (egress_view_job),
       .i_view             (egress_view),
       .i_res_valid        (res_valid),
@@ -962,34 +1053,63 @@ module lm_top
   );
 
   // Reset gate of the port handshakes
-  // The units drive these from flops, which hold their old value in the first cycle of a reset, so
-  // the gate sits here, outside every block.
+  // The units drive these from flops, which hold their old value until the unit's own reset has
+  // reached them, so the gate sits here, outside every block. A port stays closed while i_rst_n is
+  // low and until every flop of its unit's chain has released, which is the first cycle in which
+  // the unit holds its reset values and i_rst_n is high. lm_regs_jobq takes the port reset itself.
+  // The memory behind AXI leaves reset with i_rst_n and holds nothing, and it sees no handshake
+  // until lm_dma has left reset too.
   assign o_pready      = i_rst_n && pready;
-  assign o_axi_awvalid = i_rst_n && axi_awvalid;
-  assign o_axi_wvalid  = i_rst_n && axi_wvalid;
-  assign o_axi_bready  = i_rst_n && axi_bready;
-  assign o_axi_arvalid = i_rst_n && axi_arvalid;
-  assign o_axi_rready  = i_rst_n && axi_rready;
-  assign o_sant_tready = i_rst_n && sant_tready;
-  assign o_slyr_tready = i_rst_n && slyr_tready;
-  assign o_mant_tvalid = i_rst_n && mant_tvalid;
-  assign o_mlyr_tvalid = i_rst_n && mlyr_tvalid;
+  assign o_axi_awvalid = i_rst_n && unit_released[UNIT_DMA] && axi_awvalid;
+  assign o_axi_wvalid  = i_rst_n && unit_released[UNIT_DMA] && axi_wvalid;
+  assign o_axi_bready  = i_rst_n && unit_released[UNIT_DMA] && axi_bready;
+  assign o_axi_arvalid = i_rst_n && unit_released[UNIT_DMA] && axi_arvalid;
+  assign o_axi_rready  = i_rst_n && unit_released[UNIT_DMA] && axi_rready;
+  assign o_sant_tready = i_rst_n && unit_released[UNIT_INGRESS] && sant_tready;
+  assign o_slyr_tready = i_rst_n && unit_released[UNIT_INGRESS] && slyr_tready;
+  assign o_mant_tvalid = i_rst_n && unit_released[UNIT_EGRESS] && mant_tvalid;
+  assign o_mlyr_tvalid = i_rst_n && unit_released[UNIT_EGRESS] && mlyr_tvalid;
 
-  // No port takes a transfer in reset
+  // No port takes a transfer in reset, and no stream or AXI port until every unit has left it
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_sant_tready && !o_slyr_tready
-      && !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid)
+  assert property (@(posedge i_clk) !i_rst_n || unit_released != '1 |-> (i_rst_n || !o_pready)
+      && !o_sant_tready && !o_slyr_tready && !o_mant_tvalid && !o_mlyr_tvalid && !o_axi_arvalid
+      && !o_axi_rready && !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready)
   else $error("lm_top: a port is open during reset");
+
+`ifndef SYNTHESIS
+  // No event reaches lm_regs_jobq from a unit whose own chain has not released
+  logic [UNITS-1:0] unit_events;
+
+  always_comb begin
+    unit_events = '0;
+    unit_events[UNIT_SEQ] = regs_stream_short_valid;
+    unit_events[UNIT_DMA] = regs_dbeat_valid || regs_cwr_done_valid;
+    unit_events[UNIT_GRAM] = regs_stat_valid[STAT_GRAM] || regs_mat_valid;
+    unit_events[UNIT_CHOL] = regs_stat_valid[STAT_CHOL] || regs_cnt_retry || regs_cnt_fail;
+    unit_events[UNIT_WBUILD] = regs_stat_valid[STAT_WBUILD] || regs_wpath_done_valid ||
+        regs_blk_done_valid;
+    unit_events[UNIT_WSTORE] = regs_tb_full_valid;
+    unit_events[UNIT_INGRESS] = regs_stat_valid[STAT_INGRESS] || regs_ingress_activity_valid ||
+        regs_cnt_clip || regs_cnt_drop;
+    unit_events[UNIT_EGRESS] = regs_stat_valid[STAT_EGRESS] || regs_egress_activity_valid ||
+        regs_stream_done_valid || regs_cnt_sat != '0 || regs_cnt_dl_sat != '0;
+  end
+
+  a_events_after_reset :
+  assert property (@(posedge i_clk) (unit_events & ~unit_released) == '0)
+  else $error("lm_top: event from a unit in reset, units %b", unit_events & ~unit_released);
+`endif
 
   // A bank is never opened and freed in the same cycle
   a_open_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (unit_rst_n != '1)
       !(rd_open_valid && free_job_valid && bank_job[rd_open_bank] == free_job))
   else $error("lm_top: bank %0d opened and freed together", rd_open_bank);
 
   // The array serves one client at a time
   a_array_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(filt_valid && bld_valid))
+  assert property (@(posedge i_clk) disable iff (unit_rst_n != '1) !(filt_valid && bld_valid))
   else $error("lm_top: filter and build share a cycle");
 
   // A swap must find the shadow set holding exactly the whole load of the block it swaps in. The
@@ -1019,7 +1139,7 @@ module lm_top
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!unit_rst_n[UNIT_WSTORE]) begin
       array_load_open_r <= 1'b0;
     end else if (wload_valid) begin
       array_load_open_r <= wload_index != WORD_W'(WORDS_PER_BLOCK - 1);
@@ -1027,7 +1147,7 @@ module lm_top
   end
 
   a_swap_whole_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (unit_rst_n != '1)
       filt_valid && filt_swap |-> !array_load_open_r
       && array_block_r == {filt_tag.job, filt_tag.t, filt_tag.f})
   else
@@ -1049,7 +1169,7 @@ module lm_top
   assign diag_block_used = inv_valid && inv_ready && inv_first;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!unit_rst_n[UNIT_GRAM]) begin
       diag_waiting_r <= '0;
     end else begin
       diag_waiting_r <= diag_waiting_r + (HSLOT_W + 3)'(diag_block_sent)
@@ -1058,11 +1178,12 @@ module lm_top
   end
 
   a_diag_ahead_of_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) diag_block_used |-> diag_waiting_r > 0)
+  assert property (@(posedge i_clk) disable iff (unit_rst_n != '1)
+      diag_block_used |-> diag_waiting_r > 0)
   else $error("lm_top: block reached lm_wbuild before its diagonal was sent");
 
   a_diag_waiting_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (unit_rst_n != '1)
       diag_waiting_r >= 0 && diag_waiting_r <= (HSLOT_W + 3)'(HSLOTS))
   else $error("lm_top: %0d diagonals waiting", diag_waiting_r);
 `endif
