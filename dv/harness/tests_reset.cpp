@@ -16,6 +16,12 @@ constexpr uint64_t kQuietCycles = 300;
 constexpr uint32_t kStatusAfterReset = 0x100;
 constexpr int kIngressFifoBeats = 128;
 
+// Cycles with i_rst_n high, counted from 1, in which the ports first open after a reset. The
+// reset reaches the units two cycles after the port, and ingress holds tready low in its own
+// first cycle out of reset.
+constexpr int kPreadyCycle = 2;
+constexpr int kTreadyCycle = 4;
+
 enum Phase { PHASE_BUILD, PHASE_STREAM, PHASE_DRAIN, PHASE_STALLED, PHASE_COUNT };
 const char *const kPhaseNames[] = {"weight build", "stream", "drain", "stalled output"};
 
@@ -55,6 +61,39 @@ StreamSegment stray_beats(const Job &job) {
   }
   return stray;
 }
+
+// Counts the cycles with i_rst_n high after a reset until o_pready and a stream tready are first
+// high, and fails on any stream or AXI handshake before kTreadyCycle
+class ReleaseWatch : public Component {
+ public:
+  explicit ReleaseWatch(Env &env) : env_(env) { env.bench.add(this); }
+
+  int pready_cycle = 0;
+  int tready_cycle = 0;
+
+  void sample(Vlm_top &top) override {
+    if (!top.i_rst_n) {
+      high_cycles_ = 0;
+      pready_cycle = 0;
+      tready_cycle = 0;
+      return;
+    }
+    if (tready_cycle && pready_cycle) return;
+    ++high_cycles_;
+    if (top.o_pready && !pready_cycle) pready_cycle = high_cycles_;
+    if ((top.o_sant_tready || top.o_slyr_tready) && !tready_cycle) tready_cycle = high_cycles_;
+    bool open = top.o_sant_tready || top.o_slyr_tready || top.o_mant_tvalid || top.o_mlyr_tvalid ||
+                top.o_axi_arvalid || top.o_axi_rready || top.o_axi_awvalid || top.o_axi_wvalid || top.o_axi_bready;
+    if (open && high_cycles_ < kTreadyCycle)
+      env_.bench.fail("a stream or AXI handshake is high in cycle " + std::to_string(high_cycles_) +
+                      " after the reset, expected low up to cycle " + std::to_string(kTreadyCycle - 1));
+  }
+  void drive(Vlm_top &) override {}
+
+ private:
+  Env &env_;
+  int high_cycles_ = 0;
+};
 
 // Runs the cut job's traffic up to the phase of its reset and describes the state there
 std::string run_to_phase(Env &env, const Cut &cut, const Job &job) {
@@ -101,7 +140,7 @@ std::string run_to_phase(Env &env, const Cut &cut, const Job &job) {
 // Reset for the given rising edges with an APB read and a stream beat waiting, both of which must
 // be offered in the first cycle after it. Marks where each output stood at the reset and returns
 // the cycle of its last edge.
-uint64_t reset_with_access(Env &env, const Job &cut_job, int length, size_t (&marks)[2]) {
+uint64_t reset_with_access(Env &env, ReleaseWatch &watch, const Job &cut_job, int length, size_t (&marks)[2]) {
   env.source.push(stray_beats(cut_job));
   std::shared_ptr<ApbAccess> status = env.apb.post(false, LM_REG_STATUS);
 
@@ -125,6 +164,13 @@ uint64_t reset_with_access(Env &env, const Job &cut_job, int length, size_t (&ma
     env.bench.fail("STATUS read in the first cycle after reset: started in cycle " + std::to_string(status->start_cycle) +
                    ", expected " + std::to_string(first) + ", data " + hex(status->read_data, 8) +
                    (status->slave_error ? ", PSLVERR" : ""));
+  wait_until(env, 64, "tready after reset", [&] { return watch.tready_cycle != 0; });
+  std::printf("        o_pready high from cycle %d and tready from cycle %d with i_rst_n high\n", watch.pready_cycle,
+              watch.tready_cycle);
+  if (watch.pready_cycle != kPreadyCycle || watch.tready_cycle != kTreadyCycle)
+    env.bench.fail("o_pready first high in cycle " + std::to_string(watch.pready_cycle) + " and tready in cycle " +
+                   std::to_string(watch.tready_cycle) + " after the reset, expected " + std::to_string(kPreadyCycle) +
+                   " and " + std::to_string(kTreadyCycle));
   return edge;
 }
 
@@ -141,7 +187,7 @@ void check_quiet(Env &env, const size_t (&marks)[2], uint64_t edge, const char *
   }
 }
 
-void run_cut(Env &env, const Cut &cut, int number) {
+void run_cut(Env &env, ReleaseWatch &watch, const Cut &cut, int number) {
   env.memory.timing = AxiTiming{};
   env.memory.timing.read_latency_min = 4;
   env.memory.timing.read_latency_max = 16;
@@ -164,7 +210,7 @@ void run_cut(Env &env, const Cut &cut, int number) {
               kPhaseNames[cut.phase], state.c_str());
   std::fflush(stdout);
   size_t marks[2] = {0, 0};
-  uint64_t edge = reset_with_access(env, cut_job, cut.length, marks);
+  uint64_t edge = reset_with_access(env, watch, cut_job, cut.length, marks);
 
   // Rings again, and no job until the cut stream has been dropped and a while has passed
   env.start();
@@ -204,6 +250,7 @@ void run_cut(Env &env, const Cut &cut, int number) {
 
 // Resets of one, two and several cycles, each in four phases of an uplink and a downlink job
 void test_reset_short(Env &env) {
+  ReleaseWatch watch(env);
   env.reset(10);
   env.start();
 
@@ -215,7 +262,7 @@ void test_reset_short(Env &env) {
         cut.direction = direction;
         cut.phase = phase;
         cut.length = length_kind == 0 ? 1 : length_kind == 1 ? 2 : env.bench.uniform(3, 12);
-        run_cut(env, cut, number++);
+        run_cut(env, watch, cut, number++);
       }
     }
   }
