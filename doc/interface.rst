@@ -551,5 +551,9 @@ While ``i_rst_n`` is low, ``o_pready``, every ``tready``,
 port accepts or starts a transfer. After reset the queue is empty, both
 weight banks are free, every register holds its reset value and ingress
 drops beats until a start of job. An APB access that starts in the first
-cycle after reset completes normally. The memory behind the AXI master is
-in the same reset domain.
+cycle after reset completes normally. The stream and AXI handshakes
+(every ``tvalid`` and ``tready``, and the AXI valids and readies that
+the block drives) stay low for two more cycles after ``i_rst_n`` rises
+while the reset reaches the units, so they are low in the first three
+cycles with ``i_rst_n`` high and ``tready`` rises in the fourth. The
+memory behind the AXI master is in the same reset domain.

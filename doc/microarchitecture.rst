@@ -1024,7 +1024,9 @@ Bundles between units
 ---------------------
 
 Every unit, ``lm_array`` included, is a block of the top's floorplan.
-Every bundle below leaves a flop in its source unit. ``lm_top`` holds wires, the reset gate of the port handshakes, and
+Every bundle below leaves a flop in its source unit. ``lm_top`` holds wires, the reset chains
+of the units, the reset gate of the port handshakes, the masks on the
+events into ``lm_regs_jobq`` (section Reset between units), and
 register stages with no logic on the narrow bundles that run more than
 about 1 mm and whose loops allow a delay. The Top column counts those
 stages, where there are any. The Sink column counts the registers that the
@@ -1234,7 +1236,9 @@ credit round trip, which ``EGRESS_CREDITS`` still covers (section
 Egress). Each
 bundle passes its stages in an ``lm_pipe`` of its own
 (``u_ingress_event_pipe`` and so on), a chain of reset registers with
-nothing between them, which is a plain wire when its count is 0. A
+nothing between them, which is a plain wire when its count is 0. Each
+pipe resets with a unit at one of its ends, never with ``i_rst_n``
+(section Reset between units). A
 change of the event counts moves the watchdog's timeout cycles in the
 interface chapter.
 
@@ -1291,6 +1295,116 @@ The narrow bundles of about 0.9 mm between the job control and
 * The beat tags, the FIFO level and the issues close the tag queue's
   loop, whose depth ``TAGQ_DEPTH`` covers the present round trip, and the
   issue path sets ``ISSUE_LAT`` and with it ``BUILD_SKEW``.
+
+Reset between units
+-------------------
+
+``lm_regs_jobq`` takes ``i_rst_n`` straight from the port, because its
+APB timing after reset is part of the interface. Every other unit,
+``lm_array`` included, takes its reset from a chain of ``RESET_STAGES``
+(2) flops of its own in ``lm_top`` (an ``lm_reset_chain``), fed by
+``i_rst_n``. The chain flops carry the reset, so they have no reset term.
+They are marked keep, because the nine chains hold equal values and
+synthesis would otherwise merge them into one, and the last flop of each
+chain can then be placed beside its unit, where the unit's own reset tree
+starts. Each unit that sends events to ``lm_regs_jobq`` (every unit but
+the array) has a second tail of the same length, which branches off after
+the first flop and ends at ``lm_regs_jobq``. Apart from ``lm_regs_jobq``,
+``i_rst_n`` reaches only the first flop of each chain and the reset gate
+of the port handshakes. The other registers of ``lm_top`` reset as
+follows:
+
+===================================  ==========================================
+Registers                            Reset from
+===================================  ==========================================
+event pipes of ``lm_ingress``,       the event tail of the sending unit
+``lm_egress`` and ``lm_wbuild``,
+time block full pipe, egress view
+tag pipe
+egress credit pipe, egress view      the chain of ``lm_egress``
+answer pipe
+record response pipe                 the chain of ``lm_dma``
+===================================  ==========================================
+
+Take a reset with ``i_rst_n`` low in cycles 0 to L - 1. The chains and
+the registers behind them then follow this table:
+
+=============================================  ==============================
+Signal or register                             Low or at reset in cycles
+=============================================  ==============================
+``i_rst_n``                                    0 to L - 1
+first flop of every chain                      1 to L
+last flop of every chain and tail              2 to L + 1
+registers of ``lm_regs_jobq``                  1 to L
+registers of the other units                   3 to L + 2
+reset gate of the stream and AXI handshakes    0 to L + 1
+``o_pready``                                   0 to L
+masks on the events into ``lm_regs_jobq``      1 to L + 1
+=============================================  ==============================
+
+A unit takes inputs again at the end of cycle L + 2, the first cycle in
+which it holds its reset values with ``i_rst_n`` high. Until its reset
+arrives, in cycles 0 to 2, it runs on with its old state.
+
+The reset gate ANDs each stream and AXI handshake with ``i_rst_n`` and
+with every flop of the chain of the unit behind it (``lm_dma``,
+``lm_ingress`` or ``lm_egress``). The ``i_rst_n`` term closes the ports
+in cycle 0, which the chains have not seen yet, and the chain flops keep
+them closed until the unit holds its reset values, so the only
+combinational path from a port to a port is still ``i_rst_n`` through one
+AND gate. ``o_pready`` comes from ``lm_regs_jobq`` and takes ``i_rst_n``
+alone. For example, a reset of one cycle closes the stream and AXI
+handshakes in cycles 0 to 2. In cycle 3 the units still drive them low,
+being just out of reset, and ingress raises ``tready`` in cycle 4, which
+is the fourth cycle with ``i_rst_n`` high. ``o_pready`` is low in cycles 0
+and 1. A reset of three cycles closes the handshakes in cycles 0 to 4,
+``tready`` rises in cycle 6 and ``o_pready`` in cycle 4.
+
+``lm_regs_jobq`` runs again from cycle L, two cycles before the units,
+which may still show it an event, a done, a count, an activity or a DMA
+response from their old state. The units and their pipes reset from the
+end of cycle 2, so such an event can reach ``lm_regs_jobq`` up to cycle
+2, where it would, for example, count into a counter that must read
+zero. Every valid into ``lm_regs_jobq`` is therefore ANDed with the first
+flop and the event tail of its unit, which are low in cycles 1 to L + 1.
+For L = 1 the masks cover cycles 1 and 2, for L = 2 cycle 2, and from
+L = 3 on ``lm_regs_jobq`` is still in reset in cycle 2. In cycle 0 it is
+in reset itself. The masks use the tail rather than the chain, so the
+last flop of a chain drives nothing at ``lm_regs_jobq``.
+
+No bundle from ``lm_regs_jobq`` needs a mask. It sends a unit nothing
+before software has written both ``CTRL`` and ``DESC_TAIL``, whose
+accesses end in cycle L + 3 at the earliest, so the first descriptor
+request leaves in cycle L + 5, after the units have left reset in cycle
+L + 2. This holds for up to five stages. Retire pulses follow only
+completion write responses, which are masked, and the cancel and drop
+bits belong to entries that do not exist yet. The bundles between the
+other units need no mask either, because those units and the pipes
+between them reset in the same cycles. The memory behind the AXI master
+is reset by ``i_rst_n`` and is empty from cycle L, and the gate keeps
+every AXI handshake low until ``lm_dma`` has left reset too, so neither
+side can see a transfer that the other has dropped.
+
+In simulation every chain and tail flop starts in reset, a start value
+that synthesis does not read, as the array's reset wave does, because
+each unit's checks look only at its own reset. ``lm_top`` holds its own
+checks between units off while any chain is low and asserts the reset
+rules:
+
+========================  ====================================================
+Assertion                 Rule
+========================  ====================================================
+``a_reset_quiet``         ``o_pready`` is low while ``i_rst_n`` is low, and
+                          every stream and AXI handshake is low while
+                          ``i_rst_n`` is low or any chain has not released.
+``a_events_after_reset``  No valid reaches ``lm_regs_jobq`` from a unit whose
+                          own chain has not released.
+========================  ====================================================
+
+top_reset_short checks at the ports, after each of its resets of 1, 2 and
+3 to 12 cycles, that no stream or AXI handshake is high in the first three
+cycles with ``i_rst_n`` high, that ``tready`` rises in the fourth and that
+``o_pready`` rises in the second.
 
 Unit ports
 ----------

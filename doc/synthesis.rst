@@ -1306,31 +1306,49 @@ Not done:
 Reset distribution
 ------------------
 
-``i_rst_n`` is a synchronous reset. In ``lm_top`` it reaches about 420,000
-flops, each through the reset term of its next-state logic, and no ideal
-network is declared for it. Before placement its net has no buffers, so
-its timing would mean nothing, and the SDC leaves it untimed. The flow
-distributes it like any other high-fanout net. After global placement,
-``repair_design`` builds a buffer tree for it by the fanout, slew and
-capacitance limits of the library, and later steps resize that tree. At the
-start of the clock tree stage, ``syn/pnr_reset.tcl`` lifts the cut, so
-the timing repair after the tree and every later report check the
-buffered reset with the input budgets of the SDC (arrival at 833.4 ps for
-setup, 40 ps for hold). In ``lm_seq``, for example, the latest reset path
-runs from the input buffer through four inverters, three of them added by
-the repair, and then through the reset term of ``u_fetch.freed_r[17]``,
-and it arrives at 1,340 ps against a required time of about 2,798 ps at
-the slow corner.
+``i_rst_n`` is a synchronous reset, and every flop takes it through the
+reset term of its next-state logic. No ideal network is declared for it.
+``lm_regs_jobq`` takes it from the top's port, and every other unit from
+the last flop of a chain of ``RESET_STAGES`` (2) flops of its own in
+``lm_top`` (microarchitecture chapter, section Reset between units).
+Inside a unit the reset is the unit's input port in either case, and the
+flow distributes it like any other high-fanout net. Before placement its
+net has no buffers, so its timing would mean nothing, and the SDC leaves
+it untimed. After global placement, ``repair_design`` builds a buffer tree
+for it by the fanout, slew and capacitance limits of the library, and
+later steps resize that tree. At the start of the clock tree stage,
+``syn/pnr_reset.tcl`` lifts the cut, so the timing repair after the tree
+and every later report check the buffered reset with the input budgets of
+the SDC (arrival at 833.4 ps for setup, 40 ps for hold). In ``lm_seq``,
+for example, the latest reset path runs from the input buffer through four
+inverters, three of them added by the repair, and then through the reset
+term of ``u_fetch.freed_r[17]``, and it arrives at 1,340 ps against a
+required time of about 2,798 ps at the slow corner.
 
 The reset columns of the layout table show that the distributed reset
 meets the clock at both corners in every unit that was laid out, with at
 least 100 ps for setup and 14 ps for hold, and so do the layouts of
 ``lm_array_group`` and ``lm_array``. In the better layout of ``lm_top``
-on ``6470d36`` the reset misses setup by up to 1,825 ps at the slow
-corner (section Whole top), so the top needs a registered reset distribution
-per unit, where each unit retimes ``i_rst_n`` through
-one or two flops of its own before its fanout. That adds a cycle or two
-of reset latency and is an RTL change.
+on ``6470d36``, where the port's net still ran to the reset pins of every
+block, the reset missed setup by up to 1,825 ps at the slow corner
+(section Whole top).
+
+In ``lm_top`` the port's net now reaches only the flops of
+``lm_regs_jobq``, the first flop of each of the nine chains and the reset
+gate of the ten port handshakes. Each chain flop is a register of the top
+with no reset term, and its stages carry the keep attribute, because the
+nine chains, and the eight tails that end at ``lm_regs_jobq``, hold equal
+values and synthesis would otherwise merge them. The router can then
+place the last flop of a chain beside the reset pin of its block and the
+last flop of a tail beside ``lm_regs_jobq``. The SDC's cut on ``i_rst_n``
+covers only the paths from the port. A path from a chain flop to the
+next flop, to a block's reset pin or through the reset gate starts at a
+register, so it is timed from the start like any other register path.
+The chains add ``RESET_STAGES``
+cycles of reset latency. The path from ``i_rst_n`` through the reset gate
+to the handshake ports stays a path from port to port, because the
+interface wants those handshakes low in the first cycle of a reset. No
+layout of the top has been run with the chains.
 
 Gate-level simulation
 ---------------------

@@ -583,7 +583,11 @@ top_reset_short        24 resets of 1, 2 and 3 to 12 edges, each    reset
                        stream past the ingress FIFO, with 48 to 60
                        outputs out, or with an output held; a
                        STATUS read and a stream beat offered in
-                       the first cycle after reset, no output
+                       the first cycle after reset, ``o_pready``
+                       high from the second cycle with
+                       ``i_rst_n`` high and ``tready`` from the
+                       fourth, no stream or AXI handshake
+                       before, no output
                        while no job is queued for 300 cycles,
                        then an uplink and a downlink job with the
                        outputs ready in 2 % of cycles, each output
