@@ -36,5 +36,18 @@ export IO_PLACER_V = M5 M7
 export LAYER_PARASITICS_FILE = $(LM_ROOT)/syn/top_rc.tcl
 
 # The top's own ports leave at the die edges beside their units: APB, AXI and the interrupt at the
-# bottom below the DMA and the register block, the streams on the right by ingress and egress
-export LM_PIN_EDGES = top:i_clk,i_rst_n bottom:i_p*,o_prdata,o_pready,o_pslverr,o_irq,o_axi_*,i_axi_* right:*
+# bottom below the DMA and the register block, the streams on the right by ingress and egress.
+# The port reset passes one AND gate to each port handshake within the cycle, so the reset and the
+# ten handshakes stand together on the right edge: the reset at the height of the ingress, the
+# APB and AXI handshakes below it, the egress valids above it, each within about 1.2 mm of its
+# unit and of the reset.
+LM_HANDSHAKES_LOW = o_pready,o_axi_awvalid,o_axi_wvalid,o_axi_bready,o_axi_arvalid,o_axi_rready
+LM_HANDSHAKES_HIGH = o_mant_tvalid,o_mlyr_tvalid
+export LM_PIN_EDGES = right@780-820:i_rst_n right@150-350:$(LM_HANDSHAKES_LOW) \
+  right@620-740:o_sant_tready,o_slyr_tready right@1700-1900:$(LM_HANDSHAKES_HIGH) top:i_clk \
+  bottom:i_p*,o_prdata,o_pslverr,o_irq,o_axi_*,i_axi_* right:*
+
+# The flow's IR-drop analysis stops on this grid, because the platform gives M8 and M9, which carry
+# the top's straps, no sheet resistance. It is left out, so the IR drop of the top is not analysed.
+export PWR_NETS_VOLTAGES =
+export GND_NETS_VOLTAGES =
