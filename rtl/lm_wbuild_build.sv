@@ -659,12 +659,22 @@ module lm_wbuild_build
     end
   end
 
+  // The checks look back HRD_TRIP cycles, so they wait that long after a reset
+  localparam int TRIP_AGE_W = $clog2(HRD_TRIP + 1);
+  logic [TRIP_AGE_W-1:0] trip_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trip_age_r <= '0;
+    else if (trip_age_r != TRIP_AGE_W'(HRD_TRIP)) trip_age_r <= trip_age_r + 1'b1;
+  end
+
   a_hrd_trip :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_take == $past(o_hrd_valid, HRD_TRIP))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trip_age_r == TRIP_AGE_W'(HRD_TRIP) |->
+      col_take == $past(o_hrd_valid, HRD_TRIP))
   else $error("lm_wbuild_build: H word taken without a read HRD_TRIP cycles before");
 
   a_hrd_trip_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_take |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trip_age_r == TRIP_AGE_W'(HRD_TRIP) && col_take |->
       $past(o_hrd_layer, HRD_TRIP) == step_layer(col_step, ctx_r.k)
       && $past(o_hrd_half, HRD_TRIP) == half_r)
   else $error("lm_wbuild_build: H word of step %0d taken from another read", col_step);
