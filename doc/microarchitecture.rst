@@ -1336,10 +1336,12 @@ They are marked keep, because the nine chains hold equal values and
 synthesis would otherwise merge them into one, and the last flop of each
 chain can then be placed beside its unit, where the unit's own reset tree
 starts. Each unit that sends events to ``lm_regs_jobq`` (every unit but
-the array) has a second tail of the same length, which branches off after
-the first flop and ends at ``lm_regs_jobq``. Apart from ``lm_regs_jobq``,
-``i_rst_n`` reaches only the first flop of each chain and the reset gate
-of the port handshakes. The other registers of ``lm_top`` reset as
+the array) has a second run of the same length, its event tail, which
+also takes ``i_rst_n`` and ends at ``lm_regs_jobq``. Chain and tail share
+no flop, so the tail can stand at ``lm_regs_jobq`` while the chain stands
+at its unit. Apart from ``lm_regs_jobq``, ``i_rst_n`` reaches only the
+first flop of each chain and tail and the reset gate of the port
+handshakes. The other registers of ``lm_top`` reset as
 follows:
 
 ===================================  ==========================================
@@ -1361,7 +1363,7 @@ the registers behind them then follow this table:
 Signal or register                             Low or at reset in cycles
 =============================================  ==============================
 ``i_rst_n``                                    0 to L - 1
-first flop of every chain                      1 to L
+first flop of every chain and tail             1 to L
 last flop of every chain and tail              2 to L + 1
 registers of ``lm_regs_jobq``                  1 to L
 registers of the other units                   3 to L + 2
@@ -1393,12 +1395,17 @@ which may still show it an event, a done, a count, an activity or a DMA
 response from their old state. The units and their pipes reset from the
 end of cycle 2, so such an event can reach ``lm_regs_jobq`` up to cycle
 2, where it would, for example, count into a counter that must read
-zero. Every valid into ``lm_regs_jobq`` is therefore ANDed with the first
-flop and the event tail of its unit, which are low in cycles 1 to L + 1.
+zero. Every valid into ``lm_regs_jobq`` is therefore ANDed with every
+flop of the event tail of its unit, which together are low in cycles 1
+to L + 1.
 For L = 1 the masks cover cycles 1 and 2, for L = 2 cycle 2, and from
 L = 3 on ``lm_regs_jobq`` is still in reset in cycle 2. In cycle 0 it is
-in reset itself. The masks use the tail rather than the chain, so the
-last flop of a chain drives nothing at ``lm_regs_jobq``.
+in reset itself. The masks use the tail rather than the chain, so no flop
+of a chain drives anything at ``lm_regs_jobq``. In the first layout of
+the top with the chains, the tails branched off after the first chain
+flop, and the masks of the ``lm_egress`` events took that flop across
+the die: the path into ``lm_regs_jobq`` missed setup by 2,154 ps after
+the clock tree.
 
 No bundle from ``lm_regs_jobq`` needs a mask. It sends a unit nothing
 before software has written both ``CTRL`` and ``DESC_TAIL``, whose

@@ -1,10 +1,10 @@
 // Registered reset of one unit
 //
 // The port reset passes STAGES flops before it reaches the unit, so the unit's reset tree starts
-// at a flop that can stand beside the unit. With EVENT_TAIL, a second run of flops branches off
-// after the first one and ends at lm_regs_jobq, where it masks the unit's events and resets their
-// pipes. Both runs release in the same cycle. The flops carry the reset and have no reset term of
-// their own.
+// at a flop that can stand beside the unit. With EVENT_TAIL, a second run of STAGES flops takes
+// the port reset as well and ends at lm_regs_jobq, where it masks the unit's events and resets
+// their pipes. The two runs share no flop, so each can stand beside its own end, and they release
+// in the same cycle. The flops carry the reset and have no reset term of their own.
 module lm_reset_chain #(
     parameter int STAGES = 2,
     parameter bit EVENT_TAIL = 1'b1
@@ -37,22 +37,22 @@ module lm_reset_chain #(
   assign o_released = &unit_r;
 
   // Event tail
-  if (EVENT_TAIL && STAGES > 1) begin : g_event_tail
+  if (EVENT_TAIL) begin : g_event_tail
 `ifdef SYNTHESIS
-    (* keep *) logic [STAGES-1:1] event_r;
+    (* keep *) logic [STAGES-1:0] event_r;
 `else
     /* verilator lint_off PROCASSINIT */
-    (* keep *) logic [STAGES-1:1] event_r = '0;
+    (* keep *) logic [STAGES-1:0] event_r = '0;
     /* verilator lint_on PROCASSINIT */
 `endif
 
     always_ff @(posedge i_clk) begin
-      event_r[1] <= unit_r[0];
-      for (int s = 2; s < STAGES; s++) event_r[s] <= event_r[s-1];
+      event_r[0] <= i_rst_n;
+      for (int s = 1; s < STAGES; s++) event_r[s] <= event_r[s-1];
     end
 
     assign o_event_rst_n = event_r[STAGES-1];
-    assign o_event_released = unit_r[0] && &event_r;
+    assign o_event_released = &event_r;
   end else begin : g_shared_tail
     assign o_event_rst_n = o_rst_n;
     assign o_event_released = o_released;

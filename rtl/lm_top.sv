@@ -97,7 +97,8 @@ module lm_top
   // Reset distribution
   // lm_regs_jobq takes the port reset itself, because its APB timing after reset is part of the
   // interface. Every other unit takes it through a chain of RESET_STAGES flops of its own, and the
-  // units with events for lm_regs_jobq get a second tail of the chain that ends there.
+  // units with events for lm_regs_jobq get a second run of flops, the event tail, that also starts
+  // at the port and ends there.
   localparam int RESET_STAGES = 2;
   localparam int UNITS = 9;
   localparam int UNIT_SEQ = 0;
@@ -501,8 +502,8 @@ module lm_top
 
   // Events into lm_regs_jobq
   // lm_regs_jobq leaves reset RESET_STAGES cycles before the other units, which run on their old
-  // state until their own reset arrives, so we mask every valid from a unit until its chain has
-  // released. With i_rst_n low in cycles 0 to L - 1, lm_regs_jobq runs from cycle L, old events
+  // state until their own reset arrives, so we mask every valid from a unit until its event tail,
+  // which releases with its chain, has released. With i_rst_n low in cycles 0 to L - 1, lm_regs_jobq runs from cycle L, old events
   // can arrive up to cycle 2 (the units and their pipes reset from the end of cycle 2), and the
   // mask is low in cycles 1 to L + 1. So L = 1 needs the mask in cycles 1 and 2, L = 2 in cycle 2,
   // and from L = 3 on lm_regs_jobq is still in reset in cycle 2.
