@@ -981,10 +981,10 @@ top_sizes           pass    42,078       11.1      ZF residual on 2 blocks,
                                                    20 probe REs
 top_faults          pass    9,329        2.5       9 unfaulted jobs identical
                                                    to the fault-free run
-top_precode_207     pass    54,703       8.7       present RTL, 45,990 cycles
+top_precode_207     pass    54,711       8.7       present RTL, 45,996 cycles
                                                    to the first time block
                                                    (limit 54,000)
-top_linerate_slot   pass    222,207      35        present RTL, 46,200 REs in
+top_linerate_slot   pass    221,765      35        present RTL, 46,200 REs in
                                                    175,559 cycles, 0 stall
                                                    cycles
 top_abort_switch    pass    15,846       2.4       RTL of ``c022871``, the
@@ -1675,7 +1675,7 @@ being redesigned and its lines will not last.
 
 ``make mutants-top`` runs them by hand, two rows at a time by default. Each
 copy rebuilds the harness from the mutated RTL, at ``-O1`` and ``-O0``
-to shorten the build, and runs every top-level test of ``make test``, 60
+to shorten the build, and runs every top-level test of ``make test``, 61
 in all, in this order:
 
 - the 16 tests of the top-level test list (top_regs to top_sizes_100)
@@ -1690,12 +1690,13 @@ in all, in this order:
   records and the stream after an abort (top_column_stress,
   top_dlcol_own_diag, top_drop_abort and top_abort_stream)
 - the downlink column tests top_dlcol_faint and top_dlcol_ordinary
-- the resets of one to twelve cycles of top_reset_short
+- the resets of one to twelve cycles of top_reset_short, then the ports
+  around resets of top_reset_ports
 - the random events of top_robust_events
 - the eight robustness shards, then top_robust, which adds them up
 
-On the unmutated copy of the last run the build and the 60 tests took 9
-minutes at two jobs on the shared machine. Of the 23 tests that joined
+On the unmutated copy of the run of 22 December the build and the 60
+tests took 9 minutes at two jobs on the shared machine. Of the 23 tests that joined
 the list with the interface tests, measured alone on commit ``216aca8``,
 a shard took about 95 seconds, top_narrow_blocks 68 and each of the
 others less than a minute. top_robust_events takes 168 CPU seconds
@@ -1725,12 +1726,18 @@ the first-attempt floor. The same branch, which sets ``at_least`` to 0 for
 a negative pivot against a positive threshold, now stands on line 169, and
 the row was re-anchored to it. No row was redrawn.
 
-The rows were last run against all 60 tests on 22 December 2026, on
-commit ``0c7e761``, whose RTL and tests are those of this version, with
-``make mutants-top MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``.
-The unmutated copy passed all 60 tests and every row was found on its
-recorded line. 17 rows were killed, and m047 passed all 60 tests and is
-equivalent (below). A row that ran two tests at a time can fail both of
+The rows were run against all 60 tests of the list of that time on 22
+December 2026, on commit ``0c7e761``, with ``make mutants-top
+MUTANT_ROWS=2 MUTANT_BUILD_JOBS=2 MUTANT_TEST_JOBS=2``, and again with the
+same command on 4 January 2027, on the RTL of commit ``0aff528``, which
+adds the register on the H read data of lm_wbuild and the reset chains of
+the units in lm_top. The second run took 57 minutes beside the layouts.
+In both runs the unmutated copy passed all 60 tests and every row was
+found on its recorded line, 17 rows were killed with the failing tests of
+the table, and m047 passed all 60 tests and is equivalent (below).
+top_reset_ports joined the list after the second run, as its 61st test,
+and has not run against the rows. Since ``0aff528`` the RTL has changed
+only in lm_reset_chain, which holds no row. A row that ran two tests at a time can fail both of
 them, and the table gives each failing test:
 
 =====  =========  ==============================  ========  ==================

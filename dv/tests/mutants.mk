@@ -29,12 +29,13 @@ mutants-files-%:
 
 # The top-level tests of a copy, in the order of the test list so the short ones come first, then the
 # structure, interface and user checks, the abort sweep, the script tests that run the harness, the
-# column, diagonal, drop, abort and downlink column tests, the short resets, the random events, and the
-# eight robustness shards with their total. Make stops starting tests after the first failure.
+# column, diagonal, drop, abort and downlink column tests, the short resets and the ports around
+# them, the random events, and the eight robustness shards with their total. Make stops starting
+# tests after the first failure.
 MUTANT_TOP_TESTS ?= $(TOP_TESTS) $(STRUCTURE_TESTS) $(IFACE_TESTS) $(VERIFY_TESTS) top_abort_first_re \
   top_num_ul top_num_store top_num_dl top_dl_direction top_accuracy top_gain top_column_stress \
-  top_dlcol_own_diag top_drop_abort top_abort_stream $(DLCOL_TESTS) top_reset_short top_robust_events $(ROBUST_SHARDS) \
-  top_robust
+  top_dlcol_own_diag top_drop_abort top_abort_stream $(DLCOL_TESTS) top_reset_short top_reset_ports \
+  top_robust_events $(ROBUST_SHARDS) top_robust
 .PHONY: mutants-top-tests mutants-top-run
 mutants-top-tests:
 	@echo '$(MUTANT_TOP_TESTS)'
