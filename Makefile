@@ -218,8 +218,17 @@ if $(if $(2),$(MAKE) --no-print-directory synth SYNTH_TOP=$(1) SYNTH_BLOCKS="$(2
   $(MAKE) --no-print-directory pnr PNR_UNIT=$(1) PNR_BLOCKS="$(2)"; \
 then echo PASS > $(PNR_STATUS)/$(1); else echo FAIL > $(PNR_STATUS)/$(1); fi; \
 $(if $(filter-out lm_top,$(1)),$(MAKE) --no-print-directory pnr-abstract PNR_UNIT=$(1) PNR_BLOCKS="$(2)" \
-  || echo "no abstract" >> $(PNR_STATUS)/$(1);)
+  || echo "no abstract" >> $(PNR_STATUS)/$(1);) \
+$(MAKE) --no-print-directory pnr-clean-stages PNR_UNIT=$(1);
 endef
+
+# The databases between the stages of a layout, which make pnr deletes once the layout and its
+# abstract are done. The final layout, its netlist, GDS, parasitics and reports stay. All of them
+# together would need over 100 GB of disk (27 GB for lm_wbuild alone).
+.PHONY: pnr-clean-stages
+pnr-clean-stages:
+	rm -f $(PNR_RESULTS)/1_synth.odb $(PNR_RESULTS)/[2345]_*.odb $(PNR_RESULTS)/6_1_*.odb $(PNR_RESULTS)/6_1_merged.gds \
+	  $(PNR_RESULTS)/route.guide
 
 # Gate-level simulation of unit netlists (dv/tests/gate.mk)
 .PHONY: gatesim
