@@ -113,23 +113,27 @@ module lm_top
 
   logic [UNITS-1:0] unit_rst_n;
   logic [UNITS-1:0] unit_released;
-  // The array sends no event, and only the units with event pipes use their tail's reset
+  // The array sends no event, only the units with event pipes use their tail's reset, and only
+  // the DMA, ingress and egress have port handshakes
   /* verilator lint_off UNUSEDSIGNAL */
   logic [UNITS-1:0] event_rst_n;
   logic [UNITS-1:0] event_released;
+  logic [UNITS-1:0] port_released;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar u = 0; u < UNITS; u++) begin : g_reset
     lm_reset_chain #(
         .STAGES    (RESET_STAGES),
-        .EVENT_TAIL(u != UNIT_ARRAY)
+        .EVENT_TAIL(u != UNIT_ARRAY),
+        .PORT_TAIL (u == UNIT_DMA || u == UNIT_INGRESS || u == UNIT_EGRESS)
     ) u_chain (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
         .o_rst_n         (unit_rst_n[u]),
         .o_released      (unit_released[u]),
         .o_event_rst_n   (event_rst_n[u]),
-        .o_event_released(event_released[u])
+        .o_event_released(event_released[u]),
+        .o_port_released (port_released[u])
     );
   end
 
@@ -1056,20 +1060,21 @@ module lm_top
   // Reset gate of the port handshakes
   // The units drive these from flops, which hold their old value until the unit's own reset has
   // reached them, so the gate sits here, outside every block. A port stays closed while i_rst_n is
-  // low and until every flop of its unit's chain has released, which is the first cycle in which
-  // the unit holds its reset values and i_rst_n is high. lm_regs_jobq takes the port reset itself.
+  // low and until the port tail of its unit has released, in the cycle in which the unit's chain
+  // releases, the first in which the unit holds its reset values and i_rst_n is high. The tail
+  // has flops of its own so that it can stand at the gates while the chain stands at its unit. lm_regs_jobq takes the port reset itself.
   // The memory behind AXI leaves reset with i_rst_n and holds nothing, and it sees no handshake
   // until lm_dma has left reset too.
   assign o_pready      = i_rst_n && pready;
-  assign o_axi_awvalid = i_rst_n && unit_released[UNIT_DMA] && axi_awvalid;
-  assign o_axi_wvalid  = i_rst_n && unit_released[UNIT_DMA] && axi_wvalid;
-  assign o_axi_bready  = i_rst_n && unit_released[UNIT_DMA] && axi_bready;
-  assign o_axi_arvalid = i_rst_n && unit_released[UNIT_DMA] && axi_arvalid;
-  assign o_axi_rready  = i_rst_n && unit_released[UNIT_DMA] && axi_rready;
-  assign o_sant_tready = i_rst_n && unit_released[UNIT_INGRESS] && sant_tready;
-  assign o_slyr_tready = i_rst_n && unit_released[UNIT_INGRESS] && slyr_tready;
-  assign o_mant_tvalid = i_rst_n && unit_released[UNIT_EGRESS] && mant_tvalid;
-  assign o_mlyr_tvalid = i_rst_n && unit_released[UNIT_EGRESS] && mlyr_tvalid;
+  assign o_axi_awvalid = i_rst_n && port_released[UNIT_DMA] && axi_awvalid;
+  assign o_axi_wvalid  = i_rst_n && port_released[UNIT_DMA] && axi_wvalid;
+  assign o_axi_bready  = i_rst_n && port_released[UNIT_DMA] && axi_bready;
+  assign o_axi_arvalid = i_rst_n && port_released[UNIT_DMA] && axi_arvalid;
+  assign o_axi_rready  = i_rst_n && port_released[UNIT_DMA] && axi_rready;
+  assign o_sant_tready = i_rst_n && port_released[UNIT_INGRESS] && sant_tready;
+  assign o_slyr_tready = i_rst_n && port_released[UNIT_INGRESS] && slyr_tready;
+  assign o_mant_tvalid = i_rst_n && port_released[UNIT_EGRESS] && mant_tvalid;
+  assign o_mlyr_tvalid = i_rst_n && port_released[UNIT_EGRESS] && mlyr_tvalid;
 
   // No port takes a transfer in reset, and no stream or AXI port until every unit has left it
   a_reset_quiet :
