@@ -37,15 +37,21 @@ export LAYER_PARASITICS_FILE = $(LM_ROOT)/syn/top_rc.tcl
 
 # The top's own ports leave at the die edges beside their units: APB, AXI and the interrupt at the
 # bottom below the DMA and the register block, the streams on the right by ingress and egress.
-# The port reset passes one AND gate to each port handshake within the cycle, so the reset and the
-# ten handshakes stand together on the right edge: the reset at the height of the ingress, the
-# APB and AXI handshakes below it, the egress valids above it, each within about 1.2 mm of its
-# unit and of the reset.
-LM_HANDSHAKES_LOW = o_pready,o_axi_awvalid,o_axi_wvalid,o_axi_bready,o_axi_arvalid,o_axi_rready
-LM_HANDSHAKES_HIGH = o_mant_tvalid,o_mlyr_tvalid
-export LM_PIN_EDGES = right@780-820:i_rst_n right@150-350:$(LM_HANDSHAKES_LOW) \
-  right@620-740:o_sant_tready,o_slyr_tready right@1700-1900:$(LM_HANDSHAKES_HIGH) top:i_clk \
-  bottom:i_p*,o_prdata,o_pslverr,o_irq,o_axi_*,i_axi_* right:*
+# The port reset passes one AND gate to each port handshake within the cycle, a path from port to
+# port that both port budgets charge. The reset and the ten handshakes therefore stand together on
+# the right edge just above the ingress, and after global placement syn/top_port_gates.tcl moves
+# the gates and the port buffers to those pins. Each unit's own handshake runs from its register
+# to the gate within the output budget, up to about 1.9 mm (the DMA and the egress).
+LM_HANDSHAKES = o_pready o_axi_awvalid o_axi_wvalid o_axi_bready o_axi_arvalid o_axi_rready \
+  o_sant_tready o_slyr_tready o_mant_tvalid o_mlyr_tvalid
+lm_comma := ,
+lm_empty :=
+lm_space := $(lm_empty) $(lm_empty)
+export LM_PIN_EDGES = right@780-900:i_rst_n,$(subst $(lm_space),$(lm_comma),$(strip $(LM_HANDSHAKES))) \
+  top:i_clk bottom:i_p*,o_prdata,o_pslverr,o_irq,o_axi_*,i_axi_* right:*
+export POST_GLOBAL_PLACE_TCL = $(LM_ROOT)/syn/top_port_gates.tcl
+export LM_GATED_PORTS = $(strip $(LM_HANDSHAKES))
+export LM_GATED_INPUTS = i_rst_n
 
 # The flow's IR-drop analysis stops on this grid, because the platform gives M8 and M9, which carry
 # the top's straps, no sheet resistance. It is left out, so the IR drop of the top is not analysed.
