@@ -210,7 +210,7 @@ PNR_STATUS := $(BUILD)/pnr/status
 pnr-all:
 	@rm -rf $(PNR_STATUS) && mkdir -p $(PNR_STATUS)
 	@$(foreach unit,$(PNR_ALL),$(call pnr_step,$(unit),$(pnr_blocks_$(unit))))
-	@$(PYTHON) syn/pnr_summary.py $(BUILD)/pnr $(PNR_ALL) | tee $(BUILD)/pnr/summary.txt
+	@set -o pipefail; $(PYTHON) syn/pnr_summary.py $(BUILD)/pnr $(PNR_ALL) | tee $(BUILD)/pnr/summary.txt
 
 # pnr_step UNIT BLOCKS: synthesis of a parent on its blocks, the layout and the abstract
 define pnr_step
