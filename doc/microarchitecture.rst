@@ -1337,11 +1337,13 @@ synthesis would otherwise merge them into one, and the last flop of each
 chain can then be placed beside its unit, where the unit's own reset tree
 starts. Each unit that sends events to ``lm_regs_jobq`` (every unit but
 the array) has a second run of the same length, its event tail, which
-also takes ``i_rst_n`` and ends at ``lm_regs_jobq``. Chain and tail share
-no flop, so the tail can stand at ``lm_regs_jobq`` while the chain stands
-at its unit. Apart from ``lm_regs_jobq``, ``i_rst_n`` reaches only the
-first flop of each chain and tail and the reset gate of the port
-handshakes. The other registers of ``lm_top`` reset as
+also takes ``i_rst_n`` and ends at ``lm_regs_jobq``. The units with port
+handshakes (``lm_dma``, ``lm_ingress`` and ``lm_egress``) have a third
+run, their port tail, which ends at the reset gate of those handshakes.
+The runs of a unit share no flop, so each can stand at its own end while
+the chain stands at its unit. Apart from ``lm_regs_jobq``, ``i_rst_n``
+reaches only the first flop of each chain and tail and the reset gate of
+the port handshakes. The other registers of ``lm_top`` reset as
 follows:
 
 ===================================  ==========================================
@@ -1377,10 +1379,11 @@ which it holds its reset values with ``i_rst_n`` high. Until its reset
 arrives, in cycles 0 to 2, it runs on with its old state.
 
 The reset gate ANDs each stream and AXI handshake with ``i_rst_n`` and
-with every flop of the chain of the unit behind it (``lm_dma``,
-``lm_ingress`` or ``lm_egress``). The ``i_rst_n`` term closes the ports
-in cycle 0, which the chains have not seen yet, and the chain flops keep
-them closed until the unit holds its reset values, so the only
+with every flop of the port tail of the unit behind it (``lm_dma``,
+``lm_ingress`` or ``lm_egress``), which releases in the same cycle as the
+unit's chain. The ``i_rst_n`` term closes the ports in cycle 0, which the
+tails have not seen yet, and the tail flops keep them closed until the
+unit holds its reset values, so the only
 combinational path from a port to a port is still ``i_rst_n`` through one
 AND gate. ``o_pready`` comes from ``lm_regs_jobq`` and takes ``i_rst_n``
 alone. For example, a reset of one cycle closes the stream and AXI

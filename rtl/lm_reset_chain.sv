@@ -20,63 +20,50 @@ module lm_reset_chain #(
     output logic o_port_released
 );
 
-  // Synthesis would merge the chains of all units, which hold equal values, so every stage is
-  // kept. Simulation starts them in reset, because a unit's checks look only at its own reset and
-  // would otherwise see its random state before the first edge.
+  // Runs: the unit's chain first, then the event tail and the port tail where present
+  localparam int RUN_EVENT = 1;
+  localparam int RUN_PORT = EVENT_TAIL ? 2 : 1;
+  localparam int RUNS = 1 + int'(EVENT_TAIL) + int'(PORT_TAIL);
+
+  logic [RUNS-1:0] run_rst_n;
+  logic [RUNS-1:0] run_released;
+
+  for (genvar r = 0; r < RUNS; r++) begin : g_run
+    // Synthesis would merge the runs of all units, which hold equal values, so every stage is
+    // kept. Simulation starts them in reset, because a unit's checks look only at its own reset
+    // and would otherwise see its random state before the first edge.
 `ifdef SYNTHESIS
-  (* keep *) logic [STAGES-1:0] unit_r;
-`else
-  /* verilator lint_off PROCASSINIT */
-  (* keep *) logic [STAGES-1:0] unit_r = '0;
-  /* verilator lint_on PROCASSINIT */
-`endif
-
-  always_ff @(posedge i_clk) begin
-    unit_r[0] <= i_rst_n;
-    for (int s = 1; s < STAGES; s++) unit_r[s] <= unit_r[s-1];
-  end
-
-  assign o_rst_n = unit_r[STAGES-1];
-  assign o_released = &unit_r;
-
-  // Event tail
-  if (EVENT_TAIL) begin : g_event_tail
-`ifdef SYNTHESIS
-    (* keep *) logic [STAGES-1:0] event_r;
+    (* keep *) logic [STAGES-1:0] stage_r;
 `else
     /* verilator lint_off PROCASSINIT */
-    (* keep *) logic [STAGES-1:0] event_r = '0;
+    (* keep *) logic [STAGES-1:0] stage_r = '0;
     /* verilator lint_on PROCASSINIT */
 `endif
 
     always_ff @(posedge i_clk) begin
-      event_r[0] <= i_rst_n;
-      for (int s = 1; s < STAGES; s++) event_r[s] <= event_r[s-1];
+      stage_r[0] <= i_rst_n;
+      for (int s = 1; s < STAGES; s++) stage_r[s] <= stage_r[s-1];
     end
 
-    assign o_event_rst_n = event_r[STAGES-1];
-    assign o_event_released = &event_r;
-  end else begin : g_shared_tail
+    assign run_rst_n[r] = stage_r[STAGES-1];
+    assign run_released[r] = &stage_r;
+  end
+
+  // Unit chain
+  assign o_rst_n = run_rst_n[0];
+  assign o_released = run_released[0];
+
+  // Tails, or the chain where a unit has none
+  if (EVENT_TAIL) begin : g_event_tail
+    assign o_event_rst_n = run_rst_n[RUN_EVENT];
+    assign o_event_released = run_released[RUN_EVENT];
+  end else begin : g_shared_event
     assign o_event_rst_n = o_rst_n;
     assign o_event_released = o_released;
   end
 
-  // Port tail
   if (PORT_TAIL) begin : g_port_tail
-`ifdef SYNTHESIS
-    (* keep *) logic [STAGES-1:0] port_r;
-`else
-    /* verilator lint_off PROCASSINIT */
-    (* keep *) logic [STAGES-1:0] port_r = '0;
-    /* verilator lint_on PROCASSINIT */
-`endif
-
-    always_ff @(posedge i_clk) begin
-      port_r[0] <= i_rst_n;
-      for (int s = 1; s < STAGES; s++) port_r[s] <= port_r[s-1];
-    end
-
-    assign o_port_released = &port_r;
+    assign o_port_released = run_released[RUN_PORT];
   end else begin : g_shared_port
     assign o_port_released = o_released;
   end

@@ -1062,7 +1062,8 @@ module lm_top
   // reached them, so the gate sits here, outside every block. A port stays closed while i_rst_n is
   // low and until the port tail of its unit has released, in the cycle in which the unit's chain
   // releases, the first in which the unit holds its reset values and i_rst_n is high. The tail
-  // has flops of its own so that it can stand at the gates while the chain stands at its unit. lm_regs_jobq takes the port reset itself.
+  // has flops of its own so that it can stand at the gates while the chain stands at its unit.
+  // lm_regs_jobq takes the port reset itself.
   // The memory behind AXI leaves reset with i_rst_n and holds nothing, and it sees no handshake
   // until lm_dma has left reset too.
   assign o_pready      = i_rst_n && pready;
