@@ -11,12 +11,8 @@ export GPL_TIMING_DRIVEN = 0
 export POST_CTS_TCL = $(LM_ROOT)/syn/pnr_hold.tcl
 export LM_HOLD_BUFFER_PERCENT = 50
 
-# Pins by partner. The load words and the swap pulse go right to the array, whose pins for them
-# stand 170 to 205 um above the store's lower edge on the top's floorplan, so they keep to the
-# lower 800 um of the right edge. Spread over the whole edge, the loads ran up to 1 mm in the top.
-# Within the lower 500 um, the wires from the macros in the upper half to the read path's output
-# registers crowded the middle of the die, and the detailed router left 102 violations there.
-# Writes, bank traffic and the time block full signal meet the weight build, the sequencer and
-# the register block, which all stand right of the store's lower right corner, so those pins keep
-# to the right end of the bottom edge.
-export LM_PIN_EDGES = right@0-800:o_wload_*,i_swap_done bottom@1000-1230:*
+# Pins by partner. Loads go right to the array. Writes, bank traffic and the time block full
+# signal meet the weight build, the sequencer and the register block, which all stand right of
+# the store's lower right corner on the top's floorplan, so those pins keep to the right half of
+# the bottom edge. Spread over the whole edge, the writes ran up to 1.6 mm in the top.
+export LM_PIN_EDGES = right:o_wload_*,i_swap_done bottom@600-1230:*
