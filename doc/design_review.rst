@@ -112,7 +112,7 @@ First review
        cycles per matrix and misses the downlink budget.
      - L^-1 and X^H X run as a wavefront behind the pivots, with a stated
        schedule for K = 16.
-     - chol_throughput (214.75 cycles per matrix), top_precode_207 (45,990 cycles against 54,000)
+     - chol_throughput (214.75 cycles per matrix), top_precode_207 (45,996 cycles against 54,000)
    * - DR-13
      - medium
      - The Gram column buffer needed two reads per cycle and was too large
@@ -222,8 +222,8 @@ ranges of ``x_k``, ``sh``, ``F`` and the value exponent over 3,000 random
 and extreme model blocks, the bounds of the probe's 44-bit sums, the
 240-cycle weight build, the H store port per 64x16 block, the precoding
 of 207 blocks against 54,000 cycles and the line-rate uplink slot. On the
-present RTL ``make test-wbuild_random`` measures 171.2 cycles per 64x16
-block, ``make test-top_precode_207`` 45,990 cycles for the precoding and
+present RTL ``make test-wbuild_random`` measures 172.0 cycles per 64x16
+block, ``make test-top_precode_207`` 45,996 cycles for the precoding and
 ``make test-top_linerate_slot`` 0 stall cycles on the slot.
 
 Physical structure
@@ -365,8 +365,9 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        with these stages.
      - top_watchdog, top_watchdog_cycle and top_watchdog_late (the
        timeout cycles), regs_jobq_basic, regs_jobq_sva, top_faults,
-       top_abort_switch, top_robust_shard0. ``make pnr
-       PNR_UNIT=lm_top`` was not run on this change.
+       top_abort_switch, top_robust_shard0. The top's layouts on
+       ``9d77960`` and ``6470d36`` hold this change (synthesis chapter,
+       section Whole top).
    * - PS-8
      - medium
      - ``lm_wstore`` uses the load request of ``lm_seq`` in the cycle it
@@ -381,8 +382,8 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        ``lm_wstore`` (``a_hit_held``, ``a_request_idle``),
        top_narrow_blocks, top_ul_64x16, top_linerate_slot. ``make pnr
        PNR_UNIT=lm_wstore`` meets both corners with no routing violation
-       (+148.0 ps of setup at the slow corner, synthesis chapter, section
-       Layout).
+       (+83.8 ps of setup at the slow corner on ``cea0f98``, synthesis
+       chapter, section Layout).
    * - PS-9
      - high
      - One FP32 cancellation ratio per downlink column cannot tell a held
@@ -424,8 +425,9 @@ fixes for PS-7 and PS-8 against the floorplan and the load loop.
        Microarchitecture chapter.
      - top_watchdog, top_faults, top_abort_switch, top_robust_shard0,
        top_linerate_slot, regs_jobq_basic, ``make portpaths``, ``make pnr
-       PNR_UNIT=lm_regs_jobq``. ``make pnr PNR_UNIT=lm_top`` was not run
-       on this change.
+       PNR_UNIT=lm_regs_jobq``. The top's layouts on ``9d77960`` and
+       ``6470d36`` hold this change (synthesis chapter, section Whole
+       top).
    * - PS-11
      - medium
      - The Microarchitecture chapter counted 36 + S = 40 cycles for a
@@ -496,19 +498,20 @@ and a wrong sum in the plan's text.
      - array_tight (every group drained at the earliest cycle in both
        modes, next pass pair at the build gap, results and drains of
        every group in the same cycle), the planted faults of the Unit
-       tests section, wbuild_random (171.2 cycles per 64x16 block against
-       240), top_precode_207 (45,990 cycles against 54,000), ``make
+       tests section, wbuild_random (172.0 cycles per 64x16 block against
+       240), top_precode_207 (45,996 cycles against 54,000), ``make
        portpaths``, top_column_stress. The first layout of the group on this
        change (``make pnr PNR_UNIT=lm_array_group``) stopped in global
        routing with 345,623 tracks of overflow, most of it vertical
        across the group where the 8,023 chain wires pass. The second, on
        a group of 864 µm by 388.8 µm, meets both corners with no routing
-       violation. ``make pnr PNR_UNIT=lm_array`` with the four groups
-       routed with no violation but missed setup at the slow corner by
-       1,018.9 ps, and its second layout stopped in global routing.
-       ``make pnr PNR_UNIT=lm_top`` routed once and missed setup, mostly
-       on the reset (synthesis chapter, sections Array row and array and
-       Whole top).
+       violation. The first layout of the array with the four groups
+       (``216aca8``) routed with no violation but missed setup at the
+       slow corner by 1,018.9 ps, and a try with placement fences stopped
+       in global routing. With the present hold repair the array meets
+       both corners with no violation (``cea0f98``). The top routed three
+       times and still misses, mostly on the reset (synthesis chapter,
+       sections Array row and array and Whole top).
    * - AC-2
      - low
      - The plan counted the load-bound visit as 3 + 4 + 2 + 32 + 1, which

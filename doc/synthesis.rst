@@ -13,7 +13,12 @@ Running it
 ``make synth SYNTH_TOP=<module>`` synthesizes one module and writes the
 netlist and the log to ``build/synth/<module>/``. A unit is read from the
 packages, its own file and the ``rtl`` folder for the modules below it.
-``lm_top`` is read from ``rtl/lm_top.f``. The target is not part of CI.
+``lm_top`` is read from ``rtl/lm_top.f``. Plain ``make synth`` first
+synthesizes the whole ``lm_top`` flat and at full size into
+``build/synth/full/`` (section Whole design), which no layout reads, and
+then each of the nine units and ``lm_array_group`` into its own folder,
+which is what plain ``make pnr`` lays out (section Hierarchical layout).
+It stops at the first run that fails. The target is not part of CI.
 Which tool runs it, and notes on reading its log, are in ``tools/``.
 
 Slack is measured against an estimate of the layout (wire loads from the
@@ -84,11 +89,16 @@ Unit results
 
 Each row was measured by ``make synth SYNTH_TOP=<unit>`` with the
 constraints above, on the RTL of the commit in the last column.
-``6470d36`` holds the abort rules of ``lm_ingress`` and the array's
-output valids that also take the port reset. It differs from
-``d805565`` in those two units alone, apart from assertions. The rows
-marked "earlier" were not run again. ``lm_sfu`` and ``lm_fp32_fma`` did
-not change since, and ``lm_array_row`` is no longer laid out on its own.
+``cea0f98`` differs from ``d805565`` in ``lm_ingress`` and ``lm_array``
+(the abort rules and the array's output valids that also take the port
+reset, first in ``6470d36``), in ``lm_wbuild``, which registers its H
+read data at the input, and in assertions. Later commits change only
+``lm_top`` and checks that synthesis does not read. The rows
+marked "earlier" were not run again, because ``lm_sfu`` and
+``lm_fp32_fma`` did not change since. The row of ``lm_array_row`` is that
+of the pipelined array of ``0feb996`` and was not run again either,
+because the row is no longer laid out on its own. On ``c44adb9`` it gave
+124,372 cells (section Equivalence).
 ``lm_array`` was synthesized with its four groups as blocks (``make synth
 SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group``), so its row counts the
 logic outside the groups and its area includes the four group blocks.
@@ -99,32 +109,36 @@ duplicate bits.
 ============== ========= ========== ====== ========== ========== =======
 Unit           Cells     Registers  Macros Area       Slack      RTL
 ============== ========= ========== ====== ========== ========== =======
-lm_regs_jobq   50,428    11,907     0      7,282.4    +10 ps     d805565
-lm_dma         11,957    3,447      0      1,783.9    +143 ps    d805565
-lm_seq         4,436     979        0      602.6      +575 ps    d805565
-lm_gram        196,232   31,045     40     58,769.1   **-18 ps** d805565
-lm_chol        384,296   67,296     48     65,567.5   +70 ps     d805565
+lm_regs_jobq   50,428    11,907     0      7,282.4    +10 ps     cea0f98
+lm_dma         11,957    3,447      0      1,783.9    +143 ps    cea0f98
+lm_seq         4,436     979        0      602.6      +575 ps    cea0f98
+lm_gram        196,232   31,045     40     58,769.1   **-18 ps** cea0f98
+lm_chol        384,296   67,296     48     65,567.5   +70 ps     cea0f98
 lm_sfu         22,117    3,814      0      2,999.6    +19 ps     earlier
 lm_fp32_fma    4,235     545        0      563.8      +2 ps      earlier
-lm_wbuild      880,639   147,710    130    159,823.3  +62 ps     d805565
-lm_wstore      34,249    2,942      216    599,436.2  +625 ps    d805565
-lm_array       20,897    6,770      0      340,181.2  +453 ps    6470d36
-lm_array_group 515,492   70,920     0      73,597.2   +8 ps      d805565
-lm_array_row   124,273   16,863     0      17,713.8   +10 ps     earlier
-lm_ingress     18,369    4,500      18     7,471.2    +367 ps    6470d36
-lm_egress      126,337   20,260     17     21,362.8   +12 ps     d805565
+lm_wbuild      884,807   149,762    130    160,256.9  +41 ps     cea0f98
+lm_wstore      34,249    2,942      216    599,436.2  +625 ps    cea0f98
+lm_array       20,897    6,770      0      340,181.2  +453 ps    cea0f98
+lm_array_group 515,492   70,920     0      73,597.2   +8 ps      cea0f98
+lm_array_row   124,273   16,863     0      17,713.8   +10 ps     0feb996
+lm_ingress     18,369    4,500      18     7,471.2    +367 ps    cea0f98
+lm_egress      126,337   20,260     17     21,362.8   +12 ps     cea0f98
 ============== ========= ========== ====== ========== ========== =======
 
-The rows of ``d805565`` give the same figures as the commits on which
-these units were last synthesized (``7b257f3`` for ``lm_seq``,
+The rows of ``cea0f98`` other than ``lm_wbuild`` give the same figures as
+their runs on ``d805565`` and ``6470d36``, and those the same as the
+commits on which these units were last synthesized (``7b257f3`` for ``lm_seq``,
 ``7854321`` for ``lm_dma``, ``lm_regs_jobq`` and ``lm_wstore``,
 ``b5abb21`` for ``lm_gram`` and ``lm_wbuild``, ``f99469e`` for
 ``lm_egress`` and ``216aca8`` for the group), because their RTL has not
 changed since. ``lm_chol`` has 833 cells more than its older row, which
 was not synthesized again after the cancelled zero block of
 ``bd32f53``. ``lm_ingress`` gains 1,783 cells and 67 registers with the
-abort rules of ``6470d36``. The eleven runs of this table took 3.0
-minutes in all, the longest ``lm_wbuild`` with 61 s and 5.5 GB.
+abort rules of ``6470d36``. On ``d805565`` the eleven runs of this table
+took 3.0 minutes in all, the longest ``lm_wbuild`` with 61 s and 5.5 GB.
+``lm_wbuild`` gains 4,168 cells and 2,052 registers on ``cea0f98`` with
+the register on its H read data, and its estimate meets the clock with
+41 ps to spare.
 
 The diagonal queue changes two units. ``lm_gram`` now sends each block's
 unloaded diagonal ``N_j`` as FP32 beats, and ``lm_wbuild`` takes them into
@@ -194,16 +208,21 @@ lm_egress      ``data2_r`` to ``scaled3_r``                 40 x 17 gain product
 Whole design
 ------------
 
-``make synth SYNTH_TOP=lm_top`` synthesizes the full-size design in 11 to
-18 minutes on 8 threads and needs 20 to 22.5 GB of memory. It was run three
-times as the array RTL changed, once on the measured-factor weight build,
-once on the stored uplink rows and once on the present RTL with the job
-table read ports, registered unit outputs and the pipelined array.
+``make synth SYNTH_TOP=lm_top`` synthesizes the full-size design flat in
+10.5 to 18 minutes on 8 threads, and plain ``make synth`` runs the same
+synthesis first (section Running it). The earlier runs needed 20 to
+22.5 GB of memory. The table gives the runs newest first. The present run
+is on the RTL that ``make synth`` reads now, in which the array is a
+column of four groups (section Array row and array). The pipelined run is
+on the array of 16 rows with its fan-out and gather stages, the job table
+read ports and the registered unit outputs, the stored run on the stored
+uplink rows and the measured run on the measured-factor weight build.
 
 ================== ========= ========== ====== ============ ========
 Run                Cells     Registers  Macros Area         Slack
 ================== ========= ========== ====== ============ ========
-lm_top, present    3,615,870 552,876    467    1,197,660.8  **-23 ps**
+lm_top, present    3,748,568 574,877    469    1,217,279.5  **-25 ps**
+lm_top, pipelined  3,615,870 552,876    467    1,197,660.8  **-23 ps**
 lm_top, stored     3,534,703 499,685    466    1,182,449.6  +15 ps
 lm_top, measured   3,471,239 497,541    466    1,174,759.8  +35 ps
 lm_top, final      2,968,022 422,079    362    1,074,313.5  +82 ps
@@ -211,17 +230,32 @@ lm_top, second     2,952,173 422,087    362    1,072,248.0  +20 ps
 lm_top, first      2,869,784 422,331    362    1,066,581.5  **-12 ps**
 ================== ========= ========== ====== ============ ========
 
-The present run took 17.5 minutes and peaked at 22.5 GB, beside a layout
-and a test run. Against the stored run it adds 81,000 cells and 53,000
-registers, most of them in the array's fan-out and gather stages, and one
-register-file macro for the ingress tags. The estimate misses the clock
-by 23 ps (0.8 %) on the accumulator loop of one array cell
+The present run was made on the RTL of ``a6f7dc1``, whose reset chains
+``5fa656b`` writes as one generated run with the same flops, and took
+about 10.5 minutes. Its
+macros are 224 ``fakeram7_256x256``, 36 ``fakeregfile_128x64`` and 209
+``fakeregfile_64x64``. The estimate misses the clock by 25 ps on the
+accumulator loop of one array cell
+(``u_array.g_group[0].u_group.g_row[0].u_row.g_group[7].g_cell[2].u_cell.acc_r``),
+the loop that was also the latest path of the two runs before it. The
+layouts never see this path flat, because the top is laid out with
+``lm_array`` as a block and the array with its groups as blocks. The
+group's own layout on ``d805565`` meets setup at the slow corner by
+102.6 ps, and its worst path also ends in the accumulator of one MAC cell
+(section Array row and array).
+
+The pipelined run took 17.5 minutes and peaked at 22.5 GB, beside a
+layout and a test run. Against the stored run it adds 81,000 cells and
+53,000 registers, most of them in the array's fan-out and gather stages,
+and one register-file macro for the ingress tags. The estimate misses the
+clock by 23 ps (0.8 %) on the accumulator loop of one array cell
 (``u_array.g_group[1].u_group.g_row[6].u_row.g_group[0].g_cell[1].u_cell.acc_r``,
-bit 1 to bit 38), the same loop as in the stored run. The row synthesized
-alone meets the clock by 10 ps, and its layout (section Hierarchical
-layout) meets setup by 107 ps at the slow corner. The top is laid out with
-its rows as blocks, so the row's layout is the figure that holds for this
-path, and the flat estimate is listed as a known issue.
+bit 1 to bit 38), the same loop as in the stored run. On that RTL the
+row synthesized alone meets the clock by 10 ps (the row of ``0feb996`` in
+the unit table), and its layout met setup at the slow corner by 107 ps.
+The top was then laid out with its rows as blocks, so the row's layout
+was the figure that held for this path. The row's layout on ``c44adb9``
+meets setup by 139.9 ps (section Layout).
 
 The stored run is on the RTL that stores the measured uplink rows with a
 gain per layer and multiplies by it in the egress, with the present
@@ -241,13 +275,13 @@ accumulator and sequencer changes, but with the earlier constraints (ports
 on ``core_clock`` and the reset timed from the start). Its latest path is
 the add stage of an FMA in ``lm_chol`` (lane 15).
 
-The MAC array holds about two thirds of the cells. In the latest run the
-clock is met, and synthesis reports that a build for speed would keep
-about 860 ps. The latest path runs from a multiplier operand register in
-row 0 of the array into a product register of row 3
+The MAC array holds about two thirds of the cells. In the run marked
+second the clock is met, and synthesis reports that a build for speed
+would keep about 860 ps. The latest path runs from a multiplier operand
+register in row 0 of the array into a product register of row 3
 (``g_cell[1].u_cell.b_im_for_re_r`` to ``g_cell[1].u_cell.ri_r``), because
 cells of one column hold equal operand copies in every row and synthesis
-merges them. In the earlier run the latest path ran inside one array cell,
+merges them. In the first run the latest path ran inside one array cell,
 from the accumulator back to itself
 (``u_array.g_row[12].u_row.g_cell[14].u_cell.acc_r``, imaginary bit 0 to
 bit 32). A third run, between these two, ran out of memory while other
@@ -257,7 +291,7 @@ Paths to fix
 ------------
 
 The array accumulator was the only path that missed the clock, by 12 ps in
-the earlier top run and 14 ps in ``lm_array`` alone, which was measured on
+the first top run and 14 ps in ``lm_array`` alone, which was measured on
 the same RTL. There the loop in ``rtl/lm_array_cell.sv`` held a 40-bit add
 of three operands (``acc_r``, ``sum_*_r`` and the rounding carry) and then
 the load select, the enable select and the rounding shift select, all in
@@ -303,42 +337,47 @@ the RAM macros at their pins. Only a proof is a pass. A run that ends
 without an answer fails.
 
 Each row gives the commit whose RTL was checked, on the netlists and
-layouts made from it. All rows but those of ``lm_array_row`` were run on
-one machine (8 cores, 24 GB) with four threads, the default. Time is the
-wall time of the target, and peak is the largest resident size of a
-single process (``/usr/bin/time -v``). The checks against the routed
-netlists ran right after each layout, beside the other layouts of
-section Layout. The checks of the unchanged units against their RTL ran
-after all the unit layouts, one at a time, and the last of them, that of
-``lm_wbuild``, beside the layout of ``lm_ingress``.
+layouts made from it. The units' RTL is that of ``cea0f98`` on this
+version, and the rows of ``cea0f98`` and ``5fa656b`` check the netlists of
+plain ``make synth`` and the layouts of this version (section Layout).
+They ran on one machine (8 cores, 24 GB) with four threads, the default,
+beside the layouts. Time is the wall time of the target, and peak is the
+largest resident size of one process. The netlists of ``lm_wbuild`` and
+``lm_array_group`` were not checked against their RTL again on this
+version, because their checks need 15.2 GB and 9.5 GB and no layout could
+be left out for them. Their rows give the checks of the same RTL on an
+earlier synthesis, which gave the same cell and register counts (section
+Unit results).
 
 ============== ================= ======= ============= ======== ========
 Unit           Check             RTL     Result        Time     Peak
 ============== ================= ======= ============= ======== ========
-lm_seq         netlist vs RTL    d805565 proved        1 s      0.2 GB
-lm_seq         routed vs netlist d805565 proved        1 s      0.1 GB
-lm_dma         netlist vs RTL    d805565 proved        2 s      0.3 GB
-lm_dma         routed vs netlist d805565 proved        3 s      0.1 GB
-lm_regs_jobq   netlist vs RTL    d805565 proved        12 s     1.1 GB
-lm_regs_jobq   routed vs netlist d805565 proved        4 s      0.2 GB
-lm_ingress     netlist vs RTL    6470d36 proved        11 s     0.5 GB
-lm_ingress     routed vs netlist 6470d36 proved        4 s      0.1 GB
-lm_egress      netlist vs RTL    d805565 proved        20 s     2.2 GB
-lm_egress      routed vs netlist d805565 proved        5 s      0.4 GB
-lm_gram        netlist vs RTL    d805565 proved        65 s     4.7 GB
-lm_gram        routed vs netlist d805565 proved        8 s      0.7 GB
-lm_chol        netlist vs RTL    d805565 proved        105 s    6.6 GB
-lm_chol        routed vs netlist d805565 proved        11 s     0.9 GB
-lm_wbuild      netlist vs RTL    d805565 proved        595 s    15.4 GB
-lm_wbuild      routed vs netlist d805565 proved        29 s     2.0 GB
-lm_wstore      netlist vs RTL    d805565 proved        11 s     1.5 GB
-lm_wstore      routed vs netlist d805565 proved        3 s      0.3 GB
+lm_seq         netlist vs RTL    cea0f98 proved        3 s      0.2 GB
+lm_seq         routed vs netlist cea0f98 proved        2 s      0.1 GB
+lm_dma         netlist vs RTL    cea0f98 proved        4 s      0.4 GB
+lm_dma         routed vs netlist cea0f98 proved        5 s      0.1 GB
+lm_regs_jobq   netlist vs RTL    cea0f98 proved        17 s     1.2 GB
+lm_regs_jobq   routed vs netlist cea0f98 proved        7 s      0.2 GB
+lm_ingress     netlist vs RTL    cea0f98 proved        7 s      0.5 GB
+lm_ingress     routed vs netlist cea0f98 proved        3 s      0.1 GB
+lm_egress      netlist vs RTL    cea0f98 proved        56 s     2.2 GB
+lm_egress      routed vs netlist cea0f98 proved        5 s      0.4 GB
+lm_gram        netlist vs RTL    cea0f98 proved        112 s    4.5 GB
+lm_gram        routed vs netlist cea0f98 proved        11 s     0.7 GB
+lm_chol        netlist vs RTL    cea0f98 proved        196 s    6.6 GB
+lm_chol        routed vs netlist cea0f98 proved        16 s     0.9 GB
+lm_wbuild      netlist vs RTL    cea0f98 proved        964 s    15.2 GB
+               (earlier run)
+lm_wbuild      routed vs netlist cea0f98 proved        45 s     2.0 GB
+lm_wstore      netlist vs RTL    cea0f98 proved        23 s     1.4 GB
+lm_wstore      routed vs netlist cea0f98 proved        5 s      0.4 GB
 lm_array_group netlist vs RTL    d805565 proved        426 s    9.5 GB
-lm_array_group routed vs netlist d805565 proved        13 s     1.3 GB
-lm_array       netlist vs RTL    6470d36 proved        4 s      0.3 GB
-lm_array       routed vs netlist 6470d36 proved        2 s      0.2 GB
-lm_top         netlist vs RTL    6470d36 proved        3 s      0.1 GB
-lm_top         routed vs netlist 6470d36 proved        4 s      0.2 GB
+               (earlier run)
+lm_array_group routed vs netlist cea0f98 proved        24 s     1.4 GB
+lm_array       netlist vs RTL    cea0f98 proved        7 s      0.3 GB
+lm_array       routed vs netlist cea0f98 proved        4 s      0.2 GB
+lm_top         netlist vs RTL    5fa656b proved        2 s      0.1 GB
+lm_top         routed vs netlist 5fa656b proved        4 s      0.2 GB
 lm_array_row   netlist vs RTL    b5141ea no answer     482 s    2.8 GB
 lm_array_row   netlist vs RTL    c44adb9 proved        245 s    2.2 GB
 lm_array_row   routed vs netlist c44adb9 proved        9 s      0.3 GB
@@ -349,9 +388,7 @@ Pipelined array), run with two threads under ``nice`` beside the unit
 layouts of that time, and their peak is the largest sum of the resident
 memory of the run's processes, sampled every 3 s. The row is no longer a
 block of its own. Its logic is proved inside the flat checks of
-``lm_array_group``. Both ``lm_array`` rows ran on the netlist of its
-second layout (section Array row and array), whose first layout was
-proved the same way in 2 s.
+``lm_array_group``.
 
 ``lm_sfu`` and ``lm_fp32_fma`` have no rows of their own, because the flat
 checks of ``lm_chol`` and ``lm_wbuild`` contain them.
@@ -365,25 +402,25 @@ EQ_UNIT=lm_array`` proved it and its layout, comparing the four groups
 at their pins. The 16,050 port pins of the group's abstract matched the
 port bits of the module.
 
-The array and the top are too large to check flat (2 and 3.5 million
+The array and the top are too large to check flat (about 2 and 3.7 million
 cells), so we check them in pieces, the same way they are laid out
 (section Hierarchical layout). The parent is synthesized with its children
-as blocks, and ``make equiv EQ_UNIT=<parent> EQ_BLOCKS="<child> .."`` keeps
-the same children as black boxes in the RTL. Both designs take the ports
-of a box from its RTL module, and the checker compares the parent's logic
-up to the pins of every block, as it does at the RAM macros. Each child is
-proved on its own with ``make equiv EQ_UNIT=<child>`` and
-``make equiv-pnr EQ_UNIT=<child>``. The proofs together cover the chip only
-if the block placed in the parent's layout has exactly the ports of its
+as blocks, and ``make equiv EQ_UNIT=<parent> EQ_BLOCKS="<child> .."``
+keeps the same children as black boxes in the RTL. Both designs take the
+ports of a box from its RTL module, and the checker compares the parent's
+logic up to the pins of every block, as it does at the RAM macros. Each
+child is proved on its own with ``make equiv EQ_UNIT=<child>`` and ``make
+equiv-pnr EQ_UNIT=<child>``. The proofs together cover the chip only if
+the block placed in the parent's layout has exactly the ports of its
 module and holds the routed netlist that was proved for that child. The
 checker cannot see either. For the first, both targets run
 ``syn/block_ports.py``, which compares the pins of each abstract in
 ``BLOCK_DIR`` with the port bits of the module by name and direction, and
 fails on any difference. A block without an abstract fails the check, and
-so does a list of blocks that is not the one synthesis kept. The second is taken from the layout flow. An earlier run showed
-that the block pins are really compared: two bits swapped at a row's input
-or output in a copy of the array's netlist were each found as a
-difference.
+so does a list of blocks that is not the one synthesis kept. The second is
+taken from the layout flow. An earlier run showed that the block pins are
+really compared: two bits swapped at a row's input or output in a copy of
+the array's netlist were each found as a difference.
 
 On the RTL of ``b5141ea`` the standard check of ``lm_array_row`` ended
 with no answer, although that RTL resets ``shift_less_r`` and
@@ -407,9 +444,10 @@ of section Layout), and both checks above prove it. The array no longer
 takes the row as a block, and the group that holds four rows is proved
 flat (the table).
 
-``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top``
-with ``lm_array`` and the nine units as blocks (675 cells, section Whole
-top), on the RTL of ``6470d36``. ``make equiv EQ_UNIT=lm_top`` with
+``lm_top`` was checked on the netlist of ``make synth SYNTH_TOP=lm_top
+SYNTH_BLOCKS="<the ten blocks>"``, with ``lm_array`` and the nine units as
+blocks (675 cells, section Whole top), on the RTL of ``6470d36``. Plain
+``make pnr`` writes the same netlist. ``make equiv EQ_UNIT=lm_top`` with
 ``BLOCK_DIR`` holding the abstracts of this round's layouts proved it in
 3 s, comparing the ten blocks at their pins. The 34,655 pins of the ten
 abstracts matched the port bits of their modules. This proof covers the
@@ -419,12 +457,17 @@ far as each block's own checks are. ``make equiv-pnr EQ_UNIT=lm_top``
 proved the routed netlists of both top layouts against the synthesized
 one, the second in the table and the first in 3 s. The proof of the top
 on ``b5141ea``, when the 16 array rows were its blocks, took 82 s for
-141,305 cells and 47,580 block pins.
+141,305 cells and 47,580 block pins. On ``a6f7dc1``, with the reset
+chains, the top's netlist has 770 cells (277 registers), and ``make equiv
+EQ_UNIT=lm_top`` proves it against the abstracts of ``cea0f98``, whose
+34,655 pins again match the port bits of their modules. The chain flops
+are registers of the top like any other, so the checker compares them
+without pairing them one to one.
 
 ``make equiv EQ_UNIT=lm_wbuild`` needs most of the machine to itself. It
-took 15.4 GB (the table), and on the netlist of ``b5141ea`` four runs
-beside the unit layouts of that time were stopped for memory before one
-proved it.
+took 15.2 GB on ``cea0f98`` (the table) and 15.4 GB on ``d805565``, and on
+the netlist of ``b5141ea`` four runs beside the unit layouts of that time
+were stopped for memory before one proved it.
 
 Layout
 ------
@@ -447,8 +490,10 @@ that the unit uses and the top runs its supply straps and its own wires
 over the block from M7 up (section Hierarchical layout). Each unit puts
 its pins on the edges that face its partners on the top's floorplan.
 ``LM_PIN_EDGES`` in ``syn/unit_<unit>.mk`` lists the port patterns of each
-edge, and ``syn/block_pins.tcl`` turns them into pin constraints before
-the pins are placed:
+edge, or of a stretch of an edge given in µm from its left or lower
+corner (``bottom@600-1230`` in ``syn/unit_lm_wstore.mk``), and
+``syn/block_pins.tcl`` turns them into pin constraints before the pins
+are placed:
 
 ============== ===================================================================
 Unit           Pin edges
@@ -463,7 +508,8 @@ lm_regs_jobq   left: APB and the interrupt. Bottom: descriptors and completions.
 lm_gram        right: matrices and the H store reads. Left: the rest
 lm_chol        right: inverses. Left: the rest
 lm_wbuild      top: build steps and drains. Left: the rest
-lm_wstore      right: load words and the swap pulse. Bottom: the rest
+lm_wstore      right: load words and the swap pulse. Bottom, from 600 µm to the
+               right corner: the rest (writes, banks, time block full)
 lm_ingress     right: input streams. Left: filter beats and the rest
 lm_egress      bottom: results. Right: output streams. Left: the rest
 lm_array_row   left: all inputs. Right: all outputs
@@ -493,23 +539,23 @@ lm_ingress     +1109.9  +31.6   +1489.6  +4.0    +1187 / +1541 +143 / +62
 lm_egress      +259.6   +2.6    +1239.8  +6.2    +1011 / +1485 +137 / +66
 lm_gram        +357.6   +37.9   +1210.8  +6.9    +1077 / +1472 +293 / +148
 lm_chol        +281.3   +43.2   +1278.1  +12.9   +738 / +1278  +82 / +55
-lm_wbuild      -118.0   +28.5   +211.8   +3.1    +505 / +1181  +318 / +166
-lm_wstore      +94.8    +26.0   +1033.2  +8.7    +385 / +1173  +266 / +109
+lm_wbuild      +111.6   +42.6   +996.5   +7.1    +417 / +997   +476 / +287
+lm_wstore      +83.8    +46.8   +1002.8  +15.8   +611 / +1228  +85 / +25
 lm_array_row   +139.9   +2.8    +1054.5  +10.0   +1202 / +1445 +43 / +77
 ============== ======== ======= ======== ======= ============= =============
 
 ============== ========= ====== ========== =========== ========== ======== =========== =======
 Unit           Cells     Macros Area (µm²) Utilization Violations Run time Peak memory RTL
 ============== ========= ====== ========== =========== ========== ======== =========== =======
-lm_seq         5,264     0      689        23 %        0          1 min    0.4 GB      d805565
-lm_dma         15,747    0      2,124      36 %        0          1 min    0.5 GB      d805565
-lm_regs_jobq   55,460    0      7,807      43 %        0          3 min    1.3 GB      d805565
-lm_ingress     24,419    18     8,265      33 %        0          4 min    0.9 GB      6470d36
-lm_egress      146,333   17     23,282     33 %        0          5 min    3.2 GB      d805565
-lm_gram        220,863   40     61,766     42 %        0          8 min    5.6 GB      d805565
-lm_chol        441,061   48     70,813     43 %        0          10 min   8.7 GB      d805565
-lm_wbuild      1,068,593 130    176,753    39 %        0          29 min   19.2 GB     d805565
-lm_wstore      132,673   216    622,856    41 %        0          22 min   8.9 GB      d805565
+lm_seq         5,264     0      689        23 %        0          2 min    0.4 GB      cea0f98
+lm_dma         15,747    0      2,124      36 %        0          2 min    0.6 GB      cea0f98
+lm_regs_jobq   55,460    0      7,807      43 %        0          3 min    1.3 GB      cea0f98
+lm_ingress     24,419    18     8,265      33 %        0          2 min    0.9 GB      cea0f98
+lm_egress      146,333   17     23,282     33 %        0          6 min    3.3 GB      cea0f98
+lm_gram        220,863   40     61,766     42 %        0          10 min   5.6 GB      cea0f98
+lm_chol        441,061   48     70,813     43 %        0          14 min   8.7 GB      cea0f98
+lm_wbuild      1,077,994 130    177,200    39 %        0          32 min   21.3 GB     cea0f98
+lm_wstore      135,201   216    623,154    41 %        0          25 min   9.2 GB      cea0f98
 lm_array_row   160,270   0      20,728     47 %        0          11 min   2.6 GB      c44adb9
 ============== ========= ====== ========== =========== ========== ======== =========== =======
 
@@ -517,29 +563,33 @@ Cells are counted without fillers and tap cells and include the buffers
 that the flow added. Area is the area of those cells and the macros, and
 utilization is its share of the core. Violations are those that the
 detailed router left. The run time is the wall time of the whole flow,
-and the peak is the largest resident size of one step
-(``/usr/bin/time -v``), in every unit but ``lm_seq`` that of the
-detailed router.
+and the peak is the largest resident size that the flow logged for one
+step, in every unit but ``lm_seq`` that of the detailed router.
 
-The rows of ``d805565`` and ``6470d36`` were laid out on one machine
-with 8 cores and 24 GB, on which other jobs compiled and ran simulations
-at the same time. ``lm_wbuild``, ``lm_wstore``, ``lm_chol``, ``lm_gram``
-and ``lm_array_group`` ran with four threads (``PNR_CORES=4``) and the
-others with two. No two layouts ran at once whose peaks would have added
-up to more than 18 GB: ``lm_wbuild`` ran alone, ``lm_seq``, ``lm_dma``
-and ``lm_regs_jobq`` one after the other beside ``lm_array_group``, and
-``lm_chol``, ``lm_gram`` and ``lm_egress`` one after the other beside
-``lm_wstore``. ``lm_ingress`` ran beside the check of ``lm_wbuild``
-against its RTL. ``make pnr-abstract`` took 5 s to 1.7 minutes per unit,
-at most 10.8 GB (``lm_wbuild``).
+The rows of ``cea0f98`` were laid out again on this version by the steps
+of plain ``make pnr`` (``make pnr PNR_UNIT=<unit>``, ``make
+pnr-abstract``, then ``make pnr-clean-stages``), from the netlists of
+plain ``make synth``, whose figures are those of section Unit results.
+The units' RTL is that of ``cea0f98``. The runs shared one machine with
+8 cores and 24 GB, two layouts at a time where their peaks allowed, so
+the run times are not those of a quiet machine. ``lm_wbuild`` ran alone
+with eight threads (``PNR_CORES=8``), and every other unit with four,
+``lm_seq`` to ``lm_gram`` one after the other beside ``lm_array_group``,
+then ``lm_wstore`` beside ``lm_array`` and ``lm_chol``, and its last run
+with six threads beside no other layout. Every unit came out with exactly
+the figures of its earlier layout of the same netlist in every column but
+the run time and the peak, and so did the group (section Array row and
+array).
 
-The rows of ``d805565`` came out with exactly the figures of the
-earlier layouts of the same netlists (``7b257f3``, ``7854321``,
-``f99469e``, ``bd32f53``, ``b5abb21`` and ``8c56a84``), in every column
-but the run time and the peak. Most of the earlier runs had shared the
-machine with more layouts and took up to six times as long.
-``lm_wbuild`` again routes with no violation and misses setup at the
-slow corner by 118.0 ps (see below).
+Two other pin settings of ``lm_wstore`` were laid out on this version,
+to bring its load pins nearer to the array's. With the loads on the lower
+500 µm of the right edge and the other pins from 1,000 µm on the bottom
+edge, the detailed router left 102 violations (59 shorts) in the middle of
+the die, and the final extraction refused the layout. With the loads on
+the lower 800 µm and the same bottom stretch, the store met both corners
+(WC setup +110.8 ps, BC hold +13.2 ps, no violation), but the top's
+global routing on that abstract stopped (section Whole top). The row
+above is the store on its earlier settings, laid out again.
 
 ``lm_ingress`` takes the abort rules of ``6470d36`` with 1,782 cells more
 than its layout on ``67a414f``. Its die grew from 159.6 µm to 160.9 µm a
@@ -620,21 +670,18 @@ came out slower than their estimate. The grid puts the 64 H buffers in
 its two top rows and the right half of the row below, 150 to 717 µm from
 the left pins, where the first attempt had them against the left edge.
 The fix is to register or buffer the H read data at the input, or to
-place the H buffer RAMs next to the pins of ``i_hrd_data``. The RTL now
-registers that data at the input of ``lm_wbuild`` (microarchitecture
-chapter, section Build), but the unit has not been laid out with the
-register yet, and no timing repair was run on the routed layout.
+place the H buffer RAMs next to the pins of ``i_hrd_data``.
 
-Eight units and the row meet both corners with no violation in the rows
-above. One unit misses:
+``cea0f98`` registers that data at the input of ``lm_wbuild``
+(microarchitecture chapter, section Build) and keeps the floorplan and
+settings of the second attempt. Its layout, the row of the table, routes
+with no violation and meets both corners. The input path now ends at the
+new register (``i_hrd_data[849]`` to ``hrd_data_r[849]``), and the worst
+setup path at the slow corner (+111.6 ps) runs inside the probe's adder
+tree, from one level of ``u_probe.u_sums`` to the next.
 
-* ``lm_wbuild`` routes with no violation but misses setup at the slow
-  corner by 118.0 ps (total -140.3 ps), worst on an input path of
-  ``i_hrd_data`` into an H buffer RAM, and has 319 pins over the slew
-  limit and 23 drivers over their load limit (see above). The repeat on
-  ``d805565`` gave the same figures. The RTL now registers
-  ``i_hrd_data`` at the input, but this unit has not been laid out on
-  it, so the miss stands as a known issue.
+All nine units and the row meet both corners with no violation in the
+rows above.
 
 ``lm_wstore`` took two attempts on its registered load request. Before
 that fix the store missed setup at the slow corner by 441.5 ps, from the
@@ -648,6 +695,14 @@ the table, had a latency for each corner and no extra margin, and meets
 both corners. Its worst setup path at the slow corner runs from
 ``wload_data_r`` to the output ``o_wload_data``.
 
+The store keeps its write, bank and time-block-full pins on the bottom
+edge from 600 µm to its right corner, the part nearest to ``lm_wbuild``,
+``lm_seq`` and ``lm_regs_jobq`` on the top's floorplan, because spread
+over the whole edge its writes from ``lm_wbuild`` ran up to 1.6 mm in the
+earlier layouts of the top. Its worst setup path at the slow corner runs
+from the input ``i_wr_valid`` to ``write_data_r[464]`` (+83.8 ps), and the
+worst path to ``o_wload_data`` has +540.4 ps.
+
 The layouts that needed more than one run:
 
 * ``lm_dma`` missed hold at the slow corner by 3.1 ps with the stock
@@ -660,8 +715,8 @@ The layouts that needed more than one run:
   and the die edge. ``syn/macro_grid.tcl`` now puts them in a grid of nine
   columns in the middle of the core, and the unit runs at 30 %.
 * ``lm_wbuild`` took the two attempts described above. Its layout on
-  ``d805565`` repeats the second in one run. It needs about 27 GB of disk
-  until its intermediate databases are deleted, and an earlier run
+  ``d805565`` repeats the second in one run. It takes about 27 GB of disk
+  until ``make pnr`` deletes its stage databases, and an earlier run
   stopped when the disk filled in global routing.
 
 The outputs of a unit end at the registers of a neighbour on the same
@@ -707,29 +762,31 @@ and the OR tree comes back across the die to ``wload_data_r`` in one
 cycle. It meets setup, but a larger macro array would need a register
 stage there.
 
-The units with ``fakeregfile_128x64`` macros (``lm_ingress``,
-``lm_chol``) do not route with the platform's abstract of that macro. Its
-M4 supply rects are 96 nm wide and start 24 nm inside the inner edge of
-the signal pins, and 131 of its 210 signal pins lie within 72 nm of one of
-them. The asap7 rules ask for 72 nm between a wire wider than 24 nm and any
-other M4 wire, so the wire that enters such a pin breaks the rule at the
-pin. ``make pnr`` therefore writes a corrected copy of the abstract into
-``abstract/`` of the layout folder with ``syn/macro_abstract.py``, which
-pulls the end of every M4 supply rect back until it is 72 nm from every
-signal pin, and ``syn/config.mk`` passes that copy to the flow for this
-macro alone. The pins, the size, the obstructions and the Liberty timing
-are unchanged. Because the macros are fake (abstract and timing only),
-nothing is drawn that the copy would contradict, but a real register file
-would need the same clearance in its own abstract.
+The units with ``fakeregfile_128x64`` macros (``lm_ingress``, ``lm_chol``
+and ``lm_wbuild``) do not route with the platform's abstract of that
+macro. Its M4 supply rects are 96 nm wide and start 24 nm inside the inner
+edge of the signal pins, and 131 of its 210 signal pins lie within 72 nm
+of one of them. The asap7 rules ask for 72 nm between a wire wider than
+24 nm and any other M4 wire, so the wire that enters such a pin breaks
+the rule at the pin. ``make pnr`` therefore writes a corrected copy of the
+abstract into ``abstract/`` of the layout folder with
+``syn/macro_abstract.py``, which pulls the end of every M4 supply rect
+back until it is 72 nm from every signal pin, and ``syn/config.mk`` passes
+that copy to the flow for this macro alone. The pins, the size, the
+obstructions and the Liberty timing are unchanged. Because the macros are
+fake (abstract and timing only), nothing is drawn that the copy would
+contradict, but a real register file would need the same clearance in its
+own abstract.
 
-``lm_top`` (3.6 million cells after synthesis) and ``lm_array`` (about
-2 million) are too large for a flat layout on this machine, so both are
-laid out with their units or groups as blocks (section Hierarchical layout).
+``lm_top`` (about 3.7 million cells after synthesis) and ``lm_array``
+(about 2 million) are too large for a flat layout on this machine, so
+both are laid out with their units or groups as blocks (section
+Hierarchical layout).
 
 Hierarchical layout
 -------------------
 
-``lm_array`` (about 2 million cells) and ``lm_top`` (3.5 million) are too
+``lm_array`` (about 2 million cells) and ``lm_top`` (3.7 million) are too
 large for a flat layout on our 24 GB machine, where the 1.07 million
 cells of the ``lm_wbuild`` layout already take 19.2 GB. We therefore lay
 out a unit once on its own, reduce the result to a block, and place
@@ -752,32 +809,38 @@ File                    Content
                         from the clock pin with the unit's clock tree
                         inside, and the pin loads
 ``<unit>_BC.lib``       The same at the fast corner
+``<unit>.gds``          The routed layout, which the parent's GDS takes in
 ======================= ==================================================
 
 Because the obstruction covers every layer that a block uses, the parent
 cannot cross a block below the block's top layer. Units therefore route
 on M2 to M6 (the default in ``syn/config.mk``) and keep their pins on M4
-to M6, which leaves M7 to the parent. The supply grid of a parent
+to M6, which leaves M7 to the parent. In ``lm_array`` the supply grid
 (``syn/block_pdn.tcl``) has the platform's rails and M5 and M6 straps in
-the channels between the blocks and M7 straps over the whole die, which
-take the M6 supply straps of every block through a via wherever they
-cross. The parent's own wires run in the channels and on M7 over the
-blocks.
+the channels between the groups and M7 straps over the whole die, which
+take the M6 supply straps of every group through a via wherever they
+cross. The array's own wires run in the channels and on M7 over the
+groups. ``lm_top`` has a grid of its own on M8 and M9 (section Whole
+top).
 
 Where a block keeps its pins decides how long the parent's wires get.
-``syn/block_pins.tcl`` puts all inputs on one edge and all outputs on
-another, as set by ``LM_INPUT_EDGE`` and ``LM_OUTPUT_EDGE`` in the unit's
-settings file (``syn/unit_<unit>.mk``).
+Each unit names its edges in ``LM_PIN_EDGES`` (section Layout), and
+``syn/block_pins.tcl`` sends a pin that no pattern names to
+``LM_INPUT_EDGE`` or ``LM_OUTPUT_EDGE`` by its direction, or to any edge
+if those are not set. The group places its chain pins with
+``syn/column_pins.tcl`` instead (section Array row and array).
 
-The parent is synthesized with its blocks as black boxes, for example
-``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_row``. Each block
-instance is one cell of the netlist, with the bus pins of the abstract,
-and synthesis times the paths to and from it by the slow-corner model.
+The parent is synthesized with its blocks as black boxes. For example,
+``make synth SYNTH_TOP=lm_array SYNTH_BLOCKS=lm_array_group`` keeps the
+four groups as single cells. Each block instance is one cell of the
+netlist, with the bus pins of the abstract, and synthesis times the paths
+to and from it by the slow-corner model.
 It stops if a model is missing, so a block is never timed by a guess. The
 netlist stays in ``build/synth/<parent>/``, where the equivalence targets
 find it, and the file ``blocks`` beside it names the black boxes. Then
-``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_row`` reads the LEF and
-both models of every block. The parent's settings file must give:
+``make pnr PNR_UNIT=lm_array PNR_BLOCKS=lm_array_group`` reads the LEF,
+the GDS and both models of every block, and it stops if any of them is
+missing. The parent's settings file must give:
 
 ======================== =================================================
 Setting                  Value
@@ -786,7 +849,8 @@ Setting                  Value
 ``CORE_AREA``
 ``MACRO_PLACEMENT_TCL``  A script that places every block as fixed, so
                          that the macro placer leaves them
-``MAX_ROUTING_LAYER``    M7 (the units' default is M6)
+``MAX_ROUTING_LAYER``    M7 in ``lm_array``, M9 in ``lm_top`` (the units'
+                         default is M6)
 ``IO_PLACER_V``          M5 and M7
 ======================== =================================================
 
@@ -795,6 +859,27 @@ the least steps that keep their pins on the routing tracks and their
 edges on the sites and rows. The layout report adds the number of
 instances of each block and fails if a block has none. The abstract of a
 parent needs the same ``PNR_BLOCKS`` as its layout.
+
+Plain ``make pnr``, after plain ``make synth``, lays out the whole
+hierarchy in one run. It lays out the nine units and ``lm_array_group``
+one after another, each alone and at full size, and writes the abstract
+and the GDS of each into ``BLOCK_DIR``. It then synthesizes ``lm_array``
+on the models of the group and lays it out with four group blocks, and
+last synthesizes ``lm_top`` on the models of the nine units and
+``lm_array`` and lays it out with those ten blocks. A parent's GDS takes
+in the GDS of its blocks. A layout that misses still leaves its abstract,
+so that its parent is laid out as well. Once a layout and its abstract
+are written, ``make pnr-clean-stages`` deletes the databases between the
+stages of that layout and keeps the final layout, its netlist, GDS,
+parasitics and reports. We do this to avoid filling the disk, because
+all of them together would take over 100 GB (27 GB for ``lm_wbuild``
+alone). After plain ``make pnr`` no stage can be rerun from the one
+before it, so a change means running the whole layout again. At the end
+``syn/pnr_summary.py`` prints one line per layout from its report, also
+into ``build/pnr/summary.txt``, and the target fails if any layout missed
+timing at either corner, left a routing violation or stopped without a
+report. The layouts run one at a time with ``PNR_CORES`` threads (4
+unless given). The largest, ``lm_wbuild``, peaks at about 19 GB.
 
 Array row and array
 ~~~~~~~~~~~~~~~~~~~
@@ -843,9 +928,9 @@ faces ``lm_wstore`` on the top's floorplan, the filter beats the right
 edge towards ``lm_ingress``, the results the top edge towards
 ``lm_egress``, and the build steps, drain requests and drain words the
 bottom edge towards ``lm_wbuild`` (``LM_PIN_EDGES`` in
-``syn/unit_lm_array.mk``). The block folder holds no GDS of a group, so
-the merged GDS of the array leaves the group cells empty, like those of
-the RAM macros.
+``syn/unit_lm_array.mk``). The block folder holds the GDS of the group,
+which the merged GDS of the array takes in. The RAM macros stay empty
+cells, because they are abstracts only.
 
 A dry run checked these scripts on a stub group outside the repository,
 whose 7,973 chain pairs are single registers with the widths of the
@@ -924,7 +1009,7 @@ its core). The worst setup path is the carry chain of one MAC cell
 leaves the group on the operand chain (``op_r[1023]`` to
 ``o_op_data[1023]``) against the port's 20 ps hold budget. ``make
 pnr-abstract PNR_UNIT=lm_array_group`` then wrote the group's abstract
-(16,052 pins) in 1.4 minutes at 7.1 GB.
+(16,050 signal pins and the two supply pins) in 1.4 minutes at 7.1 GB.
 
 The group's RTL is the same on ``d805565``, and its layout there gave
 the same netlist, cells and slacks to the last digit, in 19.7 minutes
@@ -1049,13 +1134,44 @@ left 342 ports short by up to 18.6 ps (-2.8 ns in total), because the
 final extraction again gave the output paths about 50 ps less than the
 repair had seen. Its setup slack at WC fell by 82 ps and stays met.
 
-The second layout is the better of the two, and its abstract is the one
-in the block folder, which the top uses. No third layout was run, so the
-array still misses hold at the fast corner by 18.6 ps. A fix would need the output registers
-to get their clock no earlier than the rest of the array, or the hold
-repair to pad the result ports with the routed parasitics. ``make
-equiv`` and ``make equiv-pnr`` prove both the netlist and the second
-layout (section Equivalence).
+A fix would need the output registers to get their clock no earlier than
+the rest of the array, or the hold repair to pad the result ports with
+the routed parasitics. ``make equiv`` and ``make equiv-pnr`` prove both
+the netlist and the second layout (section Equivalence).
+
+The present settings (``syn/unit_lm_array.mk``) take the second way. The
+hold repair after the clock tree runs a second time with an allowance of
+50 % of the instances in new buffers (``syn/pnr_hold.tcl``), and after
+global routing a second repair (``syn/pnr_hold_grt.tcl``) pads the paths
+again with the parasitics of the global routes and the same allowance,
+then places the new buffers and routes their nets again. The margin is
+40 ps. A trial with a margin of 60 ps and neither second repair still
+missed hold at the fast corner by 25.3 ps. ``make pnr PNR_UNIT=lm_array
+PNR_BLOCKS=lm_array_group`` with these settings on the same netlist,
+synthesized again on ``cea0f98`` (20,897 cells, as before) with the
+group's abstract of that commit, meets both corners with no violation:
+
+====== ====== ================= =================
+Corner Check  Third, worst      Third, reset
+====== ====== ================= =================
+WC     setup  +114.9 ps         +258.0 ps
+WC     hold   +95.4 ps          +695.5 ps
+BC     setup  +925.8 ps         +927.7 ps
+BC     hold   +26.0 ps          +359.1 ps
+====== ====== ================= =================
+
+It has 151,403 cells, 62,910 more than the second layout. The repairs
+inserted 16,749 and 13,840 hold buffers after the clock tree and 7,438
+and 54,491 after global routing, the last by the second repair, and the
+cells with the four groups fill 92 % of the core. It took 14.3 minutes
+with three threads beside the layout of ``lm_chol``, with a peak of
+4.4 GB. On this version plain ``make pnr``'s steps laid the group and the
+array out again from the same netlists. Both came out with exactly the
+figures above, the group in 33.5 minutes with a peak of 14.8 GB and the
+array in 10.4 minutes with 4.5 GB, each with four threads. The array's
+abstract of this run is the one that the top uses, and ``make
+equiv-pnr EQ_UNIT=lm_array`` proves its routed netlist (section
+Equivalence).
 
 The scripts also take a turned group, in case the column stops routing.
 There the chain crosses the group horizontally on M4 and M6, and the
@@ -1083,9 +1199,10 @@ Pipelined array
 ~~~~~~~~~~~~~~~
 
 Before the groups became blocks, the row was the array's block
-(``lm_array_row``, 4,859 pins and 299.6 µm by 150.8 µm, in the tables of
-section Layout). Two layouts of ``lm_array`` with 16 row blocks, in one
-column of 16 and in two columns of eight, stopped in global routing with
+(``lm_array_row``, 4,859 pins and 299.6 µm by 150.8 µm, whose layout is
+the last row of the tables in section Layout). Two layouts of
+``lm_array`` with 16 row blocks, in one column of 16 and in two columns
+of eight, stopped in global routing with
 25.0 and 22.8 million tracks of overflow after the first routes. The
 whole top with the rows as blocks stopped there twice as well, mostly in
 its middle channel, where each row turned its 2,736 result and
@@ -1117,7 +1234,7 @@ facing the array's input stage. A narrow column between ``lm_chol`` and
 ``lm_wbuild`` holds the job control. ``lm_ingress`` stands to the right of
 the input stage and ``lm_egress`` above the output end. The floorplan
 stage of ``make pnr PNR_UNIT=lm_top`` placed the blocks as below, on the
-abstracts of this round.
+abstracts of this version.
 
 ================ ==================== ================ ==========================================
 Block            Size (µm)            Lower left (µm)  Place
@@ -1156,155 +1273,102 @@ there stops the run. The rails and the M5 and M6 straps come from
 ``syn/cell_grid.tcl``, which the grid of ``lm_array``
 (``syn/block_pdn.tcl``) shares.
 
-Since the array's input and output stages moved into ``lm_array``, the
-top's own logic is small. ``make synth SYNTH_TOP=lm_top
+The top's own ports leave at the die edges beside their units. APB, AXI
+and the interrupt leave at the bottom below the DMA and the register
+block, and the streams on the right by the ingress and the egress. The
+port reset reaches each of the ten port handshakes through one AND gate
+within the cycle, a path from port to port that both port budgets
+charge, so ``i_rst_n`` and the ten handshakes stand together on the right
+edge between 780 µm and 900 µm, just above the ingress. After global
+placement ``syn/top_port_gates.tcl`` moves the gates and the port buffers
+to those pins, and gives the gates a reset buffer of their own, so that
+the hold repair pads their short paths and not the trunk. Each unit's own handshake runs from its
+register to its gate within the output budget, up to about 1.9 mm (the
+DMA and the egress). The hold repair of the top aims 60 ps above zero.
+
+The top's own logic is small. ``make synth SYNTH_TOP=lm_top
 SYNTH_BLOCKS="lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress lm_gram
-lm_chol lm_wbuild lm_wstore lm_array"`` on the RTL of ``6470d36`` gave
-675 cells, 237 of them registers, around the ten block cells, in 2 s
-and 0.5 GB. The estimate meets the clock with 475 ps to spare. Its
-latest path is a wire between two blocks, from ``u_gram/o_hrd_data`` to
-``u_wbuild/i_hrd_data``, timed by the models of both. The abstracts in
-``build/blocks`` came from the layouts of section Layout and section
-Array row and array:
+lm_chol lm_wstore lm_wbuild lm_array"``, which plain ``make pnr`` runs
+once every abstract exists, gives 770 cells, 277 of them registers,
+around the ten block cells. The estimate meets the clock with 212 ps to
+spare, and its latest path is a wire between two blocks, from
+``u_wstore/o_wload_data[25]`` to ``u_array/i_wload_data[25]``, timed by the
+models of both. ``make equiv EQ_UNIT=lm_top`` proves this netlist
+(section Equivalence). Every abstract in ``build/blocks`` comes from the
+layouts of this version in section Layout and section Array row and
+array.
 
-================ ======= ==================================================
-Block            RTL     Note
-================ ======= ==================================================
-``lm_seq``       d805565
-``lm_dma``       d805565
-``lm_regs_jobq`` d805565
-``lm_ingress``   6470d36
-``lm_egress``    d805565
-``lm_gram``      d805565
-``lm_chol``      d805565
-``lm_wbuild``    d805565 Misses setup at WC by 118.0 ps
-``lm_wstore``    d805565
-``lm_array``     6470d36 Second layout, misses hold at BC by 18.6 ps
-================ ======= ==================================================
-
-The model of ``lm_array`` now has timing arcs on ``o_drain_data``, so the
-drain words from the array to ``lm_wbuild`` are timed in the top. The
-model of the first array layout of ``216aca8`` had none. ``make equiv
-EQ_UNIT=lm_top`` proves this netlist (section Equivalence).
-
-``make pnr PNR_UNIT=lm_top PNR_BLOCKS="<the ten blocks>" PNR_CORES=4
-PNR_ARGS="PWR_NETS_VOLTAGES= GND_NETS_VOLTAGES="`` laid this netlist out
-twice on the floorplan above, on the RTL of ``6470d36``, with nothing
-else large on the machine. The empty voltages skip the flow's IR-drop
-analysis, which stops on a grid with straps on M8 and M9 because the
-platform gives those layers no resistance, so the IR drop of the top's
-grid was not analysed. The GDS merge at the end of the flow fails
-because the blocks have no GDS of their own in ``BLOCK_DIR``, so
-``syn/pnr_report.py`` was run by hand on the finished layout.
-
-The first run had the settings as committed before this round. The
-detailed router left 39 violations, 38 minimum-step faults on M8 and one
-short on M6 between the wires of two load-word pins on the left edge of
-``lm_array`` (``i_wload_data[565]`` and ``i_wload_exp[1]``). The
-extraction of the final report refuses a layout with a short, so the
-report stopped. Its figures below come from the same extraction run
-again by hand so that it keeps its result despite the short, followed by
-the summary of ``syn/pnr_final.tcl``. The repair after global routing
-had ended with every hold endpoint met by its own estimate, and the
-extraction found hold misses of up to 527.7 ps on 8,898 endpoints. The
-clock reached the block pins 0.4 to 1.3 ns later in the extraction than
-in the estimate. The cause is the platform's parasitics script, which
+The estimates of the placement, clock tree and routing repairs read
+``syn/top_rc.tcl`` (``LAYER_PARASITICS_FILE``), which gives M8 and M9 the
+resistance of the extraction rules and M7's capacitance scaled by the
+rules' ratio of those layers to M7. The platform's parasitics script
 sets no values for M8 and M9, on which the top's clock and signal wires
-cross the blocks, so the estimates of the placement, clock tree and
-routing repairs priced those wires far too low.
+cross the blocks. In a layout of ``6470d36`` without it, the repairs
+priced those wires far too low, and the final extraction found the clock
+at the block pins 0.4 to 1.3 ns later than the estimate and hold misses
+of up to 527.7 ps on 8,898 endpoints. ``syn/unit_lm_top.mk`` leaves the
+supply voltages empty, which skips the flow's IR-drop analysis, because
+that analysis stops on a grid with straps on M8 and M9, to which the
+platform gives no resistance. The IR drop of the top's grid is therefore
+not analysed.
 
-The second run reads ``syn/top_rc.tcl`` for its estimates
-(``LAYER_PARASITICS_FILE`` in ``syn/unit_lm_top.mk``), which adds M8 and
-M9 with the resistance of the extraction rules and M7's capacitance
-scaled by the rules' ratio of those layers to M7. On the globally
-routed database of the first run these values put the clock arrivals at
-the blocks 0.4 to 0.7 ns above the extraction, against 0.4 to 1.3 ns
-below it without them.
+``make pnr PNR_UNIT=lm_top PNR_BLOCKS="<the ten blocks>" PNR_CORES=8``,
+the last step of plain ``make pnr``, laid this netlist out on this
+version (``5b267ed``) in 52.8 minutes with a peak of 19.3 GB, with
+nothing else large on the machine. It routes every net and merges the
+GDS of every block into the top's GDS, and ``syn/pnr_report.py`` finds
+it missing timing at both corners and leaving 9 minimum-step faults on
+M8:
 
-====== ====== ============= ============= ============= =============
-Corner Check  First, worst  First, reset  Second, worst Second, reset
-====== ====== ============= ============= ============= =============
-WC     setup  -2,735.8 ps   -2,708.3 ps   -1,825.2 ps   -1,825.2 ps
-WC     hold   -527.7 ps     +142.5 ps     -72.0 ps      +990.1 ps
-BC     setup  -1,074.8 ps   -536.2 ps     -693.5 ps     -168.4 ps
-BC     hold   -273.1 ps     +135.4 ps     -93.8 ps      +526.7 ps
-====== ====== ============= ============= ============= =============
+====== ====== ============= =============
+Corner Check  Worst slack   Reset slack
+====== ====== ============= =============
+WC     setup  **-761.7 ps** **-282.7 ps**
+WC     hold   +54.6 ps      +481.1 ps
+BC     setup  +103.2 ps     +521.3 ps
+BC     hold   **-119.4 ps** +258.8 ps
+====== ====== ============= =============
 
-========= ========= ========= ========= ========== ======== ===========
-Layout    Cells     Setup     Hold      Violations Run time Peak memory
-                    misses    misses
-========= ========= ========= ========= ========== ======== ===========
-First     140,932   2,951     8,898     39         19.2 min 9.6 GB
-Second    134,647   1,653     1,093     36         20.9 min 16.3 GB
-========= ========= ========= ========= ========== ======== ===========
+It has 158,097 cells without fillers and taps, on 3.94 mm² of placed
+area (63 %). The clock tree has 1,296 to 2,982 ps of latency at WC and
+1,686 ps of skew, because it balances the top's own registers and the
+block pins against the insertion delay inside each block. The worst
+paths:
 
-Cells are counted without fillers and taps. Setup and hold misses are
-endpoints with negative slack at either corner, counted on the final
-layout with its extracted parasitics. The first run peaked in detailed
-routing, the second in global routing, which took 3.3 minutes and
-16.3 GB with the new parasitics. The clock tree of the second run has
-1,129 to 2,809 ps of latency at WC and 1,680 ps of skew (1,767 ps in the
-first), because it balances the top's own registers and the block pins
-against the insertion delay inside each block. Global routing ended with
-about 10,900 tracks of overflow, and the detailed router left 36
-minimum-step faults on M8 and no short.
+* Setup at WC, -761.7 ps, from the egress view's stage in ``lm_top``
+  (``u_egress_view_pipe``) into ``lm_egress``. The stage's clock arrives
+  about 600 ps after the clock pin of ``lm_egress``, and the wire from
+  the stage runs about 1.8 mm.
+* Setup at WC, -497.7 ps, from ``i_rst_n`` through the reset gate to
+  ``o_sant_tready``, a path from port to port.
+* Setup at WC, -282.7 ps, from ``i_rst_n`` to the first flop of the
+  reset chain of ``lm_gram``, whose buffer tree crosses blocks where no
+  buffer can stand.
+* Hold at BC, -119.4 ps, at the top's ports.
+* Routing, 9 minimum-step faults on M8.
 
-The second layout is the better one in every slack and count, and no
-third layout was run. It misses timing at both corners:
+``make equiv-pnr EQ_UNIT=lm_top`` proves the routed netlist against the
+synthesized one (section Equivalence).
 
-* Reset, setup. The worst paths carry ``i_rst_n``: through 53 buffers
-  across the die into ``lm_wstore`` (-1,825.2 ps at WC), into
-  ``lm_chol``, ``lm_gram`` and ``lm_wbuild`` (-1,520 to -1,422 ps), and
-  through the reset gate of the port handshakes to ``o_sant_tready``
-  (-1,676.9 ps at WC, -693.5 ps at BC). On the path into ``lm_wstore``
-  the buffers take 2,090 ps, more than the 1,885 ps that the port budgets
-  leave of the period. ``port_clock`` also comes 1,085 ps after the clock
-  reaches the store's pin, because it follows the top's own registers,
-  and the store's model wants the reset 522 ps before that pin. A
-  registered reset per unit (section Reset distribution) is the fix, an
-  RTL change.
-* Between blocks, setup. ``lm_wstore`` to ``lm_array`` (-1,242 ps) and
-  ``lm_wbuild`` to ``lm_wstore`` (-1,230 ps, and six more of its paths
-  past -1,000 ps) cross the floorplan without a register stage.
-* Hold. AXI read data into ``lm_dma`` misses by up to 72.0 ps at WC,
-  and the output streams of ``lm_egress`` (``o_mant_tdata``,
-  ``o_mlyr_tdata``) by up to 93.8 ps at BC, against the 20 ps hold
-  budget of a top port.
-* Routing. 36 minimum-step faults on M8: at the die's lower edge below
-  the job control column, along the left and lower edges of
-  ``lm_array``, and at the edges of ``lm_dma`` and ``lm_wbuild``.
-
-The top's routed netlist is proved against its synthesized one for both
-runs (section Equivalence). The top has 10 blocks on 3.94 mm² of placed
-area (63 %).
-
-On ``9d77960``, with the earlier abstracts (among them the array's
-first layout of ``216aca8``), a first layout of the top routed with 11
-minimum-step faults on M8 and missed setup at WC by 2,266.9 ps (the
-reset to ``o_sant_tready``) and hold at WC by 25.6 ps. It ran with eight
-threads in 18.5 minutes with a peak of 9.7 GB, and its estimates lacked
-M8 and M9 as well.
-
-Before the column, the top held the 16 array rows as blocks in two
-columns with a 250 µm middle channel for the gather, on a die of
-2,251.44 µm by 1,920.24 µm. Two attempts of ``make pnr PNR_UNIT=lm_top``
-with ten abstracts stopped in global routing after about 31 and 32
-minutes, with 3.66 and 2.25 million tracks of overflow. The overflow
-stood in strips along the row edges of the middle channel, where each row
-turned its 2,736 result and accumulator pins, and a wider channel and a
-lower placement density did not move it. After the clock tree the worst
-setup slack was -1,895 ps and -1,973 ps, on the watchdog activity from
-``lm_ingress`` into ``lm_regs_jobq`` (a chain of 32 buffers over about
-1.8 mm) and on the reset through the AXI handshake gate, and the clock
-skew reached 1 ns between ``lm_wstore`` and the array's latest flops.
-The largest step peaked at 6.4 GB. The array column and the register
-stages of the watchdog events answer these findings.
+Two more layouts of the top ran on this version and did not finish. The
+first, on the same settings with the store's trial pins of section
+Layout, was stopped after the clock tree, where its estimate missed
+setup by 2,591 ps on the reset into ``lm_regs_jobq``: the reset's buffer
+tree crossed the array in one span of 2.15 ns, where no buffer can
+stand. The second also moved the first flop of every reset chain and
+tail to the reset pin and led the net to ``lm_regs_jobq`` through fixed
+buffers in the channels, and it stopped in global routing with 14,005
+tracks of overflow at the upper right corner of ``lm_regs_jobq``. Neither
+change is kept. The fixes we see are a stage on the egress view at each
+end rather than one in the middle, which the credit loop has no room for
+(verification chapter, section Known issues), a reset tree led through
+the channels, and register stages on the bundles between blocks.
 
 Not done:
 
 * A layout of ``lm_top`` that meets timing and routes without
-  violations, the IR drop of its grid and its GDS with the blocks merged
-  in.
+  violations, and the IR drop of its grid.
+* ``make gatesim-top`` on the netlists of this version.
 
 Reset distribution
 ------------------
@@ -1322,36 +1386,36 @@ for it by the fanout, slew and capacitance limits of the library, and
 later steps resize that tree. At the start of the clock tree stage,
 ``syn/pnr_reset.tcl`` lifts the cut, so the timing repair after the tree
 and every later report check the buffered reset with the input budgets of
-the SDC (arrival at 833.4 ps for setup, 40 ps for hold). In ``lm_seq``,
-for example, the latest reset path runs from the input buffer through four
-inverters, three of them added by the repair, and then through the reset
-term of ``u_fetch.freed_r[17]``, and it arrives at 1,340 ps against a
-required time of about 2,798 ps at the slow corner.
+the SDC (arrival at 833.4 ps for setup, 40 ps for hold). In an earlier
+layout of ``lm_seq``, for example, the latest reset path ran from the
+input buffer through four inverters, three of them added by the repair,
+and then through the reset term of ``u_fetch.freed_r[17]``, and it
+arrived at 1,340 ps against a required time of about 2,798 ps at the slow
+corner.
 
 The reset columns of the layout table show that the distributed reset
 meets the clock at both corners in every unit that was laid out, with at
-least 100 ps for setup and 14 ps for hold, and so do the layouts of
-``lm_array_group`` and ``lm_array``. In the better layout of ``lm_top``
-on ``6470d36``, where the port's net still ran to the reset pins of every
-block, the reset missed setup by up to 1,825 ps at the slow corner
-(section Whole top).
+least 417 ps for setup and 25 ps for hold in the present rows, and so do
+the layouts of ``lm_array_group`` and ``lm_array``. The top's reset
+paths are in section Whole top.
 
-In ``lm_top`` the port's net now reaches only the flops of
-``lm_regs_jobq``, the first flop of each of the nine chains and the reset
-gate of the ten port handshakes. Each chain flop is a register of the top
-with no reset term, and its stages carry the keep attribute, because the
-nine chains, and the eight tails that end at ``lm_regs_jobq``, hold equal
-values and synthesis would otherwise merge them. The router can then
-place the last flop of a chain beside the reset pin of its block and the
-last flop of a tail beside ``lm_regs_jobq``. The SDC's cut on ``i_rst_n``
-covers only the paths from the port. A path from a chain flop to the
-next flop, to a block's reset pin or through the reset gate starts at a
-register, so it is timed from the start like any other register path.
-The chains add ``RESET_STAGES``
-cycles of reset latency. The path from ``i_rst_n`` through the reset gate
-to the handshake ports stays a path from port to port, because the
-interface wants those handshakes low in the first cycle of a reset. No
-layout of the top has been run with the chains.
+In ``lm_top`` the port's net reaches only the flops of ``lm_regs_jobq``,
+the first flop of each of the nine chains, the eight event tails and the
+three port tails, and the reset gate of the ten port handshakes. Each
+chain or tail flop is a register of the top with no reset term, and its
+stages carry the keep attribute, because the runs hold equal values and
+synthesis would otherwise merge them. The router can then place the
+last flop of a chain beside the reset pin of its block, an event tail
+beside ``lm_regs_jobq`` and a port tail beside the port gates. The SDC's
+cut on ``i_rst_n`` covers only the paths from the port. A path from a
+chain or tail flop to the next flop, to a block's reset pin or through
+the reset gate starts at a register, so it is timed from the start like
+any other register path. The chains add ``RESET_STAGES`` cycles of reset
+latency. The path from ``i_rst_n`` through the reset gate to the
+handshake ports stays a path from port to port, because the interface
+wants those handshakes low in the first cycle of a reset. In the layout
+the first flop of every chain and tail stands at the reset pin (section
+Whole top), so the port's own paths stay short.
 
 Gate-level simulation
 ---------------------
@@ -1401,9 +1465,10 @@ passes on a netlist of that RTL (``make test-gate_seq``).
 ``make gatesim-top`` replays a small uplink and a small downlink job of
 the top-level tests on the synthesized top from X and compares the outputs
 cycle by cycle (verification chapter, section Gate-level replay). The top
-is simulated as it is laid out: the netlist of
-``make synth SYNTH_TOP=lm_top`` with ``lm_array`` and the nine units as
-blocks, the netlist of ``lm_array`` with its four groups as blocks, and
+is simulated as it is laid out. It takes the top's netlist with
+``lm_array`` and the nine units as blocks, of ``make synth
+SYNTH_TOP=lm_top SYNTH_BLOCKS="<the ten blocks>"`` or of plain ``make
+pnr``, the netlist of ``lm_array`` with its four groups as blocks, and
 each block's own netlist, of ``make synth SYNTH_TOP=<unit>`` or, with
 ``GATE_BLOCK_NETLISTS=routed``, of its layout. A check before the replay
 fails if a module is defined twice or a block port is left open or
@@ -1427,7 +1492,14 @@ gatesim-top GATE_BLOCK_NETLISTS=routed GATE_TOP_NETLIST=<the top's
 routed netlist of the second top layout with the routed netlists of the
 ten blocks and of the four groups inside the array, so every routed
 netlist of this round runs at gate level inside the top. The peak is
-the largest resident size of one process (``/usr/bin/time -v``).
+the largest resident size of one process.
+
+On the RTL of ``a6f7dc1``, with the reset chains and tails in the top,
+the registered H read data in ``lm_wbuild`` and the netlists of
+``cea0f98`` for every block, ``make gatesim-top`` passes both replays
+again (2.8 minutes, 8.3 GB). The chain flops have no reset term and start
+at X like every other flop, and the reset of the replay clears them. The
+replay on the routed netlists was not run on this RTL.
 
 On their own, ``lm_array_group``, ``lm_chol``, ``lm_wbuild``,
 ``lm_ingress``, ``lm_wstore``, ``lm_regs_jobq``, ``lm_sfu`` and
@@ -1443,9 +1515,11 @@ No unit or the top has latches, combinational loops, undriven nets or nets
 with several drivers. The same reading that ``make elab`` does passed on
 every unit and on ``lm_top``, and the netlists contain no latch cells.
 
-``lm_array_row`` draws a warning that the 6-bit index ``shift_less_r``
-could pass the end of ``shift_in_re`` and ``shift_in_im`` (``[40:0]``).
-The shift it comes from is clamped to 40, so the index never exceeds 39.
+On the RTL before ``c44adb9``, ``lm_array_row`` drew a warning that the
+6-bit index ``shift_less_r`` could pass the end of ``shift_in_re`` and
+``shift_in_im`` (``[40:0]``). After a reset the index stays below 40, but
+a netlist that powers up can hold 41 to 63, which is why ``c44adb9``
+reads sign-extended copies of 64 bits (section Equivalence).
 
 Arrays that synthesis builds from registers are all within the 4,096-bit
 limit. Besides ``lm_fifo`` and a few arrays of under 500 bits in
@@ -1478,11 +1552,8 @@ lm_wbuild      ``i_inv_first``
 What was not run
 ----------------
 
-* A layout of ``lm_top`` or ``lm_array`` that meets timing. Both were
-  laid out twice on ``6470d36``, and the better layout of each misses
-  (section Hierarchical layout). A third attempt of either was not run.
-* A fix of the setup miss of ``lm_wbuild`` (118.0 ps at WC), which needs
-  an RTL change.
+* A layout of ``lm_top`` that meets timing and routes without
+  violations (section Whole top).
 * Synthesis of ``lm_array`` alone as one flat netlist on the current RTL.
 * The top-level gate-level runs with more than one small job per
   direction.
@@ -1494,7 +1565,5 @@ What was not run
 * Layouts, checks and gate-level runs of ``lm_array_row``, ``lm_sfu``
   and ``lm_fp32_fma`` on their own. Their rows are earlier ones.
 
-The rows of synthesis, equivalence, layout and gate-level simulation were
-taken on ``d805565`` (units whose RTL did not change in this round) and
-``6470d36`` (``lm_ingress``, ``lm_array`` and ``lm_top``), except any row
-whose text says otherwise. Rerun the target to refresh a row.
+Each row of synthesis, equivalence, layout and gate-level simulation
+names the commit it was taken on. Rerun the target to refresh a row.

@@ -1737,8 +1737,9 @@ found on its recorded line, 17 rows were killed with the failing tests of
 the table, and m047 passed all 60 tests and is equivalent (below).
 top_reset_ports joined the list after the second run, as its 61st test,
 and has not run against the rows. Since ``0aff528`` the RTL has changed
-only in lm_reset_chain, which holds no row. A row that ran two tests at a time can fail both of
-them, and the table gives each failing test:
+only in lm_reset_chain and in the reset chains, tails and port gates of
+lm_top, where no row stands. A row that ran two tests at a time can fail
+both of them, and the table gives each failing test:
 
 =====  =========  ==============================  ========  ==================
 Row    Unit       Line and fault                  Outcome   Failing tests
@@ -2140,29 +2141,20 @@ Uplink gains in the array      Loads carry their layer gains down the array
                                their swap by 5 cycles or more, so such a
                                fault passes there (see the planted faults
                                under Unit tests).
-Layout                         On this RTL ``lm_seq``, ``lm_dma``,
-                               ``lm_regs_jobq``, ``lm_ingress``,
-                               ``lm_egress``, ``lm_gram``, ``lm_chol``,
-                               ``lm_wstore`` and ``lm_array_group`` meet
-                               both corners with no routing violation
-                               (synthesis chapter, section Layout).
-                               ``lm_wbuild`` routes with no violation and
-                               meets hold but misses setup at the slow
-                               corner by 118.0 ps on input paths of
-                               ``i_hrd_data`` into its H buffer RAMs, in
-                               its second layout on this RTL. ``lm_array``
-                               with its groups routes with no violation
-                               and meets setup, but misses hold at the
-                               fast corner by 18.6 ps on 342 result
-                               ports. The whole top routes with 36
-                               minimum-step faults on M8 and misses
-                               setup at the slow corner by 1,825.2 ps on
-                               the reset from the input port to the
-                               blocks, which needs a registered reset per
-                               block, by up to 1,242 ps between blocks,
-                               and hold by up to 93.8 ps at its ports.
-                               IR drop was not analysed and the top's GDS
-                               was not merged.
+Layout                         On this RTL every unit, ``lm_array_group``
+                               and ``lm_array`` meet both corners with no
+                               routing violation (synthesis chapter,
+                               sections Layout and Array row and array).
+                               The whole top routes with 9 minimum-step
+                               faults on M8 and misses setup at the slow
+                               corner by 761.7 ps on the egress view into
+                               ``lm_egress``, by 497.7 ps on the reset
+                               through the port gate and by 282.7 ps on
+                               the reset into a chain, and hold at the
+                               fast corner by 119.4 ps at its ports
+                               (section Whole top), so ``make pnr`` fails
+                               at its last layout. IR drop was not
+                               analysed.
 gate_dma                       Fails on the netlist of ``lm_dma`` at the
                                reset in the middle of the run, with four
                                outputs still high in its second cycle. The
@@ -2237,11 +2229,13 @@ Probe read latency             The probe's own tests run at both ``HRD_LAT``
 Gate-level run of the top      ``make gatesim-top`` joins the top's netlist
                                with the array's netlist, its four group
                                netlists and every unit's own netlist. On
-                               ``6470d36`` one small uplink and one small
-                               downlink job pass from X, with the
-                               synthesized blocks and with the routed top
-                               and routed blocks. No other top-level test
-                               runs at gate level.
+                               ``a6f7dc1`` one small uplink and one small
+                               downlink job pass from X with the
+                               synthesized top and blocks, and on
+                               ``6470d36`` also with the routed ones. It
+                               was not run on this version's netlists or
+                               layouts. No other top-level test runs at
+                               gate level.
 Interface rules at the top     The last row of the table of two requests in
                                one cycle, a status event for a job whose
                                completion record is issued in that cycle or
