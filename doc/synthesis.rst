@@ -232,8 +232,7 @@ lm_top, first      2,869,784 422,331    362    1,066,581.5  **-12 ps**
 
 The present run was made on the RTL of ``a6f7dc1``, whose reset chains
 ``5fa656b`` writes as one generated run with the same flops, and took
-about 10.5 minutes. Its
-macros are 224 ``fakeram7_256x256``, 36 ``fakeregfile_128x64`` and 209
+about 10.5 minutes. Its macros are 224 ``fakeram7_256x256``, 36 ``fakeregfile_128x64`` and 209
 ``fakeregfile_64x64``. The estimate misses the clock by 25 ps on the
 accumulator loop of one array cell
 (``u_array.g_group[0].u_group.g_row[0].u_row.g_group[7].g_cell[2].u_cell.acc_r``),
@@ -879,7 +878,7 @@ before it, so a change means running the whole layout again. At the end
 into ``build/pnr/summary.txt``, and the target fails if any layout missed
 timing at either corner, left a routing violation or stopped without a
 report. The layouts run one at a time with ``PNR_CORES`` threads (4
-unless given). The largest, ``lm_wbuild``, peaks at about 19 GB.
+unless given). The largest, ``lm_wbuild``, peaked at 21.3 GB on this version.
 
 Array row and array
 ~~~~~~~~~~~~~~~~~~~
@@ -1282,9 +1281,9 @@ charge, so ``i_rst_n`` and the ten handshakes stand together on the right
 edge between 780 µm and 900 µm, just above the ingress. After global
 placement ``syn/top_port_gates.tcl`` moves the gates and the port buffers
 to those pins, and gives the gates a reset buffer of their own, so that
-the hold repair pads their short paths and not the trunk. Each unit's own handshake runs from its
-register to its gate within the output budget, up to about 1.9 mm (the
-DMA and the egress). The hold repair of the top aims 60 ps above zero.
+the hold repair pads their short paths and not the trunk. Each unit's
+own handshake runs from its register to its gate within the output
+budget, up to about 1.9 mm (the DMA and the egress). The hold repair of the top aims 60 ps above zero.
 
 The top's own logic is small. ``make synth SYNTH_TOP=lm_top
 SYNTH_BLOCKS="lm_seq lm_dma lm_regs_jobq lm_ingress lm_egress lm_gram
@@ -1314,8 +1313,8 @@ not analysed.
 
 ``make pnr PNR_UNIT=lm_top PNR_BLOCKS="<the ten blocks>" PNR_CORES=8``,
 the last step of plain ``make pnr``, laid this netlist out on this
-version (``5b267ed``) in 52.8 minutes with a peak of 19.3 GB, with
-nothing else large on the machine. It routes every net and merges the
+version (``5b267ed``) in 52.8 minutes with a peak of 19.3 GB, beside a
+run of ``.ci/run`` with two jobs. It routes every net and merges the
 GDS of every block into the top's GDS, and ``syn/pnr_report.py`` finds
 it missing timing at both corners and leaving 9 minimum-step faults on
 M8:
@@ -1330,21 +1329,23 @@ BC     hold   **-119.4 ps** +258.8 ps
 ====== ====== ============= =============
 
 It has 158,097 cells without fillers and taps, on 3.94 mm² of placed
-area (63 %). The clock tree has 1,296 to 2,982 ps of latency at WC and
-1,686 ps of skew, because it balances the top's own registers and the
+area (63 %). The clock tree has 1,156 to 2,866 ps of latency at WC and
+1,709 ps of skew, because it balances the top's own registers and the
 block pins against the insertion delay inside each block. The worst
 paths:
 
 * Setup at WC, -761.7 ps, from the egress view's stage in ``lm_top``
   (``u_egress_view_pipe``) into ``lm_egress``. The stage's clock arrives
-  about 600 ps after the clock pin of ``lm_egress``, and the wire from
-  the stage runs about 1.8 mm.
+  830 ps after the clock pin of ``lm_egress``.
 * Setup at WC, -497.7 ps, from ``i_rst_n`` through the reset gate to
-  ``o_sant_tready``, a path from port to port.
+  ``o_sant_tready``, a path from port to port. ``port_clock`` launches it
+  at its late latency (2,678 ps) and captures it at its early one
+  (2,180 ps), which are the latest and earliest arrivals at the top's own
+  registers, so the spread of the tree costs the path 498 ps.
 * Setup at WC, -282.7 ps, from ``i_rst_n`` to the first flop of the
-  reset chain of ``lm_gram``, whose buffer tree crosses blocks where no
-  buffer can stand.
-* Hold at BC, -119.4 ps, at the top's ports.
+  reset chain of ``lm_gram``.
+* Hold at BC, -119.4 ps, from ``i_rst_n`` through the reset gate to
+  ``o_mant_tvalid``.
 * Routing, 9 minimum-step faults on M8.
 
 ``make equiv-pnr EQ_UNIT=lm_top`` proves the routed netlist against the

@@ -2151,8 +2151,8 @@ Layout                         On this RTL every unit, ``lm_array_group``
                                ``lm_egress``, by 497.7 ps on the reset
                                through the port gate and by 282.7 ps on
                                the reset into a chain, and hold at the
-                               fast corner by 119.4 ps at its ports
-                               (section Whole top), so ``make pnr`` fails
+                               fast corner by 119.4 ps on the reset
+                               through the port gate (section Whole top), so ``make pnr`` fails
                                at its last layout. IR drop was not
                                analysed.
 gate_dma                       Fails on the netlist of ``lm_dma`` at the
